@@ -26,47 +26,47 @@ package lny_pkg;
   } lny_cfg_t;
 
   localparam lny_cfg_t LNY_LARGE = '{
-    coord_bits:       7,
-    data_bits:        256,
-    sideband_bits:    32,
-    wire_count:       298,
-    adaptive_vcs:     2,
-    vc_count:         7,
-    buffer_flits:     64,
-    reserved_flits:   2,
-    rect_count:       32,
-    slot_entries:     128,
-    replay_flits:     32,
-    pad_max:          14,
-    axi_id_bits:      8,
-    axi_addr_bits:    40,
-    tile_offset_bits: 24,
-    read_tags:        64,
-    write_tags:       64,
-    rob_beats:        1024,
-    max_burst:        16
+      coord_bits: 7,
+      data_bits: 256,
+      sideband_bits: 32,
+      wire_count: 298,
+      adaptive_vcs: 2,
+      vc_count: 7,
+      buffer_flits: 64,
+      reserved_flits: 2,
+      rect_count: 32,
+      slot_entries: 128,
+      replay_flits: 32,
+      pad_max: 14,
+      axi_id_bits: 8,
+      axi_addr_bits: 40,
+      tile_offset_bits: 24,
+      read_tags: 64,
+      write_tags: 64,
+      rob_beats: 1024,
+      max_burst: 16
   };
 
   localparam lny_cfg_t LNY_SMALL = '{
-    coord_bits:       5,
-    data_bits:        128,
-    sideband_bits:    32,
-    wire_count:       166,
-    adaptive_vcs:     1,
-    vc_count:         5,
-    buffer_flits:     32,
-    reserved_flits:   2,
-    rect_count:       8,
-    slot_entries:     32,
-    replay_flits:     32,
-    pad_max:          14,
-    axi_id_bits:      8,
-    axi_addr_bits:    40,
-    tile_offset_bits: 24,
-    read_tags:        64,
-    write_tags:       64,
-    rob_beats:        1024,
-    max_burst:        16
+      coord_bits: 5,
+      data_bits: 128,
+      sideband_bits: 32,
+      wire_count: 166,
+      adaptive_vcs: 1,
+      vc_count: 5,
+      buffer_flits: 32,
+      reserved_flits: 2,
+      rect_count: 8,
+      slot_entries: 32,
+      replay_flits: 32,
+      pad_max: 14,
+      axi_id_bits: 8,
+      axi_addr_bits: 40,
+      tile_offset_bits: 24,
+      read_tags: 64,
+      write_tags: 64,
+      rob_beats: 1024,
+      max_burst: 16
   };
 
 `ifdef LNY_BUILD_SMALL
@@ -76,50 +76,50 @@ package lny_pkg;
 `endif
 
   // Derived widths
-  localparam int CoordBits     = CFG.coord_bits;
-  localparam int DataBits      = CFG.data_bits;
-  localparam int StrbBits      = DataBits / 8;
-  localparam int SidebandBits  = CFG.sideband_bits;
-  localparam int WordBits      = DataBits + SidebandBits;
-  localparam int WireCount     = CFG.wire_count;
-  localparam int SpareGroup    = 64;
-  localparam int SparesPerGrp  = 2;
-  localparam int WireGroups    = DataBits / SpareGroup + 1;
-  localparam int VcCount       = CFG.vc_count;
-  localparam int VcBits        = 3;
-  localparam int AdaptiveVcs   = CFG.adaptive_vcs;
-  localparam int BufferFlits   = CFG.buffer_flits;
-  localparam int BufferBits    = $clog2(CFG.buffer_flits);
-  localparam int OccBits       = $clog2(CFG.buffer_flits + 1);
-  localparam int RectCount     = CFG.rect_count;
-  localparam int RectBits      = $clog2(CFG.rect_count);
-  localparam int SlotEntries   = CFG.slot_entries;
-  localparam int SlotBits      = $clog2(CFG.slot_entries);
-  localparam int ReplayFlits   = CFG.replay_flits;
-  localparam int SeqBits       = 6;
-  localparam int PadMax        = CFG.pad_max;
-  localparam int LatencyMin    = 4;
-  localparam int LatencyMax    = 16;
-  localparam int PhaseBits     = 6;
-  localparam int IdBits        = CFG.axi_id_bits;
-  localparam int AddrBits      = CFG.axi_addr_bits;
-  localparam int OffsetBits    = CFG.tile_offset_bits;
-  localparam int ReadTags      = CFG.read_tags;
-  localparam int WriteTags     = CFG.write_tags;
-  localparam int TagBits       = 6;
-  localparam int GenBits       = 4;
-  localparam int LenBits       = 4;
-  localparam int RobBeats      = CFG.rob_beats;
-  localparam int MaxBurst      = CFG.max_burst;
+  localparam int CoordBits = CFG.coord_bits;
+  localparam int DataBits = CFG.data_bits;
+  localparam int StrbBits = DataBits / 8;
+  localparam int SidebandBits = CFG.sideband_bits;
+  localparam int WordBits = DataBits + SidebandBits;
+  localparam int WireCount = CFG.wire_count;
+  localparam int SpareGroup = 64;
+  localparam int SparesPerGrp = 2;
+  localparam int WireGroups = DataBits / SpareGroup + 1;
+  localparam int VcCount = CFG.vc_count;
+  localparam int VcBits = 3;
+  localparam int AdaptiveVcs = CFG.adaptive_vcs;
+  localparam int BufferFlits = CFG.buffer_flits;
+  localparam int BufferBits = $clog2(CFG.buffer_flits);
+  localparam int OccBits = $clog2(CFG.buffer_flits + 1);
+  localparam int RectCount = CFG.rect_count;
+  localparam int RectBits = $clog2(CFG.rect_count);
+  localparam int SlotEntries = CFG.slot_entries;
+  localparam int SlotBits = $clog2(CFG.slot_entries);
+  localparam int ReplayFlits = CFG.replay_flits;
+  localparam int SeqBits = 6;
+  localparam int PadMax = CFG.pad_max;
+  localparam int LatencyMin = 4;
+  localparam int LatencyMax = 16;
+  localparam int PhaseBits = 6;
+  localparam int IdBits = CFG.axi_id_bits;
+  localparam int AddrBits = CFG.axi_addr_bits;
+  localparam int OffsetBits = CFG.tile_offset_bits;
+  localparam int ReadTags = CFG.read_tags;
+  localparam int WriteTags = CFG.write_tags;
+  localparam int TagBits = 6;
+  localparam int GenBits = 4;
+  localparam int LenBits = 4;
+  localparam int RobBeats = CFG.rob_beats;
+  localparam int MaxBurst = CFG.max_burst;
   localparam int BeatsPerStrbFlit = DataBits / StrbBits;
-  localparam int TimeBits      = 64;
-  localparam int RegAddrBits   = 14;
-  localparam int RegDataBits   = 32;
-  localparam int ApbAddrBits   = RegAddrBits + 2;
+  localparam int TimeBits = 64;
+  localparam int RegAddrBits = 14;
+  localparam int RegDataBits = 32;
+  localparam int ApbAddrBits = RegAddrBits + 2;
 
   // Ports
-  localparam int PortCount     = 5;
-  localparam int MeshPorts     = 4;
+  localparam int PortCount = 5;
+  localparam int MeshPorts = 4;
   typedef enum logic [2:0] {
     PORT_N = 3'd0,
     PORT_E = 3'd1,
@@ -139,12 +139,12 @@ package lny_pkg;
   // Virtual channels. Large: 0 req A0, 1 req A1, 2 req escape,
   // 3 rsp A0, 4 rsp A1, 5 rsp escape, 6 scheduled. Small drops the A1s.
   typedef logic [VcBits-1:0] vc_t;
-  localparam vc_t VcNone       = 3'd7;
-  localparam int  VcsPerClass  = AdaptiveVcs + 1;
-  localparam vc_t VcReqEscape  = vc_t'(AdaptiveVcs);
-  localparam vc_t VcRspBase    = vc_t'(VcsPerClass);
-  localparam vc_t VcRspEscape  = vc_t'(VcsPerClass + AdaptiveVcs);
-  localparam vc_t VcSched      = vc_t'(2 * VcsPerClass);
+  localparam vc_t VcNone = 3'd7;
+  localparam int VcsPerClass = AdaptiveVcs + 1;
+  localparam vc_t VcReqEscape = vc_t'(AdaptiveVcs);
+  localparam vc_t VcRspBase = vc_t'(VcsPerClass);
+  localparam vc_t VcRspEscape = vc_t'(VcsPerClass + AdaptiveVcs);
+  localparam vc_t VcSched = vc_t'(2 * VcsPerClass);
 
   typedef enum logic {
     CLASS_REQ = 1'b0,
@@ -188,9 +188,9 @@ package lny_pkg;
 
   // Atomic opcodes, carried on AWUSER
   typedef enum logic [1:0] {
-    ATOMIC_NONE     = 2'd0,
+    ATOMIC_NONE      = 2'd0,
     ATOMIC_FETCH_ADD = 2'd1,
-    ATOMIC_CAS      = 2'd2
+    ATOMIC_CAS       = 2'd2
   } atomic_e;
 
   // AXI response codes
@@ -230,8 +230,8 @@ package lny_pkg;
     head_base_t          base;
   } head_t;
 
-  localparam int HeadBits      = $bits(head_t);
-  localparam int HeadBaseBits  = $bits(head_base_t);
+  localparam int HeadBits = $bits(head_t);
+  localparam int HeadBaseBits = $bits(head_base_t);
   localparam int SchedPayloadBits = DataBits - HeadBaseBits;
 
   typedef struct packed {
@@ -292,14 +292,14 @@ package lny_pkg;
 
   // Link control messages, carried in the data field with ctrl set
   typedef enum logic [3:0] {
-    CTRL_IDLE        = 4'd0,
+    CTRL_IDLE          = 4'd0,
     CTRL_TRAIN_PATTERN = 4'd1,
-    CTRL_TRAIN_MAP   = 4'd2,
-    CTRL_TRAIN_RTT   = 4'd3,
-    CTRL_TRAIN_PHASE = 4'd4,
-    CTRL_TRAIN_DONE  = 4'd5,
-    CTRL_RELOAD      = 4'd6,
-    CTRL_SYNC        = 4'd7
+    CTRL_TRAIN_MAP     = 4'd2,
+    CTRL_TRAIN_RTT     = 4'd3,
+    CTRL_TRAIN_PHASE   = 4'd4,
+    CTRL_TRAIN_DONE    = 4'd5,
+    CTRL_RELOAD        = 4'd6,
+    CTRL_SYNC          = 4'd7
   } ctrl_kind_e;
 
   // Training message: one 32-bit copy, replicated across the data wires
@@ -367,16 +367,27 @@ package lny_pkg;
 
   // Register blocks, word addresses
   localparam reg_addr_t RegGlobalBase = 14'h0000;
-  localparam reg_addr_t RegLinkBase   = 14'h0100;
+  localparam reg_addr_t RegLinkBase = 14'h0100;
   localparam reg_addr_t RegRouterBase = 14'h0200;
-  localparam reg_addr_t RegNiBase     = 14'h0300;
-  localparam reg_addr_t RegTimeBase   = 14'h0400;
-  localparam reg_addr_t RegCountBase  = 14'h0800;
-  localparam reg_addr_t RegTableBase  = 14'h1000;
-  localparam reg_addr_t RegSlotBase   = 14'h2000;
+  localparam reg_addr_t RegNiBase = 14'h0300;
+  localparam reg_addr_t RegTimeBase = 14'h0400;
+  localparam reg_addr_t RegCountBase = 14'h0800;
+  localparam reg_addr_t RegTableBase = 14'h1000;
+  localparam reg_addr_t RegSlotBase = 14'h2000;
+
+  // Register-bus targets behind the configuration unit. Links take
+  // RegLinkBase + 64 * port, the switch also takes the routing tables,
+  // and the time unit also takes the slot tables.
+  localparam int RegTargetSwitch = 4;
+  localparam int RegTargetNi = 5;
+  localparam int RegTargetTime = 6;
+  localparam int RegTargets = 7;
+
+  // NI ejection buffer, flits per VC, as seen by the local output credits
+  localparam int NiEjectDepth = 4;
 
   // AXI4 channels
-  typedef logic [IdBits-1:0]   axi_id_t;
+  typedef logic [IdBits-1:0] axi_id_t;
   typedef logic [AddrBits-1:0] axi_addr_t;
 
   typedef struct packed {
@@ -436,7 +447,7 @@ package lny_pkg;
   } axi_rsp_t;
 
   localparam logic [1:0] BurstIncr = 2'b01;
-  localparam logic [2:0] SizeFull  = 3'($clog2(StrbBits));
+  localparam logic [2:0] SizeFull = 3'($clog2(StrbBits));
 
   // APB4
   typedef struct packed {

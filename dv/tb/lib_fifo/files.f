@@ -1,0 +1,2 @@
+dv/tb/lib_fifo/fifo_checker.sv
+dv/tb/lib_fifo/tb_lib_fifo.sv

@@ -1,0 +1,1 @@
+dv/tb/lib_sync/tb_lib_sync.sv
