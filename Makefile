@@ -1,0 +1,130 @@
+# Linyi-NoC lint, test, elaboration and synthesis
+
+BUILD   ?=
+TEST    ?=
+MESH    ?=
+SEED    ?=
+FAULTS  ?=
+TRAFFIC ?=
+LOAD    ?=
+SCHED   ?=
+
+BUILDS := $(or $(BUILD),large small)
+NPROC  := $(shell nproc)
+
+# Tops
+LINT_TOPS   ?= lny_sync lny_rst_sync lny_crc16 lny_fifo lny_rr_arb lny_ram
+ELAB_TOPS   ?= $(LINT_TOPS)
+SYNTH_TOP   ?= lny_router
+SYNTH_BUILD ?= $(or $(BUILD),large)
+SYNTH_DIR   := build/synth/$(SYNTH_BUILD)/$(SYNTH_TOP)
+
+# Simulation models of the PDK macros, never synthesized
+MACRO_MODELS := $(sort $(wildcard dv/macros/*.sv))
+
+# ASAP7 slow corner, macros last because the first library sets the units
+FLOW_HOME     ?= /opt/orfs/flow
+ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SLOW_LIBS     := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_, \
+  AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+  OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
+  SIMPLE_RVT_SS_nldm_211120.lib.gz)
+MACRO_LIBS    := $(addprefix $(ASAP7_LIB_DIR)/, \
+  fakeregfile_64x64.lib fakeregfile_128x64.lib fakeregfile_32x46.lib)
+
+VERILATOR ?= verilator
+SLANG     ?= slang
+RUMUR     ?= rumur
+MODELS    := $(wildcard model/*.m)
+
+include tools/tools.mk
+
+# Run options as plusargs; mesh options select the mesh testbench
+PLUSARGS := $(strip $(if $(MESH),+mesh=$(MESH)) $(if $(SEED),+seed=$(SEED)) \
+  $(if $(FAULTS),+faults=$(FAULTS)) $(if $(TRAFFIC),+traffic=$(TRAFFIC)) \
+  $(if $(LOAD),+load=$(LOAD)) $(if $(SCHED),+sched=$(SCHED)))
+TEST_SELECT := $(or $(TEST),$(if $(MESH)$(FAULTS)$(TRAFFIC)$(LOAD)$(SCHED),mesh))
+
+.PHONY: all tools lint elab test model sim tap synth pnr coverage formal mutants clean
+
+all: lint test elab
+
+VERILATOR_VERSION := 5.052
+
+# Tools that CI expects to find installed
+tools:
+	@status=0; for tool in $(VERILATOR) $(SLANG) $(TEAM_TOOLS); do \
+	  command -v $$tool > /dev/null || { echo "tools: $$tool is not on PATH"; status=1; }; \
+	done; exit $$status
+	@version=$$($(VERILATOR) --version | cut -d' ' -f2); test "$$version" = $(VERILATOR_VERSION) \
+	  || { echo "tools: Verilator $$version found, $(VERILATOR_VERSION) required"; exit 1; }
+
+# Lint, one job per build and top
+LINT_JOBS := $(foreach build,$(BUILDS),$(addprefix lint/$(build)/,$(LINT_TOPS)))
+lint: $(LINT_JOBS)
+lint/%:
+	$(VERILATOR) --quiet --lint-only -Wall dv/lint/lny.vlt -f rtl/lny_$(*D).f $(MACRO_MODELS) --top-module $(*F)
+	$(SLANG) -q -f dv/lint/slang.f -f rtl/lny_$(*D).f $(MACRO_MODELS) --top $(*F)
+
+# Elaboration by synthesis: no latch, loop, undriven or multiply driven net
+ELAB_JOBS := $(foreach build,$(BUILDS),$(addprefix elab/$(build)/,$(ELAB_TOPS)))
+elab: $(ELAB_JOBS)
+elab/%:
+	@mkdir -p build/elab/$(*D)
+	@rm -f build/elab/$*.json
+	@$(call ELAB_CMD,$(*D),$(*F),build/elab/$*.json) > build/elab/$*.log 2>&1 \
+	  || { cat build/elab/$*.log; echo "elab $(*D) $(*F): FAIL"; exit 1; }
+	@$(call RECORD_CHECK,build/elab/$*.json) || { echo "elab $(*D) $(*F): FAIL"; exit 1; }
+	@echo "elab $(*D) $(*F): pass"
+
+test:
+	@python3 dv/scripts/run_tests --jobs $(NPROC) --macros "$(MACRO_MODELS)" \
+	  $(if $(BUILD),--build $(BUILD)) $(if $(TEST_SELECT),--test $(TEST_SELECT)) \
+	  $(if $(SEED),--seed $(SEED)) $(if $(PLUSARGS),--plusargs "$(PLUSARGS)")
+
+# Protocol models; a model past five minutes must be cut down
+model:
+	@test -n "$(MODELS)" || { echo "model: no model/*.m to check"; exit 1; }
+	@mkdir -p build/model
+	@set -e; for source in $(MODELS); do \
+	  name=$$(basename $$source .m); \
+	  $(RUMUR) --output build/model/$$name.c $$source; \
+	  gcc -O2 -mcx16 -o build/model/$$name build/model/$$name.c -lpthread; \
+	  status=0; timeout 300 build/model/$$name > build/model/$$name.log 2>&1 || status=$$?; \
+	  tail -n 20 build/model/$$name.log; \
+	  test $$status -ne 124 || { echo "model $$name: FAIL, no verdict within five minutes"; exit 1; }; \
+	  test $$status -eq 0 && grep -q "No error found" build/model/$$name.log \
+	    || { echo "model $$name: FAIL"; exit 1; }; \
+	  echo "model $$name: no error found"; \
+	done
+
+sim:
+	@echo "sim: the mesh simulation is not built yet"; exit 1
+
+tap:
+	@echo "tap: the TAP chain simulation is not built yet"; exit 1
+
+pnr:
+	@echo "pnr: the layout flow is not built yet"; exit 1
+
+coverage:
+	@echo "coverage: the coverage run is not built yet"; exit 1
+
+formal:
+	@echo "formal: the proofs are not built yet"; exit 1
+
+synth:
+	@mkdir -p $(SYNTH_DIR)
+	@rm -f $(SYNTH_DIR)/run.json $(SYNTH_DIR)/timing.rpt
+	@$(call SYNTH_CMD,$(SYNTH_TOP),rtl/lny_$(SYNTH_BUILD).f,syn/constraints.sdc,$(SYNTH_DIR)) \
+	  > $(SYNTH_DIR)/synth.log 2>&1 || { tail -n 40 $(SYNTH_DIR)/synth.log; echo "synth: FAIL"; exit 1; }
+	@$(call RECORD_CHECK,$(SYNTH_DIR)/run.json)
+	@test -s $(SYNTH_DIR)/timing.rpt || { echo "synth: no timing report"; exit 1; }
+	@cat $(SYNTH_DIR)/results.rpt
+	@echo "synth: timing report in $(SYNTH_DIR)/timing.rpt"
+
+mutants:
+	@python3 dv/scripts/run_mutants --jobs $(NPROC) --macros "$(MACRO_MODELS)"
+
+clean:
+	rm -rf build

@@ -1,0 +1,2 @@
++define+LNY_BUILD_SMALL
+-f rtl/lny_large.f
