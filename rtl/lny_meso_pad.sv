@@ -1,0 +1,146 @@
+// Latency pad: the checked word is captured at the crossing read edge and
+// leaves after a programmed number of cycles
+//
+// Stage 0 is the read register. Taps 1 to 13 form a delay line, and the
+// output register takes tap P - 1, so the word is presented P cycles after
+// the read edge. P = 0 bypasses the output register. A length change skips
+// or repeats one word, and we only make it while that word is idle.
+
+module lny_meso_pad
+  import lny_pkg::*;
+  import lny_link_pkg::*;
+(
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  pad_word_t               word_i,
+    input  logic                    load_i,
+    input  logic      [PadBits-1:0] length_i,
+    input  logic      [        1:0] adjust_i,
+    output logic      [PadBits-1:0] length_o,
+    output logic                    empty_o,
+    output pad_word_t               early_o,
+    output pad_word_t               out_o
+);
+
+  localparam int Taps = PadMax;
+  localparam logic [PadBits-1:0] LengthMax = PadBits'(PadMax);
+  localparam logic [1:0] AdjustLonger = 2'b01;
+  localparam logic [1:0] AdjustShorter = 2'b10;
+
+  logic      [   Taps-1:0] tap_valid_q;
+  logic      [   Taps-1:0] tap_sync_q;
+  flit_t                   tap_flit_q   [Taps];
+  logic                    out_valid_q;
+  logic                    out_sync_q;
+  flit_t                   out_flit_q;
+  logic      [PadBits-1:0] length_q;
+  logic      [        1:0] adjust_q;
+  pad_word_t               tap_word     [Taps];
+  pad_word_t               early;
+  logic                    skipped_idle;
+  logic                    lengthen;
+  logic                    shorten;
+
+  for (genvar tap = 0; tap < Taps; tap++) begin : g_tap_word
+    assign tap_word[tap] = '{
+            valid: tap_valid_q[tap],
+            sync: tap_sync_q[tap],
+            flit: tap_flit_q[tap]
+        };
+  end
+
+  // Delay line
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tap_valid_q <= '0;
+      tap_sync_q  <= '0;
+    end else begin
+      tap_valid_q <= {tap_valid_q[Taps-2:0], word_i.valid};
+      tap_sync_q  <= {tap_sync_q[Taps-2:0], word_i.sync};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    tap_flit_q[0] <= word_i.flit;
+    for (int tap = 1; tap < Taps; tap++) begin
+      tap_flit_q[tap] <= tap_flit_q[tap-1];
+    end
+  end
+
+  // Output tap
+  always_comb begin
+    early = word_i;
+    if (length_q != '0) early = tap_word[length_q-1'b1];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+      out_sync_q  <= 1'b0;
+    end else begin
+      out_valid_q <= early.valid;
+      out_sync_q  <= early.sync;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    out_flit_q <= early.flit;
+  end
+
+  assign out_o = (length_q == '0) ? tap_word[0] : '{
+          valid: out_valid_q,
+          sync: out_sync_q,
+          flit: out_flit_q
+      };
+  assign early_o = early;
+  assign empty_o = !(|tap_valid_q) && !(|tap_sync_q) && !out_valid_q && !out_sync_q;
+
+  // Length changes. Lengthening repeats the word about to be presented,
+  // shortening skips the one behind it.
+  always_comb begin
+    skipped_idle = !tap_valid_q[0] && !tap_sync_q[0];
+    if (length_q > 4'd1) begin
+      skipped_idle = !tap_valid_q[length_q-4'd2] && !tap_sync_q[length_q-4'd2];
+    end
+  end
+
+  assign lengthen = (adjust_q == AdjustLonger) && !early.valid && !early.sync;
+  assign shorten  = (adjust_q == AdjustShorter) && skipped_idle;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      length_q <= 4'd1;
+      adjust_q <= '0;
+    end else if (load_i) begin
+      length_q <= length_i;
+      adjust_q <= '0;
+    end else if (adjust_q == '0) begin
+      if ((adjust_i == AdjustLonger && length_q < LengthMax) ||
+          (adjust_i == AdjustShorter && length_q > '0)) begin
+        adjust_q <= adjust_i;
+      end
+    end else if (lengthen) begin
+      length_q <= length_q + 1'b1;
+      adjust_q <= '0;
+    end else if (shorten) begin
+      length_q <= length_q - 1'b1;
+      adjust_q <= '0;
+    end
+  end
+
+  assign length_o = length_q;
+
+  // Assertions
+  assert property (@(posedge clk_i) disable iff (!rst_ni) length_q <= LengthMax)
+  else $error("lny_meso_pad: pad past its length");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(word_i.valid && word_i.sync))
+  else $error("lny_meso_pad: word is both flit and sync");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (lengthen || shorten) |=> (length_q != $past(
+      length_q
+  )))
+  else $error("lny_meso_pad: length change lost");
+
+endmodule
