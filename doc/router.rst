@@ -1,0 +1,428 @@
+Switch
+======
+
+``lny_switch`` is the five-port switch of a tile. It sits between the four
+mesh links (ports N, E, S, W, numbered 0 to 3) and the network interface
+(port L, number 4). Every input port has a shared flit buffer, and every
+output is reached through a 5x5 crossbar with a registered output. Routing is
+lookahead: a head flit arrives with the port set and primary port that the
+upstream router looked up for this router, and this router looks up the same
+for the next one while the head is allocated. Flow control is credit based
+per VC, with a reserved share per VC and a shared pool.
+
+The unit is built from ``lny_in`` (one per input port), ``lny_route`` (the
+tables and lookups), ``lny_guard`` (the drop checks, one per input port),
+``lny_alloc`` with ``lny_vc_alloc`` and ``lny_sw_alloc`` (output state and
+arbitration), ``lny_xbar`` and ``lny_switch_regs`` (register decode). The
+register map is in :doc:`regs_router`.
+
+Ports
+-----
+
+All signals run on ``clk_i`` with the active-low asynchronous reset
+``rst_ni``. Arrays marked ``[4]`` are indexed by mesh port (N 0, E 1, S 2,
+W 3). Types come from ``lny_pkg``. The module has the type parameters
+``flit_t``, ``reg_req_t`` and ``reg_rsp_t``, which default to the package
+types.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - type
+     - meaning
+   * - ``tile_xy_i``
+     - in
+     - ``tile_xy_t``
+     - coordinates of this tile, held constant
+   * - ``mesh_max_i``
+     - in
+     - ``tile_xy_t``
+     - coordinates of the south-east tile, held constant
+   * - ``in_valid_i``, ``in_flit_i``
+     - in ``[4]``
+     - ``logic``, ``flit_t``
+     - a flit at the input boundary (link ``rx_valid_o``, ``rx_flit_o``)
+   * - ``out_valid_o``, ``out_flit_o``
+     - out ``[4]``
+     - ``logic``, ``flit_t``
+     - a flit at the output boundary (link ``tx_valid_i``, ``tx_flit_i``),
+       registered
+   * - ``out_ready_i``
+     - in ``[4]``
+     - ``logic``
+     - link ``tx_ready_o``. No flit is granted to the output in a cycle in
+       which it is low.
+   * - ``credit_out_o``
+     - out ``[4]``
+     - ``credit_t``
+     - a slot freed in this input buffer, at most one per cycle, registered
+   * - ``credit_in_i``
+     - in ``[4]``
+     - ``credit_t``
+     - a credit from downstream for this output
+   * - ``occupancy_o``
+     - out ``[4]``
+     - ``vc_occupancy_t``
+     - flits held per VC in this input buffer
+   * - ``reload_i``, ``reload_occupancy_i``
+     - in ``[4]``
+     - ``logic``, ``vc_occupancy_t``
+     - load the output credit state from the downstream occupancy
+   * - ``link_up_i``
+     - in ``[4]``
+     - ``logic``
+     - the link carries traffic. Low marks the neighbour dead.
+   * - ``inject_valid_i``, ``inject_flit_i``
+     - in
+     - ``logic``, ``flit_t``
+     - a flit from the NI into the local input
+   * - ``inject_credit_o``
+     - out
+     - ``credit_t``
+     - a slot freed in the local input buffer, registered
+   * - ``eject_valid_o``, ``eject_flit_o``
+     - out
+     - ``logic``, ``flit_t``
+     - a flit to the NI ejection buffer, registered
+   * - ``eject_credit_i``
+     - in
+     - ``credit_t``
+     - a slot freed in the NI ejection buffer
+   * - ``guard_error_valid_o``, ``guard_error_head_o``
+     - out
+     - ``logic``, ``head_t``
+     - the head of a dropped request, held until taken
+   * - ``guard_error_ready_i``
+     - in
+     - ``logic``
+     - the NI takes the head in a cycle where valid and ready are both high
+   * - ``bank_live_i``
+     - in
+     - ``logic [1:0]``
+     - table bank ``b`` is live, so it cannot be written
+   * - ``bank_released_i``
+     - in
+     - ``logic [1:0]``
+     - table bank ``b`` has been released after a commit's drain interval,
+       so a packet whose epoch names it is dropped. After reset no bank is
+       live or released. Both banks can then be written, and packets use
+       bank 0 until the first commit.
+   * - ``reg_req_i``, ``reg_rsp_o``
+     - in, out
+     - ``reg_req_t``, ``reg_rsp_t``
+     - register bus for ``RegRouterBase`` (0x0200 to 0x02FF) and
+       ``RegTableBase`` (0x1000 to 0x1FFF)
+   * - ``event_o``
+     - out ``[5]``
+     - ``log_event_t``
+     - one event port per input port (index = input port), valid for one
+       cycle per dropped packet
+
+Pipeline
+--------
+
+A best-effort flit takes three cycles from the input boundary to the output
+boundary. A flit with ``in_valid_i`` high in cycle t has ``out_valid_o`` (or
+``eject_valid_o``) high in cycle t+3 when nothing else competes for its VC,
+input or output. Each input port accepts one flit per cycle and each output
+sends one flit per cycle, on any mix of VCs, including a single VC carrying
+back-to-back single-flit packets.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - cycle
+     - work
+     - budget
+   * - input
+     - t
+     - Write the flit into the buffer. For the head at the front of its VC:
+       mask the port set, run the guard checks, choose the output and VC
+       class from the previous cycle's credit summary, and compare the
+       destination with the rectangles of the four neighbour tables.
+     - 1.2 ns
+   * - allocate
+     - t+1
+     - VC allocation and speculative switch allocation in parallel. Read the
+       buffer for the flit each input offers. Resolve the first matching
+       rectangle of the chosen output's table, or XY on a miss.
+     - 2.0 ns
+   * - traverse
+     - t+2
+     - Write the next-hop route into a head, set the output VC and move the
+       flit through the crossbar into the output register.
+     - 0.8 ns
+
+The buffer is written in the input stage and read in the allocate stage, so a
+flit that arrives in an empty VC is offered for allocation in the next cycle.
+Its control information (head and tail bits and the routing fields) goes
+straight from ``in_flit_i`` to the input-stage logic. The data always passes
+through the buffer.
+
+Each input runs the input-stage work for one head per cycle. A head is
+eligible when it is at the front of its VC, or second behind a flit that ends
+a packet. The second position lets a VC carry one single-flit packet per cycle.
+A head that loses allocation keeps its choice and requests again, and it is
+re-evaluated with fresh credits in any cycle where the input has no new head
+to process. A choice is always used together with the lookup made for it, so
+the route written into a head always belongs to the output it leaves on.
+
+Injection adds one cycle before the local input boundary. A flit with
+``inject_valid_i`` high in cycle t enters the local input in cycle t+1 and
+leaves in cycle t+4. In that cycle the switch looks up its own table (table 4)
+and writes the route for this router into every head.
+
+Buffer and credits
+------------------
+
+Each input port has a buffer of ``BufferFlits`` flits (64 large, 32 small)
+shared by all VCs. Flits are stored in a 1R1W RAM through ``lny_ram``, and a
+free list (a FIFO of slot indices, full at reset) hands out slots without
+search. Each VC keeps its flits as a linked list of slots. The buffer takes
+any mix of VCs up to its size. It relies on the upstream sender to respect
+the reservation rule below, and an assertion fires on a flit arriving with
+no free slot.
+
+Output credit state is kept per output and VC. For a mesh output, ``occ[w]``
+counts the flits sent on VC ``w`` and not yet credited, ``res[w]`` is the
+reservation register of VC ``w`` and ``shared`` counts the flits held beyond
+their reservation. The shared pool size is ``BufferFlits`` minus the sum of
+all ``res`` (50 large, 22 small at reset). A flit may be sent on VC ``w`` when
+
+* ``occ[w] < res[w]`` (it takes a reserved slot), or
+* ``shared < BufferFlits - sum(res)`` (it takes a shared slot).
+
+On a send, ``shared`` grows by one if ``occ[w] >= res[w]`` before the send.
+On a credit, ``shared`` shrinks by one if ``occ[w] > res[w]`` before the
+credit. A send and a credit on the same VC in one cycle leave both counts
+unchanged. A credit is counted in the cycle ``credit_in_i.valid`` is high,
+and a send in the allocate stage of the flit.
+
+The reservation registers are one set for the whole switch. The same values
+define what this router assumes of every downstream buffer, so software must
+program every router alike. They may only be changed while no traffic is in
+flight. Reset gives two flits per VC.
+
+The local output has no shared pool. Each VC may hold ``NiEjectDepth`` (4)
+flits in the NI, and ``eject_credit_i`` returns them one at a time.
+
+The local input is accounted by the NI. The switch only requires that the
+NI never has more than ``BufferFlits`` flits outstanding in total.
+
+A slot is freed when its flit leaves the buffer, either through the crossbar
+or as part of a dropped packet. At most one flit leaves an input per cycle,
+and its credit appears on ``credit_out_o`` (``inject_credit_o`` for the
+local input) in the next cycle with the VC of the flit. ``occupancy_o[p][v]``
+is the number of flits of VC ``v`` in the buffer, and it drops in the same
+cycle the credit is presented.
+
+``reload_i`` sets ``occ[w]`` of that output to ``reload_occupancy_i[w]`` and
+recomputes ``shared`` as the sum of ``max(0, occ[w] - res[w])``. A flit
+granted to that output in the same cycle is added on top. A credit in the
+same cycle is ignored.
+
+VCs
+---
+
+VC numbers follow ``lny_pkg``. Large: 0 request A0, 1 request A1, 2 request
+escape, 3 response A0, 4 response A1, 5 response escape, 6 scheduled. Small:
+0 request A0, 1 request escape, 2 response A0, 3 response escape, 4
+scheduled. A packet keeps its class at every hop. The scheduled VC is treated
+as a best-effort VC with its own credits. Every flit on it is a packet of its
+own, whatever its tail bit, and it always leaves on the scheduled VC of the
+primary port.
+
+Routing
+-------
+
+A head carries ``route`` (``port_set`` and ``primary``) for the router it is
+arriving at. On arrival the port set is masked with the dead mask, and the
+input port itself is removed because U-turns are never taken.
+
+The dead mask has a bit per mesh port. A port is dead when its software bit
+is set (``DEAD_MASK``), when ``link_up_i`` is low, or when the port leads off
+the mesh: N when ``tile_xy_i.y`` is 0, E when ``tile_xy_i.x`` equals
+``mesh_max_i.x``, S when ``tile_xy_i.y`` equals ``mesh_max_i.y``, and W when
+``tile_xy_i.x`` is 0. L is never dead.
+
+The output and VC class are chosen as follows, for a packet that passed the
+guard:
+
+#. A packet that arrived on an escape VC, an ordered request
+   (``head.ordered``) and a scheduled flit use only the primary port. The
+   first two take the escape VC of their class, the third the scheduled VC.
+#. Any other packet is adaptive. The candidates are the ports of the masked
+   set that have an adaptive VC of the packet's class that is free (not held
+   by a packet) and has a credit. Among them the port with the largest
+   credit level wins, and on a tie the primary port if it is tied, else the
+   lowest port number. The credit level of a port and class is the shared
+   pool space plus the unused reservations of that class's adaptive VCs,
+   saturated at 15 (for L, the NI credits of those VCs).
+#. When no port of the set has a free adaptive VC with a credit, the packet
+   falls back to the escape VC of its class on the primary port, if that VC
+   is free, has a credit and the primary port is alive.
+#. When neither is available the packet waits on the best adaptive port by
+   the rule in step 2 and is re-evaluated later.
+
+The choice uses the credit summary registered in the previous cycle. The
+specific output VC is picked in the allocate stage: the escape or scheduled
+VC, or for the adaptive class the lowest-numbered free adaptive VC of the
+class with a credit.
+
+The router does not check that the ports of a set lie on a minimal path.
+The table builder puts only such ports into a set and keeps the primary port
+inside the set and inside the turn mask.
+
+Tables
+~~~~~~
+
+The switch holds ten tables, five per bank. Table 0 to 3 is the exception
+table of the neighbour on side N, E, S, W, and table 4 is the switch's own
+table, used only for injected packets. Each table has ``RectCount`` entries
+(32 large, 8 small). An entry is a destination rectangle with inclusive
+bounds, a port set and a primary port, all valid at the router that owns the
+table, and a valid bit. The entry layout is in :doc:`regs_router`.
+
+A lookup for output ``o`` uses table ``o`` of the bank named by the packet's
+epoch bit. The valid entry with the lowest index whose rectangle contains the
+destination (``x_lo <= x <= x_hi`` and ``y_lo <= y <= y_hi``) gives the route.
+On a miss the route is XY for the neighbour's coordinates: the port set holds
+only ``xy_port(neighbour, dst)`` and that port is the primary. The neighbour
+of port N is (x, y-1), of E (x+1, y), of S (x, y+1) and of W (x-1, y). For
+the own table the miss uses this tile's coordinates. A head leaving on L keeps
+its route unchanged.
+
+Example: a tile at (3, 2) sends a head east to (4, 2), destination (6, 5).
+With table 1 empty the new route is port set E only, primary E, because (6,
+5) is east of (4, 2). If entry 0 of table 1 held x 5 to 7, y 4 to 6, port set
+{E, S}, primary S, the route would be that set and primary.
+
+The rectangles are compared in the input stage against all four neighbour
+tables at once, and the first match for the chosen output is resolved in the
+allocate stage. Tables are flops. Only a bank that is not live can be
+written.
+
+Guard
+-----
+
+The guard checks a head when it is processed in the input stage. The first
+rule that applies drops the packet:
+
+.. list-table::
+   :header-rows: 1
+
+   * - order
+     - rule
+     - event reason
+   * - 1
+     - ``bank_released_i[head.epoch]`` is high
+     - ``EVENT_RELEASED_BANK``
+   * - 2
+     - the input is a mesh port and ``primary`` equals it (a U-turn)
+     - ``EVENT_TURN_DENIED``
+   * - 3
+     - the packet arrived on an escape VC from a mesh port, and the turn
+       from that input to ``primary`` is set in the turn mask of its class
+     - ``EVENT_TURN_DENIED``
+   * - 4
+     - the packet uses only the primary port (escape VC, ordered or
+       scheduled) and the primary port is dead
+     - ``EVENT_DEAD_OUTPUT``
+   * - 5
+     - the masked port set is empty
+     - ``EVENT_EMPTY_SET``
+
+The turn mask has one bit per (input, output) pair of mesh ports, bit
+``4 * input + output``. A set bit forbids the turn on escape-to-escape hops.
+Entering the escape VC from an adaptive VC is always legal, and the local
+port never takes part in a turn. The reset value 0x0A0A forbids the XY
+turns from a Y direction to an X direction: a packet arriving on N or S may
+not leave on E or W.
+
+Examples with the reset turn mask:
+
+* A request arrives on input N on the request escape VC with primary E. Rule
+  3 drops it, and it is answered with an error response.
+* The same request arrives on request A0. No rule applies. If the adaptive
+  VCs at E are busy it falls back to the escape VC at E.
+* A response arrives on input W on the response escape VC with primary S.
+  The turn is allowed (X to Y).
+* A write (ordered) arrives with primary W while the W link is down. Rule 4
+  drops it.
+
+A dropped packet is removed from the buffer flit by flit as each flit
+reaches the front of its VC, up to and including the flit that ends it
+(tail or poisoned tail). Each removed flit returns its credit like a flit
+that left. Dropping the head also raises an event on ``event_o`` of that
+input with the reason, the input port, the input VC and the head's
+``head_base_t``. When the packet is a request (``kind`` below 8) and the
+reason is not ``EVENT_RELEASED_BANK``, the whole head is also passed to the
+NI on ``guard_error_head_o``. Each input has one holding register for that
+head. A head that must be passed on while its input's register is still
+full stays at the front of its VC until the register empties.
+
+Zero-load drop timing, for a head arriving at an input in cycle t on an
+empty VC: the head leaves the buffer in t+1, its credit is presented in t+2,
+``event_o`` is valid in t+3, and ``guard_error_valid_o`` rises in t+4 when no
+earlier head is waiting. The five holding registers are served round robin
+into one output register, which is held until ``guard_error_ready_i``.
+
+Poisoned tails
+--------------
+
+A flit with head and tail set that arrives on a best-effort VC while a packet
+is open on that VC is a poisoned tail. It ends the open packet like a tail,
+is forwarded with both bits still set and with its route untouched, and is
+never taken as a new head. The same rule applies at the injection stage.
+
+Allocation
+----------
+
+A head that passed the guard requests VC allocation for one output VC and,
+at the same time, the switch speculatively. A flit of a packet that already
+holds an output VC requests the switch non-speculatively.
+
+VC allocation is separable, input first. Each head names one output VC (see
+Routing), which must be free and have a credit. Each output VC then grants
+one requesting head round robin. A granted head holds the output VC until
+the flit that ends its packet has passed the allocate stage.
+
+Switch allocation is separable, input first. Each input picks one VC among
+those that can move a flit this cycle, then each output picks one input. In
+both arbiters non-speculative requests win over speculative ones, and among
+the remaining requests those whose age flag is set are served first, round
+robin otherwise. A speculative grant is used only if the same head won VC
+allocation in that cycle. When a head wins VC allocation but not the switch,
+it keeps the VC and requests the switch non-speculatively next cycle.
+
+A flit requests an output only when its output VC has a credit and
+``out_ready_i`` of that output is high. Removing a dropped flit also takes
+the input's one departure per cycle and wins the input arbiter like a
+non-speculative request.
+
+The age flag of an input VC is set when its front flit has been waiting for
+at least ``AGE_LIMIT`` cycles with a request. The counter saturates at 255,
+restarts when the flit leaves, and the flag is registered, so it follows the
+counter by one cycle.
+
+Ordering
+--------
+
+Flits of one packet leave in order on one output VC, and packets on one
+input VC that go to one output VC leave in arrival order. An ordered request
+uses only the escape VC on the primary port of each hop, so ordered requests
+between two tiles that enter on the same VC and use the same epoch keep their
+order end to end. The NI must therefore inject ordered requests on the
+request escape VC. Adaptive packets may be delivered in any order.
+
+Reset
+-----
+
+Reset empties every buffer and queue, fills every free list, clears every
+output VC, sets every output's ``occ`` and ``shared`` to zero, invalidates
+every table entry, and loads the register reset values. No flit, credit,
+event or error head is presented in the first cycle after reset. An
+injected flit presented in the first cycle after reset is accepted.

@@ -1,0 +1,213 @@
+// Lookahead routing tables and lookups
+//
+// We keep ten rectangle tables in flops: per bank, the exception tables of
+// the four neighbours and our own table. Each input compares its head's
+// destination against all four neighbour tables in the input stage, and in
+// the allocate stage the first match of the chosen output's table gives the
+// next router's route, or XY for the neighbour on a miss. Injected heads get
+// a full lookup of the own table in the injection cycle.
+
+module lny_route
+  import lny_pkg::*;
+#(
+    localparam int TableBits = 3
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input tile_xy_t tile_xy_i,
+
+    // Register access
+    input  logic                      table_write_i,
+    input  logic                      table_bank_i,
+    input  logic      [TableBits-1:0] table_select_i,
+    input  logic      [ RectBits-1:0] table_entry_i,
+    input  logic                      table_word_i,
+    // The upper bit of each coordinate byte and the unused bits of word 1
+    // are not stored.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  reg_data_t                 table_wdata_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output reg_data_t                 table_rdata_o,
+
+    // Input stage compare
+    input tile_xy_t [PortCount-1:0] lookup_dst_i,
+    input logic     [PortCount-1:0] lookup_epoch_i,
+
+    // Allocate stage resolve
+    input  port_e  [PortCount-1:0] resolve_port_i,
+    output route_t [PortCount-1:0] route_o,
+
+    // Injection
+    input  tile_xy_t inject_dst_i,
+    input  logic     inject_epoch_i,
+    output route_t   inject_route_o
+);
+
+  localparam int Tables = PortCount;
+  localparam int Banks = 2;
+  localparam int FieldBits = 8;
+
+  typedef struct packed {
+    logic   valid;
+    coord_t x_lo;
+    coord_t x_hi;
+    coord_t y_lo;
+    coord_t y_hi;
+  } rect_t;
+
+  typedef struct packed {
+    rect_t  rect;
+    route_t route;
+  } entry_t;
+
+  typedef logic [RectCount-1:0] match_t;
+
+  entry_t                                  tables_q[Banks][Tables][RectCount];
+
+  match_t   [PortCount-1:0][MeshPorts-1:0] match;
+  match_t   [PortCount-1:0][MeshPorts-1:0] match_q;
+  tile_xy_t [PortCount-1:0]                dst_q;
+  logic     [PortCount-1:0]                epoch_q;
+
+  function automatic logic in_rect(rect_t rect, tile_xy_t dst);
+    return rect.valid && (dst.x >= rect.x_lo) && (dst.x <= rect.x_hi) && (dst.y >= rect.y_lo) &&
+        (dst.y <= rect.y_hi);
+  endfunction
+
+  function automatic match_t first_set(match_t bits);
+    return bits & (~bits + match_t'(1));
+  endfunction
+
+  function automatic route_t xy_route(tile_xy_t here, tile_xy_t dst);
+    route_t route;
+    route.primary  = xy_port(here, dst);
+    route.port_set = port_set_t'(1) << route.primary;
+    return route;
+  endfunction
+
+  // Table writes
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int bank = 0; bank < Banks; bank++) begin
+        for (int table_index = 0; table_index < Tables; table_index++) begin
+          for (int entry = 0; entry < RectCount; entry++) begin
+            tables_q[bank][table_index][entry] <= '0;
+          end
+        end
+      end
+    end else if (table_write_i) begin
+      if (table_word_i == 1'b0) begin
+        tables_q[table_bank_i][table_select_i][table_entry_i].rect.x_lo <=
+            table_wdata_i[0*FieldBits+:CoordBits];
+        tables_q[table_bank_i][table_select_i][table_entry_i].rect.x_hi <=
+            table_wdata_i[1*FieldBits+:CoordBits];
+        tables_q[table_bank_i][table_select_i][table_entry_i].rect.y_lo <=
+            table_wdata_i[2*FieldBits+:CoordBits];
+        tables_q[table_bank_i][table_select_i][table_entry_i].rect.y_hi <=
+            table_wdata_i[3*FieldBits+:CoordBits];
+      end else begin
+        tables_q[table_bank_i][table_select_i][table_entry_i].route.port_set <=
+            table_wdata_i[PortCount-1:0];
+        tables_q[table_bank_i][table_select_i][table_entry_i].route.primary <= port_e'(table_wdata_i[10:8]);
+        tables_q[table_bank_i][table_select_i][table_entry_i].rect.valid <= table_wdata_i[31];
+      end
+    end
+  end
+
+  // Register read
+  always_comb begin
+    entry_t entry;
+    entry = tables_q[table_bank_i][table_select_i][table_entry_i];
+    table_rdata_o = '0;
+    if (table_word_i == 1'b0) begin
+      table_rdata_o[0*FieldBits+:CoordBits] = entry.rect.x_lo;
+      table_rdata_o[1*FieldBits+:CoordBits] = entry.rect.x_hi;
+      table_rdata_o[2*FieldBits+:CoordBits] = entry.rect.y_lo;
+      table_rdata_o[3*FieldBits+:CoordBits] = entry.rect.y_hi;
+    end else begin
+      table_rdata_o[PortCount-1:0] = entry.route.port_set;
+      table_rdata_o[10:8] = entry.route.primary;
+      table_rdata_o[31] = entry.rect.valid;
+    end
+  end
+
+  // Input stage compare against every neighbour table
+  for (genvar port = 0; port < PortCount; port++) begin : g_compare
+    for (genvar side = 0; side < MeshPorts; side++) begin : g_side
+      for (genvar entry = 0; entry < RectCount; entry++) begin : g_entry
+        assign match[port][side][entry] = in_rect(
+            tables_q[lookup_epoch_i[port]][side][entry].rect, lookup_dst_i[port]
+        );
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      match_q <= '0;
+      dst_q   <= '0;
+      epoch_q <= '0;
+    end else begin
+      match_q <= match;
+      dst_q   <= lookup_dst_i;
+      epoch_q <= lookup_epoch_i;
+    end
+  end
+
+  // Allocate stage resolve. L keeps the incoming route, so its result is
+  // never used and we return the XY route to keep the mux small.
+  for (genvar port = 0; port < PortCount; port++) begin : g_resolve
+    match_t   hit;
+    match_t   first;
+    tile_xy_t neighbour;
+    route_t   table_route;
+
+    assign hit = (resolve_port_i[port] == PORT_L) ? '0 : match_q[port][resolve_port_i[port]];
+    assign first = first_set(hit);
+    assign neighbour = neighbour_xy(tile_xy_i, resolve_port_i[port]);
+
+    always_comb begin
+      table_route = '0;
+      for (int entry = 0; entry < RectCount; entry++) begin
+        if (first[entry]) begin
+          table_route |= tables_q[epoch_q[port]][resolve_port_i[port]][entry].route;
+        end
+      end
+    end
+
+    assign route_o[port] = (|hit) ? table_route : xy_route(neighbour, dst_q[port]);
+  end
+
+  // Injection lookup in the own table
+  match_t inject_hit;
+  match_t inject_first;
+  route_t inject_table_route;
+
+  for (genvar entry = 0; entry < RectCount; entry++) begin : g_inject
+    assign inject_hit[entry] = in_rect(tables_q[inject_epoch_i][PORT_L][entry].rect, inject_dst_i);
+  end
+
+  assign inject_first = first_set(inject_hit);
+
+  always_comb begin
+    inject_table_route = '0;
+    for (int entry = 0; entry < RectCount; entry++) begin
+      if (inject_first[entry]) begin
+        inject_table_route |= tables_q[inject_epoch_i][PORT_L][entry].route;
+      end
+    end
+  end
+
+  assign inject_route_o = (|inject_hit) ? inject_table_route : xy_route(tile_xy_i, inject_dst_i);
+
+  // Assertions
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(table_write_i && (int'(table_select_i) >= Tables)))
+  else $error("lny_route: write to table %0d", table_select_i);
+
+  for (genvar port = 0; port < PortCount; port++) begin : g_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(g_resolve[port].first))
+    else $error("lny_route: first match not one-hot");
+  end
+
+endmodule

@@ -1,0 +1,375 @@
+// Five-port switch: input buffers, lookahead routing, guard, allocators and
+// crossbar
+//
+// Mesh ports 0 to 3 connect to the links and port 4 to the NI. Injected
+// flits take one extra cycle here, in which heads get the route for this
+// router from the own table. Dropped request heads from the five inputs are
+// served round robin into one holding register for the NI.
+
+module lny_switch
+  import lny_pkg::*;
+#(
+    parameter type flit_t    = lny_pkg::flit_t,
+    parameter type reg_req_t = lny_pkg::reg_req_t,
+    parameter type reg_rsp_t = lny_pkg::reg_rsp_t
+) (
+    input logic     clk_i,
+    input logic     rst_ni,
+    input tile_xy_t tile_xy_i,
+    input tile_xy_t mesh_max_i,
+
+    // Mesh ports
+    input  logic          [MeshPorts-1:0] in_valid_i,
+    input  flit_t         [MeshPorts-1:0] in_flit_i,
+    output logic          [MeshPorts-1:0] out_valid_o,
+    output flit_t         [MeshPorts-1:0] out_flit_o,
+    input  logic          [MeshPorts-1:0] out_ready_i,
+    output credit_t       [MeshPorts-1:0] credit_out_o,
+    input  credit_t       [MeshPorts-1:0] credit_in_i,
+    output vc_occupancy_t [MeshPorts-1:0] occupancy_o,
+    input  logic          [MeshPorts-1:0] reload_i,
+    input  vc_occupancy_t [MeshPorts-1:0] reload_occupancy_i,
+    input  logic          [MeshPorts-1:0] link_up_i,
+
+    // Local port
+    input  logic    inject_valid_i,
+    input  flit_t   inject_flit_i,
+    output credit_t inject_credit_o,
+    output logic    eject_valid_o,
+    output flit_t   eject_flit_o,
+    input  credit_t eject_credit_i,
+
+    // Dropped requests
+    output logic  guard_error_valid_o,
+    output head_t guard_error_head_o,
+    input  logic  guard_error_ready_i,
+
+    input logic [1:0] bank_live_i,
+    input logic [1:0] bank_released_i,
+
+    input  reg_req_t                   reg_req_i,
+    output reg_rsp_t                   reg_rsp_o,
+    output log_event_t [PortCount-1:0] event_o
+);
+
+  localparam int LevelBits = 4;
+  localparam int ClassCount = 2;
+  localparam int TurnBits = MeshPorts * MeshPorts;
+  localparam int TableBits = 3;
+  localparam int RouteBits = $bits(route_t);
+
+  // Configuration
+  occupancy_t    [   VcCount-1:0]                               reservation;
+  occupancy_t                                                   shared_size;
+  logic          [  TurnBits-1:0]                               turn_mask_request;
+  logic          [  TurnBits-1:0]                               turn_mask_response;
+  logic          [ MeshPorts-1:0]                               dead_software;
+  logic          [ MeshPorts-1:0]                               absent;
+  logic          [ MeshPorts-1:0]                               dead;
+  logic          [           7:0]                               age_limit;
+
+  logic                                                         table_write;
+  logic                                                         table_bank;
+  logic          [ TableBits-1:0]                               table_select;
+  logic          [  RectBits-1:0]                               table_entry;
+  logic                                                         table_word;
+  reg_data_t                                                    table_wdata;
+  reg_data_t                                                    table_rdata;
+
+  // Injection stage
+  logic                                                         inject_valid_q;
+  flit_t                                                        inject_flit_q;
+  logic          [   VcCount-1:0]                               inject_open_q;
+  logic                                                         inject_first;
+  logic                                                         inject_last;
+  // Only the destination and epoch of an injected head are needed here
+  /* verilator lint_off UNUSEDSIGNAL */
+  head_t                                                        inject_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  route_t                                                       inject_route;
+  flit_t                                                        inject_routed;
+
+  // Inputs
+  logic          [ PortCount-1:0]                               port_valid;
+  flit_t         [ PortCount-1:0]                               port_flit;
+  credit_t       [ PortCount-1:0]                               port_credit;
+  // The NI keeps its own account of the local input, so this occupancy is
+  // not sent anywhere
+  /* verilator lint_off UNUSEDSIGNAL */
+  vc_occupancy_t [ PortCount-1:0]                               port_occupancy;
+  /* verilator lint_on UNUSEDSIGNAL */
+  tile_xy_t      [ PortCount-1:0]                               lookup_dst;
+  logic          [ PortCount-1:0]                               lookup_epoch;
+  port_e         [ PortCount-1:0]                               resolve_port;
+  route_t        [ PortCount-1:0]                               next_route;
+
+  // Allocation
+  logic          [ PortCount-1:0][  VcCount-1:0]                req_valid;
+  logic          [ PortCount-1:0][  VcCount-1:0]                req_spec;
+  logic          [ PortCount-1:0][  VcCount-1:0]                req_escape;
+  port_e         [ PortCount-1:0][  VcCount-1:0]                req_port;
+  vc_t           [ PortCount-1:0][  VcCount-1:0]                req_out_vc;
+  logic          [ PortCount-1:0][  VcCount-1:0]                req_last;
+  logic          [ PortCount-1:0][  VcCount-1:0]                req_drop;
+  logic          [ PortCount-1:0][  VcCount-1:0]                req_aged;
+  logic          [ PortCount-1:0]                               pick_valid;
+  vc_t           [ PortCount-1:0]                               pick_vc;
+  logic          [ PortCount-1:0]                               grant;
+  logic          [ PortCount-1:0][  VcCount-1:0]                va_grant;
+  vc_t           [ PortCount-1:0][  VcCount-1:0]                va_out_vc;
+  logic          [ClassCount-1:0][PortCount-1:0]                adaptive_free;
+  logic          [ClassCount-1:0][PortCount-1:0]                escape_free;
+  logic          [ClassCount-1:0][PortCount-1:0][LevelBits-1:0] level;
+  logic          [ PortCount-1:0]                               out_ready;
+  credit_t       [ PortCount-1:0]                               credit_in;
+
+  // Traverse
+  logic          [ PortCount-1:0]                               trav_valid;
+  port_e         [ PortCount-1:0]                               trav_port;
+  flit_t         [ PortCount-1:0]                               trav_flit;
+  logic          [ PortCount-1:0]                               xbar_valid;
+  flit_t         [ PortCount-1:0]                               xbar_flit;
+
+  // Dropped requests
+  logic          [ PortCount-1:0]                               error_valid;
+  head_t         [ PortCount-1:0]                               error_head;
+  logic          [ PortCount-1:0]                               error_take;
+  logic                                                         error_any;
+  logic                                                         error_valid_q;
+  head_t                                                        error_head_q;
+
+  // Dead neighbours: software, link down, or off the mesh
+  // W, S, E, N
+  assign absent = {
+    tile_xy_i.x == '0, tile_xy_i.y == mesh_max_i.y, tile_xy_i.x == mesh_max_i.x, tile_xy_i.y == '0
+  };
+  assign dead = dead_software | ~link_up_i | absent;
+
+  lny_switch_regs #(
+      .reg_req_t(reg_req_t),
+      .reg_rsp_t(reg_rsp_t)
+  ) u_regs (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .reg_req_i           (reg_req_i),
+      .reg_rsp_o           (reg_rsp_o),
+      .bank_live_i         (bank_live_i),
+      .dead_status_i       (dead),
+      .reservation_o       (reservation),
+      .shared_size_o       (shared_size),
+      .turn_mask_request_o (turn_mask_request),
+      .turn_mask_response_o(turn_mask_response),
+      .dead_mask_o         (dead_software),
+      .age_limit_o         (age_limit),
+      .table_write_o       (table_write),
+      .table_bank_o        (table_bank),
+      .table_select_o      (table_select),
+      .table_entry_o       (table_entry),
+      .table_word_o        (table_word),
+      .table_wdata_o       (table_wdata),
+      .table_rdata_i       (table_rdata)
+  );
+
+  // Injection: heads take this router's route from the own table
+  assign inject_head = unpack_head(inject_flit_i.data);
+  assign inject_first = vc_is_sched(
+      inject_flit_i.vc
+  ) || (inject_flit_i.head && !inject_open_q[inject_flit_i.vc]);
+  assign inject_last = vc_is_sched(
+      inject_flit_i.vc
+  ) || inject_flit_i.tail || (inject_flit_i.head && inject_open_q[inject_flit_i.vc]);
+
+  always_comb begin
+    inject_routed = inject_flit_i;
+    if (inject_first) inject_routed.data[RouteBits-1:0] = inject_route;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inject_valid_q <= 1'b0;
+      inject_open_q  <= '0;
+    end else begin
+      inject_valid_q <= inject_valid_i;
+      if (inject_valid_i && !vc_is_sched(inject_flit_i.vc)) begin
+        inject_open_q[inject_flit_i.vc] <= !inject_last && (inject_first ||
+            inject_open_q[inject_flit_i.vc]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (inject_valid_i) inject_flit_q <= inject_routed;
+  end
+
+  // Routing tables
+  lny_route u_route (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .tile_xy_i     (tile_xy_i),
+      .table_write_i (table_write),
+      .table_bank_i  (table_bank),
+      .table_select_i(table_select),
+      .table_entry_i (table_entry),
+      .table_word_i  (table_word),
+      .table_wdata_i (table_wdata),
+      .table_rdata_o (table_rdata),
+      .lookup_dst_i  (lookup_dst),
+      .lookup_epoch_i(lookup_epoch),
+      .resolve_port_i(resolve_port),
+      .route_o       (next_route),
+      .inject_dst_i  (inject_head.base.dst),
+      .inject_epoch_i(inject_head.base.epoch),
+      .inject_route_o(inject_route)
+  );
+
+  // Input ports
+  assign port_valid = {inject_valid_q, in_valid_i};
+  assign port_flit[MeshPorts-1:0] = in_flit_i;
+  assign port_flit[PORT_L] = inject_flit_q;
+
+  for (genvar port = 0; port < PortCount; port++) begin : g_in
+    lny_in #(
+        .InPort(port),
+        .flit_t(flit_t)
+    ) u_in (
+        .clk_i               (clk_i),
+        .rst_ni              (rst_ni),
+        .in_valid_i          (port_valid[port]),
+        .in_flit_i           (port_flit[port]),
+        .credit_o            (port_credit[port]),
+        .occupancy_o         (port_occupancy[port]),
+        .dead_i              (dead),
+        .bank_released_i     (bank_released_i),
+        .turn_mask_request_i (turn_mask_request),
+        .turn_mask_response_i(turn_mask_response),
+        .age_limit_i         (age_limit),
+        .adaptive_free_i     (adaptive_free),
+        .escape_free_i       (escape_free),
+        .level_i             (level),
+        .lookup_dst_o        (lookup_dst[port]),
+        .lookup_epoch_o      (lookup_epoch[port]),
+        .resolve_port_o      (resolve_port[port]),
+        .route_i             (next_route[port]),
+        .req_valid_o         (req_valid[port]),
+        .req_spec_o          (req_spec[port]),
+        .req_escape_o        (req_escape[port]),
+        .req_port_o          (req_port[port]),
+        .req_out_vc_o        (req_out_vc[port]),
+        .req_last_o          (req_last[port]),
+        .req_drop_o          (req_drop[port]),
+        .req_aged_o          (req_aged[port]),
+        .pick_valid_i        (pick_valid[port]),
+        .pick_vc_i           (pick_vc[port]),
+        .grant_i             (grant[port]),
+        .va_grant_i          (va_grant[port]),
+        .va_out_vc_i         (va_out_vc[port]),
+        .trav_valid_o        (trav_valid[port]),
+        .trav_port_o         (trav_port[port]),
+        .trav_flit_o         (trav_flit[port]),
+        .event_o             (event_o[port]),
+        .error_valid_o       (error_valid[port]),
+        .error_head_o        (error_head[port]),
+        .error_take_i        (error_take[port])
+    );
+  end
+
+  assign credit_out_o             = port_credit[MeshPorts-1:0];
+  assign inject_credit_o          = port_credit[PORT_L];
+  assign occupancy_o              = port_occupancy[MeshPorts-1:0];
+
+  // Allocation
+  assign out_ready                = {1'b1, out_ready_i};
+  assign credit_in[MeshPorts-1:0] = credit_in_i;
+  assign credit_in[PORT_L]        = eject_credit_i;
+
+  lny_alloc u_alloc (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .reservation_i     (reservation),
+      .shared_size_i     (shared_size),
+      .out_ready_i       (out_ready),
+      .credit_i          (credit_in),
+      .reload_i          (reload_i),
+      .reload_occupancy_i(reload_occupancy_i),
+      .req_valid_i       (req_valid),
+      .req_spec_i        (req_spec),
+      .req_escape_i      (req_escape),
+      .req_port_i        (req_port),
+      .req_out_vc_i      (req_out_vc),
+      .req_last_i        (req_last),
+      .req_drop_i        (req_drop),
+      .req_aged_i        (req_aged),
+      .pick_valid_o      (pick_valid),
+      .pick_vc_o         (pick_vc),
+      .grant_o           (grant),
+      .va_grant_o        (va_grant),
+      .va_out_vc_o       (va_out_vc),
+      .adaptive_free_o   (adaptive_free),
+      .escape_free_o     (escape_free),
+      .level_o           (level)
+  );
+
+  // Crossbar
+  lny_xbar #(
+      .flit_t(flit_t)
+  ) u_xbar (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (trav_valid),
+      .in_port_i  (trav_port),
+      .in_flit_i  (trav_flit),
+      .out_valid_o(xbar_valid),
+      .out_flit_o (xbar_flit)
+  );
+
+  assign out_valid_o   = xbar_valid[MeshPorts-1:0];
+  assign out_flit_o    = xbar_flit[MeshPorts-1:0];
+  assign eject_valid_o = xbar_valid[PORT_L];
+  assign eject_flit_o  = xbar_flit[PORT_L];
+
+  // Dropped request heads to the NI
+  lny_rr_arb #(
+      .Count(PortCount)
+  ) u_error_arb (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .request_i (error_valid & {PortCount{!error_valid_q}}),
+      .priority_i('0),
+      .advance_i (1'b1),
+      .grant_o   (error_take),
+      .granted_o (error_any)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_valid_q <= 1'b0;
+      error_head_q  <= '0;
+    end else if (error_any) begin
+      error_valid_q <= 1'b1;
+      for (int port = 0; port < PortCount; port++) begin
+        if (error_take[port]) error_head_q <= error_head[port];
+      end
+    end else if (guard_error_ready_i) begin
+      error_valid_q <= 1'b0;
+    end
+  end
+
+  assign guard_error_valid_o = error_valid_q;
+  assign guard_error_head_o  = error_head_q;
+
+  // Assertions
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (guard_error_valid_o && !guard_error_ready_i) |=> (guard_error_valid_o &&
+      $stable(
+      guard_error_head_o
+  )))
+  else $error("lny_switch: error head changed before it was taken");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (out_valid_o & absent) == '0)
+  else $error("lny_switch: flit sent off the mesh");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      inject_valid_i |-> (int'(inject_flit_i.vc) < VcCount))
+  else $error("lny_switch: injected flit on VC %0d", inject_flit_i.vc);
+
+endmodule

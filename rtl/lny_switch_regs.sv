@@ -1,0 +1,212 @@
+// Switch register block and routing-table access
+
+module lny_switch_regs
+  import lny_pkg::*;
+#(
+    parameter  type reg_req_t = lny_pkg::reg_req_t,
+    parameter  type reg_rsp_t = lny_pkg::reg_rsp_t,
+    localparam int  TurnBits  = MeshPorts * MeshPorts,
+    localparam int  TableBits = 3
+) (
+    input  logic     clk_i,
+    input  logic     rst_ni,
+    input  reg_req_t reg_req_i,
+    output reg_rsp_t reg_rsp_o,
+
+    input logic [          1:0] bank_live_i,
+    input logic [MeshPorts-1:0] dead_status_i,
+
+    output occupancy_t [  VcCount-1:0] reservation_o,
+    output occupancy_t                 shared_size_o,
+    output logic       [ TurnBits-1:0] turn_mask_request_o,
+    output logic       [ TurnBits-1:0] turn_mask_response_o,
+    output logic       [MeshPorts-1:0] dead_mask_o,
+    output logic       [          7:0] age_limit_o,
+
+    output logic                      table_write_o,
+    output logic                      table_bank_o,
+    output logic      [TableBits-1:0] table_select_o,
+    output logic      [ RectBits-1:0] table_entry_o,
+    output logic                      table_word_o,
+    output reg_data_t                 table_wdata_o,
+    input  reg_data_t                 table_rdata_i
+);
+
+  // Word offsets in the router block
+  // Reservations take offsets 0 to VcCount-1
+  localparam logic [7:0] OffsetTurnRequest = 8'h08;
+  localparam logic [7:0] OffsetTurnResponse = 8'h09;
+  localparam logic [7:0] OffsetDeadMask = 8'h0A;
+  localparam logic [7:0] OffsetAgeLimit = 8'h0B;
+  localparam logic [7:0] OffsetPortStatus = 8'h0C;
+  localparam logic [7:0] OffsetSharedSize = 8'h0D;
+
+  localparam logic [TurnBits-1:0] TurnMaskReset = 16'h0A0A;
+  localparam logic [7:0] AgeLimitReset = 8'd32;
+  localparam occupancy_t ReserveReset = occupancy_t'(CFG.reserved_flits);
+  localparam int TableGroups = 2 * PortCount;
+  localparam int TableWords = TableGroups * RectCount * 2;
+  localparam int TableGroupBits = 4;
+  localparam logic [TableGroupBits-1:0] BankGroups = TableGroupBits'(PortCount);
+
+  reg_addr_t                       address;
+  logic                            request;
+  logic                            router_hit;
+  logic                            table_hit;
+  logic       [               7:0] offset;
+  logic       [              11:0] table_offset;
+  logic       [TableGroupBits-1:0] table_group;
+  logic                            table_mapped;
+
+  occupancy_t [       VcCount-1:0] reservation_q;
+  logic       [      TurnBits-1:0] turn_request_q;
+  logic       [      TurnBits-1:0] turn_response_q;
+  logic       [     MeshPorts-1:0] dead_mask_q;
+  logic       [               7:0] age_limit_q;
+  occupancy_t                      shared_size;
+  occupancy_t                      reserve_data;
+  logic                            reserve_fits;
+
+  logic                            ready_q;
+  logic                            error_q;
+  reg_data_t                       rdata_q;
+  logic                            write_ok;
+  logic                            error;
+  reg_data_t                       rdata;
+
+  assign address = reg_req_i.addr;
+  assign request = reg_req_i.valid && !ready_q;
+  assign router_hit = address[RegAddrBits-1:8] == RegRouterBase[RegAddrBits-1:8];
+  assign table_hit = address[RegAddrBits-1:12] == RegTableBase[RegAddrBits-1:12];
+  assign offset = address[7:0];
+
+  // Table address: ((bank * 5 + table) * RectCount + entry) * 2 + word
+  assign table_offset = address[11:0];
+  assign table_word_o = table_offset[0];
+  assign table_entry_o = table_offset[1+:RectBits];
+  assign table_group = table_offset[1+RectBits+:TableGroupBits];
+  assign table_mapped = int'(table_offset) < TableWords;
+  assign table_bank_o = int'(table_group) >= PortCount;
+  assign table_select_o = TableBits'(table_bank_o ? table_group - BankGroups : table_group);
+  assign table_wdata_o = reg_req_i.wdata;
+
+  // Reservations must fit in the buffer
+  assign reserve_data = reg_req_i.wdata[OccBits-1:0];
+
+  always_comb begin
+    int total;
+    int changed;
+    total   = 0;
+    changed = 0;
+    for (int vc = 0; vc < VcCount; vc++) begin
+      total += int'(reservation_q[vc]);
+      if (int'(offset) == vc) begin
+        changed += int'(reserve_data);
+      end else begin
+        changed += int'(reservation_q[vc]);
+      end
+    end
+    shared_size  = occupancy_t'(BufferFlits - total);
+    reserve_fits = changed <= BufferFlits;
+  end
+
+  // Decode
+  always_comb begin
+    error    = 1'b0;
+    write_ok = 1'b0;
+    rdata    = '0;
+    if (router_hit) begin
+      if (int'(offset) < VcCount) begin
+        rdata[OccBits-1:0] = reservation_q[offset[2:0]];
+        write_ok = reserve_fits;
+        error = reg_req_i.write && !reserve_fits;
+      end else if (offset == OffsetTurnRequest) begin
+        rdata[TurnBits-1:0] = turn_request_q;
+        write_ok = 1'b1;
+      end else if (offset == OffsetTurnResponse) begin
+        rdata[TurnBits-1:0] = turn_response_q;
+        write_ok = 1'b1;
+      end else if (offset == OffsetDeadMask) begin
+        rdata[MeshPorts-1:0] = dead_mask_q;
+        write_ok = 1'b1;
+      end else if (offset == OffsetAgeLimit) begin
+        rdata[7:0] = age_limit_q;
+        write_ok   = 1'b1;
+      end else if (offset == OffsetPortStatus) begin
+        rdata[MeshPorts-1:0] = dead_status_i;
+        rdata[MeshPorts+:2] = bank_live_i;
+        error = reg_req_i.write;
+      end else if (offset == OffsetSharedSize) begin
+        rdata[OccBits-1:0] = shared_size;
+        error = reg_req_i.write;
+      end else begin
+        error = 1'b1;
+      end
+    end else if (table_hit && table_mapped) begin
+      rdata = table_rdata_i;
+      write_ok = !bank_live_i[table_bank_o];
+      error = reg_req_i.write && bank_live_i[table_bank_o];
+    end else begin
+      error = 1'b1;
+    end
+  end
+
+  assign table_write_o = request && reg_req_i.write && table_hit && table_mapped && write_ok;
+
+  // Registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int vc = 0; vc < VcCount; vc++) reservation_q[vc] <= ReserveReset;
+      turn_request_q  <= TurnMaskReset;
+      turn_response_q <= TurnMaskReset;
+      dead_mask_q     <= '0;
+      age_limit_q     <= AgeLimitReset;
+    end else if (request && reg_req_i.write && router_hit && write_ok) begin
+      if (int'(offset) < VcCount) begin
+        reservation_q[offset[2:0]] <= reserve_data;
+      end
+      if (offset == OffsetTurnRequest) turn_request_q <= reg_req_i.wdata[TurnBits-1:0];
+      if (offset == OffsetTurnResponse) turn_response_q <= reg_req_i.wdata[TurnBits-1:0];
+      if (offset == OffsetDeadMask) dead_mask_q <= reg_req_i.wdata[MeshPorts-1:0];
+      if (offset == OffsetAgeLimit) age_limit_q <= reg_req_i.wdata[7:0];
+    end
+  end
+
+  // Response, one cycle after the request
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+      error_q <= 1'b0;
+      rdata_q <= '0;
+    end else begin
+      ready_q <= request;
+      if (request) begin
+        error_q <= error;
+        rdata_q <= reg_req_i.write ? '0 : rdata;
+      end
+    end
+  end
+
+  always_comb begin
+    reg_rsp_o       = '0;
+    reg_rsp_o.ready = ready_q;
+    reg_rsp_o.error = error_q;
+    reg_rsp_o.rdata = rdata_q;
+  end
+
+  assign reservation_o        = reservation_q;
+  assign shared_size_o        = shared_size;
+  assign turn_mask_request_o  = turn_request_q;
+  assign turn_mask_response_o = turn_response_q;
+  assign dead_mask_o          = dead_mask_q;
+  assign age_limit_o          = age_limit_q;
+
+  // Assertions
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ready_q |-> reg_req_i.valid)
+  else $error("lny_switch_regs: request dropped before its answer");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(table_write_o && bank_live_i[table_bank_o]))
+  else $error("lny_switch_regs: write to a live bank");
+
+endmodule
