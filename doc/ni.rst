@@ -1,0 +1,497 @@
+Network interface
+=================
+
+``lny_ni`` connects a tile to its router. The tile core issues AXI4
+reads, writes and atomics on the subordinate port, and the NI turns each
+one into a request packet, keeps a tag for it and returns the response
+on AXI in the order AXI requires. Requests that arrive from the network
+are executed on tile SRAM through the manager port, and their responses
+are sent back as packets. Both directions inject and eject one flit per
+cycle.
+
+The figures below are for the large build. The small build differs only
+where ``lny_pkg`` differs (128-bit data, 5-bit coordinates, one adaptive
+VC per class, 32-flit router input buffers).
+
+Ports
+-----
+
+All signals run on ``clk_i`` with the active-low asynchronous reset
+``rst_ni``. Types come from ``lny_pkg``. The two AXI ports use the type
+parameters ``axi_req_t`` and ``axi_rsp_t``, and the register bus
+``reg_req_t`` and ``reg_rsp_t``. The defaults are the ``lny_pkg`` types of
+the same names, and a replacement must keep their field names and
+widths.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - type
+     - meaning
+   * - ``clk_i``
+     - in
+     - ``logic``
+     - core clock
+   * - ``rst_ni``
+     - in
+     - ``logic``
+     - active-low asynchronous reset, released synchronously
+   * - ``tile_xy_i``
+     - in
+     - ``tile_xy_t``
+     - coordinates of this tile, stable after reset
+   * - ``mesh_max_i``
+     - in
+     - ``tile_xy_t``
+     - coordinates of the south-east tile of the mesh, stable after reset
+   * - ``core_req_i``, ``core_rsp_o``
+     - in, out
+     - ``axi_req_t``, ``axi_rsp_t``
+     - AXI4 subordinate port from the tile core
+   * - ``mem_req_o``, ``mem_rsp_i``
+     - out, in
+     - ``axi_req_t``, ``axi_rsp_t``
+     - AXI4 manager port into tile SRAM
+   * - ``inject_valid_o``, ``inject_flit_o``
+     - out
+     - ``logic``, ``flit_t``
+     - a flit into the router's local input port, on the VC named in
+       the flit. Driven from flops.
+   * - ``inject_credit_i``
+     - in
+     - ``credit_t``
+     - a slot freed in the router's local input buffer
+   * - ``eject_valid_i``, ``eject_flit_i``
+     - in
+     - ``logic``, ``flit_t``
+     - a flit from the router's local output
+   * - ``eject_credit_o``
+     - out
+     - ``credit_t``
+     - a slot freed in the NI's ejection buffer. Driven from flops.
+   * - ``guard_error_valid_i``, ``guard_error_head_i``, ``guard_error_ready_o``
+     - in, in, out
+     - ``logic``, ``head_t``, ``logic``
+     - head of a request dropped by the router's guard. The NI answers
+       it with an error response. Transferred when valid and ready are
+       both high.
+   * - ``epoch_i``
+     - in
+     - ``logic``
+     - epoch stamped on every packet the NI injects
+   * - ``old_bank_released_i``
+     - in
+     - ``logic``
+     - high while the table bank of epoch ``!epoch_i`` is released on
+       every router. Must be low from the cycle ``epoch_i`` changes
+       until that release.
+   * - ``reg_req_i``, ``reg_rsp_o``
+     - in, out
+     - ``reg_req_t``, ``reg_rsp_t``
+     - register bus, block 0x0300 to 0x03FF (see :doc:`regs_ni`)
+   * - ``event_o``
+     - out
+     - ``log_event_t``
+     - timeouts and poisoned requests for the error log and counters.
+       Driven from flops.
+
+Until the time unit is built, ``epoch_i`` is tied low and
+``old_bank_released_i`` is tied high at the router top.
+
+Address map
+-----------
+
+The AXI address on the subordinate port selects the tile and the byte
+inside its SRAM.
+
+.. list-table::
+   :header-rows: 1
+
+   * - address bits (large)
+     - address bits (small)
+     - meaning
+   * - 39:38
+     - 39:34
+     - must be zero
+   * - 37:31
+     - 33:29
+     - destination y
+   * - 30:24
+     - 28:24
+     - destination x
+   * - 23:0
+     - 23:0
+     - byte offset in the destination tile's SRAM
+
+In ``lny_pkg`` terms x is ``addr[OffsetBits +: CoordBits]`` and y is
+``addr[OffsetBits+CoordBits +: CoordBits]``. A destination is valid
+when the upper bits are zero, x is at most ``mesh_max_i.x`` and y is at
+most ``mesh_max_i.y``. Requests to the NI's own tile go through the
+router like any other.
+
+On the manager port the NI issues the byte offset, zero-extended to the
+full address width. Its own tile's SRAM therefore sees addresses 0 to
+2^24 - 1.
+
+Subordinate port
+----------------
+
+Supported transactions
+~~~~~~~~~~~~~~~~~~~~~~
+
+The NI carries INCR bursts of 1 to 16 beats of full width (AxSIZE equal
+to ``SizeFull``, 32 bytes large and 16 bytes small). AWUSER selects a
+plain write (``ATOMIC_NONE``) or an atomic. AxLOCK, AxCACHE, AxPROT,
+AxQOS and AxREGION are not part of the port. Every other transaction
+completes locally with an error and never enters the network:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - AXI response
+   * - destination not valid (see above)
+     - DECERR
+   * - AxLEN above 15, AxSIZE other than ``SizeFull``, or AxBURST other
+       than INCR
+     - SLVERR
+   * - atomic with AWLEN other than 0
+     - SLVERR
+   * - AWUSER equal to 3
+     - SLVERR
+
+When a transaction matches more than one row, DECERR wins. A read that
+ends with an error returns AxLEN + 1 beats, all with that response,
+RDATA zero and RLAST on the last. A write that ends with an error takes
+every W beat up to WLAST before its B is sent. An AW whose AWUSER is
+``ATOMIC_FETCH_ADD`` or ``ATOMIC_CAS`` is an atomic even when it ends
+with an error, so it returns one R beat (RDATA zero, RLAST set) and one
+B, both with the error. An AW with AWUSER equal to 3 is a plain write
+and returns only a B.
+
+Tags and reorder buffer
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Every AR gets one of 64 read tags and every AW one of 64 write tags.
+An atomic takes one of each. Tags come from two free lists in FIFO
+order (after reset tags 0 to 63 are handed out in order first). The AR
+and AW channels each have a one-entry input register, so one AR and one
+AW can be accepted while no tag is free, and further handshakes wait
+for a tag. A request whose response has been handed to the core gives
+its tag back a cycle or two later.
+
+Read tag t owns ROB beats 16t to 16t + 15, so a response always has
+room. The ROB is a 1,024-beat 1R1W RAM.
+
+At full rate the ejection port delivers 16 beats of a 16-beat read in
+17 flits, so reads return at most 16/17 of a beat per cycle. With 64
+tags of 16 beats that rate holds while the round trip, from the request
+head leaving the NI to the last beat leaving on R, is at most 1,088
+cycles.
+
+Ordering
+~~~~~~~~
+
+R bursts of one ID come back in the order of their requests, each burst
+whole. Bursts of different IDs come back in any order, but never
+interleaved. B responses of one ID come back in AW order. An atomic
+takes a place in both orders of its AWID. Its place in the read order
+is fixed at its AW handshake. ARs of that ID accepted in an earlier
+cycle or in the same cycle come first, and ARs accepted later come
+after. To keep this, AR handshakes wait while an accepted atomic has
+not yet been given its read tag. Nothing is ordered between different
+IDs.
+
+Reads use the adaptive request VCs. Writes and atomics are ordered
+requests: they use the request escape VC, and the router keeps them on
+the primary port at every hop, so writes of one ID to one tile are
+performed there in AW order.
+
+Write data
+~~~~~~~~~~
+
+The NI buffers a whole write burst before it injects the packet, so
+W beats are accepted only for an AW that has been accepted, and a
+write packet is sent without gaps. Two bursts can be buffered.
+
+WSTRB is sent only when some strobe bit of the burst is clear. In that
+case the head has ``strobed`` set and strobe flits follow it, before
+the data. Strobe flit i holds the strobes of beats 8i to 8i + 7, beat
+8i + j in ``data[j*StrbBits +: StrbBits]``, and unused positions are
+zero. A burst of n beats has ((n - 1) / 8) + 1 strobe flits (integer
+division), so one or two.
+
+Atomics
+~~~~~~~
+
+An atomic is an AW with AWLEN 0 and AWUSER ``ATOMIC_FETCH_ADD`` or
+``ATOMIC_CAS``, and one W beat. It works on the 64-bit little-endian
+word at ``addr & ~7`` of the destination tile (address bits 2:0 are
+ignored). WSTRB is ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - W beat bits
+     - ``ATOMIC_FETCH_ADD``
+     - ``ATOMIC_CAS``
+   * - ``data[63:0]``
+     - value to add
+     - compare value
+   * - ``data[127:64]``
+     - ignored
+     - swap value
+
+Fetch-add writes old + add, modulo 2^64. Compare-swap writes the swap
+value when the old value equals the compare value, and writes the old
+value back otherwise. The old value is returned in either case, so
+software compares it with its compare value to see whether the swap
+took place.
+
+The old value returns as one R beat with RID equal to AWID, RDATA[63:0]
+holding the old value, the other RDATA bits zero, and RLAST set. The
+atomic also completes with one B with BID equal to AWID. Both carry the
+same response. The R beat is sent in the ID's read order. The B is
+released when the R beat enters the NI's R output queue and is then
+sent in the ID's write order, so the B never comes before the R beat
+has been queued, but either can reach the core first.
+
+Timeout and generations
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A request has a deadline once its head flit is injected. The deadline
+is TIMEOUT cycles later (see :doc:`regs_ni`, 0 disables it). A sweep
+visits one tag per cycle, alternating between read tags and write
+tags, so each tag is checked every 128 cycles. A request times out no
+earlier than TIMEOUT cycles after its head was injected, and normally
+within TIMEOUT + 128 cycles. The sweep pauses while a timeout event
+waits to be reported, which can add a cycle per earlier timeout. A request that times out completes with SLVERR
+(all beats of a read, data zero) and the NI reports ``EVENT_TIMEOUT``
+on ``event_o``. An atomic is timed by its read tag, and its B completes
+with its R.
+
+Each tag has a 4-bit generation, zero after reset, that is sent in the
+request head and returned in the response. It advances by one when the
+tag times out. A response whose tag is not waiting for a response, or
+whose generation differs from the tag's, is dropped whole. Every beat of
+a read response is checked against the generation again before it is
+written to the ROB, so a response that is arriving when its tag times
+out writes nothing after the timeout. Such a tag is not reused until
+that packet's tail, or a poisoned tail, has been received.
+
+A generation repeats after 16 timeouts of one tag. A response held in
+the network longer than that can be taken for a newer request. The
+drain interval of the time unit bounds how long a packet can stay in
+the network.
+
+Errors from the network
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A transaction completes with SLVERR when its response is an error
+response packet, a response with ``resp`` other than OKAY, or a
+response closed by a poisoned tail (head and tail both set on a flit
+inside an open packet). A read answered this way returns all its
+beats with SLVERR and RDATA zero, including beats that arrived before
+the poisoned tail.
+
+Epoch hold
+~~~~~~~~~~
+
+Every injected packet carries ``epoch_i`` of the cycle its head flit
+is injected. Because the primary path can change with the epoch, an
+ordered request (write or atomic) of one epoch could overtake an
+earlier one of the other epoch. To avoid this the NI counts its
+outstanding ordered requests per epoch, and holds the next ordered
+request, without stopping reads, while any ordered request of epoch
+``!epoch_i`` is outstanding.
+
+A timed-out ordered request may still be in the network or being
+performed at its destination. When an ordered request of epoch e times
+out, the NI also marks epoch e stale. While epoch ``!epoch_i`` is
+stale, ordered requests are held until ``old_bank_released_i`` has
+been high for SETTLE cycles in a row, and then the mark is cleared.
+Release of the old bank means that no packet of that epoch is still
+moving, and the destination NI performs requests in the order they
+arrive, so SETTLE only has to cover a write that had already reached
+its destination NI. It must be at least the time the destination takes
+to perform its queued requests.
+
+Manager port
+------------
+
+Requests from the network are performed in the order they are taken
+from the ejection buffer, one packet at a time. A read request becomes
+one AR. A write request is buffered whole (two write packets can be
+buffered) and becomes one AW and its W beats, with the strobes from its
+strobe flits or all ones. Several reads and writes are in flight on
+the manager port at once. The NI uses ID 0 and AxSIZE ``SizeFull``,
+INCR bursts with the request's length, and expects responses in order.
+
+Write bursts, once buffered, are written to SRAM without waiting for
+earlier B responses. An atomic waits until every earlier write has
+received its B. It then
+reads the beat holding its word (AR at the offset with its low
+``$clog2(StrbBits)`` bits cleared, one beat), computes the new value,
+writes that beat with WSTRB set on the word's 8 bytes only, and waits
+for the write's B before any later request is issued. No other request
+is issued while an atomic is in progress, which covers the rule that
+later requests to the same word wait for the atomic's write. Atomicity
+therefore holds against every network access to the tile. The local
+core's own accesses to tile SRAM do not pass through the NI and are
+not atomic against it.
+
+A request with ``poison`` set in its head, or closed by a poisoned
+tail, is dropped without touching SRAM. The NI answers it with an
+error response and reports ``EVENT_POISONED_REQ``.
+
+A read beat or B with a response other than OKAY makes the response
+fail at the requester. For a B the write response carries SLVERR. For
+a read beat the NI closes the response packet with a poisoned tail and
+drops the rest of that burst.
+
+Responses always sink at their source, because the ROB and the B state
+were reserved at issue. The ejection side drains the response VCs
+independently of the request VCs, and the injection side keeps one
+open packet per message class, so a stalled request packet never holds
+up a response.
+
+Packets
+-------
+
+Every packet the NI sends or accepts uses ``head_t`` in the low bits of
+its head flit. The NI sends the bits above ``head_t`` as zero and
+ignores them on receipt. The route field is sent as zero and the
+router fills it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - kind
+     - flits
+     - message class and VC
+   * - ``KIND_READ_REQ``
+     - head only
+     - request, adaptive
+   * - ``KIND_WRITE_REQ``
+     - head, strobe flits if ``strobed``, AWLEN + 1 data flits
+     - request, escape
+   * - ``KIND_ATOMIC_REQ``
+     - head, one operand flit (the W beat's data unchanged)
+     - request, escape
+   * - ``KIND_READ_RSP``
+     - head, ``len`` + 1 data flits
+     - response, adaptive
+   * - ``KIND_WRITE_RSP``
+     - head only
+     - response, adaptive
+   * - ``KIND_ERROR_RSP``
+     - head only
+     - response, adaptive
+
+An atomic's response is a ``KIND_READ_RSP`` with ``atomic_op`` set and
+one data flit holding the old value in ``data[63:0]``. The NI picks an
+adaptive VC of the class that has a credit, and never injects on the
+scheduled VC.
+
+Head fields sent by the NI:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - requests
+     - ``KIND_READ_RSP``, ``KIND_WRITE_RSP``
+     - ``KIND_ERROR_RSP``
+   * - ``base.epoch``
+     - ``epoch_i``
+     - ``epoch_i``
+     - ``epoch_i``
+   * - ``base.src``
+     - ``tile_xy_i``
+     - ``tile_xy_i``
+     - ``tile_xy_i``
+   * - ``base.dst``
+     - from the address
+     - request's ``src``
+     - request's ``src``
+   * - ``ordered``
+     - 0 read, 1 write and atomic
+     - 0
+     - request's ``ordered``
+   * - ``poison``
+     - 0
+     - 0
+     - 0
+   * - ``id``
+     - ARID or AWID
+     - request's ``id``
+     - request's ``id``
+   * - ``tag``, ``gen``
+     - read tag (read, atomic) or write tag (write), its generation
+     - request's ``tag``, ``gen``
+     - request's ``tag``, ``gen``
+   * - ``len``
+     - AxLEN (0 for an atomic)
+     - request's ``len`` (0 for a write)
+     - 0
+   * - ``strobed``
+     - set if a strobe bit of the write burst is clear
+     - 0
+     - 0
+   * - ``atomic_op``
+     - AWUSER for an atomic, else ``ATOMIC_NONE``
+     - request's ``atomic_op``
+     - request's ``atomic_op``
+   * - ``resp``
+     - OKAY
+     - OKAY or SLVERR
+     - SLVERR
+   * - ``addr``
+     - the full AXI address
+     - 0
+     - 0
+
+On receipt the subordinate side finds the tag space of a response from
+its kind. ``KIND_READ_RSP`` names a read tag, ``KIND_WRITE_RSP`` a write
+tag, and ``KIND_ERROR_RSP`` a read tag when ``atomic_op`` is set or
+``ordered`` is clear, else a write tag. An error response for an atomic
+completes both its R and its B.
+
+Packets that do not fit their class are consumed and dropped: a
+request kind on a response VC, a response kind on a request VC, and any
+``KIND_SCHED`` packet. Flits on the scheduled VC are consumed and
+dropped, because this version has no scheduled traffic. A guard head
+whose kind is not a request is taken and not answered.
+
+Flow control
+------------
+
+The NI keeps credit counters for the router's local input buffer as an
+upstream router does: each VC may hold two flits of its own, and beyond
+that flits are counted against a shared pool of INJECT_SHARED flits
+(see :doc:`regs_ni`). Each credit on ``inject_credit_i`` frees one flit
+of its VC.
+
+The ejection buffer holds ``NiEjectDepth`` (4) flits per VC, and the
+router must not send a flit on a VC that has none free. The NI returns
+one credit on ``eject_credit_o`` for every flit it takes out, at most one
+per cycle, possibly some cycles later.
+
+Reset
+-----
+
+Reset clears every tag, counter and buffer of the NI. All AXI ready
+signals, ``guard_error_ready_o`` and the register bus ``ready`` are low
+during reset and in the first cycle after ``rst_ni`` rises. R, B, AR,
+AW and W valids and ``inject_valid_o`` are low during reset.
+
+Transactions in flight are forgotten. A W burst cut by reset is not
+completed on the manager port, and SRAM may hold part of it. The NI
+does not answer any request it took before reset, and a response that
+arrives after reset for a request issued before it would match a reused
+tag with generation zero. This is prevented at the system level: a tile
+reset takes the tile's links down, they come back masked, and software
+must not clear the masks before the drain interval has passed, by which
+time no response to the old requests is left in the mesh.

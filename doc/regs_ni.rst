@@ -1,0 +1,110 @@
+Network interface registers
+---------------------------
+
+The network interface decodes word addresses 0x0300 to 0x03FF. Every
+register is 32 bits wide. Bits not listed read as zero and ignore
+writes. A write to a read-only register, and any access to an address
+in the block that is not listed, ends with an error and has no effect.
+The NI answers one cycle after ``valid``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - bits
+     - access
+     - reset
+     - meaning
+   * - 0x0300
+     - TIMEOUT
+     - 23:0
+     - read-write
+     - 0x010000
+     - end-to-end timeout in cycles, counted from the injection of a
+       request's head flit. 0 disables timeouts. Must not exceed the
+       time unit's drain interval.
+   * - 0x0301
+     - SETTLE
+     - 15:0
+     - read-write
+     - 0x0100
+     - cycles that ``old_bank_released_i`` must stay high before a
+       stale epoch stops holding ordered requests
+   * - 0x0302
+     - INJECT_SHARED
+     - 6:0
+     - read-write
+     - 50 (small build 22)
+     - shared flits of the router's local input buffer that the NI may
+       use beyond the two reserved per VC. Must equal the buffer size
+       minus every VC's reservation at the local input, and may only be
+       changed while the NI has no flit in that buffer.
+   * - 0x0303
+     - TAGS
+     - 6:0
+     - read-only
+     - 0
+     - read tags in use
+   * -
+     -
+     - 22:16
+     - read-only
+     - 0
+     - write tags in use
+   * - 0x0304
+     - HOLD
+     - 0
+     - read-only
+     - 0
+     - ordered requests of epoch ``!epoch_i`` are outstanding
+   * -
+     -
+     - 1
+     - read-only
+     - 0
+     - epoch ``!epoch_i`` is stale (a timed-out ordered request)
+   * -
+     -
+     - 2
+     - read-only
+     - 0
+     - epoch ``epoch_i`` is stale
+   * -
+     -
+     - 3
+     - read-only
+     - 0
+     - an ordered request is ready and held by bit 0 or bit 1
+   * -
+     -
+     - 14:8
+     - read-only
+     - 0
+     - outstanding ordered requests of epoch 0
+   * -
+     -
+     - 22:16
+     - read-only
+     - 0
+     - outstanding ordered requests of epoch 1
+   * - 0x0305
+     - TIMEOUTS
+     - 31:0
+     - read-only
+     - 0
+     - requests that timed out, wrapping
+   * - 0x0306
+     - ERRORS_IN
+     - 31:0
+     - read-only
+     - 0
+     - transactions completed by an error response, a response with
+       SLVERR, or a poisoned response, wrapping
+   * - 0x0307
+     - ERRORS_OUT
+     - 31:0
+     - read-only
+     - 0
+     - error response packets sent, for guard drops and poisoned
+       requests, wrapping

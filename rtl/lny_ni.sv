@@ -1,0 +1,720 @@
+// Network interface between the tile's AXI4 ports and its router
+//
+// The subordinate side turns core reads, writes and atomics into request
+// packets and returns their responses in AXI order through the tag tables
+// and the reorder buffer. The manager side performs requests from the
+// network on tile SRAM. This level holds the per-VC ejection buffer, the
+// injection arbiter with its credit counters, the epoch hold of ordered
+// requests, the timeout sweep and the event output.
+
+
+module lny_ni
+  import lny_pkg::*;
+#(
+    parameter type axi_req_t = lny_pkg::axi_req_t,
+    parameter type axi_rsp_t = lny_pkg::axi_rsp_t,
+    parameter type reg_req_t = lny_pkg::reg_req_t,
+    parameter type reg_rsp_t = lny_pkg::reg_rsp_t
+) (
+    input  logic       clk_i,
+    input  logic       rst_ni,
+    input  tile_xy_t   tile_xy_i,
+    input  tile_xy_t   mesh_max_i,
+    // AXI4 subordinate port from the core
+    input  axi_req_t   core_req_i,
+    output axi_rsp_t   core_rsp_o,
+    // AXI4 manager port into tile SRAM
+    output axi_req_t   mem_req_o,
+    input  axi_rsp_t   mem_rsp_i,
+    // Router local port
+    output logic       inject_valid_o,
+    output flit_t      inject_flit_o,
+    input  credit_t    inject_credit_i,
+    input  logic       eject_valid_i,
+    input  flit_t      eject_flit_i,
+    output credit_t    eject_credit_o,
+    input  logic       guard_error_valid_i,
+    input  head_t      guard_error_head_i,
+    output logic       guard_error_ready_o,
+    // Time base
+    input  logic       epoch_i,
+    input  logic       old_bank_released_i,
+    // Configuration
+    input  reg_req_t   reg_req_i,
+    output reg_rsp_t   reg_rsp_o,
+    output log_event_t event_o
+);
+
+  localparam int Tags = ReadTags;
+  localparam int ReqVcs = VcsPerClass;
+  localparam int RspVcs = VcsPerClass;
+  localparam int TimeoutBits = 25;
+  localparam int SettleBits = 16;
+  localparam int SharedBits = 7;
+  localparam int CountBits = $clog2(Tags + 1);
+  localparam int ReadInfoBits = $bits(tile_xy_t) + 1 + TagBits + 8;
+  localparam int WriteInfoBits = $bits(tile_xy_t);
+  localparam int RobAddrBits = TagBits + LenBits;
+  localparam int PendingBits = $clog2(NiEjectDepth + 1);
+
+  typedef logic [TagBits-1:0] tag_t;
+  typedef logic [GenBits-1:0] gen_t;
+
+  typedef struct packed {
+    tile_xy_t   dst;
+    logic       atomic;
+    tag_t       write_tag;
+    logic [7:0] len;
+  } read_info_t;
+
+  // Ready signals stay low in reset and in the first cycle after it
+  logic active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) active_q <= 1'b0;
+    else active_q <= 1'b1;
+  end
+
+  // Settings and free-running time
+  logic [TimeoutBits-2:0] timeout;
+  logic [ SettleBits-1:0] settle;
+  logic [ SharedBits-1:0] inject_shared;
+  logic [TimeoutBits-1:0] now_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) now_q <= '0;
+    else now_q <= now_q + 1'b1;
+  end
+
+  // ---------------------------------------------------------------------
+  // Ejection buffer and credit return
+  // ---------------------------------------------------------------------
+
+  logic [VcCount-1:0] eject_empty;
+  logic [VcCount-1:0] eject_full;
+  logic [VcCount-1:0] eject_pop;
+  flit_t [VcCount-1:0] eject_head;
+  logic [VcCount-1:0][PendingBits-1:0] eject_count;
+
+  for (genvar vc = 0; vc < VcCount; vc++) begin : g_eject
+    if (vc == int'(VcSched)) begin : g_drop
+      // No scheduled traffic in this version, so its flits are dropped
+      assign eject_empty[vc] = 1'b1;
+      assign eject_full[vc]  = 1'b0;
+      assign eject_head[vc]  = '0;
+      assign eject_count[vc] = '0;
+    end else begin : g_fifo
+      lny_fifo #(
+          .Depth (NiEjectDepth),
+          .data_t(flit_t)
+      ) u_buffer (
+          .clk_i  (clk_i),
+          .rst_ni (rst_ni),
+          .push_i (eject_valid_i && eject_flit_i.vc == vc_t'(vc)),
+          .data_i (eject_flit_i),
+          .full_o (eject_full[vc]),
+          .pop_i  (eject_pop[vc]),
+          .data_o (eject_head[vc]),
+          .empty_o(eject_empty[vc]),
+          .count_o(eject_count[vc])
+      );
+    end
+  end
+
+  logic [VcCount-1:0][PendingBits-1:0] pending_q;
+  logic [VcCount-1:0] pending_any;
+  logic [VcCount-1:0] credit_grant;
+  logic credit_granted;
+  credit_t eject_credit_q;
+  vc_t credit_vc;
+
+  for (genvar vc = 0; vc < VcCount; vc++) begin : g_pending
+    assign pending_any[vc] = pending_q[vc] != '0;
+  end
+
+  lny_rr_arb #(
+      .Count(VcCount)
+  ) u_credit_arb (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .request_i (pending_any),
+      .priority_i('0),
+      .advance_i (1'b1),
+      .grant_o   (credit_grant),
+      .granted_o (credit_granted)
+  );
+
+  always_comb begin
+    credit_vc = '0;
+    for (int vc = 0; vc < VcCount; vc++) begin
+      if (credit_grant[vc]) credit_vc |= vc_t'(vc);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q      <= '0;
+      eject_credit_q <= '{valid: 1'b0, vc: VcNone};
+    end else begin
+      for (int vc = 0; vc < VcCount; vc++) begin
+        pending_q[vc] <= pending_q[vc] + PendingBits'(eject_pop[vc]) -
+            PendingBits'(credit_grant[vc]);
+      end
+      eject_credit_q.valid <= credit_granted;
+      eject_credit_q.vc    <= credit_granted ? credit_vc : VcNone;
+    end
+  end
+
+  assign eject_credit_o = eject_credit_q;
+
+  // ---------------------------------------------------------------------
+  // Units
+  // ---------------------------------------------------------------------
+
+  // Read tags
+  logic                                       read_alloc;
+  logic      [       IdBits-1:0]              read_alloc_id;
+  logic      [ ReadInfoBits-1:0]              read_alloc_info;
+  logic                                       read_alloc_ready;
+  tag_t                                       read_alloc_tag;
+  gen_t                                       read_alloc_gen;
+  logic                                       read_inject;
+  logic      [              2:0]              read_complete;
+  logic      [              2:0][TagBits-1:0] read_complete_tag;
+  axi_resp_e [              2:0]              read_complete_resp;
+  logic      [         Tags-1:0]              read_waiting;
+  gen_t      [         Tags-1:0]              read_gen;
+  logic      [         Tags-1:0]              read_hold;
+  logic      [         Tags-1:0]              read_hold_rx;
+  logic      [         Tags-1:0]              read_hold_stream;
+  logic                                       read_stream_valid;
+  tag_t                                       read_stream_tag;
+  logic      [       IdBits-1:0]              read_stream_id;
+  axi_resp_e                                  read_stream_resp;
+  logic      [ ReadInfoBits-1:0]              read_stream_info;
+  logic                                       read_take;
+  logic                                       read_sweep;
+  logic                                       read_timeout;
+  logic                                       read_timeout_epoch;
+  logic      [ ReadInfoBits-1:0]              read_timeout_info;
+  logic      [              1:0]              read_ordered_done   [2];
+  logic      [    CountBits-1:0]              read_in_use;
+
+  // Write tags
+  logic                                       write_alloc;
+  logic      [       IdBits-1:0]              write_alloc_id;
+  logic      [WriteInfoBits-1:0]              write_alloc_info;
+  logic                                       write_alloc_ready;
+  tag_t                                       write_alloc_tag;
+  gen_t                                       write_alloc_gen;
+  logic                                       write_inject;
+  logic      [              2:0]              write_complete;
+  logic      [              2:0][TagBits-1:0] write_complete_tag;
+  axi_resp_e [              2:0]              write_complete_resp;
+  logic      [         Tags-1:0]              write_waiting;
+  gen_t      [         Tags-1:0]              write_gen;
+  logic                                       write_stream_valid;
+  // The B queue needs neither the tag nor the destination
+  // verilator lint_off UNUSEDSIGNAL
+  tag_t                                       write_stream_tag;
+  logic      [       IdBits-1:0]              write_stream_id;
+  axi_resp_e                                  write_stream_resp;
+  logic      [WriteInfoBits-1:0]              write_stream_info;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                       write_take;
+  logic                                       write_sweep;
+  logic                                       write_timeout;
+  logic                                       write_timeout_epoch;
+  logic      [WriteInfoBits-1:0]              write_timeout_info;
+  logic      [              1:0]              write_ordered_done  [2];
+  logic      [    CountBits-1:0]              write_in_use;
+
+  // Injection head
+  tag_t                                       inject_tag;
+  logic                                       inject_ordered;
+
+  lny_ni_tags #(
+      .Tags         (Tags),
+      .InfoBits     (ReadInfoBits),
+      .CompletePorts(3),
+      .TimeoutBits  (TimeoutBits)
+  ) u_read_tags (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .alloc_i         (read_alloc),
+      .alloc_id_i      (read_alloc_id),
+      .alloc_info_i    (read_alloc_info),
+      .alloc_ready_o   (read_alloc_ready),
+      .alloc_tag_o     (read_alloc_tag),
+      .alloc_gen_o     (read_alloc_gen),
+      .inject_i        (read_inject),
+      .inject_tag_i    (inject_tag),
+      .inject_epoch_i  (epoch_i),
+      .inject_ordered_i(inject_ordered),
+      .complete_i      (read_complete),
+      .complete_tag_i  (read_complete_tag),
+      .complete_resp_i (read_complete_resp),
+      .waiting_o       (read_waiting),
+      .gen_o           (read_gen),
+      .hold_i          (read_hold),
+      .stream_valid_o  (read_stream_valid),
+      .stream_tag_o    (read_stream_tag),
+      .stream_id_o     (read_stream_id),
+      .stream_resp_o   (read_stream_resp),
+      .stream_info_o   (read_stream_info),
+      .take_i          (read_take),
+      .sweep_i         (read_sweep),
+      .now_i           (now_q),
+      .timeout_i       (timeout),
+      .timeout_o       (read_timeout),
+      .timeout_epoch_o (read_timeout_epoch),
+      .timeout_info_o  (read_timeout_info),
+      .ordered_done_o  (read_ordered_done),
+      .in_use_o        (read_in_use)
+  );
+
+  lny_ni_tags #(
+      .Tags         (Tags),
+      .InfoBits     (WriteInfoBits),
+      .CompletePorts(3),
+      .TimeoutBits  (TimeoutBits)
+  ) u_write_tags (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .alloc_i         (write_alloc),
+      .alloc_id_i      (write_alloc_id),
+      .alloc_info_i    (write_alloc_info),
+      .alloc_ready_o   (write_alloc_ready),
+      .alloc_tag_o     (write_alloc_tag),
+      .alloc_gen_o     (write_alloc_gen),
+      .inject_i        (write_inject),
+      .inject_tag_i    (inject_tag),
+      .inject_epoch_i  (epoch_i),
+      .inject_ordered_i(1'b1),
+      .complete_i      (write_complete),
+      .complete_tag_i  (write_complete_tag),
+      .complete_resp_i (write_complete_resp),
+      .waiting_o       (write_waiting),
+      .gen_o           (write_gen),
+      .hold_i          ('0),
+      .stream_valid_o  (write_stream_valid),
+      .stream_tag_o    (write_stream_tag),
+      .stream_id_o     (write_stream_id),
+      .stream_resp_o   (write_stream_resp),
+      .stream_info_o   (write_stream_info),
+      .take_i          (write_take),
+      .sweep_i         (write_sweep),
+      .now_i           (now_q),
+      .timeout_i       (timeout),
+      .timeout_o       (write_timeout),
+      .timeout_epoch_o (write_timeout_epoch),
+      .timeout_info_o  (write_timeout_info),
+      .ordered_done_o  (write_ordered_done),
+      .in_use_o        (write_in_use)
+  );
+
+  assign read_hold = read_hold_rx | read_hold_stream;
+
+  // Request side
+  logic  read_valid;
+  head_t read_head;
+  logic  read_pop;
+  logic  ordered_valid;
+  flit_t ordered_flit;
+  logic  ordered_pop;
+
+  lny_ni_req u_req (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .active_i             (active_q),
+      .tile_xy_i            (tile_xy_i),
+      .mesh_max_i           (mesh_max_i),
+      .ar_valid_i           (core_req_i.ar_valid),
+      .ar_i                 (core_req_i.ar),
+      .ar_ready_o           (core_rsp_o.ar_ready),
+      .aw_valid_i           (core_req_i.aw_valid),
+      .aw_i                 (core_req_i.aw),
+      .aw_ready_o           (core_rsp_o.aw_ready),
+      .w_valid_i            (core_req_i.w_valid),
+      .w_i                  (core_req_i.w),
+      .w_ready_o            (core_rsp_o.w_ready),
+      .read_alloc_o         (read_alloc),
+      .read_alloc_id_o      (read_alloc_id),
+      .read_alloc_info_o    (read_alloc_info),
+      .read_alloc_ready_i   (read_alloc_ready),
+      .read_tag_i           (read_alloc_tag),
+      .read_gen_i           (read_alloc_gen),
+      .read_complete_o      (read_complete[2:1]),
+      .read_complete_tag_o  (read_complete_tag[2:1]),
+      .read_complete_resp_o (read_complete_resp[2:1]),
+      .write_alloc_o        (write_alloc),
+      .write_alloc_id_o     (write_alloc_id),
+      .write_alloc_info_o   (write_alloc_info),
+      .write_alloc_ready_i  (write_alloc_ready),
+      .write_tag_i          (write_alloc_tag),
+      .write_gen_i          (write_alloc_gen),
+      .write_complete_o     (write_complete[1]),
+      .write_complete_tag_o (write_complete_tag[1]),
+      .write_complete_resp_o(write_complete_resp[1]),
+      .read_valid_o         (read_valid),
+      .read_head_o          (read_head),
+      .read_pop_i           (read_pop),
+      .ordered_valid_o      (ordered_valid),
+      .ordered_flit_o       (ordered_flit),
+      .ordered_pop_i        (ordered_pop)
+  );
+
+  // Response receiver
+  logic rob_write;
+  logic [RobAddrBits-1:0] rob_address;
+  data_t rob_data;
+  logic error_in;
+  logic [RspVcs-1:0] rsp_vc_valid;
+  flit_t [RspVcs-1:0] rsp_vc_flit;
+  logic [RspVcs-1:0] rsp_vc_pop;
+
+  for (genvar index = 0; index < RspVcs; index++) begin : g_rsp_vc
+    assign rsp_vc_valid[index] = !eject_empty[int'(VcRspBase)+index];
+    assign rsp_vc_flit[index]  = eject_head[int'(VcRspBase)+index];
+  end
+
+  lny_ni_rx #(
+      .Tags  (Tags),
+      .RspVcs(RspVcs)
+  ) u_rx (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .valid_i              (rsp_vc_valid),
+      .flit_i               (rsp_vc_flit),
+      .pop_o                (rsp_vc_pop),
+      .read_waiting_i       (read_waiting),
+      .read_gen_i           (read_gen),
+      .write_waiting_i      (write_waiting),
+      .write_gen_i          (write_gen),
+      .read_complete_o      (read_complete[0]),
+      .read_complete_tag_o  (read_complete_tag[0]),
+      .read_complete_resp_o (read_complete_resp[0]),
+      .write_complete_o     (write_complete[0]),
+      .write_complete_tag_o (write_complete_tag[0]),
+      .write_complete_resp_o(write_complete_resp[0]),
+      .read_hold_o          (read_hold_rx),
+      .error_o              (error_in),
+      .rob_write_o          (rob_write),
+      .rob_address_o        (rob_address),
+      .rob_data_o           (rob_data)
+  );
+
+  // Core responses
+  lny_ni_resp #(
+      .Tags(Tags)
+  ) u_resp (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .rob_write_i          (rob_write),
+      .rob_address_i        (rob_address),
+      .rob_data_i           (rob_data),
+      .read_valid_i         (read_stream_valid),
+      .read_tag_i           (read_stream_tag),
+      .read_id_i            (read_stream_id),
+      .read_resp_i          (read_stream_resp),
+      .read_info_i          (read_stream_info),
+      .read_take_o          (read_take),
+      .read_hold_o          (read_hold_stream),
+      .write_complete_o     (write_complete[2]),
+      .write_complete_tag_o (write_complete_tag[2]),
+      .write_complete_resp_o(write_complete_resp[2]),
+      .write_valid_i        (write_stream_valid),
+      .write_id_i           (write_stream_id),
+      .write_resp_i         (write_stream_resp),
+      .write_take_o         (write_take),
+      .r_valid_o            (core_rsp_o.r_valid),
+      .r_o                  (core_rsp_o.r),
+      .r_ready_i            (core_req_i.r_ready),
+      .b_valid_o            (core_rsp_o.b_valid),
+      .b_o                  (core_rsp_o.b),
+      .b_ready_i            (core_req_i.b_ready)
+  );
+
+  // Manager side
+  logic [ReqVcs-1:0] req_vc_valid;
+  flit_t [ReqVcs-1:0] req_vc_flit;
+  logic [ReqVcs-1:0] req_vc_pop;
+  logic rsp_valid;
+  flit_t rsp_flit;
+  logic rsp_pop;
+  logic poison_valid;
+  head_base_t poison_head;
+  vc_t poison_vc;
+  logic poison_ready;
+  logic error_out;
+
+  for (genvar index = 0; index < ReqVcs; index++) begin : g_req_vc
+    assign req_vc_valid[index] = !eject_empty[index];
+    assign req_vc_flit[index]  = eject_head[index];
+  end
+
+  always_comb begin
+    eject_pop[VcCount-1:0] = '0;
+    for (int index = 0; index < ReqVcs; index++) eject_pop[index] = req_vc_pop[index];
+    for (int index = 0; index < RspVcs; index++) begin
+      eject_pop[int'(VcRspBase)+index] = rsp_vc_pop[index];
+    end
+    eject_pop[VcSched] = eject_valid_i && eject_flit_i.vc == VcSched;
+  end
+
+  lny_ni_mgr #(
+      .ReqVcs(ReqVcs)
+  ) u_mgr (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .active_i      (active_q),
+      .tile_xy_i     (tile_xy_i),
+      .valid_i       (req_vc_valid),
+      .flit_i        (req_vc_flit),
+      .pop_o         (req_vc_pop),
+      .mem_aw_valid_o(mem_req_o.aw_valid),
+      .mem_aw_o      (mem_req_o.aw),
+      .mem_aw_ready_i(mem_rsp_i.aw_ready),
+      .mem_w_valid_o (mem_req_o.w_valid),
+      .mem_w_o       (mem_req_o.w),
+      .mem_w_ready_i (mem_rsp_i.w_ready),
+      .mem_b_valid_i (mem_rsp_i.b_valid),
+      .mem_b_i       (mem_rsp_i.b),
+      .mem_b_ready_o (mem_req_o.b_ready),
+      .mem_ar_valid_o(mem_req_o.ar_valid),
+      .mem_ar_o      (mem_req_o.ar),
+      .mem_ar_ready_i(mem_rsp_i.ar_ready),
+      .mem_r_valid_i (mem_rsp_i.r_valid),
+      .mem_r_i       (mem_rsp_i.r),
+      .mem_r_ready_o (mem_req_o.r_ready),
+      .guard_valid_i (guard_error_valid_i),
+      .guard_head_i  (guard_error_head_i),
+      .guard_ready_o (guard_error_ready_o),
+      .rsp_valid_o   (rsp_valid),
+      .rsp_flit_o    (rsp_flit),
+      .rsp_pop_i     (rsp_pop),
+      .poison_valid_o(poison_valid),
+      .poison_head_o (poison_head),
+      .poison_vc_o   (poison_vc),
+      .poison_ready_i(poison_ready),
+      .error_sent_o  (error_out)
+  );
+
+  // ---------------------------------------------------------------------
+  // Epoch hold of ordered requests
+  // ---------------------------------------------------------------------
+
+  logic [CountBits-1:0] ordered_count_q[2];
+  logic [1:0] stale_q;
+  logic [SettleBits-1:0] settle_count_q;
+  logic ordered_head_sent;
+  logic ordered_hold;
+  logic settle_running;
+  logic read_timeout_ordered;
+  // verilator lint_off UNUSEDSIGNAL
+  read_info_t read_timeout_fields;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign read_timeout_fields = read_info_t'(read_timeout_info);
+  assign read_timeout_ordered = read_timeout && read_timeout_fields.atomic;
+  assign ordered_hold = (ordered_count_q[!epoch_i] != '0) || stale_q[!epoch_i];
+  assign settle_running = stale_q[!epoch_i] && old_bank_released_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ordered_count_q[0] <= '0;
+      ordered_count_q[1] <= '0;
+      stale_q            <= '0;
+      settle_count_q     <= '0;
+    end else begin
+      for (int epoch = 0; epoch < 2; epoch++) begin
+        ordered_count_q[epoch] <= ordered_count_q[epoch] +
+            CountBits'(ordered_head_sent && (epoch_i == epoch[0])) -
+            CountBits'(read_ordered_done[epoch]) - CountBits'(write_ordered_done[epoch]);
+      end
+
+      if (settle_running) begin
+        if (settle_count_q >= settle) begin
+          stale_q[!epoch_i] <= 1'b0;
+          settle_count_q    <= '0;
+        end else begin
+          settle_count_q <= settle_count_q + 1'b1;
+        end
+      end else begin
+        settle_count_q <= '0;
+      end
+
+      if (read_timeout_ordered) stale_q[read_timeout_epoch] <= 1'b1;
+      if (write_timeout) stale_q[write_timeout_epoch] <= 1'b1;
+    end
+  end
+
+  // Injection
+  logic ordered_open;
+
+  lny_ni_inject #(
+      .SharedBits(SharedBits)
+  ) u_inject (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .epoch_i            (epoch_i),
+      .ordered_hold_i     (ordered_hold),
+      .inject_shared_i    (inject_shared),
+      .rsp_valid_i        (rsp_valid),
+      .rsp_flit_i         (rsp_flit),
+      .rsp_pop_o          (rsp_pop),
+      .ordered_valid_i    (ordered_valid),
+      .ordered_flit_i     (ordered_flit),
+      .ordered_pop_o      (ordered_pop),
+      .read_valid_i       (read_valid),
+      .read_head_i        (read_head),
+      .read_pop_o         (read_pop),
+      .inject_valid_o     (inject_valid_o),
+      .inject_flit_o      (inject_flit_o),
+      .inject_credit_i    (inject_credit_i),
+      .read_inject_o      (read_inject),
+      .write_inject_o     (write_inject),
+      .inject_tag_o       (inject_tag),
+      .inject_ordered_o   (inject_ordered),
+      .ordered_head_sent_o(ordered_head_sent),
+      .ordered_open_o     (ordered_open)
+  );
+
+  // ---------------------------------------------------------------------
+  // Timeout sweep and events
+  // ---------------------------------------------------------------------
+
+  logic             sweep_phase_q;
+  logic             timeout_empty;
+  logic             timeout_full;
+  logic       [1:0] timeout_count;
+  log_event_t       timeout_event;
+  log_event_t       timeout_head;
+  log_event_t       event_q;
+
+  assign read_sweep  = timeout_empty && !sweep_phase_q;
+  assign write_sweep = timeout_empty && sweep_phase_q;
+
+  always_comb begin
+    timeout_event          = '0;
+    timeout_event.valid    = 1'b1;
+    timeout_event.reason   = EVENT_TIMEOUT;
+    timeout_event.port     = PORT_L;
+    timeout_event.vc       = VcNone;
+    timeout_event.head.src = tile_xy_i;
+    if (read_timeout) begin
+      timeout_event.head.epoch = read_timeout_epoch;
+      timeout_event.head.kind  = read_timeout_fields.atomic ? KIND_ATOMIC_REQ : KIND_READ_REQ;
+      timeout_event.head.dst   = read_timeout_fields.dst;
+    end else begin
+      timeout_event.head.epoch = write_timeout_epoch;
+      timeout_event.head.kind  = KIND_WRITE_REQ;
+      timeout_event.head.dst   = tile_xy_t'(write_timeout_info);
+    end
+  end
+
+  lny_fifo #(
+      .Depth (2),
+      .data_t(log_event_t)
+  ) u_timeout_events (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (read_timeout || write_timeout),
+      .data_i (timeout_event),
+      .full_o (timeout_full),
+      .pop_i  (!timeout_empty),
+      .data_o (timeout_head),
+      .empty_o(timeout_empty),
+      .count_o(timeout_count)
+  );
+
+  assign poison_ready = timeout_empty;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_phase_q <= 1'b0;
+      event_q       <= '0;
+    end else begin
+      sweep_phase_q <= !sweep_phase_q;
+      event_q       <= '0;
+      if (!timeout_empty) begin
+        event_q <= timeout_head;
+      end else if (poison_valid) begin
+        event_q.valid  <= 1'b1;
+        event_q.reason <= EVENT_POISONED_REQ;
+        event_q.port   <= PORT_L;
+        event_q.vc     <= poison_vc;
+        event_q.head   <= poison_head;
+      end
+    end
+  end
+
+  assign event_o = event_q;
+
+  // Registers
+  lny_ni_regs #(
+      .reg_req_t  (reg_req_t),
+      .reg_rsp_t  (reg_rsp_t),
+      .TimeoutBits(TimeoutBits - 1),
+      .SettleBits (SettleBits),
+      .SharedBits (SharedBits)
+  ) u_regs (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .reg_req_i(reg_req_i),
+      .reg_rsp_o(reg_rsp_o),
+      .timeout_o(timeout),
+      .settle_o(settle),
+      .inject_shared_o(inject_shared),
+      .read_tags_i(read_in_use),
+      .write_tags_i(write_in_use),
+      .hold_i({
+        ordered_valid && !ordered_open && ordered_hold,
+        stale_q[epoch_i],
+        stale_q[!epoch_i],
+        ordered_count_q[!epoch_i] != '0
+      }),
+      .ordered_epoch0_i(ordered_count_q[0]),
+      .ordered_epoch1_i(ordered_count_q[1]),
+      .timeout_event_i(read_timeout || write_timeout),
+      .error_in_i(error_in),
+      .error_out_i(error_out)
+  );
+
+  // Assertions
+  assert property (@(posedge clk_i) disable iff (!rst_ni) int'(timeout_count) <= 2)
+  else $error("lny_ni: timeout event queue past its depth");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_stream_valid |-> !$isunknown(
+      {write_stream_tag, write_stream_info}
+  ))
+  else $error("lny_ni: unknown state on a returned write tag");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      eject_valid_i |-> !eject_full[eject_flit_i.vc])
+  else $error("lny_ni: flit ejected into a full VC buffer");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      eject_valid_i |-> eject_flit_i.vc < vc_t'(VcCount))
+  else $error("lny_ni: ejected flit on an unknown VC");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (read_timeout || write_timeout) |-> !timeout_full)
+  else $error("lny_ni: timeout event lost");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(read_timeout && write_timeout))
+  else $error("lny_ni: two timeouts in one cycle");
+
+  // Flits held plus credits owed never exceed the buffer
+  for (genvar vc = 0; vc < VcCount; vc++) begin : g_pending_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        int'(eject_count[vc]) + int'(pending_q[vc]) <= NiEjectDepth)
+    else $error("lny_ni: more credits owed than buffer slots");
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !active_q |->
+      !core_rsp_o.ar_ready && !core_rsp_o.aw_ready && !core_rsp_o.w_ready &&
+      !guard_error_ready_o)
+  else $error("lny_ni: ready in the first cycle after reset");
+
+endmodule

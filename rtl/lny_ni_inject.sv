@@ -1,0 +1,219 @@
+// Injection port of the network interface
+//
+// Each cycle one flit is chosen from the response queue, the ordered
+// request queue or the read request queue. Responses and requests keep
+// one open packet each, so a request packet waiting for credits never
+// holds up a response. Heads take an adaptive VC with a credit, and
+// ordered requests always take the request escape VC. The credit counters
+// follow the router's local input buffer as an upstream router would.
+
+module lny_ni_inject
+  import lny_pkg::*;
+#(
+    parameter int SharedBits = 7
+) (
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     epoch_i,
+    input  logic                     ordered_hold_i,
+    input  logic    [SharedBits-1:0] inject_shared_i,
+    // Packet sources
+    input  logic                     rsp_valid_i,
+    input  flit_t                    rsp_flit_i,
+    output logic                     rsp_pop_o,
+    input  logic                     ordered_valid_i,
+    input  flit_t                    ordered_flit_i,
+    output logic                     ordered_pop_o,
+    input  logic                     read_valid_i,
+    input  head_t                    read_head_i,
+    output logic                     read_pop_o,
+    // Router local input
+    output logic                     inject_valid_o,
+    output flit_t                    inject_flit_o,
+    input  credit_t                  inject_credit_i,
+    // Request heads sent
+    output logic                     read_inject_o,
+    output logic                     write_inject_o,
+    output logic    [   TagBits-1:0] inject_tag_o,
+    output logic                     inject_ordered_o,
+    output logic                     ordered_head_sent_o,
+    output logic                     ordered_open_o
+);
+
+  localparam logic [OccBits-1:0] ReservedFlits = OccBits'(CFG.reserved_flits);
+
+
+  logic [VcCount-1:0][OccBits-1:0] occupancy_q;
+  logic [OccBits-1:0] shared_used_q;
+  logic [VcCount-1:0] can_send;
+  logic rsp_open_q;
+  vc_t rsp_vc_q;
+  logic req_open_q;
+  logic [AdaptiveVcs-1:0] adaptive_pointer_q;
+
+  for (genvar vc = 0; vc < VcCount; vc++) begin : g_can_send
+    assign can_send[vc] = (occupancy_q[vc] < ReservedFlits) ||
+        (int'(shared_used_q) < int'(inject_shared_i));
+  end
+
+  // Adaptive VC of a class, rotating between those with a credit
+  function automatic vc_t pick_adaptive(msg_class_e cls, logic [VcCount-1:0] allowed,
+                                        logic [AdaptiveVcs-1:0] pointer);
+    vc_t choice;
+    choice = VcNone;
+    for (int index = AdaptiveVcs - 1; index >= 0; index--) begin
+      if (allowed[vc_adaptive(cls, index)]) choice = vc_adaptive(cls, index);
+    end
+    for (int index = AdaptiveVcs - 1; index >= 0; index--) begin
+      if (allowed[vc_adaptive(cls, index)] && pointer[index]) choice = vc_adaptive(cls, index);
+    end
+    return choice;
+  endfunction
+
+  function automatic logic [AdaptiveVcs-1:0] rotate(logic [AdaptiveVcs-1:0] pointer);
+    logic [AdaptiveVcs-1:0] rotated;
+    for (int index = 0; index < AdaptiveVcs; index++) begin
+      rotated[(index+1)%AdaptiveVcs] = pointer[index];
+    end
+    return rotated;
+  endfunction
+
+  vc_t rsp_head_vc;
+  vc_t read_head_vc;
+  logic rsp_ok;
+  logic ordered_ok;
+  logic read_ok;
+  logic [2:0] source_request;
+  logic [2:0] source_grant;
+  logic source_granted;
+  flit_t chosen;
+  head_t chosen_head;
+  logic send;
+
+  localparam int SourceRsp = 0;
+  localparam int SourceOrdered = 1;
+  localparam int SourceRead = 2;
+
+  assign rsp_head_vc = pick_adaptive(CLASS_RSP, can_send, adaptive_pointer_q);
+  assign read_head_vc = pick_adaptive(CLASS_REQ, can_send, adaptive_pointer_q);
+
+  assign rsp_ok = rsp_valid_i && (rsp_open_q ? can_send[rsp_vc_q] : rsp_head_vc != VcNone);
+  assign ordered_ok = ordered_valid_i && can_send[VcReqEscape] && (req_open_q || !ordered_hold_i);
+  assign read_ok = read_valid_i && !req_open_q && read_head_vc != VcNone;
+
+  assign source_request[SourceRsp] = rsp_ok;
+  assign source_request[SourceOrdered] = ordered_ok;
+  assign source_request[SourceRead] = read_ok;
+
+  lny_rr_arb #(
+      .Count(3)
+  ) u_inject_arb (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .request_i (source_request),
+      .priority_i('0),
+      .advance_i (1'b1),
+      .grant_o   (source_grant),
+      .granted_o (source_granted)
+  );
+
+  assign send          = source_granted;
+  assign rsp_pop_o     = source_grant[SourceRsp];
+  assign ordered_pop_o = source_grant[SourceOrdered];
+  assign read_pop_o    = source_grant[SourceRead];
+
+  always_comb begin
+    if (source_grant[SourceRsp]) begin
+      chosen    = rsp_flit_i;
+      chosen.vc = rsp_open_q ? rsp_vc_q : rsp_head_vc;
+    end else if (source_grant[SourceOrdered]) begin
+      chosen    = ordered_flit_i;
+      chosen.vc = VcReqEscape;
+    end else begin
+      chosen = '{vc: read_head_vc, head: 1'b1, tail: 1'b1, data: pack_head(read_head_i)};
+    end
+    chosen_head = unpack_head(chosen.data);
+    if (chosen.head && !(rsp_open_q && source_grant[SourceRsp]) &&
+        !(req_open_q && source_grant[SourceOrdered])) begin
+      chosen_head.base.epoch    = epoch_i;
+      chosen.data[HeadBits-1:0] = chosen_head;
+    end
+  end
+
+  // Request heads start their deadline
+  logic request_head;
+  assign request_head = send && !source_grant[SourceRsp] && chosen.head;
+  assign inject_tag_o = chosen_head.tag;
+  assign inject_ordered_o = chosen_head.ordered;
+  assign read_inject_o = request_head && chosen_head.base.kind != KIND_WRITE_REQ;
+  assign write_inject_o = request_head && chosen_head.base.kind == KIND_WRITE_REQ;
+  assign ordered_head_sent_o = request_head && chosen_head.ordered;
+
+  logic  inject_valid_q;
+  flit_t inject_flit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inject_valid_q     <= 1'b0;
+      inject_flit_q      <= '0;
+      rsp_open_q         <= 1'b0;
+      rsp_vc_q           <= '0;
+      req_open_q         <= 1'b0;
+      adaptive_pointer_q <= AdaptiveVcs'(1);
+    end else begin
+      inject_valid_q <= send;
+      if (send) inject_flit_q <= chosen;
+      if (source_grant[SourceRsp]) begin
+        rsp_open_q <= !chosen.tail;
+        rsp_vc_q   <= chosen.vc;
+      end
+      if (source_grant[SourceOrdered]) req_open_q <= !chosen.tail;
+      if (send && chosen.head && !(rsp_open_q && source_grant[SourceRsp]) &&
+          !(req_open_q && source_grant[SourceOrdered])) begin
+        adaptive_pointer_q <= rotate(adaptive_pointer_q);
+      end
+    end
+  end
+
+  assign inject_valid_o = inject_valid_q;
+  assign inject_flit_o  = inject_flit_q;
+
+  // Credit counters for the local input buffer
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      occupancy_q   <= '0;
+      shared_used_q <= '0;
+    end else begin
+      logic [OccBits-1:0] shared_next;
+      shared_next = shared_used_q;
+      for (int vc = 0; vc < VcCount; vc++) begin
+        logic sent;
+        logic returned;
+        sent = send && chosen.vc == vc_t'(vc);
+        returned = inject_credit_i.valid && inject_credit_i.vc == vc_t'(vc);
+        if (sent && !returned) begin
+          if (occupancy_q[vc] >= ReservedFlits) shared_next = shared_next + 1'b1;
+          occupancy_q[vc] <= occupancy_q[vc] + 1'b1;
+        end else if (returned && !sent) begin
+          if (occupancy_q[vc] > ReservedFlits) shared_next = shared_next - 1'b1;
+          occupancy_q[vc] <= occupancy_q[vc] - 1'b1;
+        end
+      end
+      shared_used_q <= shared_next;
+    end
+  end
+
+  assign ordered_open_o = req_open_q;
+
+  // Assertions
+  assert property (@(posedge clk_i) disable iff (!rst_ni) send |-> can_send[chosen.vc])
+  else $error("lny_ni_inject: flit injected without a credit");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      inject_credit_i.valid |-> occupancy_q[inject_credit_i.vc] != '0)
+  else $error("lny_ni_inject: credit returned for an empty VC");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(source_grant))
+  else $error("lny_ni_inject: more than one source granted");
+
+endmodule

@@ -1,0 +1,239 @@
+// Response receiver of the network interface
+//
+// Takes one flit per cycle from the response VCs of the ejection buffer,
+// keeps one open packet per VC, and checks every head and every data beat
+// against the tag's generation before it completes a tag or writes the
+// reorder buffer. Anything that does not match is consumed and dropped.
+
+module lny_ni_rx
+  import lny_pkg::*;
+#(
+    parameter  int Tags        = 64,
+    parameter  int RspVcs      = 3,
+    localparam int RobAddrBits = TagBits + LenBits
+) (
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    // Response VCs of the ejection buffer
+    input  logic      [     RspVcs-1:0]              valid_i,
+    input  flit_t     [     RspVcs-1:0]              flit_i,
+    output logic      [     RspVcs-1:0]              pop_o,
+    // Tag state
+    input  logic      [       Tags-1:0]              read_waiting_i,
+    input  logic      [       Tags-1:0][GenBits-1:0] read_gen_i,
+    input  logic      [       Tags-1:0]              write_waiting_i,
+    input  logic      [       Tags-1:0][GenBits-1:0] write_gen_i,
+    // Completions
+    output logic                                     read_complete_o,
+    output logic      [    TagBits-1:0]              read_complete_tag_o,
+    output axi_resp_e                                read_complete_resp_o,
+    output logic                                     write_complete_o,
+    output logic      [    TagBits-1:0]              write_complete_tag_o,
+    output axi_resp_e                                write_complete_resp_o,
+    output logic      [       Tags-1:0]              read_hold_o,
+    output logic                                     error_o,
+    // Reorder buffer write
+    output logic                                     rob_write_o,
+    output logic      [RobAddrBits-1:0]              rob_address_o,
+    output data_t                                    rob_data_o
+);
+
+  typedef logic [TagBits-1:0] tag_t;
+  typedef logic [GenBits-1:0] gen_t;
+  typedef logic [LenBits-1:0] beat_t;
+  localparam int VcBitsLocal = (RspVcs > 1) ? $clog2(RspVcs) : 1;
+  typedef logic [VcBitsLocal-1:0] vc_index_t;
+
+  typedef struct packed {
+    logic      open;
+    logic      read;
+    tag_t      tag;
+    gen_t      gen;
+    beat_t     beat;
+    axi_resp_e resp;
+  } vc_state_t;
+
+  function automatic axi_resp_e error_only(axi_resp_e resp);
+    return (resp == RESP_OKAY) ? RESP_OKAY : RESP_SLVERR;
+  endfunction
+
+  // Select and pop one VC per cycle
+  logic      [RspVcs-1:0] grant;
+  logic                   granted;
+  vc_index_t              grant_index;
+
+  lny_rr_arb #(
+      .Count(RspVcs)
+  ) u_vc_arb (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .request_i (valid_i),
+      .priority_i('0),
+      .advance_i (1'b1),
+      .grant_o   (grant),
+      .granted_o (granted)
+  );
+
+  always_comb begin
+    grant_index = '0;
+    for (int vc = 0; vc < RspVcs; vc++) begin
+      if (grant[vc]) grant_index |= vc_index_t'(vc);
+    end
+  end
+
+  assign pop_o = grant;
+
+  typedef struct packed {
+    logic  head;
+    logic  tail;
+    data_t data;
+  } stage_flit_t;
+
+  logic        stage_valid_q;
+  stage_flit_t stage_flit_q;
+  vc_index_t   stage_vc_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= 1'b0;
+      stage_flit_q  <= '0;
+      stage_vc_q    <= '0;
+    end else begin
+      stage_valid_q <= granted;
+      if (granted) begin
+        stage_flit_q <= '{
+            head: flit_i[grant_index].head,
+            tail: flit_i[grant_index].tail,
+            data: flit_i[grant_index].data
+        };
+        stage_vc_q <= grant_index;
+      end
+    end
+  end
+
+  // Process the staged flit
+  vc_state_t [RspVcs-1:0] state_q;
+  vc_state_t              state;
+  vc_state_t              state_next;
+  // A response uses only some of the head fields
+  // verilator lint_off UNUSEDSIGNAL
+  head_t                  head;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                   head_read_space;
+  logic                   head_match;
+  logic                   beat_match;
+
+  assign state = state_q[stage_vc_q];
+  assign head  = unpack_head(stage_flit_q.data);
+
+  always_comb begin
+    case (head.base.kind)
+      KIND_READ_RSP:  head_read_space = 1'b1;
+      KIND_ERROR_RSP: head_read_space = (head.atomic_op != ATOMIC_NONE) || !head.ordered;
+      default:        head_read_space = 1'b0;
+    endcase
+  end
+
+  assign head_match = head_read_space ?
+      (read_waiting_i[head.tag] && read_gen_i[head.tag] == head.gen) :
+      (write_waiting_i[head.tag] && write_gen_i[head.tag] == head.gen);
+  assign beat_match = state.read && read_waiting_i[state.tag] &&
+      (read_gen_i[state.tag] == state.gen);
+
+  always_comb begin
+    state_next            = state;
+    read_complete_o       = 1'b0;
+    read_complete_tag_o   = head.tag;
+    read_complete_resp_o  = RESP_SLVERR;
+    write_complete_o      = 1'b0;
+    write_complete_tag_o  = head.tag;
+    write_complete_resp_o = RESP_SLVERR;
+    rob_write_o           = 1'b0;
+    rob_address_o         = {state.tag, state.beat};
+    rob_data_o            = stage_flit_q.data;
+
+    if (stage_valid_q) begin
+      if (!state.open) begin
+        if (stage_flit_q.head) begin
+          state_next.open = !stage_flit_q.tail;
+          state_next.read = head.base.kind == KIND_READ_RSP;
+          state_next.tag  = head.tag;
+          state_next.gen  = head.gen;
+          state_next.beat = '0;
+          state_next.resp = error_only(head.resp);
+          case (head.base.kind)
+            KIND_READ_RSP: begin
+              if (stage_flit_q.tail && head_match) begin
+                read_complete_o      = 1'b1;
+                read_complete_resp_o = error_only(head.resp);
+              end
+            end
+            KIND_WRITE_RSP: begin
+              if (stage_flit_q.tail && head_match) begin
+                write_complete_o      = 1'b1;
+                write_complete_resp_o = error_only(head.resp);
+              end
+            end
+            KIND_ERROR_RSP: begin
+              if (head_match) begin
+                read_complete_o  = head_read_space;
+                write_complete_o = !head_read_space;
+              end
+            end
+            default: ;
+          endcase
+        end
+      end else if (stage_flit_q.head) begin
+        // Poisoned tail
+        state_next.open     = 1'b0;
+        read_complete_o     = beat_match;
+        read_complete_tag_o = state.tag;
+      end else begin
+        rob_write_o     = beat_match;
+        state_next.beat = state.beat + 1'b1;
+        if (stage_flit_q.tail) begin
+          state_next.open      = 1'b0;
+          read_complete_o      = beat_match;
+          read_complete_tag_o  = state.tag;
+          read_complete_resp_o = state.resp;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= '0;
+    end else if (stage_valid_q) begin
+      state_q[stage_vc_q] <= state_next;
+    end
+  end
+
+  // Tags with a packet in progress
+  always_comb begin
+    read_hold_o = '0;
+    for (int vc = 0; vc < RspVcs; vc++) begin
+      if (state_q[vc].open && state_q[vc].read) read_hold_o[state_q[vc].tag] = 1'b1;
+    end
+  end
+
+  assign error_o = (read_complete_o && read_complete_resp_o != RESP_OKAY) ||
+      (write_complete_o && write_complete_resp_o != RESP_OKAY);
+
+  // Assertions
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(pop_o))
+  else $error("lny_ni_rx: more than one VC popped");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (pop_o & ~valid_i) == '0)
+  else $error("lny_ni_rx: pop of an empty VC");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stage_valid_q && state.open && !stage_flit_q.head && state.read |->
+      !(state.beat == '1 && !stage_flit_q.tail))
+  else $error("lny_ni_rx: read response longer than a burst");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stage_valid_q && state.open && stage_flit_q.head |-> stage_flit_q.tail)
+  else $error("lny_ni_rx: head without tail inside an open packet");
+
+endmodule

@@ -1,0 +1,350 @@
+// Tag table for one tag space of the network interface
+//
+// Tags come from a free list and are linked per AXI ID at allocation, so
+// a tag may hand its response to the core only when it is done and heads
+// its ID's list. A sweep reads one start time per enabled cycle and times
+// out tags still waiting for the network. A tag returns to the free list
+// once its response has been taken and nothing holds it.
+
+module lny_ni_tags
+  import lny_pkg::*;
+#(
+    parameter  int Tags          = 64,
+    parameter  int InfoBits      = 8,
+    parameter  int CompletePorts = 3,
+    parameter  int TimeoutBits   = 25,
+    localparam int CountBits     = $clog2(Tags + 1),
+    localparam int IdCount       = 2 ** IdBits
+) (
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    // Allocation
+    input  logic                                       alloc_i,
+    input  logic      [       IdBits-1:0]              alloc_id_i,
+    input  logic      [     InfoBits-1:0]              alloc_info_i,
+    output logic                                       alloc_ready_o,
+    output logic      [      TagBits-1:0]              alloc_tag_o,
+    output logic      [      GenBits-1:0]              alloc_gen_o,
+    // Head injected
+    input  logic                                       inject_i,
+    input  logic      [      TagBits-1:0]              inject_tag_i,
+    input  logic                                       inject_epoch_i,
+    input  logic                                       inject_ordered_i,
+    // Completion
+    input  logic      [CompletePorts-1:0]              complete_i,
+    input  logic      [CompletePorts-1:0][TagBits-1:0] complete_tag_i,
+    input  axi_resp_e [CompletePorts-1:0]              complete_resp_i,
+    // State seen by the receiver
+    output logic      [         Tags-1:0]              waiting_o,
+    output logic      [         Tags-1:0][GenBits-1:0] gen_o,
+    input  logic      [         Tags-1:0]              hold_i,
+    // Response stream
+    output logic                                       stream_valid_o,
+    output logic      [      TagBits-1:0]              stream_tag_o,
+    output logic      [       IdBits-1:0]              stream_id_o,
+    output axi_resp_e                                  stream_resp_o,
+    output logic      [     InfoBits-1:0]              stream_info_o,
+    input  logic                                       take_i,
+    // Timeout sweep
+    input  logic                                       sweep_i,
+    input  logic      [  TimeoutBits-1:0]              now_i,
+    input  logic      [  TimeoutBits-2:0]              timeout_i,
+    output logic                                       timeout_o,
+    output logic                                       timeout_epoch_o,
+    output logic      [     InfoBits-1:0]              timeout_info_o,
+    // Ordered requests finished, per epoch
+    output logic      [              1:0]              ordered_done_o  [2],
+    output logic      [    CountBits-1:0]              in_use_o
+);
+
+  typedef logic [TagBits-1:0] tag_t;
+  typedef logic [GenBits-1:0] gen_t;
+
+  localparam logic [CountBits-1:0] AllTags = CountBits'(Tags);
+
+  // Per-tag state
+  logic [Tags-1:0] busy_q;
+  logic [Tags-1:0] live_q;
+  logic [Tags-1:0] waiting_q;
+  logic [Tags-1:0] done_q;
+  logic [Tags-1:0] head_q;
+  logic [Tags-1:0] has_next_q;
+  logic [Tags-1:0] epoch_q;
+  logic [Tags-1:0] ordered_q;
+  tag_t [Tags-1:0] next_q;
+  gen_t [Tags-1:0] gen_q;
+  logic [Tags-1:0][IdBits-1:0] id_q;
+  logic [Tags-1:0][InfoBits-1:0] info_q;
+  axi_resp_e [Tags-1:0] resp_q;
+  tag_t tail_q[IdCount];
+
+  logic [CountBits-1:0] fresh_q;
+  logic [CountBits-1:0] in_use_q;
+
+  function automatic tag_t encode(logic [Tags-1:0] onehot);
+    tag_t index;
+    index = '0;
+    for (int bit_index = 0; bit_index < Tags; bit_index++) begin
+      if (onehot[bit_index]) index |= tag_t'(bit_index);
+    end
+    return index;
+  endfunction
+
+  // Free list
+  logic free_empty;
+  logic free_full;
+  logic free_push;
+  logic free_pop;
+  tag_t free_tag;
+  tag_t free_head;
+  logic [Tags-1:0] freeable;
+  logic [Tags-1:0] free_pick;
+  logic [$clog2(Tags+1)-1:0] free_count;
+
+  assign freeable  = busy_q & ~live_q & ~hold_i;
+  assign free_pick = freeable & (~freeable + 1'b1);
+  assign free_push = |freeable;
+  assign free_tag  = encode(free_pick);
+
+  lny_fifo #(
+      .Depth (Tags),
+      .data_t(tag_t)
+  ) u_free_list (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (free_push),
+      .data_i (free_tag),
+      .full_o (free_full),
+      .pop_i  (free_pop),
+      .data_o (free_head),
+      .empty_o(free_empty),
+      .count_o(free_count)
+  );
+
+  // Allocation
+  logic fresh_left;
+  tag_t alloc_tag;
+  tag_t tail_tag;
+  logic tail_linked;
+
+  assign fresh_left = fresh_q != AllTags;
+  assign alloc_ready_o = fresh_left || !free_empty;
+  assign alloc_tag = fresh_left ? tag_t'(fresh_q) : free_head;
+  assign free_pop = alloc_i && !fresh_left;
+  assign alloc_tag_o = alloc_tag;
+  assign alloc_gen_o = gen_q[alloc_tag];
+
+  // The ID's last tag takes the new one as its successor, unless its
+  // response is taken in this very cycle.
+  assign tail_tag = tail_q[alloc_id_i];
+  assign tail_linked = live_q[tail_tag] && (id_q[tail_tag] == alloc_id_i) &&
+      !has_next_q[tail_tag] && !(take_i && (stream_tag_o == tail_tag));
+
+  // Response stream
+  logic [Tags-1:0] stream_ready;
+  logic [Tags-1:0] stream_grant;
+  logic            stream_granted;
+
+  assign stream_ready = done_q & head_q & live_q;
+
+  lny_rr_arb #(
+      .Count(Tags)
+  ) u_stream_arb (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .request_i (stream_ready),
+      .priority_i('0),
+      .advance_i (take_i),
+      .grant_o   (stream_grant),
+      .granted_o (stream_granted)
+  );
+
+  assign stream_valid_o = stream_granted;
+  assign stream_tag_o   = encode(stream_grant);
+  assign stream_id_o    = id_q[stream_tag_o];
+  assign stream_resp_o  = resp_q[stream_tag_o];
+  assign stream_info_o  = info_q[stream_tag_o];
+
+  // Sweep
+  tag_t sweep_tag_q;
+  logic check_q;
+  tag_t check_tag_q;
+  logic inject_last_q;
+  tag_t inject_last_tag_q;
+  logic [TimeoutBits-1:0] start_time;
+  logic [TimeoutBits-1:0] elapsed;
+  logic check_completed;
+  logic expired;
+
+  lny_ram #(
+      .Depth(Tags),
+      .Width(TimeoutBits)
+  ) u_start_time (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .write_enable_i (inject_i),
+      .write_address_i(inject_tag_i),
+      .write_data_i   (now_i),
+      .read_enable_i  (sweep_i),
+      .read_address_i (sweep_tag_q),
+      .read_data_o    (start_time)
+  );
+
+  always_comb begin
+    check_completed = 1'b0;
+    for (int port = 0; port < CompletePorts; port++) begin
+      if (complete_i[port] && complete_tag_i[port] == check_tag_q) check_completed = 1'b1;
+    end
+  end
+
+  // A start time read in the cycle its head was injected is stale, so we
+  // skip that tag until the next pass.
+  assign elapsed = now_i - start_time;
+  assign expired = check_q && waiting_q[check_tag_q] && (timeout_i != '0) &&
+      (elapsed >= TimeoutBits'(timeout_i)) && !check_completed &&
+      !(inject_last_q && inject_last_tag_q == check_tag_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_tag_q       <= '0;
+      check_q           <= 1'b0;
+      check_tag_q       <= '0;
+      inject_last_q     <= 1'b0;
+      inject_last_tag_q <= '0;
+    end else begin
+      check_q           <= sweep_i;
+      inject_last_q     <= inject_i;
+      inject_last_tag_q <= inject_tag_i;
+      if (sweep_i) begin
+        sweep_tag_q <= sweep_tag_q + 1'b1;
+        check_tag_q <= sweep_tag_q;
+      end
+    end
+  end
+
+  assign timeout_o       = expired;
+  assign timeout_epoch_o = epoch_q[check_tag_q];
+  assign timeout_info_o  = info_q[check_tag_q];
+
+  // Ordered requests that stop waiting
+  always_comb begin
+    ordered_done_o[0] = '0;
+    ordered_done_o[1] = '0;
+    for (int port = 0; port < CompletePorts; port++) begin
+      if (complete_i[port] && waiting_q[complete_tag_i[port]] &&
+          ordered_q[complete_tag_i[port]]) begin
+        if (epoch_q[complete_tag_i[port]]) ordered_done_o[1] = ordered_done_o[1] + 1'b1;
+        else ordered_done_o[0] = ordered_done_o[0] + 1'b1;
+      end
+    end
+    if (expired && ordered_q[check_tag_q]) begin
+      if (epoch_q[check_tag_q]) ordered_done_o[1] = ordered_done_o[1] + 1'b1;
+      else ordered_done_o[0] = ordered_done_o[0] + 1'b1;
+    end
+  end
+
+  // Tag state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q     <= '0;
+      live_q     <= '0;
+      waiting_q  <= '0;
+      done_q     <= '0;
+      head_q     <= '0;
+      has_next_q <= '0;
+      epoch_q    <= '0;
+      ordered_q  <= '0;
+      next_q     <= '0;
+      gen_q      <= '0;
+      id_q       <= '0;
+      info_q     <= '0;
+      for (int tag = 0; tag < Tags; tag++) resp_q[tag] <= RESP_OKAY;
+      fresh_q  <= '0;
+      in_use_q <= '0;
+    end else begin
+      if (free_push) busy_q[free_tag] <= 1'b0;
+
+      if (take_i) begin
+        live_q[stream_tag_o] <= 1'b0;
+        if (has_next_q[stream_tag_o]) head_q[next_q[stream_tag_o]] <= 1'b1;
+      end
+
+      if (alloc_i) begin
+        if (fresh_left) fresh_q <= fresh_q + 1'b1;
+        busy_q[alloc_tag]     <= 1'b1;
+        live_q[alloc_tag]     <= 1'b1;
+        waiting_q[alloc_tag]  <= 1'b0;
+        done_q[alloc_tag]     <= 1'b0;
+        head_q[alloc_tag]     <= !tail_linked;
+        has_next_q[alloc_tag] <= 1'b0;
+        ordered_q[alloc_tag]  <= 1'b0;
+        id_q[alloc_tag]       <= alloc_id_i;
+        info_q[alloc_tag]     <= alloc_info_i;
+        if (tail_linked) begin
+          has_next_q[tail_tag] <= 1'b1;
+          next_q[tail_tag]     <= alloc_tag;
+        end
+      end
+
+      if (inject_i) begin
+        waiting_q[inject_tag_i] <= 1'b1;
+        epoch_q[inject_tag_i]   <= inject_epoch_i;
+        ordered_q[inject_tag_i] <= inject_ordered_i;
+      end
+
+      for (int port = 0; port < CompletePorts; port++) begin
+        if (complete_i[port]) begin
+          done_q[complete_tag_i[port]]    <= 1'b1;
+          waiting_q[complete_tag_i[port]] <= 1'b0;
+          resp_q[complete_tag_i[port]]    <= complete_resp_i[port];
+        end
+      end
+
+      if (expired) begin
+        done_q[check_tag_q]    <= 1'b1;
+        waiting_q[check_tag_q] <= 1'b0;
+        resp_q[check_tag_q]    <= RESP_SLVERR;
+        gen_q[check_tag_q]     <= gen_q[check_tag_q] + 1'b1;
+      end
+
+      in_use_q <= in_use_q + CountBits'(alloc_i) - CountBits'(free_push);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int id = 0; id < IdCount; id++) tail_q[id] <= '0;
+    end else if (alloc_i) begin
+      tail_q[alloc_id_i] <= alloc_tag;
+    end
+  end
+
+  assign waiting_o = waiting_q;
+  assign gen_o     = gen_q;
+  assign in_use_o  = in_use_q;
+
+  // Assertions
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> alloc_ready_o)
+  else $error("lny_ni_tags: allocation without a free tag");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> !busy_q[alloc_tag])
+  else $error("lny_ni_tags: allocated tag is busy");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free_push |-> !free_full)
+  else $error("lny_ni_tags: free list overflow");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      int'(free_count) + int'(in_use_q) + int'(AllTags) - int'(fresh_q) == Tags)
+  else $error("lny_ni_tags: tag lost or duplicated");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take_i |-> stream_valid_o)
+  else $error("lny_ni_tags: take without a ready tag");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inject_i |-> live_q[inject_tag_i] &&
+      !waiting_q[inject_tag_i] && !done_q[inject_tag_i])
+  else $error("lny_ni_tags: injection for a tag not awaiting it");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (live_q & ~busy_q) == '0)
+  else $error("lny_ni_tags: live tag not busy");
+
+endmodule
