@@ -1,0 +1,175 @@
+Configuration unit
+==================
+
+``lny_cfg`` makes the registers of a tile reachable from the local core's
+APB4 port. It turns each APB transfer into one access on the register bus,
+hands that access to the unit that owns the address, and returns the
+answer on PREADY, PRDATA and PSLVERR. It also holds the global registers,
+the error log and the interrupt output (see :doc:`regs_global`).
+
+The unit is built from ``lny_cfg_apb`` (the APB front end), ``lny_cfg_bus``
+(decode, fan-out and time-out) and ``lny_cfg_global`` (the global block),
+which contains ``lny_cfg_log``. The TAP is not built in this version, so
+APB is the only master on the register bus. The counters block is not
+built either.
+
+Ports
+-----
+
+All signals run on ``clk_i`` with the active-low asynchronous reset
+``rst_ni``. Types come from ``lny_pkg``. The type parameters
+``apb_req_t``, ``apb_rsp_t``, ``reg_req_t`` and ``reg_rsp_t`` default to
+the package types, and ``EventCount`` sets the number of event inputs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - type
+     - meaning
+   * - ``tile_xy_i``
+     - in
+     - ``tile_xy_t``
+     - coordinates of this tile, read through TILE_XY
+   * - ``mesh_max_i``
+     - in
+     - ``tile_xy_t``
+     - largest coordinates of the mesh, read through MESH_MAX
+   * - ``apb_req_i``, ``apb_rsp_o``
+     - in, out
+     - ``apb_req_t``, ``apb_rsp_t``
+     - APB4 subordinate port
+   * - ``target_req_o``, ``target_rsp_i``
+     - out, in
+     - ``reg_req_t [7]``, ``reg_rsp_t [7]``
+     - register bus to the units, indexed as in the table below
+   * - ``event_i``
+     - in
+     - ``log_event_t [EventCount]``
+     - events for the error log and interrupts
+   * - ``irq_o``
+     - out
+     - ``logic``
+     - interrupt, high while an enabled IRQ_STATUS bit is set
+
+APB transfers
+-------------
+
+The byte address PADDR carries the word address in bits 15:2. Bits 1:0
+and PPROT are ignored. A transfer starts when the unit sees PSEL and
+PENABLE, and PREADY stays low until the owner of the address has
+answered. PREADY is then high for one cycle, with PSLVERR set if the
+access failed. PRDATA is zero after a write.
+
+A write whose PSTRB is not 0xF ends with PSLVERR and never reaches the
+register bus, because every register is written as a whole word. PSTRB
+is not looked at on reads.
+
+The front end registers the request and the bus decoder registers each
+target's ``valid``, so the path from the APB pins to the units is two
+flops deep in both directions. An access to a unit that answers in the
+first cycle of ``valid`` sees PREADY rise four cycles after the first
+access-phase cycle, and one to the global block five cycles after.
+
+Register bus
+------------
+
+The bus carries one access at a time. The decoder drives ``addr``,
+``write`` and ``wdata`` to every target and raises ``valid`` for the one
+that owns the address. The target keeps its answer for one cycle on
+``ready``, with ``rdata`` and ``error``, and ``valid`` falls in the next
+cycle. A target can answer in the first cycle of ``valid``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word addresses
+     - target
+   * - 0x0000 to 0x00FF
+     - global block, inside the unit
+   * - 0x0100 to 0x01FF
+     - link of port p (0 to 3) for 0x0100 + 64 x p to 0x013F + 64 x p
+   * - 0x0200 to 0x02FF, 0x1000 to 0x1FFF
+     - switch (``RegTargetSwitch``)
+   * - 0x0300 to 0x03FF
+     - network interface (``RegTargetNi``)
+   * - 0x0400 to 0x07FF, 0x2000 to 0x3FFF
+     - time unit (``RegTargetTime``)
+   * - 0x0800 to 0x0FFF
+     - counters, not built. The decoder answers with an error.
+
+Each unit checks the addresses inside its own block and answers an
+unknown one with an error.
+
+Time-out
+^^^^^^^^
+
+A target has 64 cycles to answer, counted from the first cycle of
+``valid``. An answer in the 64th cycle is taken. Otherwise ``valid``
+falls after the 64th cycle, the APB transfer ends with PSLVERR, the
+BUS_TIMEOUTS counter is incremented and IRQ_STATUS.BUS_TIMEOUT is set.
+A target must drop an access when ``valid`` falls without its answer, and
+must not answer it later, because the next access could take that answer.
+
+Error log and interrupts
+------------------------
+
+Every unit reports events on its ``log_event_t`` port, and ``event_i``
+gathers them. The log registers the events of a cycle together with the
+value of a 32-bit cycle counter, and writes them into a ring of 16 slots
+in the next cycle. Events presented in the same cycle are all logged,
+lowest ``event_i`` index first, so none is dropped. When the ring is
+full, each new event overwrites the oldest slot and increments the lost
+count in LOG_STATUS.
+
+The stamp is the counter value in the cycle the event was on
+``event_i``. The counter is local to the unit, starts at zero after
+reset and wraps. It stands in for the 64-bit time until the time base is
+built.
+
+Software reads the log through a window of 64 words, four per slot. For
+example, to read the log in order, it reads LOG_STATUS, takes the
+newest entry from the slot before the next slot, and walks backwards
+for as many entries as LOG_STATUS reports. Each entry carries an 8-bit
+sequence number, so an entry overwritten during the walk shows up as a
+jump in the sequence. LOG_CLEAR empties the log. Events of the cycle in
+which the clear is written are kept.
+
+IRQ_STATUS is set by the log and by the bus. A link-down event from mesh
+port p sets LINK_DOWN bit p, every logged event sets LOG, and a
+time-out sets BUS_TIMEOUT. A bit set in the same cycle as a write that
+clears it stays set.
+
+Two requests meeting
+--------------------
+
+Only APB masters the register bus in this version, so two accesses never
+meet on it. The TAP will join as a second master ahead of the decoder,
+and the order of an APB and a TAP access in the same cycle is given
+under Requests that meet in :doc:`interface`.
+
+Reset
+-----
+
+While ``rst_ni`` is low, PREADY and every target ``valid`` are low and no
+transfer is accepted, so nothing in the unit or behind it acts. A
+transfer that is in progress when reset is asserted is lost, and the APB
+manager must start it again. A transfer can start in the first cycle
+after reset. The global registers and the log return to their reset
+values.
+
+Verification
+------------
+
+The testbench ``dv/tb/cfg_apb`` drives the unit with an APB manager and
+places a target model on each of the seven register-bus ports. The
+models answer after a random latency of zero to 62 cycles and answer
+with an error or not at all on fixed address patterns. A reference model
+in the testbench predicts every answer, the target that sees each access
+and the log and interrupt state. The runs cover reads and writes across
+the map and its block boundaries, partial strobes, unmapped addresses,
+the counters block, time-outs at 63 and 64 cycles of latency, log fill,
+wrap and clear, interrupt enables and clears (including a set meeting a
+clear in one cycle), reset during accesses and during an attempted
+transfer, and an access in the first cycle after reset.

@@ -1,0 +1,168 @@
+Global registers
+----------------
+
+The configuration unit decodes word addresses 0x0000 to 0x00FF itself.
+Every register is 32 bits wide. Bits not listed read as zero and ignore
+writes. A write to a read-only register, and any access to an address in
+the block that is not listed, ends with an error and has no effect. The
+block answers one cycle after ``valid``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - bits
+     - access
+     - reset
+     - meaning
+   * - 0x0000
+     - IDCODE
+     - 31:0
+     - read-only
+     - 0x10001001 (small build 0x10002001)
+     - the TAP's IDCODE (IEEE 1149.1 layout): version 1 in 31:28, part
+       number 0x0001 (small build 0x0002) in 27:12, manufacturer identity
+       0x000 in 11:1 and 1 in bit 0. The manufacturer field is a
+       placeholder that must be replaced by an assigned JEDEC code.
+   * - 0x0001
+     - TILE_XY
+     - 7:0
+     - read-only
+     - input
+     - x coordinate of this tile (``tile_xy_i``)
+   * -
+     -
+     - 15:8
+     - read-only
+     - input
+     - y coordinate of this tile
+   * - 0x0002
+     - MESH_MAX
+     - 7:0
+     - read-only
+     - input
+     - largest x coordinate in the mesh (``mesh_max_i``)
+   * -
+     -
+     - 15:8
+     - read-only
+     - input
+     - largest y coordinate in the mesh
+   * - 0x0003
+     - SCRATCH
+     - 31:0
+     - read-write
+     - 0
+     - no function, for software and bus tests
+   * - 0x0004
+     - IRQ_STATUS
+     - 3:0
+     - write one to clear
+     - 0
+     - LINK_DOWN, one bit per mesh port (N 0, E 1, S 2, W 3), set by a
+       link-down event from that port
+   * -
+     -
+     - 4
+     - write one to clear
+     - 0
+     - LOG, set by every event entered in the error log
+   * -
+     -
+     - 5
+     - write one to clear
+     - 0
+     - BUS_TIMEOUT, set when a register-bus access times out
+   * - 0x0005
+     - IRQ_ENABLE
+     - 5:0
+     - read-write
+     - 0
+     - one enable per IRQ_STATUS bit. ``irq_o`` is high while any
+       enabled status bit is set.
+   * - 0x0006
+     - BUS_TIMEOUTS
+     - 15:0
+     - read-only
+     - 0
+     - register-bus accesses that timed out, saturating at 0xFFFF
+   * - 0x0008
+     - LOG_STATUS
+     - 4:0
+     - read-only
+     - 0
+     - entries in the log, 0 to 16
+   * -
+     -
+     - 11:8
+     - read-only
+     - 0
+     - slot that the next event will take
+   * -
+     -
+     - 31:16
+     - read-only
+     - 0
+     - events that overwrote an entry since the last clear, saturating
+       at 0xFFFF
+   * - 0x0009
+     - LOG_CLEAR
+     - 0
+     - write, reads as zero
+     - 0
+     - writing 1 empties the log and zeroes the lost count. The next
+       slot does not move.
+   * - 0x0040 + 4 x s
+     - LOG_STAMP[s]
+     - 31:0
+     - read-only
+     - 0
+     - cycle stamp of the event in slot s (0 to 15)
+   * - 0x0041 + 4 x s
+     - LOG_INFO[s]
+     - 3:0
+     - read-only
+     - 0
+     - reason (``event_reason_e``)
+   * -
+     -
+     - 6:4
+     - read-only
+     - 0
+     - port (``port_e``)
+   * -
+     -
+     - 10:8
+     - read-only
+     - 0
+     - VC
+   * -
+     -
+     - 23:16
+     - read-only
+     - 0
+     - sequence number, the low 8 bits of the count of events logged
+       since reset
+   * -
+     -
+     - 31
+     - read-only
+     - 0
+     - the slot holds an event
+   * - 0x0042 + 4 x s
+     - LOG_HEAD_LOW[s]
+     - 31:0
+     - read-only
+     - 0
+     - bits 31:0 of the event's ``head_base_t``
+   * - 0x0043 + 4 x s
+     - LOG_HEAD_HIGH[s]
+     - 31:0
+     - read-only
+     - 0
+     - the remaining bits of the event's ``head_base_t`` (40:32 in the
+       large build, 32 in the small one)
+
+The words of an empty slot read as zero. A set of an IRQ_STATUS bit in the
+same cycle as a write that clears it wins, so the bit stays set.
