@@ -13,8 +13,10 @@ BUILDS := $(or $(BUILD),large small)
 NPROC  := $(shell nproc)
 
 # Tops
-LINT_TOPS   ?= lny_sync lny_rst_sync lny_crc16 lny_fifo lny_rr_arb lny_ram
-ELAB_TOPS   ?= $(LINT_TOPS)
+LINT_TOPS   ?= lny_router
+# slang also reads the mesh wiring, which Verilator would take minutes over
+SLANG_TOPS  ?= lny_mesh
+ELAB_TOPS   ?= lny_router
 SYNTH_TOP   ?= lny_router
 SYNTH_BUILD ?= $(or $(BUILD),large)
 SYNTH_DIR   := build/synth/$(SYNTH_BUILD)/$(SYNTH_TOP)
@@ -32,6 +34,9 @@ SLOW_LIBS     := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_, \
 MACRO_LIBS    := $(addprefix $(ASAP7_LIB_DIR)/, \
   fakeregfile_64x64.lib fakeregfile_128x64.lib fakeregfile_32x46.lib)
 
+# Units whose mutants run in CI: those whose own tests pass
+CI_MUTANT_UNITS ?= lib in route guard alloc cfg
+
 VERILATOR ?= verilator
 SLANG     ?= slang
 RUMUR     ?= rumur
@@ -45,7 +50,7 @@ PLUSARGS := $(strip $(if $(MESH),+mesh=$(MESH)) $(if $(SEED),+seed=$(SEED)) \
   $(if $(LOAD),+load=$(LOAD)) $(if $(SCHED),+sched=$(SCHED)))
 TEST_SELECT := $(or $(TEST),$(if $(MESH)$(FAULTS)$(TRAFFIC)$(LOAD)$(SCHED),mesh))
 
-.PHONY: all tools lint elab test model sim tap synth pnr coverage formal mutants clean
+.PHONY: all tools lint elab test latency ci-mutants model sim tap synth pnr coverage formal mutants clean
 
 all: lint test elab
 
@@ -61,7 +66,10 @@ tools:
 
 # Lint, one job per build and top
 LINT_JOBS := $(foreach build,$(BUILDS),$(addprefix lint/$(build)/,$(LINT_TOPS)))
-lint: $(LINT_JOBS)
+SLANG_JOBS := $(foreach build,$(BUILDS),$(addprefix slang/$(build)/,$(SLANG_TOPS)))
+lint: $(LINT_JOBS) $(SLANG_JOBS)
+slang/%:
+	$(SLANG) -q -f dv/lint/slang.f -f rtl/lny_$(*D).f $(MACRO_MODELS) --top $(*F)
 lint/%:
 	$(VERILATOR) --quiet --lint-only -Wall dv/lint/lny.vlt -f rtl/lny_$(*D).f $(MACRO_MODELS) --top-module $(*F)
 	$(SLANG) -q -f dv/lint/slang.f -f rtl/lny_$(*D).f $(MACRO_MODELS) --top $(*F)
@@ -81,6 +89,12 @@ test:
 	@python3 dv/scripts/run_tests --jobs $(NPROC) --macros "$(MACRO_MODELS)" \
 	  $(if $(BUILD),--build $(BUILD)) $(if $(TEST_SELECT),--test $(TEST_SELECT)) \
 	  $(if $(SEED),--seed $(SEED)) $(if $(PLUSARGS),--plusargs "$(PLUSARGS)")
+
+# Zero-load router latency, from the switch testbench's latency test
+latency:
+	@python3 dv/scripts/run_tests --jobs $(NPROC) --macros "$(MACRO_MODELS)" --test switch \
+	  $(if $(BUILD),--build $(BUILD)) --plusargs "+test=latency +verilator+error+limit+30"
+	@grep -h "zero-load latency" build/test/*/switch/run0.log
 
 # Protocol models; a model past five minutes must be cut down
 model:
@@ -124,7 +138,12 @@ synth:
 	@echo "synth: timing report in $(SYNTH_DIR)/timing.rpt"
 
 mutants:
-	@python3 dv/scripts/run_mutants --jobs $(NPROC) --macros "$(MACRO_MODELS)"
+	@python3 dv/scripts/run_mutants --jobs $(NPROC) --macros "$(MACRO_MODELS)" \
+	  $(if $(MUTANT_UNITS),--units "$(MUTANT_UNITS)")
+
+# The mutants of units whose tests pass, as CI runs them
+ci-mutants:
+	@$(MAKE) --no-print-directory mutants MUTANT_UNITS="$(CI_MUTANT_UNITS)"
 
 clean:
 	rm -rf build

@@ -10,3 +10,5 @@
 -Wno-unused-def
 // A case on an enum may leave values to its default item
 -Wno-case-enum-explicit
+// An output left open is deliberate: it feeds a unit not built yet
+-Wno-empty-output-connection

@@ -1,0 +1,206 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in
+it, working concrete cases through it step by step. A second reading of
+the plan added the cases R2-1 to R2-6. Every row names the test or run
+that covers it. A row whose test is not yet written says so, and the
+README's known-issues list carries it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 28 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-1
+     - With the XY turn mask, a read request on A0 finds the adaptive VCs
+       full at (0,1) and falls back to escape on the primary port E. The
+       hop turns from north-bound to east-bound, so the guard drops a
+       legal packet, or, if the fallback is refused, adaptive VCs can
+       deadlock.
+     - high
+     - The turn mask applies only to escape-to-escape hops. Entering
+       escape after an adaptive hop is always legal.
+     - router test of the fallback at a turning hop, and guard test of a
+       real escape-to-escape violation (not yet written)
+   * - DR-2
+     - A 16-beat write to X..X+15 and then a fetch-add on X+15 with the
+       same AWID. The atomic's read reaches SRAM before the write's
+       beats, reads stale data and then overwrites the store.
+     - high
+     - The destination NI starts an atomic's read only after every
+       earlier network write has its B, and later requests to the word
+       wait for the atomic's write.
+     - NI testbench, atomic after a write burst with a slow SRAM write
+       response
+   * - DR-3
+     - At L = 16 one flow owns slots 0 to 15 of 64. A scheduled
+       reservation of density times loop (7) runs out at flit 7, so flits
+       7 to 15 are demoted under full best-effort load.
+     - high
+     - The scheduled reservation is the peak number of scheduled flits in
+       any window one credit loop long, checked by the slot-table loader.
+     - slot logic not built, so no test yet
+   * - DR-4
+     - A read with ID 3 to a far tile, then a fetch-add with AWID 3 to a
+       near tile. The atomic's old value returns first with nowhere to
+       wait, or overtakes the read's data.
+     - high
+     - An atomic takes a read tag as well as a write tag, so its old
+       value has a ROB slot and its place in the ID's read order.
+     - NI testbench, atomic interleaved with same-ID reads
+   * - DR-5
+     - An unpadded one-way link path of about five cycles, plus one pad
+       cycle of slack for alignment, makes L = 4 unreachable.
+     - high
+     - The unpadded path is three cycles (TX register, crossing write,
+       crossing read with the RX check). Training keeps one pad cycle.
+     - link testbench at L = 4 over phase steps
+   * - DR-6
+     - W1 (ID 3) before a commit on the old epoch's congested primary
+       path, W2 (same ID and address) after it on the new path. W2 lands
+       first and memory keeps the older data.
+     - high
+     - The NI holds new-epoch ordered requests until its old-epoch
+       ordered requests have completed.
+     - time base not built, so no mesh test yet. The hold itself is in
+       the NI testbench.
+   * - DR-7
+     - A scheduled flit launched before a commit reaches the next hop
+       after it, is looked up in the new slot bank and is misrouted or
+       demoted.
+     - high
+     - Scheduled flits carry their epoch, and the slot logic uses that
+       epoch's bank. On a clash the old flit wins.
+     - slot logic not built, so no test yet
+   * - DR-8
+     - A read tag expires while its response body is stalled. The tag is
+       reused, and the old beats are written into the new read's ROB
+       slots and returned with OKAY.
+     - high
+     - A tag is freed only after the response in progress has ended, and
+       every beat is checked against the tag's generation before the
+       ROB write.
+     - NI testbench, timeout in mid-response with tag reuse
+   * - DR-9
+     - Credits in flight in sequenced words are lost when a link goes
+       down. After retrain the escape reservation looks used up (stall),
+       or counters reset and overrun the receiver.
+     - high
+     - After a link-down and retrain, and before traffic, the receiver
+       sends its per-VC occupancy and the sender reloads its counters.
+     - link testbench, link killed with credits in replay
+   * - DR-10
+     - TRST_N asserts after a CFGACC Update-DR toggled the request but
+       before the acknowledge returned. The core sees a second edge and
+       repeats the write.
+     - medium
+     - See R2-5, which replaces this fix.
+     - TAP not built, so no test yet
+   * - DR-11
+     - Per-hop phase errors add up along the sync flood, and with 64
+       random phases some pair of counters straddles the window edge and
+       differs by two.
+     - high
+     - The link offset comes from both ends' codes, phases travel in
+       1/256 cycle, the root sits at the centre and software places the
+       window's cut in the widest gap.
+     - time base not built, so no test yet
+   * - DR-12
+     - 64 reads of 16 beats put 1,024 beats in flight against a required
+       figure of about 1,080 cycles of round trip, and each response is
+       17 flits.
+     - medium
+     - The figures stay. The specification states the round trip that
+       1,024 beats cover.
+     - NI testbench throughput measurement
+   * - DR-13
+     - Small build at L = 16: a credit loop of about 27 cycles against 24
+       flits that one VC can hold gives about 89 percent of line rate.
+     - medium
+     - The shorter link path brings the loop to about L + 7. The
+       specification states the small build's per-VC rate at each L.
+     - link testbench single-VC throughput at L = 4 and L = 16
+   * - DR-14
+     - The allocate stage does the credit-based choice, a 28-requester
+       arbitration with age and speculation cancel, about 2.6 to 2.9 ns
+       routed. A fourth stage would break the 3-cycle latency.
+     - high
+     - The adaptive choice moves to the input stage on the previous
+       cycle's credits, the age flag is registered, and the next-hop
+       lookup is split across input and allocate.
+     - synthesis timing of the router at 384 MHz, and the zero-load
+       latency test
+   * - DR-15
+     - After a sync loads an arbitrary time, the slot counter must start
+       at (time minus offset) mod length, a remainder for lengths that
+       are not powers of two.
+     - low
+     - A bit-serial remainder unit computes the start value over several
+       cycles, and the specification says what the slot logic does
+       meanwhile.
+     - slot logic not built, so no test yet
+   * - R2-1
+     - A drift retrain under load. The sender has used all 52 places open
+       to A0, 46 are in the receiver's buffer and 6 are unaccepted in
+       replay. Reloading credits from the reported occupancy (46) and then
+       replaying the 6 overflows the buffer, and credits in the reverse
+       replay buffer are counted twice.
+     - high
+     - A drift retrain keeps credit counters, sequence numbers and replay
+       buffers. Credits are reloaded from occupancy only after a
+       link-down, which clears both replay buffers.
+     - link retry model, and link testbench drift retrain under load
+   * - R2-2
+     - A link dies with the last beat of a 16-beat write in replay. The
+       next router ends the packet with a poisoned tail, but the only
+       poison bit is in the head, which has gone, so the destination
+       sees an ordinary tail and writes a made-up beat with OKAY.
+     - high
+     - A poisoned tail is head and tail both set inside an open packet on
+       a best-effort VC. It is stored and forwarded through every buffer
+       and link to the NI.
+     - link testbench, link killed with a tail in replay; NI testbench,
+       poisoned response
+   * - R2-3
+     - Shortening the latency pad on a running link skips the word that
+       entered one cycle later, after RX has acknowledged it, so a flit
+       or credit is lost. Lengthening it repeats a word.
+     - high
+     - The sender follows each sync word with idle words, and the
+       receiver changes the pad only while the skipped or repeated word
+       is idle.
+     - link testbench, pad change under traffic
+   * - R2-4
+     - Phase codes are modulo one cycle, so half their difference leaves
+       the clock offset uncertain by half a cycle when the wire flight
+       passes half a cycle. A tile's counter can then differ by two.
+     - high
+     - Training finds the wire flight with its whole half-cycles from the
+       measured unpadded round trip, both codes and the read points, and
+       derives the offset from the flight and one code.
+     - link testbench, offset check with flights above half a cycle
+   * - R2-5
+     - TCK stops right after Update-DR, so the TCK side has not yet seen
+       the acknowledge. TRST_N then loads the request toggle with the
+       stale acknowledge, which is an edge, and the core repeats the
+       access.
+     - medium
+     - TAP resets leave the request toggle and its held fields alone and
+       answer WAIT until the acknowledge matches. Both ends of the
+       handshake are cleared only by the core reset, released on TCK
+       through a reset synchronizer.
+     - TAP not built, so no test yet
+   * - R2-6
+     - An old-epoch write times out behind a retraining link. The NI then
+       releases a new-epoch write to the same address, which completes
+       first, and the old write lands later and overwrites it.
+     - high
+     - After an old-epoch ordered request ends by timeout, new-epoch
+       ordered requests wait until the old bank has been released on
+       every router and any old write at its destination has finished.
+     - NI testbench hold at the ports; mesh test not yet written

@@ -1,0 +1,224 @@
+Interface specification
+=======================
+
+Linyi-NoC is delivered as two tops. ``lny_router`` is the tile top that
+goes into every compute tile, and ``lny_mesh`` places ``ROWS`` by ``COLS``
+routers and joins neighbours wire for wire. Both builds (large and small)
+come from the configuration struct ``lny_pkg::CFG``. The small build is
+selected at compile time with the define ``LNY_BUILD_SMALL`` (see
+``rtl/lny_small.f``).
+
+All widths below are given for the large build, with the small build in
+parentheses where it differs.
+
+Tile top ``lny_router``
+-----------------------
+
+Type parameters: ``axi_req_t``, ``axi_rsp_t``, ``apb_req_t``,
+``apb_rsp_t``, ``reg_req_t`` and ``reg_rsp_t``, defaulting to the
+``lny_pkg`` types.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 18 52
+
+   * - port
+     - dir
+     - width or type
+     - meaning
+   * - ``clk_i``
+     - in
+     - 1
+     - core clock, 384 MHz
+   * - ``rst_ni``
+     - in
+     - 1
+     - active-low asynchronous reset of the core domain, released
+       synchronously inside
+   * - ``tile_xy_i``
+     - in
+     - ``tile_xy_t`` (2 x 7, small 2 x 5)
+     - coordinates of this tile, static
+   * - ``mesh_max_i``
+     - in
+     - ``tile_xy_t``
+     - coordinates of the south-east tile of the mesh, static. A mesh
+       port that leads off the mesh is absent.
+   * - ``link_tx_o[p]``
+     - out
+     - 4 x 298 (166)
+     - wires of the outbound link on mesh port ``p`` (N=0, E=1, S=2,
+       W=3), launched on ``clk_i``
+   * - ``link_tx_clk_o[p]``
+     - out
+     - 4 x 1
+     - forwarded clock of the outbound link
+   * - ``link_rx_i[p]``
+     - in
+     - 4 x 298 (166)
+     - wires of the inbound link
+   * - ``link_rx_clk_i[p]``
+     - in
+     - 4 x 1
+     - forwarded clock of the inbound link
+   * - ``link_phase_i[p]``
+     - in
+     - 4 x 6
+     - PHY code of the inbound forwarded clock's phase against
+       ``clk_i``, in 1/64 cycle
+   * - ``core_req_i``, ``core_rsp_o``
+     - in, out
+     - ``axi_req_t``, ``axi_rsp_t``
+     - AXI4 subordinate port from the tile core (see :doc:`ni`)
+   * - ``mem_req_o``, ``mem_rsp_i``
+     - out, in
+     - ``axi_req_t``, ``axi_rsp_t``
+     - AXI4 manager port into tile SRAM (see :doc:`ni`)
+   * - ``apb_req_i``, ``apb_rsp_o``
+     - in, out
+     - ``apb_req_t``, ``apb_rsp_t``
+     - APB4 register port of the local core (see :doc:`cfg`)
+   * - ``tck_i``, ``tms_i``, ``tdi_i``, ``trst_ni``, ``tdo_o``
+     - in, out
+     - 1 each
+     - IEEE 1149.1 test access port, TCK at 50 MHz
+   * - ``irq_o``
+     - out
+     - 1
+     - level interrupt to the local core
+
+The AXI4 channels carry the fields of ``lny_pkg::axi_req_t`` and
+``axi_rsp_t``: 8-bit IDs, 40-bit addresses, 256-bit (128-bit) data, and a
+2-bit AWUSER holding the atomic opcode. Signals that AXI4 defines and
+these structs leave out (AxLOCK, AxCACHE, AxPROT, AxQOS, AxREGION, WUSER,
+RUSER, BUSER, ARUSER) are not used.
+
+Mesh top ``lny_mesh``
+---------------------
+
+Parameters: ``ROWS`` and ``COLS`` (1 to 128 each) and the same type
+parameters as ``lny_router``. Tile ``t`` sits at row ``t / COLS`` and
+column ``t % COLS``, with x equal to the column and y equal to the row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 18 52
+
+   * - port
+     - dir
+     - width or type
+     - meaning
+   * - ``clk_i[t]``, ``rst_ni[t]``
+     - in
+     - ``TILES`` x 1
+     - core clock and reset of each tile
+   * - ``link_phase_i[t][p]``
+     - in
+     - ``TILES`` x 4 x 6
+     - PHY phase code of each inbound link
+   * - ``core_req_i[t]``, ``core_rsp_o[t]``
+     - in, out
+     - ``TILES`` x struct
+     - AXI4 subordinate port of each tile
+   * - ``mem_req_o[t]``, ``mem_rsp_i[t]``
+     - out, in
+     - ``TILES`` x struct
+     - AXI4 manager port of each tile
+   * - ``apb_req_i[t]``, ``apb_rsp_o[t]``
+     - in, out
+     - ``TILES`` x struct
+     - APB4 port of each tile
+   * - ``tck_i[r]``, ``tms_i[r]``, ``tdi_i[r]``, ``trst_ni[r]``, ``tdo_o[r]``
+     - in, out
+     - ``ROWS`` x 1
+     - one TAP chain per row, TDI entering the west tile and TDO leaving
+       the east tile
+   * - ``irq_o[t]``
+     - out
+     - ``TILES`` x 1
+     - interrupt of each tile
+
+Edge ports of the mesh are absent. Their inbound wires and clock are tied
+low, and the router never trains them.
+
+Register map
+------------
+
+Every register is 32 bits wide and sits at a word address (14 bits). On
+APB the byte address is four times the word address. The map is split
+into blocks, each decoded by the unit that owns it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word addresses
+     - block
+     - specified in
+   * - 0x0000 to 0x00FF
+     - global registers and error log
+     - :doc:`regs_global`
+   * - 0x0100 to 0x01FF
+     - links, 64 words per mesh port starting at 0x0100 + 64 x port
+     - :doc:`regs_link`
+   * - 0x0200 to 0x02FF
+     - switch (reservations, turn masks, dead-neighbour mask, age)
+     - :doc:`regs_router`
+   * - 0x0300 to 0x03FF
+     - network interface
+     - :doc:`regs_ni`
+   * - 0x0400 to 0x07FF
+     - time base and slot control (not built, answers with an error)
+     -
+   * - 0x0800 to 0x0FFF
+     - counters (not built, answers with an error)
+     -
+   * - 0x1000 to 0x1FFF
+     - routing tables, both banks
+     - :doc:`regs_router`
+   * - 0x2000 to 0x3FFF
+     - slot tables (not built, answers with an error)
+     -
+
+An access to an address that no register decodes, a write to read-only
+state, or a write to a table bank that is live ends with an error
+(PSLVERR on APB). Such a write has no effect.
+
+Requests that meet
+------------------
+
+Wherever two requests can reach one address or resource, the outcome is
+fixed as follows, or stated to be free.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - two AXI writes from one core with the same AWID to one tile
+     - performed at the destination in issue order, because writes are
+       ordered requests on the escape VC
+   * - two AXI writes from one core with different IDs, or from two cores,
+       to one address
+     - order is free. The last one performed at the destination wins.
+   * - an AXI read and an AXI write from one core to one address
+     - order is free unless the core waits for the write's B before
+       issuing the read
+   * - a network atomic and network writes to its word
+     - the atomic's read starts only after every earlier network write
+       received by that tile has its B, and later network requests to
+       the word wait until the atomic's write completes (see :doc:`ni`)
+   * - a network atomic and the local core's own access to the word
+     - not atomic. The local core reaches SRAM without the network
+       interface.
+   * - APB and TAP accesses to one register in the same cycle
+     - both are performed, the APB access first and the TAP access in the
+       next bus slot. After two writes the register holds the TAP's value,
+       and a read sees every write performed before it. The TAP is not
+       built in this version, so APB is at present the only master.
+   * - a table write and a packet using the same bank
+     - cannot happen. A write to a live bank is refused.
+
+.. include:: regs_global.rst
+.. include:: regs_link.rst
+.. include:: regs_router.rst
+.. include:: regs_ni.rst

@@ -1,0 +1,238 @@
+// Linyi-NoC tile top
+//
+// One router per compute tile: four mesh links with their clock crossings,
+// the five-port switch, the network interface between the tile's AXI4 ports
+// and the mesh, and the configuration unit on APB. The time base, the slot
+// logic and the TAP are not part of this version; their inputs to the other
+// units are tied to the reset-state values listed in the README.
+
+module lny_router
+  import lny_pkg::*;
+#(
+    parameter type axi_req_t = lny_pkg::axi_req_t,
+    parameter type axi_rsp_t = lny_pkg::axi_rsp_t,
+    parameter type apb_req_t = lny_pkg::apb_req_t,
+    parameter type apb_rsp_t = lny_pkg::apb_rsp_t,
+    parameter type reg_req_t = lny_pkg::reg_req_t,
+    parameter type reg_rsp_t = lny_pkg::reg_rsp_t
+) (
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    input  tile_xy_t                                   tile_xy_i,
+    input  tile_xy_t                                   mesh_max_i,
+    output link_wires_t [MeshPorts-1:0]                link_tx_o,
+    output logic        [MeshPorts-1:0]                link_tx_clk_o,
+    input  link_wires_t [MeshPorts-1:0]                link_rx_i,
+    input  logic        [MeshPorts-1:0]                link_rx_clk_i,
+    input  logic        [MeshPorts-1:0][PhaseBits-1:0] link_phase_i,
+    input  axi_req_t                                   core_req_i,
+    output axi_rsp_t                                   core_rsp_o,
+    output axi_req_t                                   mem_req_o,
+    input  axi_rsp_t                                   mem_rsp_i,
+    input  apb_req_t                                   apb_req_i,
+    output apb_rsp_t                                   apb_rsp_o,
+    input  logic                                       tck_i,
+    input  logic                                       tms_i,
+    input  logic                                       tdi_i,
+    input  logic                                       trst_ni,
+    output logic                                       tdo_o,
+    output logic                                       irq_o
+);
+
+  localparam int EventCount = MeshPorts + PortCount + 1;
+
+  logic                           rst_core_n;
+
+  // Router to link
+  logic          [ MeshPorts-1:0] tx_valid;
+  flit_t         [ MeshPorts-1:0] tx_flit;
+  logic          [ MeshPorts-1:0] tx_ready;
+  credit_t       [ MeshPorts-1:0] credit_upstream;
+  credit_t       [ MeshPorts-1:0] credit_downstream;
+  logic          [ MeshPorts-1:0] rx_valid;
+  flit_t         [ MeshPorts-1:0] rx_flit;
+  vc_occupancy_t [ MeshPorts-1:0] occupancy;
+  logic          [ MeshPorts-1:0] reload;
+  vc_occupancy_t [ MeshPorts-1:0] reload_occupancy;
+  logic          [ MeshPorts-1:0] link_up;
+  logic          [ MeshPorts-1:0] port_present;
+
+  // Switch to NI
+  logic                           inject_valid;
+  flit_t                          inject_flit;
+  credit_t                        inject_credit;
+  logic                           eject_valid;
+  flit_t                          eject_flit;
+  credit_t                        eject_credit;
+  logic                           guard_error_valid;
+  head_t                          guard_error_head;
+  logic                           guard_error_ready;
+
+  // Register bus and events
+  reg_req_t      [RegTargets-1:0] target_req;
+  reg_rsp_t      [RegTargets-1:0] target_rsp;
+  log_event_t    [EventCount-1:0] unit_event;
+  log_event_t    [ PortCount-1:0] switch_event;
+
+  lny_rst_sync u_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_core_n)
+  );
+
+  // Ports that lead off the mesh
+  assign port_present[int'(PORT_N)] = tile_xy_i.y != '0;
+  assign port_present[int'(PORT_E)] = tile_xy_i.x != mesh_max_i.x;
+  assign port_present[int'(PORT_S)] = tile_xy_i.y != mesh_max_i.y;
+  assign port_present[int'(PORT_W)] = tile_xy_i.x != '0;
+
+  // Mesh links
+  for (genvar port = 0; port < MeshPorts; port++) begin : g_link
+    lny_link #(
+        .PORT     (port_e'(port)),
+        .reg_req_t(reg_req_t),
+        .reg_rsp_t(reg_rsp_t)
+    ) u_link (
+        .clk_i             (clk_i),
+        .rst_ni            (rst_core_n),
+        .present_i         (port_present[port]),
+        .tx_wires_o        (link_tx_o[port]),
+        .tx_clk_o          (link_tx_clk_o[port]),
+        .rx_wires_i        (link_rx_i[port]),
+        .rx_clk_i          (link_rx_clk_i[port]),
+        .phase_i           (link_phase_i[port]),
+        .tx_valid_i        (tx_valid[port]),
+        .tx_flit_i         (tx_flit[port]),
+        .tx_ready_o        (tx_ready[port]),
+        .credit_i          (credit_upstream[port]),
+        .credit_o          (credit_downstream[port]),
+        .rx_valid_o        (rx_valid[port]),
+        .rx_flit_o         (rx_flit[port]),
+        .rx_early_valid_o  (),
+        .rx_early_flit_o   (),
+        .occupancy_i       (occupancy[port]),
+        .reload_o          (reload[port]),
+        .reload_occupancy_o(reload_occupancy[port]),
+        .link_up_o         (link_up[port]),
+        .sync_tx_valid_i   (1'b0),
+        .sync_tx_msg_i     ('0),
+        .sync_tx_ready_o   (),
+        .sync_rx_valid_o   (),
+        .sync_rx_msg_o     (),
+        .pad_adjust_i      (2'b00),
+        .clock_offset_o    (),
+        .round_trip_o      (),
+        .reg_req_i         (target_req[port]),
+        .reg_rsp_o         (target_rsp[port]),
+        .event_o           (unit_event[port])
+    );
+  end
+
+  // Switch
+  lny_switch #(
+      .reg_req_t(reg_req_t),
+      .reg_rsp_t(reg_rsp_t)
+  ) u_switch (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_core_n),
+      .tile_xy_i          (tile_xy_i),
+      .mesh_max_i         (mesh_max_i),
+      .in_valid_i         (rx_valid),
+      .in_flit_i          (rx_flit),
+      .out_valid_o        (tx_valid),
+      .out_flit_o         (tx_flit),
+      .out_ready_i        (tx_ready),
+      .credit_out_o       (credit_upstream),
+      .credit_in_i        (credit_downstream),
+      .occupancy_o        (occupancy),
+      .reload_i           (reload),
+      .reload_occupancy_i (reload_occupancy),
+      .link_up_i          (link_up),
+      .inject_valid_i     (inject_valid),
+      .inject_flit_i      (inject_flit),
+      .inject_credit_o    (inject_credit),
+      .eject_valid_o      (eject_valid),
+      .eject_flit_o       (eject_flit),
+      .eject_credit_i     (eject_credit),
+      .guard_error_valid_o(guard_error_valid),
+      .guard_error_head_o (guard_error_head),
+      .guard_error_ready_i(guard_error_ready),
+      .bank_live_i        (2'b00),
+      .bank_released_i    (2'b00),
+      .reg_req_i          (target_req[RegTargetSwitch]),
+      .reg_rsp_o          (target_rsp[RegTargetSwitch]),
+      .event_o            (switch_event)
+  );
+
+  assign unit_event[MeshPorts+:PortCount] = switch_event;
+
+  // Network interface
+  lny_ni #(
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t),
+      .reg_req_t(reg_req_t),
+      .reg_rsp_t(reg_rsp_t)
+  ) u_ni (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_core_n),
+      .tile_xy_i          (tile_xy_i),
+      .mesh_max_i         (mesh_max_i),
+      .core_req_i         (core_req_i),
+      .core_rsp_o         (core_rsp_o),
+      .mem_req_o          (mem_req_o),
+      .mem_rsp_i          (mem_rsp_i),
+      .inject_valid_o     (inject_valid),
+      .inject_flit_o      (inject_flit),
+      .inject_credit_i    (inject_credit),
+      .eject_valid_i      (eject_valid),
+      .eject_flit_i       (eject_flit),
+      .eject_credit_o     (eject_credit),
+      .guard_error_valid_i(guard_error_valid),
+      .guard_error_head_i (guard_error_head),
+      .guard_error_ready_o(guard_error_ready),
+      .epoch_i            (1'b0),
+      .old_bank_released_i(1'b1),
+      .reg_req_i          (target_req[RegTargetNi]),
+      .reg_rsp_o          (target_rsp[RegTargetNi]),
+      .event_o            (unit_event[MeshPorts+PortCount])
+  );
+
+  // The time unit is not built, so its register block answers with an error.
+  assign target_rsp[RegTargetTime] = '{
+          ready: target_req[RegTargetTime].valid,
+          error: 1'b1,
+          rdata: '0
+      };
+
+  // Configuration
+  lny_cfg #(
+      .apb_req_t (apb_req_t),
+      .apb_rsp_t (apb_rsp_t),
+      .reg_req_t (reg_req_t),
+      .reg_rsp_t (reg_rsp_t),
+      .EventCount(EventCount)
+  ) u_cfg (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_core_n),
+      .tile_xy_i   (tile_xy_i),
+      .mesh_max_i  (mesh_max_i),
+      .apb_req_i   (apb_req_i),
+      .apb_rsp_o   (apb_rsp_o),
+      .target_req_o(target_req),
+      .target_rsp_i(target_rsp),
+      .event_i     (unit_event),
+      .irq_o       (irq_o)
+  );
+
+  // The TAP is not built yet. TDO is held low, and the other TAP pins are
+  // collected into one unused net.
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-net"
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire tap_unused = ^{tck_i, tms_i, tdi_i, trst_ni};
+  /* verilator lint_on UNUSEDSIGNAL */
+`pragma diagnostic pop
+
+  assign tdo_o = 1'b0;
+
+endmodule
