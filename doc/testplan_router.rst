@@ -1,0 +1,205 @@
+Switch test plan
+================
+
+The switch testbench (``dv/tb/switch``) drives ``lny_switch`` alone, with
+the testbench standing in for the four upstream and downstream routers, the
+NI on the local port and the configuration unit on the register bus. It was
+written from the specification (the Switch, Switch registers and Unit
+boundaries documents) and the port list, without reading the RTL bodies.
+Expected values come from a reference model in the testbench.
+
+Testbench
+---------
+
+Every cycle the testbench samples the outputs and drives the inputs at the
+falling clock edge, from one process, so the order of the checks is fixed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - does
+   * - source (one per input)
+     - Keeps per-VC queues of packets and sends one flit per cycle, picking
+       at random among the VCs that have a flit and a credit, so packets on
+       different VCs interleave. A mesh source follows the reservation rule
+       of the input buffer (``occ < res`` or a free shared slot). The local
+       source also keeps its total below ``BufferFlits``. A credit is used
+       from the cycle after it is presented. The source also checks
+       ``occupancy_o`` and every returned credit.
+   * - sink (one per output)
+     - Holds each flit for a random time before returning its credit, one
+       credit per cycle, and can withhold credits, drop them (to stand for
+       credits lost on a link) and request a reload. A mesh sink drives
+       ``out_ready_i`` at random and in long low windows.
+   * - credit check
+     - The sink replays the switch's own counters (``occ``, ``shared``,
+       reload) two cycles late, at the grant cycle of each flit, and fails a
+       flit that was sent without a credit by the rule in Buffer and credits.
+       The local output is checked against ``NiEjectDepth``.
+   * - reference model
+     - Dead mask (register, ``link_up_i``, mesh edge), the guard rules in
+       order, the allowed output ports and VCs (primary-only packets, the
+       adaptive set, the escape fallback), the own-table route of injected
+       heads, and the next-hop lookup in both banks with XY on a miss.
+   * - scoreboard
+     - Each flit carries its packet id and index in the top 24 data bits.
+       The scoreboard checks no loss, no duplicate, the output port and VC
+       against the model, whole packets on one output VC without another
+       packet inside them, flit order, arrival order per input VC and
+       output VC, the written route, unchanged data, events per input VC
+       and error heads per input VC.
+   * - register driver
+     - One access at a time, ``valid`` held through the ``ready`` cycle,
+       and a check that every access is answered exactly one cycle after
+       ``valid`` is first seen.
+
+Concurrent assertions in the top check that no flit leaves an output two
+cycles after ``out_ready_i`` was low, that credit VCs are in range, that the
+flits held in each input buffer stay between zero and ``BufferFlits``, that
+the error head is held while ``guard_error_ready_i`` is low, that ``ready``
+on the register bus lasts one cycle, and that control outputs are never
+unknown after reset.
+
+Tests
+-----
+
+A test is selected with ``+test=``. Each run ends with ``TEST PASSED`` when
+every check passed, and a cycle watchdog ends a run that hangs. The table
+gives the state of the last run of both builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 48 22 18
+
+   * - test
+     - checks
+     - rule or finding
+     - status
+   * - ``pairs``
+     - A packet of one to four flits from every input on every VC to every
+       other output, with the turn masks cleared, under random backpressure.
+       Each must leave on its one allowed port and VC with the right route.
+     - Routing, VCs
+     - passes, both builds
+   * - ``latency``
+     - One single-flit packet at a time on every input, VC and output.
+       Mesh inputs must take exactly 3 cycles from ``in_valid_i`` to
+       ``out_valid_o`` or ``eject_valid_o``, and injection 4. The log line
+       ``zero-load latency N cycles`` gives the worst mesh figure. Then a
+       permutation of all five inputs at full rate, first single-flit
+       packets on one VC, then five-flit packets on two VCs, must fill every
+       output for 100 consecutive cycles.
+     - Pipeline, DR-14
+     - passes, both builds (3 cycles, injection 4)
+   * - ``backpressure``
+     - With credits withheld, each output must send exactly
+       ``res + pool`` flits on one VC (``NiEjectDepth`` on L) and then stop.
+       Then random and long low windows of ``out_ready_i`` on every mesh
+       output under mixed traffic.
+     - Buffer and credits, Unit boundaries (``tx_ready_o``)
+     - passes, both builds
+   * - ``wormhole``
+     - Packets of three to eight flits from every input on random VCs,
+       interleaved at the inputs. The run fails if no output ever carried
+       interleaved packets.
+     - Allocation, Ordering
+     - passes, both builds
+   * - ``adaptive``
+     - Credit-level choice: a tie goes to the primary port, a congested
+       primary loses to a port with more credit, and a tie without the
+       primary goes to the lowest port. A head waiting with no credit
+       anywhere must leave on the other port of its set as soon as that
+       port gets credits back. The adaptive VC must be A0.
+     - Routing steps 2 and 4
+     - passes, both builds
+   * - ``fallback``
+     - A read request on A0 from N with primary E, where the reset mask
+       forbids N to E for escape-to-escape hops, must leave on the request
+       escape VC at E when the adaptive VCs at E have no credit, and again
+       when they are held by open packets.
+     - Routing step 3, DR-1
+     - passes, both builds
+   * - ``guard``
+     - Drops of a real escape-to-escape turn, a U-turn, a dead primary for
+       an ordered request and a scheduled flit (by register and by
+       ``link_up_i``), an empty set, a released bank, a packet ended by a
+       poisoned tail, and the mesh edge at tile (0, 0). Every drop must
+       remove the whole packet, return every credit, raise its event and,
+       for requests, pass the head to the NI. At zero load the credit, the
+       event and the error head must come 2, 3 and 4 cycles after the head.
+       Error heads held back by ``guard_error_ready_i`` must block only
+       their own VC.
+     - Guard, DR-1
+     - passes, both builds
+   * - ``ordered``
+     - Ordered requests on the escape VC and on A0 with port sets of
+       several ports. Each must leave on the escape VC of its primary port,
+       in arrival order per input VC.
+     - Routing step 1, Ordering
+     - passes, both builds
+   * - ``tables``
+     - Register reset values, unmapped addresses, read-only registers, a
+       reservation sum over the buffer, unstored bits, then random tables in
+       both banks with read-back, refused writes to a live bank, and
+       traffic whose destinations hit and miss the tables of both banks
+       (the run fails if a bank sees no hit or no miss).
+     - Tables, Switch registers
+     - passes, both builds
+   * - ``poison``
+     - Packets ended by a poisoned tail on every best-effort VC, from every
+       input including injection. The tail must leave with both bits set
+       and its data untouched, and the next packet on the VC must start
+       normally.
+     - Poisoned tails
+     - passes, both builds
+   * - ``reload``
+     - Credits lost downstream and then reloaded with the true occupancy.
+       The output must then send exactly the remaining budget. Reloads in
+       traffic, with a grant in the reload cycle, must keep to the credit
+       rule.
+     - Buffer and credits (``reload_i``), DR-9
+     - passes, both builds
+   * - ``reset``
+     - Reset at a random point in random traffic, three times. No output
+       may be active in the first two cycles, flits presented on all five
+       inputs in the first cycle after reset must be delivered, and
+       registers and tables must read their reset values.
+     - Reset
+     - passes, both builds
+   * - ``random``
+     - Two thousand packets of all kinds (adaptive, escape, ordered,
+       scheduled, poisoned tails, both epochs, some drops) with slow sinks
+       and outputs stalled in turn, so that adaptive VCs fill and packets
+       fall back to escape. Everything must drain before the watchdog.
+     - Invariants (no loss, no duplicate, turn mask)
+     - passes, both builds, two seeds each
+
+Assumptions
+-----------
+
+Where the specification leaves a choice to the sender, the testbench takes
+the cautious one:
+
+* A register request keeps ``valid`` high in its ``ready`` cycle and drops
+  it in the next cycle. A second ``ready`` is a failure.
+* ``occupancy_o`` may count an arriving flit in its arrival cycle or in the
+  next one. Both are accepted.
+* A reload is preceded by two cycles of ``out_ready_i`` low, so no flit
+  granted before the reload is missing from the reloaded occupancy. A
+  grant in the reload cycle itself is allowed.
+* The NI returns an ejection credit in the cycle the flit is seen.
+* Scheduled flits are sent with the head bit set and a random tail bit.
+* No injected packet is addressed to its own tile, because the
+  specification does not say whether the local input is removed from the
+  port set of an injected head.
+
+Not covered
+-----------
+
+The age flag and ``AGE_LIMIT`` are only read back, and no test checks that
+an aged request is served first. The round-robin order of error heads
+between inputs is not checked, only the order within an input VC. The
+exact adaptive choice is checked only in the directed ``adaptive`` test,
+and random runs accept any allowed port. The scheduled bypass and the slot
+masks are not part of the switch and are not tested here.

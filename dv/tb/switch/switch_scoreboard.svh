@@ -1,0 +1,211 @@
+// Delivery, drop, event and error-head checks
+
+class switch_scoreboard;
+  switch_model  model;
+  switch_packet live[int unsigned];
+  switch_packet dropped[int unsigned];
+  switch_packet open_packet[PortCount][VcCount];
+  int           last_arrival[string];
+  switch_packet expected_events[PortCount][VcCount][$];
+  switch_packet expected_errors[PortCount][VcCount][$];
+  switch_packet delivered_log[$];
+  bit           keep_log;
+  int           delivered;
+  int           drops;
+  int           flits_checked;
+  int           lost_to_reset;
+  int           interleaved;
+  int           fallbacks;
+  int unsigned  last_id[PortCount];
+  int unsigned  next_id;
+
+  function new(switch_model model_value);
+    model = model_value;
+    next_id = 1;
+  endfunction
+
+  function int unsigned allocate_id();
+    int unsigned id;
+    do begin
+      id = next_id;
+      next_id = next_id == (1 << IdTagBits) - 1 ? 1 : next_id + 1;
+    end while (live.exists(id) || dropped.exists(id));
+    return id;
+  endfunction
+
+  // Head entered the switch: predict and record
+  function void head_sent(switch_packet pkt);
+    model.predict(pkt);
+    if (pkt.drop == EVENT_NONE) begin
+      live[pkt.id] = pkt;
+    end else begin
+      dropped[pkt.id] = pkt;
+      expected_events[pkt.port][pkt.vc].push_back(pkt);
+      if (pkt.error_head) expected_errors[pkt.port][pkt.vc].push_back(pkt);
+      drops++;
+    end
+  endfunction
+
+  // Expected output flit: new VC, and the next-hop route in a head
+  function flit_t expected_flit(switch_packet pkt, int index, int output_port, vc_t out_vc);
+    flit_t flit;
+    flit = pkt.flits[index];
+    flit.vc = out_vc;
+    if (index == 0) flit.data[RouteBits-1:0] = pkt.next_route[output_port];
+    return flit;
+  endfunction
+
+  function void receive(int output_port, flit_t flit, longint cycle);
+    int unsigned  id;
+    int           index;
+    switch_packet pkt;
+    flit_t        expected;
+    string        key;
+
+    flits_checked++;
+    id = int'(flit.data[DataBits-1-:IdTagBits]);
+    index = int'(flit.data[DataBits-IdTagBits-1-:TagBits-IdTagBits]);
+    if (flit.vc >= VcCount) begin
+      fail($sformatf("output %s: flit on VC %0d", port_name(output_port), flit.vc));
+      return;
+    end
+    if (dropped.exists(id)) begin
+      fail($sformatf("output %s: flit %0d of dropped %s", port_name(output_port), index,
+                     dropped[id].describe()));
+      return;
+    end
+    if (!live.exists(id)) begin
+      fail($sformatf("output %s VC %0d: flit of unknown or finished packet %0d index %0d",
+                     port_name(output_port), flit.vc, id, index));
+      return;
+    end
+    pkt = live[id];
+    if (last_id[output_port] != id && live.exists(last_id[output_port])) interleaved++;
+    last_id[output_port] = id;
+    if (index != pkt.received || index >= pkt.length()) begin
+      fail($sformatf("output %s: flit %0d of %s, expected flit %0d", port_name(output_port), index,
+                     pkt.describe(), pkt.received));
+      return;
+    end
+
+    if (index == 0) begin
+      if (!pkt.allowed[output_port][flit.vc]) begin
+        fail($sformatf("%s left on output %s VC %0d, not allowed", pkt.describe(),
+                       port_name(output_port), flit.vc));
+      end
+      if (open_packet[output_port][flit.vc] != null) begin
+        fail($sformatf("%s started on output %s VC %0d inside open packet %0d", pkt.describe(),
+                       port_name(output_port), flit.vc, open_packet[output_port][flit.vc].id));
+      end
+      pkt.out_port = output_port;
+      pkt.out_vc = flit.vc;
+      if (!pkt.sched && !pkt.head.ordered && !vc_is_escape(pkt.vc) && vc_is_escape(flit.vc))
+        fallbacks++;
+      key = $sformatf("%0d.%0d.%0d.%0d", pkt.port, pkt.vc, output_port, flit.vc);
+      if (last_arrival.exists(key) && last_arrival[key] >= pkt.arrival_index) begin
+        fail($sformatf("%s overtook arrival_index %0d on output %s VC %0d", pkt.describe(),
+                       last_arrival[key], port_name(output_port), flit.vc));
+      end
+      last_arrival[key] = pkt.arrival_index;
+      if (!pkt.sched && pkt.length() > 1) open_packet[output_port][flit.vc] = pkt;
+    end else if (output_port != pkt.out_port || flit.vc != pkt.out_vc) begin
+      fail($sformatf("flit %0d of %s on output %s VC %0d, head left on %s VC %0d", index,
+                     pkt.describe(), port_name(output_port), flit.vc, port_name(pkt.out_port),
+                     pkt.out_vc));
+    end
+
+    expected = expected_flit(pkt, index, pkt.out_port, pkt.out_vc);
+    if (flit !== expected) begin
+      fail($sformatf("flit %0d of %s on output %s: head %b tail %b vc %0d route %h, expected head %b tail %b vc %0d route %h%s",
+                     index, pkt.describe(), port_name(output_port), flit.head, flit.tail, flit.vc,
+                     flit.data[RouteBits-1:0], expected.head, expected.tail, expected.vc,
+                     expected.data[RouteBits-1:0],
+                     flit.data[DataBits-1:RouteBits] !== expected.data[DataBits-1:RouteBits] ?
+                     ", data differs" : ""));
+    end
+    pkt.out_cycle.push_back(cycle);
+    pkt.received++;
+    if (pkt.received == pkt.length()) begin
+      if (open_packet[output_port][flit.vc] == pkt) open_packet[output_port][flit.vc] = null;
+      live.delete(id);
+      delivered++;
+      if (keep_log) delivered_log.push_back(pkt);
+    end
+  endfunction
+
+  // Drops of one input VC are reported in order, VCs in any order
+  function void event_seen(int port, log_event_t event_value);
+    switch_packet pkt;
+    int           vc;
+    vc = int'(event_value.vc);
+    if (vc >= VcCount || expected_events[port][vc].size() == 0) begin
+      fail($sformatf("input %s: unexpected event reason %0d vc %0d dst (%0d,%0d)", port_name(port),
+                     event_value.reason, event_value.vc, event_value.head.dst.x,
+                     event_value.head.dst.y));
+      return;
+    end
+    pkt = expected_events[port][vc].pop_front();
+    check(event_value.reason == pkt.drop && event_value.port == port_e'(port) &&
+          event_value.head == pkt.seen_head.base,
+          $sformatf("input %s: event reason %0d port %0d vc %0d head %h, expected reason %0d head %h for %s",
+                    port_name(port), event_value.reason, event_value.port, event_value.vc,
+                    event_value.head, pkt.drop, pkt.seen_head.base, pkt.describe()));
+  endfunction
+
+  function void error_head_seen(head_t head);
+    for (int port = 0; port < PortCount; port++) begin
+      for (int vc = 0; vc < VcCount; vc++) begin
+        if (expected_errors[port][vc].size() != 0 && expected_errors[port][vc][0].seen_head == head) begin
+          void'(expected_errors[port][vc].pop_front());
+          return;
+        end
+      end
+    end
+    fail($sformatf("guard error head for addr %h dst (%0d,%0d) kind %0d matches no expected head",
+                   head.addr, head.base.dst.x, head.base.dst.y, head.base.kind));
+  endfunction
+
+  function int errors_waiting(int port);
+    int count = 0;
+    foreach (expected_errors[port][vc]) count += expected_errors[port][vc].size();
+    return count;
+  endfunction
+
+  function int pending();
+    int count;
+    count = live.size();
+    foreach (expected_events[port, vc]) count += expected_events[port][vc].size();
+    foreach (expected_errors[port, vc]) count += expected_errors[port][vc].size();
+    return count;
+  endfunction
+
+  function void report_pending();
+    foreach (live[id]) begin
+      fail($sformatf("%s not delivered, %0d of %0d flits out", live[id].describe(),
+                     live[id].received, live[id].length()));
+    end
+    foreach (expected_events[port, vc]) begin
+      foreach (expected_events[port][vc][index]) begin
+        fail($sformatf("no event for dropped %s, reason %0d",
+                       expected_events[port][vc][index].describe(),
+                       expected_events[port][vc][index].drop));
+      end
+    end
+    foreach (expected_errors[port, vc]) begin
+      foreach (expected_errors[port][vc][index]) begin
+        fail($sformatf("no guard error head for dropped %s",
+                       expected_errors[port][vc][index].describe()));
+      end
+    end
+  endfunction
+
+  function void reset();
+    lost_to_reset += live.size();
+    live.delete();
+    dropped.delete();
+    foreach (open_packet[o, v]) open_packet[o][v] = null;
+    last_arrival.delete();
+    foreach (expected_events[port, vc]) expected_events[port][vc].delete();
+    foreach (expected_errors[port, vc]) expected_errors[port][vc].delete();
+  endfunction
+endclass
