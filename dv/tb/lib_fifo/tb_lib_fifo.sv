@@ -103,7 +103,8 @@ module tb_lib_fifo;
     cycles = 0;
     push_percent = 50;
     pop_percent = 50;
-    rst_n = 1'b0;
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
     repeat (3) @(posedge clk);
     #2 rst_n = 1'b1;
 

@@ -104,7 +104,8 @@ module tb_lib_ram;
     if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = 20000;
     void'($urandom(seed));
     cycles = 0;
-    rst_n  = 1'b0;
+    rst_n  = 1'b1;
+    #1 rst_n = 1'b0;
     repeat (3) @(posedge clk);
     #2 rst_n = 1'b1;
 

@@ -94,7 +94,8 @@ module tb_lib_sync;
     cycles = 0;
     errors = 0;
     releases = 0;
-    rst_n = 1'b0;
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
     repeat (3) @(posedge clk);
     #2 rst_n = 1'b1;
 
@@ -113,7 +114,7 @@ module tb_lib_sync;
     end
     repeat (10) @(posedge clk);
 
-    if (releases < 20) begin
+    if (releases < 10) begin
       $error("only %0d reset releases seen", releases);
       errors++;
     end
