@@ -1,0 +1,309 @@
+Network interface test plan
+===========================
+
+The NI testbench (``dv/tb/ni``) joins two NIs, tile A at (1, 2) and tile
+B at (3, 1) of a 6 by 5 mesh, through a model of the router and the
+mesh. Each NI has a core-side AXI manager on its subordinate port and an
+SRAM model on its manager port, so a read from core A to tile B is
+served by NI B out of SRAM B, and a request to a tile's own address goes
+out of its NI and back in, as it does through a real router. The
+testbench was written from the NI specification, the unit boundaries and
+``lny_pkg`` only.
+
+Every expected value comes from the reference model (``ni_ref_model``),
+which keeps the memory of the whole mesh byte by byte and evaluates each
+transaction when the test issues it. The scoreboard checks every R and B
+against it, per ID and in the order the specification gives, and at the
+end of a test the SRAM models are compared with the model over the
+address windows the test used.
+
+Components
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - contents
+   * - ``ni_axi_manager.svh``
+     - core-side manager: AW, W and AR with programmable valid rates, W
+       allowed ahead of AW, R and B backpressure
+   * - ``ni_axi_sram.svh``
+     - tile SRAM behind the manager port: ready rates on AW, W and AR,
+       random read and write latency, rate-limited R and B, in-order
+       responses per ID, injected SLVERR on a chosen R beat or B. A write
+       lands when its B is first offered, and a read samples memory when
+       its AR is taken, so a read that overtakes a write sees old data.
+   * - ``ni_net_model.svh``
+     - router stand-in: credit-checked local input buffer (two flits per
+       VC plus the shared pool), ejection honouring the NI's four credits
+       per VC, one-way delay per tile pair with jitter, flit-level
+       interleaving of VCs at ejection, packet layout checks, and the
+       faults below
+   * - ``ni_ref_model.svh``
+     - memory, address map, local errors, atomics, and bytes made unknown
+       by a write or atomic that ended in error
+   * - ``ni_scoreboard.svh``
+     - per-ID order of R bursts and B, burst length and RLAST, no
+       interleaving of bursts, zero data on error beats, equal R and B
+       response of an atomic
+   * - ``ni_traffic.svh``
+     - random reads, writes (with and without strobes) and atomics,
+       kept clear of address overlaps whose order AXI leaves free
+   * - ``ni_axi_if.sv``, ``ni_net_if.sv``
+     - port bundles with concurrent checks: valid and payload stable
+       until ready, nothing offered or accepted in reset, no ready in the
+       first cycle after reset, known handshakes, legal VC numbers
+
+The network model can drop a request or a response, hand a dropped
+request's head to either NI's guard port, close a request or a response
+with a poisoned tail at any flit, stall a response part-way, deliver a
+response late, or let a test hold, reorder and hand-deliver packets.
+
+Running
+-------
+
+The testbench is compiled with the build's file list, the RAM macro
+models and ``dv/tb/ni/files.f``, top module ``tb_ni``, and run with
+``+verilator+rand+reset+2``. ``dv/tb/ni/runs`` holds one line per run, for
+both builds. A run prints ``TEST PASSED`` when every check passed. Both
+builds take about 25 seconds of CPU for the whole list when it passes.
+Useful plusargs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - plusarg
+     - effect
+   * - ``+test=NAME``
+     - test to run (default ``random``)
+   * - ``+seed=N``, ``+txns=N``, ``+cycles=N``
+     - seed, transactions per core, watchdog limit (default 150,000)
+   * - ``+backpressure``
+     - low valid, ready and response rates on every channel
+   * - ``+faults``
+     - about one percent of each network fault, TIMEOUT set to 2,000
+   * - ``+decerr=P``, ``+bad=P``
+     - percent of requests outside the mesh or otherwise malformed
+   * - ``+jitter=N``, ``+ids=N``, ``+credit_delay=N``
+     - network delay spread, IDs per core, minimum credit return delay
+   * - ``+trace``, ``+trace_ports``
+     - print handshakes, flits and credits
+   * - ``+no_atomics``, ``+apart_atomics``
+     - debug aids: no atomics in random traffic, or no atomic AW within
+       four cycles of an AR. The regression runs use neither.
+
+Tests
+-----
+
+Status is that of the runs of both builds on the RTL as it stood when
+this plan was last updated. A failing test stays in the list and names
+the failure, and the cases are kept with the known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 40 20 28
+
+   * - test
+     - what it checks
+     - rule
+     - status
+   * - ``random``
+     - reads, writes and atomics from both cores to both tiles, with
+       reordering in the network and random latencies: data, per-ID
+       order, final memory. Variants with eight IDs, with backpressure on
+       every channel, and with network faults, DECERR and malformed
+       requests
+     - Ordering, Atomics, Errors from the network
+     - fails on the atomic R length (case 1). Without atomics
+       (``+no_atomics``) all four variants pass on both builds with the
+       seeds of the runs file.
+   * - ``order``
+     - two IDs per core and 400 cycles of jitter, so responses arrive in
+       any order
+     - Ordering
+     - fails on the atomic R length (case 1). Passes with
+       ``+no_atomics``.
+   * - ``tags``
+     - 72 reads and 72 writes with every response held: exactly 64 ARs
+       and 64 AWs taken, 64 distinct tags of each kind, TAGS register,
+       then responses in reverse order
+     - Tags and reorder buffer
+     - fails: 65 ARs and 65 AWs taken (case 2)
+   * - ``rob_full``
+     - 68 reads of 16 beats with RREADY low: 1,024 ROB beats filled,
+       responses in reverse order, nothing leaves R, then all drain in
+       order
+     - Tags and reorder buffer
+     - fails: 65 ARs taken (case 2)
+   * - ``dr2``
+     - 16-beat write to X..X+15 and a fetch-add or compare-swap on a
+       word of beat X+15, same ID, SRAM write response 300 to 400
+       cycles: old value and final memory
+     - DR-2, Atomics, Manager port
+     - passes
+   * - ``dr4``
+     - read of eight beats to tile B (600 cycles each way) and a
+       fetch-add with the same ID to tile A, issued in the same cycle
+       and three cycles apart, then a read after it
+     - DR-4, Ordering
+     - fails on the same-cycle round (case 1). Passes with
+       ``+apart_atomics``.
+   * - ``dr8``
+     - a 16-beat read whose response stalls after two beats past its
+       timeout while 63 other reads hold every other tag: SLVERR with zero
+       data, no new read sent while every tag is busy, the next read sent
+       only after the stalled tail, on the same tag with the next
+       generation, and with correct data
+     - DR-8, Timeout and generations
+     - passes
+   * - ``late``
+     - read and write time out, their responses arrive late and are
+       dropped, and the old read response arrives again while the same
+       tag waits under its next generation
+     - Timeout and generations
+     - passes
+   * - ``local_errors``
+     - DECERR for each kind of address outside the mesh, SLVERR for AxLEN
+       above 15, AxSIZE, FIXED and WRAP bursts, atomics with AWLEN above
+       0 or AWUSER 3, DECERR winning over SLVERR, no packet injected,
+       then normal traffic
+     - Supported transactions
+     - fails on case 1, where a DECERR read and a DECERR atomic are taken
+       in one cycle. With ``+apart_atomics`` it fails on case 3.
+   * - ``net_errors``
+     - read responses cut by a poisoned tail after every beat position,
+       SLVERR from the remote SRAM on a B and on a read beat, dropped
+       read, write and atomic requests timing out, TIMEOUTS and ERRORS_IN
+     - Errors from the network, Manager port
+     - fails on the atomic R length (case 1). Passes with
+       ``+apart_atomics``.
+   * - ``guard``
+     - reads, writes and atomics dropped by the guard and answered by
+       either NI, ERRORS_OUT, and a guard head of a response kind taken
+       and not answered
+     - Packets, Errors from the network
+     - as ``net_errors``
+   * - ``poison``
+     - write, atomic and read requests with the poison bit or a poisoned
+       tail: SLVERR at the core, no SRAM write, ``EVENT_POISONED_REQ``
+     - Manager port
+     - passes
+   * - ``bad_packets``
+     - a response on request VCs, a schedule kind on a response VC, flits
+       on the scheduled VC, a read request on a response VC, and a copy
+       of a completed response: all dropped
+     - Packets
+     - as ``net_errors``
+   * - ``reset``
+     - reset of both NIs in mid-traffic, three times, with AR, AW and W
+       presented in the first cycle after release: no ready in that cycle,
+       both transactions complete with correct data
+     - Reset
+     - fails on the atomic R length (case 1). Passes with
+       ``+no_atomics``.
+   * - ``epoch``
+     - writes of epoch 0 held in the network across an epoch change: a
+       newer write is not sent until they complete while reads go on, HOLD
+       bits 0 and 3. Then a timed-out write of the old epoch: the newer
+       write waits until ``old_bank_released_i`` has been high for SETTLE
+       cycles, HOLD bits 1 and 3, and memory ends with the newer data
+     - Epoch hold, DR-6
+     - passes
+   * - ``throughput``
+     - 16-beat reads from A to B at network one-way delays of 100 to 580
+       cycles: unloaded round trip from request head to last R beat, and
+       R beats per cycle under saturation. Rate must be at least 97
+       percent of 16/17 at round trips up to 1,048 cycles.
+     - DR-12, Tags and reorder buffer
+     - passes, figures below
+
+Open failures
+-------------
+
+1. Atomic R length. In ``dr4`` an AR (ID 3, AxLEN 7, tile B) and a
+   fetch-add AW (ID 3, tile A) are taken in the same cycle. The read's
+   eight beats should be followed by one R beat for the atomic, with RLAST
+   and the old value. The atomic's R comes as an eight-beat burst, and
+   more ID 3 bursts follow with nothing outstanding. In ``local_errors``
+   a DECERR read (ID 1, AxLEN 5) and a DECERR fetch-add (ID 0) taken in
+   one cycle give the read's six beats and then endless six-beat DECERR
+   bursts with ID 1 instead of one beat with ID 0. In ``random`` (seed
+   1, large) an AR of ID 0 with AxLEN 6 is taken five cycles before a
+   fetch-add of ID 0 to the same tile, and the atomic's R comes as seven
+   beats.
+2. Tag limit. With every response held, 72 ARs and 72 AWs are offered.
+   Exactly 64 of each should be taken. 65 of each are taken, although
+   the 65th read is not sent until a tag frees.
+3. Atomics answered locally. A fetch-add to x = 6 (outside the mesh) and
+   a fetch-add with AWUSER 3 each return their B (DECERR, SLVERR) but
+   never an R beat.
+
+Read throughput
+---------------
+
+Measured by the ``throughput`` runs with SRAM read latency 2 and no
+backpressure. Both builds gave the same figures, except 0.845 beats per
+cycle at the last point in the small build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - round trip (cycles)
+     - one-way delay
+     - beats per cycle
+     - of 16/17
+   * - 263 to 1,083
+     - 100 to 510
+     - 0.941
+     - 1.000
+   * - 1,093
+     - 515
+     - 0.936
+     - 0.995
+   * - 1,103
+     - 520
+     - 0.929
+     - 0.987
+   * - 1,143
+     - 540
+     - 0.901
+     - 0.957
+   * - 1,223
+     - 580
+     - 0.841
+     - 0.893
+
+The 1,024 beats in flight hold the full rate of 16/17 beats per cycle up
+to a round trip of 1,083 cycles and 99 percent of it up to 1,093 cycles.
+The specification gives 1,088 and the requirement about 1,080. The
+round trip is measured on an unloaded read, from its request head
+leaving NI A to its last beat on R.
+
+Decisions where the specification is silent
+-------------------------------------------
+
+- An atomic that the NI answers itself (DECERR, or SLVERR for AWLEN above
+  0 or AWUSER 3) is expected to return one R beat with RDATA zero and
+  RLAST set, and one B, both with the error, after taking every W beat up
+  to WLAST.
+- A W beat may be taken in the same cycle as its AW. One taken before
+  its AW fails.
+- The epoch in a head may be that of the cycle the flit is on the port or
+  of the cycle before, since the port is driven from flops.
+- The router model delivers a response on any response VC, including the
+  escape VC, and a read request on any request VC.
+- The SETTLE check is a lower bound: the newer write must not appear
+  before ``old_bank_released_i`` has been seen high for SETTLE cycles.
+- The register bus must answer on the second clock edge after valid is
+  driven.
+
+Not covered
+-----------
+
+The exact timeout window (TIMEOUT to TIMEOUT + 128 cycles) is not
+checked, only that timeouts happen and are counted. Gaps inside a write
+packet, the fields of ``event_o`` other than the reason, INJECT_SHARED
+and register reset values are not checked. A reset of one NI alone, an
+SRAM error on an atomic, the local core's own SRAM accesses and scheduled
+traffic are not exercised. No coverage has been collected.

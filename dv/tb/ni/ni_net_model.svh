@@ -1,0 +1,526 @@
+// Router and mesh stand-in between the NIs of the testbench
+
+class ni_packet;
+  static int next_serial = 0;
+
+  int     serial;
+  flit_t  flits[$];
+  head_t  head;
+  int     source;
+  int     target;
+  longint inject_cycle;
+  longint ready_cycle;
+  vc_t    eject_vc;
+  int     sent;
+  int     cut_after = -1;
+  int     stall_after = -1;
+  int     stall_cycles;
+  longint resume_cycle;
+  int     forced_vc = -1;
+  longint head_cycle;
+  longint tail_cycle;
+  bit     crafted;
+  bit     poisoned_at_source;
+
+  function new();
+    serial = next_serial++;
+  endfunction
+
+  function bit ordered();
+    if (crafted) return 1'b0;
+    return head.base.kind == KIND_WRITE_REQ || head.base.kind == KIND_ATOMIC_REQ;
+  endfunction
+
+  function msg_class_e message_class();
+    return kind_class(head.base.kind);
+  endfunction
+
+  function string describe();
+    return $sformatf("packet #%0d %s id %0d tag %0d gen %0d len %0d src %0d,%0d dst %0d,%0d epoch %0d flits %0d",
+                     serial, head.base.kind.name(), head.id, head.tag, head.gen, head.len,
+                     head.base.src.x, head.base.src.y, head.base.dst.x, head.base.dst.y,
+                     head.base.epoch, flits.size());
+  endfunction
+endclass
+
+// Faults applied to packets as they complete at the source
+class ni_fault_plan;
+  int drop_request_rate;
+  int drop_response_rate;
+  int guard_rate;
+  int poison_request_rate;
+  int poison_response_rate;
+  int stall_response_rate;
+  int stall_cycles = 2000;
+  int late_response_rate;
+  int late_cycles = 4000;
+endclass
+
+class ni_endpoint;
+  string            name;
+  int               index;
+  virtual ni_net_if vif;
+  tile_xy_t         tile;
+
+  // Local input buffer as the NI sees it through its credits
+  int               reserve;
+  int               shared_size;
+  int               occupancy[VcCount];
+  longint           credit_due[$];
+  vc_t              credit_vc[$];
+  ni_packet         assembling[VcCount];
+
+  // Ejection
+  int               eject_credits[VcCount];
+  ni_packet         lanes[VcCount];
+  ni_packet         waiting[$];
+
+  // Guard error requests to this NI
+  head_t            guard_queue[$];
+
+  int               flits_in;
+  int               flits_out;
+  longint           last_inject_cycle;
+  logic             next_eject_valid;
+  flit_t            next_eject_flit;
+  credit_t          next_inject_credit;
+  logic             next_guard_valid;
+  head_t            next_guard_head;
+  logic             last_epoch;
+  bit               inject_seen;
+
+  function new(string name_value, int index_value, virtual ni_net_if vif_value,
+               tile_xy_t tile_value);
+    name  = name_value;
+    index = index_value;
+    vif   = vif_value;
+    tile  = tile_value;
+    reset_state();
+  endfunction
+
+  function void reset_state();
+    reserve     = CFG.reserved_flits;
+    shared_size = BufferFlits - VcCount * CFG.reserved_flits;
+    foreach (occupancy[vc]) occupancy[vc] = 0;
+    foreach (eject_credits[vc]) eject_credits[vc] = NiEjectDepth;
+    foreach (assembling[vc]) assembling[vc] = null;
+    foreach (lanes[vc]) lanes[vc] = null;
+    credit_due.delete();
+    credit_vc.delete();
+    waiting.delete();
+    guard_queue.delete();
+  endfunction
+
+  function int shared_used();
+    int used = 0;
+    foreach (occupancy[vc]) if (occupancy[vc] > reserve) used += occupancy[vc] - reserve;
+    return used;
+  endfunction
+endclass
+
+class ni_net_model;
+  ni_endpoint    endpoints[$];
+  ni_fault_plan  faults;
+  longint        cycle;
+  int            errors;
+
+  // One-way delay from each endpoint to each endpoint, and its spread
+  int            delay[int][int];
+  int            jitter = 0;
+  int            credit_delay_min = 1;
+  int            credit_delay_max = 1;
+  int            eject_rate = 100;
+
+  // Records for the tests
+  ni_packet      injected[$];
+  ni_packet      completed_requests[$];
+  int            dropped;
+  int            poisoned;
+  int            stalled;
+  int            guarded;
+  int            late;
+  int            source_poisoned;
+  bit            hold_responses;
+  bit            keep_log;
+  longint        ordered_ready[int][int];
+
+  // Packets of a class a test takes over at the source
+  bit            intercept_requests;
+  bit            intercept_responses;
+  ni_packet      intercepted[$];
+  ni_packet      delivered[$];
+  bit            keep_delivered;
+
+  bit            trace;
+
+  function new();
+    faults = new();
+    trace = $test$plusargs("trace");
+  endfunction
+
+  // Only the first failures are printed, the rest are counted
+  function void fail(string message);
+    errors++;
+    if (errors <= 20) $error("network: %s", message);
+  endfunction
+
+  function void add(ni_endpoint endpoint);
+    endpoints.push_back(endpoint);
+  endfunction
+
+  function void set_delay(int one_way);
+    foreach (endpoints[i]) foreach (endpoints[j]) delay[i][j] = one_way;
+  endfunction
+
+  function int target_of(tile_xy_t tile);
+    foreach (endpoints[i]) if (endpoints[i].tile == tile) return i;
+    return -1;
+  endfunction
+
+  function bit roll(int rate);
+    return rate > 0 && (rate >= 100 || $urandom_range(0, 99) < rate);
+  endfunction
+
+  function void flush();
+    foreach (endpoints[i]) endpoints[i].reset_state();
+    intercepted.delete();
+    ordered_ready.delete();
+  endfunction
+
+  task run();
+    fork
+      drive();
+    join_none
+  endtask
+
+  // Sample on the rising edge and drive on the falling one
+  task drive();
+    foreach (endpoints[i]) begin
+      endpoints[i].vif.eject_valid       = 1'b0;
+      endpoints[i].vif.eject_flit        = '0;
+      endpoints[i].vif.inject_credit     = '0;
+      endpoints[i].vif.guard_error_valid = 1'b0;
+      endpoints[i].vif.guard_error_head  = '0;
+    end
+    forever begin
+      @(posedge endpoints[0].vif.clk_i);
+      cycle = ni_tb_status_pkg::now;
+      foreach (endpoints[i]) begin
+        ni_endpoint endpoint = endpoints[i];
+        endpoint.next_eject_valid = 1'b0;
+        endpoint.next_inject_credit = '0;
+        if (!endpoint.vif.rst_ni) begin
+          endpoint.reset_state();
+          endpoint.next_guard_valid = 1'b0;
+          continue;
+        end
+        sample(endpoint);
+        update(endpoint);
+      end
+      @(negedge endpoints[0].vif.clk_i);
+      foreach (endpoints[i]) begin
+        endpoints[i].vif.eject_valid       = endpoints[i].next_eject_valid;
+        endpoints[i].vif.eject_flit        = endpoints[i].next_eject_flit;
+        endpoints[i].vif.inject_credit     = endpoints[i].next_inject_credit;
+        endpoints[i].vif.guard_error_valid = endpoints[i].next_guard_valid;
+        endpoints[i].vif.guard_error_head  = endpoints[i].next_guard_head;
+      end
+    end
+  endtask
+
+  function void sample(ni_endpoint endpoint);
+    virtual ni_net_if vif = endpoint.vif;
+    logic             epoch_now = vif.epoch;
+
+    // Injected flit into the local input buffer
+    if (vif.inject_valid) begin
+      flit_t flit = vif.inject_flit;
+      vc_t   vc = flit.vc;
+      endpoint.flits_in++;
+      if (trace) $display("%0d %s inject vc %0d head %0d tail %0d", cycle, endpoint.name, vc, flit.head, flit.tail);
+      endpoint.last_inject_cycle = cycle;
+      endpoint.inject_seen = 1'b1;
+      endpoint.occupancy[vc]++;
+      if (endpoint.shared_used() > endpoint.shared_size)
+        fail($sformatf("%s overran the local input buffer on VC %0d (occupancy %0d, shared %0d of %0d)",
+                       endpoint.name, vc, endpoint.occupancy[vc], endpoint.shared_used(),
+                       endpoint.shared_size));
+      endpoint.credit_due.push_back(cycle + ((credit_delay_max > credit_delay_min) ?
+                                    $urandom_range(credit_delay_min, credit_delay_max) :
+                                    credit_delay_min));
+      endpoint.credit_vc.push_back(vc);
+      assemble(endpoint, flit);
+    end
+
+    // Ejection credits back from the NI
+    if (vif.eject_credit.valid) begin
+      vc_t vc = vif.eject_credit.vc;
+      if (trace) $display("%0d %s eject credit vc %0d", cycle, endpoint.name, vc);
+      endpoint.eject_credits[vc]++;
+      if (endpoint.eject_credits[vc] > NiEjectDepth) begin
+        fail($sformatf("%s returned more eject credits than flits on VC %0d", endpoint.name, vc));
+        endpoint.eject_credits[vc] = NiEjectDepth;
+      end
+    end
+
+    if (vif.guard_error_valid && vif.guard_error_ready) void'(endpoint.guard_queue.pop_front());
+    endpoint.last_epoch = epoch_now;
+  endfunction
+
+  // Packets are built per VC, since the NI may interleave VCs flit by flit
+  function void assemble(ni_endpoint endpoint, flit_t flit);
+    ni_packet packet = endpoint.assembling[flit.vc];
+    if (flit.head && flit.tail && packet != null) begin
+      packet.poisoned_at_source = 1'b1;
+      source_poisoned++;
+    end else if (flit.head) begin
+      if (packet != null) fail($sformatf("%s: head on VC %0d inside an open packet", endpoint.name, flit.vc));
+      packet = new();
+      packet.head = unpack_head(flit.data);
+      packet.source = endpoint.index;
+      packet.inject_cycle = cycle;
+      // The port is registered, so the stamp may be the epoch of the cycle before
+      if (packet.head.base.epoch != endpoint.vif.epoch && packet.head.base.epoch != endpoint.last_epoch)
+        fail($sformatf("%s: %s stamped with epoch %0d while epoch_i is %0d", endpoint.name,
+                       packet.describe(), packet.head.base.epoch, endpoint.vif.epoch));
+      if (DataBits > HeadBits && flit.data[DataBits-1:HeadBits] != '0)
+        fail($sformatf("%s: %s has nonzero bits above the header", endpoint.name,
+                       packet.describe()));
+      if (vc_class(flit.vc) != packet.message_class() || vc_is_sched(flit.vc))
+        fail($sformatf("%s: %s injected on VC %0d of the wrong class", endpoint.name,
+                       packet.describe(), flit.vc));
+      else if (packet.ordered() ? flit.vc != VcReqEscape : vc_is_escape(flit.vc))
+        fail($sformatf("%s: %s injected on VC %0d", endpoint.name, packet.describe(), flit.vc));
+    end else if (packet == null) begin
+      fail($sformatf("%s: body flit on VC %0d without a head", endpoint.name, flit.vc));
+      return;
+    end
+    packet.flits.push_back(flit);
+    endpoint.assembling[flit.vc] = packet;
+    if (flit.tail) begin
+      endpoint.assembling[flit.vc] = null;
+      check_packet(endpoint, packet);
+      if (keep_log) injected.push_back(packet);
+      if (packet.message_class() == CLASS_REQ ? intercept_requests : intercept_responses)
+        intercepted.push_back(packet);
+      else route(packet);
+    end
+  endfunction
+
+  // Layout of every packet an NI sends
+  function void check_packet(ni_endpoint endpoint, ni_packet packet);
+    head_t head = packet.head;
+    int    expected_flits;
+    string problem = "";
+    if (head.base.src != endpoint.tile) problem = "source is not the tile";
+    else if (head.base.route != '0) problem = "route is not zero";
+    else if (head.poison) problem = "poison set";
+    case (head.base.kind)
+      KIND_READ_REQ, KIND_WRITE_REQ, KIND_ATOMIC_REQ: begin
+        if (head.base.dst != ni_ref_model::tile_of(head.addr)) problem = "destination differs from the address";
+        if (head.ordered != (head.base.kind != KIND_READ_REQ)) problem = "ordered bit wrong";
+        if (head.resp != RESP_OKAY) problem = "resp not OKAY";
+        if (head.base.kind == KIND_READ_REQ) expected_flits = 1;
+        else if (head.base.kind == KIND_ATOMIC_REQ) begin
+          expected_flits = 2;
+          if (head.len != 0 || head.atomic_op == ATOMIC_NONE) problem = "atomic len or opcode";
+        end else begin
+          expected_flits = 1 + int'(head.len) + 1;
+          if (head.strobed) expected_flits += int'(head.len) / BeatsPerStrbFlit + 1;
+          if (head.atomic_op != ATOMIC_NONE) problem = "write with an atomic opcode";
+        end
+      end
+      KIND_READ_RSP: begin
+        expected_flits = int'(head.len) + 2;
+        if (head.addr != '0 || head.ordered || head.strobed) problem = "addr, ordered or strobed set";
+        if (head.atomic_op != ATOMIC_NONE && (head.len != 0 ||
+            (packet.flits.size() > 1 && packet.flits[1].data[DataBits-1:64] != '0)))
+          problem = "atomic response layout";
+      end
+      KIND_WRITE_RSP: begin
+        expected_flits = 1;
+        if (head.addr != '0 || head.ordered || head.strobed) problem = "addr, ordered or strobed set";
+      end
+      KIND_ERROR_RSP: begin
+        expected_flits = 1;
+        if (head.addr != '0 || head.resp != RESP_SLVERR || head.len != 0) problem = "addr, resp or len";
+      end
+      default: problem = "kind not sent by an NI";
+    endcase
+    if (problem == "" && !packet.poisoned_at_source && packet.flits.size() != expected_flits)
+      problem = $sformatf("%0d flits, expected %0d", packet.flits.size(), expected_flits);
+    if (problem != "") fail($sformatf("%s: %s: %s", endpoint.name, packet.describe(), problem));
+  endfunction
+
+  // Send a complete packet on its way, applying the fault plan
+  function void route(ni_packet packet);
+    int target = target_of(packet.head.base.dst);
+    int one_way;
+    packet.target = target;
+    if (target < 0) begin
+      fail($sformatf("%s addressed to a tile outside the testbench", packet.describe()));
+      return;
+    end
+    if (packet.message_class() == CLASS_REQ) begin
+      if (roll(faults.guard_rate)) begin
+        int answer = $urandom_range(0, 1) ? packet.source : target;
+        endpoints[answer].guard_queue.push_back(packet.head);
+        guarded++;
+        return;
+      end
+      if (roll(faults.drop_request_rate)) begin
+        dropped++;
+        return;
+      end
+      if (packet.flits.size() > 1 && roll(faults.poison_request_rate)) begin
+        packet.cut_after = $urandom_range(1, packet.flits.size() - 1);
+        poisoned++;
+      end
+    end else begin
+      if (roll(faults.drop_response_rate)) begin
+        dropped++;
+        return;
+      end
+      if (packet.flits.size() > 1 && roll(faults.poison_response_rate)) begin
+        packet.cut_after = $urandom_range(1, packet.flits.size() - 1);
+        poisoned++;
+      end
+      if (packet.flits.size() > 1 && roll(faults.stall_response_rate)) begin
+        packet.stall_after  = $urandom_range(1, packet.flits.size() - 1);
+        packet.stall_cycles = faults.stall_cycles;
+        stalled++;
+      end
+    end
+    one_way = delay[packet.source][target];
+    if (jitter > 0 && !packet.ordered()) one_way += $urandom_range(0, jitter);
+    if (packet.message_class() == CLASS_RSP && roll(faults.late_response_rate)) begin
+      one_way += faults.late_cycles;
+      late++;
+    end
+    packet.ready_cycle = cycle + one_way;
+    if (packet.ordered()) begin
+      if (ordered_ready.exists(packet.source) && ordered_ready[packet.source].exists(target) &&
+          ordered_ready[packet.source][target] > packet.ready_cycle)
+        packet.ready_cycle = ordered_ready[packet.source][target];
+      ordered_ready[packet.source][target] = packet.ready_cycle;
+    end
+    endpoints[target].waiting.push_back(packet);
+  endfunction
+
+  // A crafted packet from a test, delivered as it stands
+  function void deliver(int target, ni_packet packet, int after_cycles);
+    packet.crafted     = 1'b1;
+    packet.target      = target;
+    packet.ready_cycle = cycle + after_cycles;
+    endpoints[target].waiting.push_back(packet);
+  endfunction
+
+  function void deliver_on(int target, ni_packet packet, vc_t vc);
+    packet.forced_vc = int'(vc);
+    deliver(target, packet, 0);
+  endfunction
+
+  function bit vc_fits(ni_packet packet, vc_t vc);
+    if (packet.forced_vc >= 0) return int'(vc) == packet.forced_vc;
+    if (vc_is_sched(vc)) return 1'b0;
+    if (vc_class(vc) != packet.message_class()) return 1'b0;
+    if (packet.ordered()) return vc == VcReqEscape;
+    return 1'b1;
+  endfunction
+
+  // Ordered packets leave in the order they were injected, per source
+  function bit may_open(ni_endpoint endpoint, int position);
+    ni_packet packet = endpoint.waiting[position];
+    if (packet.ready_cycle > cycle) return 1'b0;
+    if (hold_responses && packet.message_class() == CLASS_RSP && !packet.crafted) return 1'b0;
+    if (packet.ordered())
+    for (int i = 0; i < position; i++)
+    if (endpoint.waiting[i].ordered() && endpoint.waiting[i].source == packet.source) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function void open_lanes(ni_endpoint endpoint);
+    for (int position = 0; position < endpoint.waiting.size(); position++) begin
+      vc_t choices[$];
+      ni_packet packet;
+      if (!may_open(endpoint, position)) continue;
+      packet = endpoint.waiting[position];
+      for (int vc = 0; vc < VcCount; vc++)
+      if (endpoint.lanes[vc] == null && vc_fits(packet, vc_t'(vc))) choices.push_back(vc_t'(vc));
+      if (choices.size() == 0) continue;
+      packet.eject_vc = choices[$urandom_range(0, choices.size() - 1)];
+      packet.sent = 0;
+      endpoint.lanes[packet.eject_vc] = packet;
+      endpoint.waiting.delete(position);
+      position--;
+    end
+  endfunction
+
+  function void update(ni_endpoint endpoint);
+    virtual ni_net_if vif = endpoint.vif;
+    int candidates[$];
+
+    // Credits for the local input buffer, at most one per cycle
+    if (endpoint.credit_due.size() > 0 && endpoint.credit_due[0] <= cycle) begin
+      credit_t credit;
+      credit.valid = 1'b1;
+      credit.vc = endpoint.credit_vc.pop_front();
+      void'(endpoint.credit_due.pop_front());
+      endpoint.occupancy[credit.vc]--;
+      endpoint.next_inject_credit = credit;
+      if (trace) $display("%0d %s credit vc %0d", cycle, endpoint.name, credit.vc);
+    end
+
+    // Guard error requests
+    endpoint.next_guard_valid = endpoint.guard_queue.size() > 0;
+    if (endpoint.guard_queue.size() > 0) endpoint.next_guard_head = endpoint.guard_queue[0];
+
+    // One flit per cycle out of the lanes that hold credit
+    open_lanes(endpoint);
+    for (int vc = 0; vc < VcCount; vc++) begin
+      ni_packet packet = endpoint.lanes[vc];
+      if (packet == null || endpoint.eject_credits[vc] == 0) continue;
+      if (packet.stall_after >= 0 && packet.sent == packet.stall_after) begin
+        if (packet.resume_cycle == 0) packet.resume_cycle = cycle + packet.stall_cycles;
+        if (cycle < packet.resume_cycle) continue;
+      end
+      candidates.push_back(vc);
+    end
+    if (candidates.size() > 0 && roll(eject_rate)) begin
+      int       vc = candidates[$urandom_range(0, candidates.size() - 1)];
+      ni_packet packet = endpoint.lanes[vc];
+      flit_t    flit;
+      if (packet.cut_after >= 0 && packet.sent == packet.cut_after) begin
+        flit      = '0;
+        flit.head = 1'b1;
+        flit.tail = 1'b1;
+        endpoint.lanes[vc] = null;
+        packet.tail_cycle = cycle;
+      end else begin
+        flit = packet.flits[packet.sent];
+        if (packet.sent == 0) packet.head_cycle = cycle;
+        packet.sent++;
+        if (packet.sent == packet.flits.size()) begin
+          endpoint.lanes[vc] = null;
+          packet.tail_cycle = cycle;
+        end
+      end
+      if (endpoint.lanes[vc] == null && keep_delivered) delivered.push_back(packet);
+      flit.vc = vc_t'(vc);
+      endpoint.eject_credits[vc]--;
+      endpoint.flits_out++;
+      endpoint.next_eject_valid = 1'b1;
+      endpoint.next_eject_flit  = flit;
+      if (trace) $display("%0d %s eject vc %0d head %0d tail %0d", cycle, endpoint.name, vc, flit.head, flit.tail);
+    end
+  endfunction
+
+  function int in_flight();
+    int count = 0;
+    foreach (endpoints[i]) begin
+      count += endpoints[i].waiting.size();
+      foreach (endpoints[i].lanes[vc]) if (endpoints[i].lanes[vc] != null) count++;
+    end
+    return count;
+  endfunction
+endclass
