@@ -1,0 +1,264 @@
+Link test plan
+==============
+
+The link testbench (``dv/tb/link``) connects two ``lny_link`` endpoints, A
+on port E and B on port W, each on its own 2.604 ns clock with its own
+phase. The testbench plays the router on both sides. It was written from
+the link specification, the unit boundaries and the port list, without
+reading the RTL bodies.
+
+Testbench
+---------
+
+Clocks and wires
+~~~~~~~~~~~~~~~~
+
+Each side's clock has a phase in picoseconds that a test can move, in one
+jump while both sides are in reset or as slow drift under traffic. The
+forwarded clock reaches the far side after the wire flight, and the data
+wires after the flight plus 1 ps, so the crossing FIFO's falling-edge write
+sees each word one half cycle after it arrives. Flights run from 30 ps to
+2.2 cycles, and the two directions differ by at most 30 ps unless a test
+sets a skew.
+
+The PHY code given to ``phase_i`` is floor(64 d / T), with d the time from
+a local rising edge to the next rising edge of ``rx_clk_i``. A monitor
+measures d on the real edges while the link is up and fails the run if the
+model's code is wrong.
+
+The wire model flips one or two random wires of a word with a set
+probability, sticks chosen wires at 0 or 1, or kills a direction (every
+wire stuck at 0). Faults are applied where the words arrive.
+
+Router model
+~~~~~~~~~~~~
+
+Each side has a source and a sink.
+
+* The source sends packets on every VC: best-effort packets of one to
+  nine flits (head, bodies, tail) and one-flit scheduled packets, some
+  already marked late. It keeps a credit counter per VC with two reserved
+  places per VC and a shared pool (50 large, 22 small). It presents a flit
+  in a cycle only if ``tx_ready_o`` was high two cycles earlier. It loads
+  its counters from ``reload_occupancy_o`` on ``reload_o``.
+* The sink stores every flit from ``rx_valid_o`` in a per-VC buffer model,
+  frees at most one flit per cycle after a minimum stay of two cycles,
+  returns its credit on ``credit_i`` in that cycle and drives
+  ``occupancy_i`` without it. Drain rate, stalls and held VCs are set by
+  the test.
+
+Reference model and checks
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reference model of each direction keeps every flit presented
+upstream in order, with the time of the edge that took it. Every check is
+against that model, never against another design output.
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - rule
+   * - delivery
+     - every flit presented while the link is up arrives once, unchanged
+       and in order. Flits still owed at a link-down may be lost, but only
+       as a run at the front of the queue.
+   * - latency
+     - a flit presented at edge t arrives at the first receiver edge at
+       or after t + L x T. An edge within 2/64 cycle of t + L x T, plus
+       half the difference of the two flights, may be either side. Drift
+       since the start of the training is taken out. A flit may arrive
+       later only if it follows the flit before it back to back, or if a
+       sync, a fault, a training or a reset was in progress.
+   * - late mark
+     - a scheduled flit carries ``tail`` when it arrived late, and only
+       then (unless it was sent marked)
+   * - packets
+     - heads, bodies and tails per best-effort VC form packets at the
+       receiver. A flit with head and tail inside an open packet is a
+       poisoned tail and must have zero data, and it may only close a
+       packet whose remaining flits were lost at a link-down.
+   * - discards
+     - a flit presented while the link is not up, or the rest of a packet
+       open at the link-down, is never delivered, and its credit comes
+       back on ``credit_o`` before the reload
+   * - credits
+     - per VC, sender counter = flits in flight + receiver occupancy +
+       credits in flight + credits of discarded flits, in every cycle in
+       which the link is up. A credit on ``credit_o`` must be owed.
+   * - overflow
+     - no flit arrives at a full VC of the buffer model
+   * - reload
+     - the reported occupancy lies between the buffer's present
+       occupancy and its largest since the link-down, no flit presented
+       while up is still owed, and every discarded flit's credit is back
+   * - end of run
+     - after a drain every counter is back at zero and nothing is owed
+   * - training
+     - ``round_trip_o``, ``clock_offset_o``, ROUND_TRIP (R, P and 2f) and
+       CLOCK_OFFSET equal the training formulas for the codes and the
+       round trip the path budget gives. ``clock_offset_o`` is also within
+       1/64 cycle plus half the flight difference of the true offset.
+   * - ports
+     - concurrent assertions: nothing offered or accepted in reset, no
+       unknown control outputs, register answer exactly one cycle after
+       ``valid``, ``reload_o`` a one-cycle pulse with ``link_up_o``
+       rising, three cycles of low ``tx_ready_o`` before it and high
+       ``tx_ready_o`` after it, no sync ready on a link that is not up,
+       valid VC numbers. ``rx_valid_o`` and ``rx_flit_o`` repeat the early
+       outputs of the cycle before.
+   * - events
+     - every event names the port with zero VC and head. Tests on clean
+       wires fail on any CRC_ERROR or REWIND event.
+   * - watchdog
+     - a run fails after its cycle limit (400,000 by default)
+
+Tests
+-----
+
+Each line of ``dv/tb/link/runs`` runs one test (``+test=``) at one build,
+seed and latency (``+latency=``). A latency other than the reset value 8 is
+written to LATENCY on both sides after the first training, followed by
+CONTROL.retrain on A. The numbers in the status column refer to the known
+failures below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 46 16 24
+
+   * - test
+     - what it checks
+     - rule or finding
+     - status
+   * - ``random``
+     - traffic on every VC with bursts of bit errors, syncs, receiver
+       stalls, full-rate bursts and slow drains
+     - delivery, latency, credits
+     - fails at L = 4, 10 and 16 on 2 only
+   * - ``sweep``
+     - 64 phase steps of B against A (``+steps=`` to thin), a fresh
+       training and traffic at each, training results at each
+     - DR-5, exact latency at every phase step
+     - passes at L = 8 (32 steps). Fails at L = 4 and 16 on 1 and 2, with
+       every flit on time.
+   * - ``offset``
+     - eight phase and flight cases, flights 0.3 to 2.2 cycles and skews
+       up to 0.06 cycle, including 0.8 cycle with B 0.6 late against 0.3
+       with B 0.1 late
+     - R2-4
+     - passes at L = 8. Fails at L = 10 and 16 on 1 and 2.
+   * - ``drift``
+     - B drifts a whole cycle at 6 ps per cycle until both sides retrain,
+       four times each way, under load. No link-down and no reload.
+     - R2-1
+     - passes at L = 8 in both builds. Fails at L = 4 on 1.
+   * - ``link_down``
+     - kill B to A under load with a slow drain, so credits sit in
+       replay. LINK_DOWN on both sides, mask set, link stays down on dead
+       wires while new packets are discarded, then a full retrain, reload,
+       mask still set until CONTROL clears it, and traffic to a clean end.
+       ``+mode=retry`` sets RETRY_LIMIT to 2 and corrupts 90 % of B to A
+       words, so the link goes down on rewinds.
+     - DR-9, retry count
+     - fails on 4
+   * - ``tail``
+     - A sends only VC 0 packets and the A to B wires die on the fourth
+       tail, after the head and bodies went through. B must close the
+       packet with a poisoned tail.
+     - R2-2
+     - passes (L = 4, 8, 16)
+   * - ``spares``
+     - ``+dead=1`` and ``+dead=2`` stick that many wires in every group
+       of both directions before training, then compare REMAP. With one,
+       a second wire dies in one group under traffic and the link must
+       come back through a full retrain. ``+dead=3`` puts three in one
+       group: TRAIN_FAIL, reason 1 in STATUS, link stays down.
+       ``+group= +position= +value=`` sticks one chosen wire into B.
+     - spare remap
+     - three dead passes. One dead fails on 4, two dead fails on 5 when a
+       chosen wire carries message bit 18 (large seed). Wire 18 of group 0
+       stuck at 0 fails on 5, stuck at 1 passes.
+   * - ``pad``
+     - 16 pad changes under traffic, most of them requested within six
+       cycles of a received sync, alternating sides and directions
+     - R2-3
+     - passes at L = 8. Fails at L = 4 and 16 on 1 and 3.
+   * - ``reset``
+     - four resets of one side at a random point in the cycle, for 2 to
+       22 cycles, with a flit and a register read in the first cycle
+       after each
+     - reset rules
+     - fails on 4
+   * - ``throughput``
+     - one VC streams at full rate for 3,000 cycles, with the credit
+       return of a router (two cycles of stay, two cycles to reuse a
+       credit). ``+mode=reserved`` first fills the shared pool on another
+       VC.
+     - DR-13
+     - rates equal the specification (below). The runs fail on 1, since
+       they use L = 4 and 16.
+   * - ``backpressure``
+     - full-rate sources, long receiver stalls and frequent syncs
+     - flow control
+     - passes at L = 8. Fails at L = 12 on 1 and 3.
+
+Measured single-VC throughput in both builds, with the rate
+min(1, C / (L + 7)) from the specification in parentheses. The figures
+hold for the testbench's router model above, whose credit loop is the
+specification's L + 7 when a credit crosses the link in three cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build, pool
+     - L = 4
+     - L = 16
+   * - large, shared (C = 52)
+     - 100 % (100 %)
+     - 100 % (100 %)
+   * - small, shared (C = 24)
+     - 100 % (100 %)
+     - 100 % (100 %)
+   * - large and small, reserved only (C = 2)
+     - 18.2 % (18.2 %)
+     - 8.7 % (8.7 %)
+
+Known failures
+--------------
+
+These runs fail against the specification and stay in the suite.
+
+#. After CONTROL.retrain on A with both sides up and clean wires, B
+   raises four CRC_ERROR events and one REWIND event, and B's TX replays.
+#. After that retrain, ROUND_TRIP.P still reads the pad of the first
+   training (5 with L = 8) although flits follow the new L.
+#. After that retrain, one sync taken by B is never presented at A, on
+   clean wires. Later syncs arrive.
+#. After a link-down and retrain, scheduled-VC flits presented while the
+   link is up are discarded, with their credit returned on ``credit_o``.
+   The testbench treats every scheduled flit as a one-flit packet, so the
+   discard-to-tail rule does not apply to that VC.
+#. Training misses a wire stuck at one value when it carries bit 18 of
+   the training message (wires 18 and 50 of a data group, 18 of the
+   sideband group). Wire 18 of group 0 stuck at 0 is missed and stuck at
+   1 is found. Bit 18 is bit 0 of the running count in PATTERN, which
+   likely toggles in step with the polarity inversion, so the wire reads
+   the same value in every message. REMAP shows no bad wire, CRC errors
+   follow and the link goes down.
+
+Not covered
+-----------
+
+* The testbench does not decode the words on the wires, so the CRC field,
+  the remap layout and the TX word choice are checked only through what
+  arrives.
+* Latency is exempt from the exact rule while a fault, sync, training or
+  reset is in progress and for 100 cycles after it, which hides a late
+  flit there. Early flits are caught everywhere.
+* A pad request that would take P out of 0 to 14 is never made, and
+  neither is a second request while one is held.
+* RETRY_LIMIT is set only to 2. The counters are checked only against
+  the events seen, and only in runs without a reset.
+* ``present_i`` is always high, and CONTROL.enable is never cleared.
+* The phase sweep starts a fresh training at each step. Phases between
+  trainings are reached only by the drift test.
