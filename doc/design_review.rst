@@ -3,7 +3,8 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in
 it, working concrete cases through it step by step. A second reading of
-the plan added the cases R2-1 to R2-6. Every row names the test or run
+the plan added the cases R2-1 to R2-6, and the table-commit model added
+M-6. Every row names the test or run
 that covers it. A row whose test is not yet written says so, and the
 README's known-issues list carries it.
 
@@ -25,8 +26,8 @@ README's known-issues list carries it.
      - high
      - The turn mask applies only to escape-to-escape hops. Entering
        escape after an adaptive hop is always legal.
-     - router test of the fallback at a turning hop, and guard test of a
-       real escape-to-escape violation (not yet written)
+     - switch testbench, tests ``fallback`` and ``guard``. No mesh test
+       forces the fallback yet.
    * - DR-2
      - A 16-beat write to X..X+15 and then a fetch-add on X+15 with the
        same AWID. The atomic's read reaches SRAM before the write's
@@ -35,8 +36,7 @@ README's known-issues list carries it.
      - The destination NI starts an atomic's read only after every
        earlier network write has its B, and later requests to the word
        wait for the atomic's write.
-     - NI testbench, atomic after a write burst with a slow SRAM write
-       response
+     - NI testbench, test ``dr2``
    * - DR-3
      - At L = 16 one flow owns slots 0 to 15 of 64. A scheduled
        reservation of density times loop (7) runs out at flit 7, so flits
@@ -52,14 +52,14 @@ README's known-issues list carries it.
      - high
      - An atomic takes a read tag as well as a write tag, so its old
        value has a ROB slot and its place in the ID's read order.
-     - NI testbench, atomic interleaved with same-ID reads
+     - NI testbench, test ``dr4``
    * - DR-5
      - An unpadded one-way link path of about five cycles, plus one pad
        cycle of slack for alignment, makes L = 4 unreachable.
      - high
      - The unpadded path is three cycles (TX register, crossing write,
        crossing read with the RX check). Training keeps one pad cycle.
-     - link testbench at L = 4 over phase steps
+     - link testbench, test ``sweep`` at L = 4, 8 and 16
    * - DR-6
      - W1 (ID 3) before a commit on the old epoch's congested primary
        path, W2 (same ID and address) after it on the new path. W2 lands
@@ -67,8 +67,8 @@ README's known-issues list carries it.
      - high
      - The NI holds new-epoch ordered requests until its old-epoch
        ordered requests have completed.
-     - time base not built, so no mesh test yet. The hold itself is in
-       the NI testbench.
+     - NI testbench, test ``epoch``, at the NI's ports. The time base is
+       not built, so no mesh test yet.
    * - DR-7
      - A scheduled flit launched before a commit reaches the next hop
        after it, is looked up in the new slot bank and is misrouted or
@@ -85,7 +85,7 @@ README's known-issues list carries it.
      - A tag is freed only after the response in progress has ended, and
        every beat is checked against the tag's generation before the
        ROB write.
-     - NI testbench, timeout in mid-response with tag reuse
+     - NI testbench, test ``dr8``
    * - DR-9
      - Credits in flight in sequenced words are lost when a link goes
        down. After retrain the escape reservation looks used up (stall),
@@ -93,14 +93,16 @@ README's known-issues list carries it.
      - high
      - After a link-down and retrain, and before traffic, the receiver
        sends its per-VC occupancy and the sender reloads its counters.
-     - link testbench, link killed with credits in replay
+     - link testbench, test ``link_down``; switch testbench, test
+       ``reload``
    * - DR-10
      - TRST_N asserts after a CFGACC Update-DR toggled the request but
        before the acknowledge returned. The core sees a second edge and
        repeats the write.
      - medium
      - See R2-5, which replaces this fix.
-     - TAP not built, so no test yet
+     - TAP not built, so no test yet. The rule is in the TAP
+       specification.
    * - DR-11
      - Per-hop phase errors add up along the sync flood, and with 64
        random phases some pair of counters straddles the window edge and
@@ -117,14 +119,15 @@ README's known-issues list carries it.
      - medium
      - The figures stay. The specification states the round trip that
        1,024 beats cover.
-     - NI testbench throughput measurement
+     - NI testbench, test ``throughput``, which prints the covered round
+       trip
    * - DR-13
      - Small build at L = 16: a credit loop of about 27 cycles against 24
        flits that one VC can hold gives about 89 percent of line rate.
      - medium
      - The shorter link path brings the loop to about L + 7. The
        specification states the small build's per-VC rate at each L.
-     - link testbench single-VC throughput at L = 4 and L = 16
+     - link testbench, test ``throughput`` at L = 4 and L = 16
    * - DR-14
      - The allocate stage does the credit-based choice, a 28-requester
        arbitration with age and speculation cancel, about 2.6 to 2.9 ns
@@ -133,8 +136,8 @@ README's known-issues list carries it.
      - The adaptive choice moves to the input stage on the previous
        cycle's credits, the age flag is registered, and the next-hop
        lookup is split across input and allocate.
-     - synthesis timing of the router at 384 MHz, and the zero-load
-       latency test
+     - ``make synth SYNTH_TOP=lny_switch``, and ``make latency`` (switch
+       testbench, test ``latency``)
    * - DR-15
      - After a sync loads an arbitrary time, the slot counter must start
        at (time minus offset) mod length, a remainder for lengths that
@@ -154,7 +157,8 @@ README's known-issues list carries it.
      - A drift retrain keeps credit counters, sequence numbers and replay
        buffers. Credits are reloaded from occupancy only after a
        link-down, which clears both replay buffers.
-     - link retry model, and link testbench drift retrain under load
+     - link retry model (counterexample CE-1), and link testbench, test
+       ``drift``
    * - R2-2
      - A link dies with the last beat of a 16-beat write in replay. The
        next router ends the packet with a poisoned tail, but the only
@@ -164,8 +168,8 @@ README's known-issues list carries it.
      - A poisoned tail is head and tail both set inside an open packet on
        a best-effort VC. It is stored and forwarded through every buffer
        and link to the NI.
-     - link testbench, link killed with a tail in replay; NI testbench,
-       poisoned response
+     - link testbench, test ``tail``; switch testbench, test ``poison``;
+       NI testbench, test ``poison``
    * - R2-3
      - Shortening the latency pad on a running link skips the word that
        entered one cycle later, after RX has acknowledged it, so a flit
@@ -174,7 +178,7 @@ README's known-issues list carries it.
      - The sender follows each sync word with idle words, and the
        receiver changes the pad only while the skipped or repeated word
        is idle.
-     - link testbench, pad change under traffic
+     - link retry model (CE-2, CE-3), and link testbench, test ``pad``
    * - R2-4
      - Phase codes are modulo one cycle, so half their difference leaves
        the clock offset uncertain by half a cycle when the wire flight
@@ -183,7 +187,8 @@ README's known-issues list carries it.
      - Training finds the wire flight with its whole half-cycles from the
        measured unpadded round trip, both codes and the read points, and
        derives the offset from the flight and one code.
-     - link testbench, offset check with flights above half a cycle
+     - link testbench, test ``offset`` with flights of 0.8, 1.3 and 2.2
+       cycles
    * - R2-5
      - TCK stops right after Update-DR, so the TCK side has not yet seen
        the acknowledge. TRST_N then loads the request toggle with the
@@ -194,7 +199,8 @@ README's known-issues list carries it.
        answer WAIT until the acknowledge matches. Both ends of the
        handshake are cleared only by the core reset, released on TCK
        through a reset synchronizer.
-     - TAP not built, so no test yet
+     - TAP not built, so no test yet. The rule is in the TAP
+       specification, and the case is in the test plan.
    * - R2-6
      - An old-epoch write times out behind a retraining link. The NI then
        releases a new-epoch write to the same address, which completes
@@ -203,4 +209,18 @@ README's known-issues list carries it.
      - After an old-epoch ordered request ends by timeout, new-epoch
        ordered requests wait until the old bank has been released on
        every router and any old write at its destination has finished.
-     - NI testbench hold at the ports; mesh test not yet written
+     - NI testbench, test ``epoch``, at the NI's ports. No mesh test yet,
+       because the time base is not built.
+   * - M-6
+     - The far router reaches a commit first, a packet stamped with the
+       old epoch is held, every router releases that bank, software
+       rewrites and re-arms it, and the packet then moves on under the
+       new tables. The one-bit epoch protects a packet only until its
+       bank is armed again.
+     - high
+     - Not fixed, because the time base and commit are not built. The
+       table-commit model passes only when no packet lives longer than
+       the drain interval. The fix (a stated lifetime bound, a count of
+       old-epoch flits read as zero before re-arming, or a wider epoch)
+       must be chosen with the time base.
+     - table-commit model (counterexample CE-6)
