@@ -1,0 +1,76 @@
+/* Linyi-NoC register map as seen from APB (byte offsets) */
+
+#ifndef LNY_REGS_H
+#define LNY_REGS_H
+
+#include <stdint.h>
+
+/* A word address w sits at APB byte offset 4 * w. */
+#define LNY_REG(word) ((uint32_t)(word) * 4u)
+
+/* Mesh ports */
+#define LNY_PORT_N 0u
+#define LNY_PORT_E 1u
+#define LNY_PORT_S 2u
+#define LNY_PORT_W 3u
+#define LNY_PORT_L 4u
+
+/* Global block */
+#define LNY_IDCODE         LNY_REG(0x0000)
+#define LNY_TILE_XY        LNY_REG(0x0001)
+#define LNY_MESH_MAX       LNY_REG(0x0002)
+#define LNY_SCRATCH        LNY_REG(0x0003)
+#define LNY_IRQ_STATUS     LNY_REG(0x0004)
+#define LNY_IRQ_ENABLE     LNY_REG(0x0005)
+#define LNY_BUS_TIMEOUTS   LNY_REG(0x0006)
+#define LNY_LOG_STATUS     LNY_REG(0x0008)
+#define LNY_LOG_CLEAR      LNY_REG(0x0009)
+#define LNY_LOG_STAMP(s)     LNY_REG(0x0040 + 4u * (s))
+#define LNY_LOG_INFO(s)      LNY_REG(0x0041 + 4u * (s))
+#define LNY_LOG_HEAD_LOW(s)  LNY_REG(0x0042 + 4u * (s))
+#define LNY_LOG_HEAD_HIGH(s) LNY_REG(0x0043 + 4u * (s))
+#define LNY_LOG_ENTRIES    16u
+
+/* Link block, 64 words per mesh port */
+#define LNY_LINK(port, word) LNY_REG(0x0100 + 64u * (port) + (word))
+#define LNY_LINK_CONTROL(p)      LNY_LINK(p, 0x00)
+#define LNY_LINK_LATENCY(p)      LNY_LINK(p, 0x01)
+#define LNY_LINK_RETRY_LIMIT(p)  LNY_LINK(p, 0x02)
+#define LNY_LINK_STATUS(p)       LNY_LINK(p, 0x03)
+#define LNY_LINK_ROUND_TRIP(p)   LNY_LINK(p, 0x04)
+#define LNY_LINK_PHASE(p)        LNY_LINK(p, 0x05)
+#define LNY_LINK_CLOCK_OFFSET(p) LNY_LINK(p, 0x06)
+#define LNY_LINK_REMAP(p, group) LNY_LINK(p, 0x07 + (group))
+#define LNY_LINK_CRC_ERRORS(p)   LNY_LINK(p, 0x10)
+#define LNY_LINK_REWINDS(p)      LNY_LINK(p, 0x11)
+#define LNY_LINK_RETRAINS(p)     LNY_LINK(p, 0x12)
+
+/* Switch block */
+#define LNY_RESERVE(vc)       LNY_REG(0x0200 + (vc))
+#define LNY_TURN_MASK_REQ     LNY_REG(0x0208)
+#define LNY_TURN_MASK_RSP     LNY_REG(0x0209)
+#define LNY_DEAD_MASK         LNY_REG(0x020A)
+#define LNY_AGE_LIMIT         LNY_REG(0x020B)
+#define LNY_PORT_STATUS       LNY_REG(0x020C)
+#define LNY_SHARED_SIZE       LNY_REG(0x020D)
+
+/* Routing tables: table 0 to 3 hold the neighbour's on side N, E, S, W,
+ * table 4 the router's own. rect_count is 32 (large) or 8 (small). */
+#define LNY_TABLE_WORD(rect_count, bank, table, entry, word) \
+  LNY_REG(0x1000 + (((bank) * 5u + (table)) * (rect_count) + (entry)) * 2u + (word))
+#define LNY_RECT_WORD0(x_lo, x_hi, y_lo, y_hi) \
+  ((uint32_t)(x_lo) | ((uint32_t)(x_hi) << 8) | ((uint32_t)(y_lo) << 16) | ((uint32_t)(y_hi) << 24))
+#define LNY_RECT_WORD1(port_set, primary) \
+  ((uint32_t)(port_set) | ((uint32_t)(primary) << 8) | (1u << 31))
+
+/* Network interface block */
+#define LNY_NI_TIMEOUT        LNY_REG(0x0300)
+#define LNY_NI_SETTLE         LNY_REG(0x0301)
+#define LNY_NI_INJECT_SHARED  LNY_REG(0x0302)
+#define LNY_NI_TAGS           LNY_REG(0x0303)
+#define LNY_NI_HOLD           LNY_REG(0x0304)
+#define LNY_NI_TIMEOUTS       LNY_REG(0x0305)
+#define LNY_NI_ERRORS_IN      LNY_REG(0x0306)
+#define LNY_NI_ERRORS_OUT     LNY_REG(0x0307)
+
+#endif
