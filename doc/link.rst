@@ -248,8 +248,7 @@ small build) with 32 sideband bits above it.
      - VC of the flit, 7 when there is none
    * - 6
      - ``head``
-     - flit head bit. In a RELOAD word, set when the sender holds the
-       neighbour's RELOAD.
+     - flit head bit
    * - 5
      - ``tail``
      - flit tail bit. For the scheduled VC it marks a late flit.
@@ -261,7 +260,7 @@ small build) with 32 sideband bits above it.
      - positional acknowledgment for the reverse direction
    * - 0
      - ``ctrl``
-     - the data field holds a control message
+     - the data field holds a control message (idle, sync or reload)
 
 There are four kinds of word on a running link.
 
@@ -287,9 +286,13 @@ There are four kinds of word on a running link.
    * - reload
      - 1
      - ``reload_msg_t`` in the low data bits, kind ``CTRL_RELOAD``
-     - no
+     - yes, always sequence number 0
 
-In an unsequenced word ``seq`` is 0 and ``vc``, ``credit`` are 7.
+In an idle or sync word ``seq`` is 0 and ``vc``, ``credit`` are 7. The
+reload word also has ``vc`` and ``credit`` at 7, and it is the only
+sequenced word that carries neither a flit nor a credit, which is how a
+replay recognizes it. ``head`` and ``tail`` are 0 in every control
+word.
 Control messages put their ``kind`` field in data bits 3:0 and the
 rest above it, zero-filled. The CRC is CRC-16/CCITT (polynomial 0x1021,
 initial value 0xFFFF, no final XOR, no reflection) over the vector
@@ -320,6 +323,14 @@ Each receiver finds the bad wires of its own inbound direction and
 tells the sender during training. Up to two bad wires per group are
 repaired, and a group with more fails training.
 
+The map changes only at a training. A wire that fails on a running link
+corrupts only the words whose bit on it differs from the stuck level,
+so the words that pass keep the link up and every corrupted word is
+replayed. The link retrains only when the errors meet a link-down rule
+(see `Link-down`_). Software that sees CRC_ERRORS grow on an up link
+writes CONTROL.retrain, and the keep retrain maps the wire onto a spare
+without losing a flit or a credit.
+
 Normal operation
 ----------------
 
@@ -337,7 +348,9 @@ order:
 #. a credit-only word, when credits are queued;
 #. an idle word.
 
-A sequenced word (4 and 5) is only launched when fewer than 32 words
+New flits and credits (4 and 5) only leave while the link is up. The
+reload word takes their place once after a link-down (see
+`Credit reload`_). A sequenced word is only launched when fewer than 32 words
 are unacknowledged. It takes the next sequence number (6 bits,
 wrapping) and is written into the replay buffer at that number modulo
 32. The buffer holds the data, ``vc``, ``head``, ``tail`` and
@@ -346,6 +359,9 @@ launch. A flit presented while an earlier word is chosen is queued in
 a four-entry input queue (``tx_ready_o`` falls when it holds two or
 more). A scheduled-VC flit that was queued or replayed goes out with
 ``tail`` set, to mark it late.
+
+Packets are tracked on the best-effort VCs only. On the scheduled VC
+every flit is a packet of its own, and ``tail`` is its late mark.
 
 Credits from ``credit_i`` ride on the next sequenced word. A credit
 that cannot go in its own cycle is kept as a per-VC count, and the
@@ -370,7 +386,8 @@ its sequence number with the expected one. The result is one of:
      - 0
    * - sequenced, ``seq`` equal to the expected number
      - accepted. The flit enters the pad, the credit goes to
-       ``credit_o`` in the next cycle, the expected number advances.
+       ``credit_o`` in the next cycle, a reload is taken by the reload
+       step, the expected number advances.
      - 1
    * - sequenced, ``seq`` among the 32 numbers below the expected one
      - duplicate, dropped
@@ -378,11 +395,13 @@ its sequence number with the expected one. The result is one of:
    * - sequenced, any other ``seq``
      - ahead, dropped
      - 0
-   * - idle, sync or reload
-     - sync enters the pad, reload is taken by the reload handshake
+   * - idle or sync
+     - sync enters the pad
      - 0
 
-Credits bypass the pad. A received credit appears on ``credit_o`` one
+RX checks sequenced words from the end of training on, that is while
+the link settles, reloads and is up. In the other states (off, failed,
+training) it takes no word and sends no ack. Credits bypass the pad. A received credit appears on ``credit_o`` one
 cycle after the crossing read, which is three cycles after it left the
 sender in the nominal case (four at some phases and flights).
 
@@ -401,7 +420,11 @@ If that slot was sequenced:
 
 * an ack bit of 1 in a reverse word with a good CRC acknowledges it;
 * an ack bit of 0, or a reverse word that fails its CRC, rewinds TX to
-  that word.
+  that word;
+* a valid training message means the neighbour has started a keep
+  retrain, and the slot is dropped without a rewind. Our own keep
+  retrain follows within five cycles (see `Training`_) and replays the
+  word.
 
 A rewind empties the slot record, so the acks of every word launched
 before the rewind are ignored. TX then replays from the oldest
@@ -436,6 +459,15 @@ buffers, sequence numbers and credit counters (a "keep" retrain), while
 the other two start from empty (a "full" retrain). A keep retrain
 becomes a full one when the neighbour has lost its state.
 
+An up link notices that the neighbour has started training when four
+valid training messages arrive in a row. With the keep flag it starts a
+keep retrain of its own, and without it the link goes down (see
+`Link-down`_). Valid training messages are never counted as CRC
+errors. During a keep retrain ``link_up_o`` stays high and
+``tx_ready_o`` is low. It falls two cycles after the RETRAIN event and
+rises one cycle after the link resumes, so flits wait in the router
+while TX cannot send them.
+
 Training messages
 ~~~~~~~~~~~~~~~~~
 
@@ -468,9 +500,11 @@ Steps
      - message
      - what happens
    * - 1 PATTERN
-     - ``value`` [6] is the keep flag, [5:0] a running count. ``phase``
-       is the current phase code. The whole wire vector is inverted in
-       every other cycle.
+     - ``value`` [6] is the keep flag, [5:0] a running count that
+       advances every second cycle. ``phase`` is the current phase
+       code. The whole wire vector is inverted in every other cycle, so
+       every wire changes level between the two messages of a pair and
+       a stuck wire differs from the vote in one of them.
      - The receiver compares every wire with the voted message. A wire
        that differs in any valid message is bad. It is ready after 32
        valid messages of each polarity. A group with more than two bad
@@ -496,12 +530,14 @@ Steps
    * - 5 DONE
      - ``value`` [6] is the keep flag
      - A side is ready after eight cycles in the step. Training ends
-       when both sides are ready.
+       when both sides are ready, so the two ends leave DONE within a
+       one-way flight of each other.
 
 After DONE each side sends 32 idle words, so that the neighbour has
-also left training before any sequenced word is sent. A keep retrain
-then resumes traffic with a replay of every unacknowledged word, and a
-full one goes on to the credit reload.
+also left training before any sequenced word is sent. RX already takes
+sequenced words in these cycles. A keep retrain then resumes traffic
+with a replay of every unacknowledged word, and a full one goes on to
+the credit reload.
 
 A side that fails training stays down, drives zero on its wires,
 raises a TRAIN_FAIL event and shows the reason in STATUS. It waits for
@@ -588,24 +624,58 @@ Credit reload
 ~~~~~~~~~~~~~
 
 After a full retrain both replay buffers are empty, so credits that
-were in flight are gone. Each side then waits for its poisoned tails to
-be presented, takes one snapshot of ``occupancy_i``, drops every credit
-from ``credit_i`` up to that cycle and queues those after it. It sends
-RELOAD words with the snapshot in every cycle, with ``head`` set once
-it holds the neighbour's RELOAD. ``tx_ready_o`` is low during this
-step.
+were in flight are gone. Each side tells the neighbour the occupancy of
+its input buffer in a reload word, and the neighbour loads its credit
+counters from it. The reload is the first sequenced word after the
+link-down (sequence number 0). It goes through the replay buffer and is
+acknowledged and replayed like any other sequenced word, so it arrives
+exactly once and ahead of every credit that follows it. This is the
+scheme that ``model/link_retry.m`` checks.
 
-Before the snapshot a side sends idle words. A side becomes up when it
-holds the neighbour's RELOAD, has seen the neighbour's ``head`` flag
-(or, after the neighbour's RELOAD, any other word with a good CRC), its
-input queue is empty and it has spent four cycles in this step, which
-leaves ``tx_ready_o`` low for three. RX accepts sequenced words only
-once its side is up, so words that the neighbour sends in the cycles
-before that get no ack and are replayed. In
-that cycle ``reload_o`` pulses with the received occupancy,
-``link_up_o`` rises, and ``tx_ready_o`` rises in the next cycle. No
-flit can be in the router's allocate or traverse stage then, so the
-loaded counters are exact.
+In the reload step ``tx_ready_o`` is low and TX sends idle words until
+it launches the reload. It does so in the first cycle in which
+
+* the poisoned tails have been presented, which also means that the
+  pad is empty, so every flit accepted before the link-down is counted;
+* the input queue is empty, so no discarded flit's credit is still to
+  come on ``credit_o``;
+* the side has spent four cycles in the step, so ``tx_ready_o`` has
+  been low for three and no flit is left in the router pipeline.
+
+The reload carries ``occupancy_i`` of the launch cycle. Credits on
+``credit_i`` up to and including that cycle are dropped, because the
+occupancy already counts their slots, and later ones are queued.
+
+A side becomes up in the first cycle in which its own reload has been
+launched and it has accepted the neighbour's. In that cycle
+``reload_o`` pulses with the received occupancy and ``link_up_o``
+rises. ``tx_ready_o`` rises in the next cycle, and from then on TX
+sends flits and the queued credits. For example, if A launches its
+reload at cycle 100 and its crossing read accepts B's reload at cycle
+104, A's ``reload_o`` pulses at 105 and ``tx_ready_o`` is high from
+106.
+
+A side sends no flit and no credit before it is up. The neighbour's
+first credit therefore leaves after the neighbour has accepted our
+reload, which we launched before we could go up, and it follows the
+neighbour's reload in sequence. We accept it one read after that reload
+at the earliest, so it reaches ``credit_o`` in the cycle after
+``reload_o``, never before. A word that the neighbour sends while its
+reload is still being replayed to us is ahead of the expected sequence
+number, gets no ack and is replayed behind the reload.
+
+The RTL differs from the model in two ways, and both only delay words.
+The model lets a side send queued credits right after its own reload,
+while the RTL holds them until the side is up, which the conservation
+sum covers as credits queued at the receiver. The model launches the
+reload once the pad is empty, while the RTL also waits for the input
+queue and the four cycles, which the model has no counterpart for.
+
+A side in the reload step restarts a full training, without an event,
+when it sees the neighbour training, when its rewinds without progress
+exceed RETRY_LIMIT, or after 1,024 cycles in the step. Every full
+training clears the replay state and restarts the sequence numbers at
+0.
 
 A keep retrain never reloads, because replay delivers each credit once
 and the counters never lost one.
@@ -703,8 +773,10 @@ the first in this order is reported: LINK_DOWN, TRAIN_FAIL, RETRAIN,
 REWIND, CRC_ERROR. The link's own counters count every one. RETRAIN is
 raised when a keep retrain starts and in the cycle after a link-down
 that the link itself detected, but not on restarts, after reset or
-when CONTROL.enable is set. An absent port raises
-none, and neither does a link in training, for its CRC failures.
+when CONTROL.enable is set. An absent port raises none. CRC_ERROR
+counts words that fail their CRC while RX checks words (settle, reload
+and up), except valid training messages, so a link in training and the
+first training messages of a neighbour's retrain raise none.
 
 Timing notes
 ------------

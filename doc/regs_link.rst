@@ -182,7 +182,8 @@ cycle after ``valid``.
      - 31:0
      - read, write clears
      - 0
-     - words that failed their CRC while the link was up. Saturates.
+     - the CRC_ERROR events: words that failed their CRC while RX
+       checks words, valid training messages excepted. Saturates.
    * - 0x11
      - REWINDS
      - 31:0
@@ -198,4 +199,6 @@ cycle after ``valid``.
        RETRAIN events). Saturates.
 
 A write to a counter clears it whatever the data. An increment in the
-same cycle as the clearing write is lost.
+same cycle as the clearing write is lost. Like every register, the
+counters return to their reset value on ``rst_ni``, so they count the
+events since the last reset of their own tile.

@@ -64,8 +64,7 @@ module lny_link
   tx_mode_e                         tx_mode;
   train_msg_t                       tx_train_msg;
   logic                             tx_train_invert;
-  vc_occupancy_t                    tx_reload_occupancy;
-  logic                             tx_reload_flag;
+  logic                             tx_reload_launch;
   wire_map_t                        tx_map;
   wire_map_t                        rx_map;
   logic                             discard;
@@ -108,9 +107,7 @@ module lny_link
   logic                             peer_ack;
   credit_t                          rx_credit;
   logic                             rx_bad;
-  logic                             rx_other_good;
   logic                             rx_reload_valid;
-  logic                             rx_reload_flag;
   vc_occupancy_t                    rx_reload_occupancy;
   logic                             rx_train_valid;
   logic                             rx_train_inverted;
@@ -175,15 +172,12 @@ module lny_link
       .rx_train_msg_i       (rx_train_msg),
       .rx_wire_error_i      (rx_wire_error),
       .rx_bad_i             (rx_bad),
-      .rx_other_good_i      (rx_other_good),
       .rx_reload_valid_i    (rx_reload_valid),
-      .rx_reload_flag_i     (rx_reload_flag),
       .rx_reload_occupancy_i(rx_reload_occupancy),
       .trained_phase_i      (trained_phase),
       .read_distance_i      (read_point_distance),
       .tx_queue_empty_i     (tx_queue_empty),
       .poison_pending_i     (poison_pending),
-      .occupancy_i          (occupancy_i),
       .align_o              (align),
       .track_o              (track),
       .pad_load_o           (pad_load),
@@ -191,8 +185,7 @@ module lny_link
       .tx_mode_o            (tx_mode),
       .tx_train_msg_o       (tx_train_msg),
       .tx_train_invert_o    (tx_train_invert),
-      .tx_reload_occupancy_o(tx_reload_occupancy),
-      .tx_reload_flag_o     (tx_reload_flag),
+      .tx_reload_launch_o   (tx_reload_launch),
       .tx_map_o             (tx_map),
       .rx_map_o             (rx_map),
       .discard_o            (discard),
@@ -231,11 +224,12 @@ module lny_link
       .ack_i             (rx_ack),
       .peer_good_i       (peer_good),
       .peer_ack_i        (peer_ack),
+      .peer_train_i      (rx_train_valid),
       .mode_i            (tx_mode),
       .train_msg_i       (tx_train_msg),
       .train_invert_i    (tx_train_invert),
-      .reload_occupancy_i(tx_reload_occupancy),
-      .reload_flag_i     (tx_reload_flag),
+      .occupancy_i       (occupancy_i),
+      .reload_launch_i   (tx_reload_launch),
       .map_i             (tx_map),
       .round_trip_i      (round_trip_o[SlotIndexBits-1:0]),
       .discard_i         (discard),
@@ -294,9 +288,7 @@ module lny_link
       .peer_ack_o        (peer_ack),
       .credit_o          (rx_credit),
       .bad_o             (rx_bad),
-      .other_good_o      (rx_other_good),
       .reload_valid_o    (rx_reload_valid),
-      .reload_flag_o     (rx_reload_flag),
       .reload_occupancy_o(rx_reload_occupancy),
       .train_valid_o     (rx_train_valid),
       .train_inverted_o  (rx_train_inverted),
@@ -312,8 +304,9 @@ module lny_link
   assign sync_rx_valid_o  = pad_out.sync;
   assign sync_rx_msg_o    = sync_msg_t'(pad_out.flit.data[SyncBits-1:0]);
 
-  // Events, most severe first
-  assign crc_error        = rx_bad && rx_run;
+  // Events, most severe first. Training messages from a neighbour that has
+  // started a retrain are not CRC errors.
+  assign crc_error        = rx_bad && !rx_train_valid && rx_run;
 
   always_comb begin
     event_o = '0;
@@ -348,6 +341,9 @@ module lny_link
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) reload_o |-> link_up_o)
   else $error("lny_link: reload while down");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reload_o |-> !credit_o.valid)
+  else $error("lny_link: credit in the reload cycle");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !present_i |-> !event_o.valid)
   else $error("lny_link: event from an absent port");

@@ -89,12 +89,27 @@ package lny_link_pkg;
     return group * SpareGroup;
   endfunction
 
+  // Word bits padded to a power of two, so a computed index stays in range
+  localparam int PaddedBits = 2 ** $clog2(WordBits);
+  typedef logic [$clog2(PaddedBits)-1:0] padded_index_t;
+
+  // Group maps padded the same way, for reads by a group number
+  localparam int MapSlots = 2 ** $clog2(WireGroups);
+  typedef group_map_t [MapSlots-1:0] padded_map_t;
+
+  function automatic padded_map_t pad_map(wire_map_t map);
+    padded_map_t padded;
+    padded = '{default: GroupMapNone};
+    for (int group = 0; group < WireGroups; group++) padded[group] = map[group];
+    return padded;
+  endfunction
+
   // Logical word to wires: bit i goes to the i-th working pin of its group
   function automatic link_wires_t remap_word(link_word_t word, wire_map_t map);
-    link_wires_t                wires;
-    logic        [WordBits-1:0] bits;
-    int                         source;
-    bits  = word;
+    link_wires_t                  wires;
+    logic        [PaddedBits-1:0] bits;
+    int                           source;
+    bits  = PaddedBits'(word);
     wires = '0;
     for (int group = 0; group < WireGroups; group++) begin
       for (int pin = 0; pin < group_width(group) + SparesPerGrp; pin++) begin
@@ -104,7 +119,7 @@ package lny_link_pkg;
         else if (pin == int'(map[group].second)) source = -1;
         else source = pin - 2;
         if (source >= 0 && source < group_width(group)) begin
-          wires[group_wire_base(group)+pin] = bits[group_bit_base(group)+source];
+          wires[group_wire_base(group)+pin] = bits[padded_index_t'(group_bit_base(group)+source)];
         end
       end
     end

@@ -61,6 +61,8 @@ module lny_link_regs
   localparam int RemapGroupBits = $clog2(WireGroups);
   localparam logic [7:0] RetryLimitReset = 8'd8;
 
+  padded_map_t                    rx_map;
+  padded_map_t                    tx_map;
   logic                           in_block;
   logic                           remap_register;
   logic      [RemapGroupBits-1:0] remap_group;
@@ -86,16 +88,18 @@ module lny_link_regs
   // Read data and errors
   assign remap_register  = (int'(offset) >= int'(ADDR_REMAP)) && (int'(offset) < int'(ADDR_REMAP) + WireGroups);
   assign remap_group = RemapGroupBits'(offset - 6'(ADDR_REMAP));
+  assign rx_map = pad_map(rx_map_i);
+  assign tx_map = pad_map(tx_map_i);
 
   always_comb begin
     read_data = '0;
     error     = 1'b0;
     write_ok  = 1'b0;
     if (remap_register) begin
-      read_data[6:0]   = rx_map_i[remap_group].first;
-      read_data[14:8]  = rx_map_i[remap_group].second;
-      read_data[22:16] = tx_map_i[remap_group].first;
-      read_data[30:24] = tx_map_i[remap_group].second;
+      read_data[6:0]   = rx_map[remap_group].first;
+      read_data[14:8]  = rx_map[remap_group].second;
+      read_data[22:16] = tx_map[remap_group].first;
+      read_data[30:24] = tx_map[remap_group].second;
       error            = reg_req_i.write;
     end else begin
       case (register_e'(offset))

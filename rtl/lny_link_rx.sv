@@ -29,9 +29,7 @@ module lny_link_rx
     output logic          peer_ack_o,
     output credit_t       credit_o,
     output logic          bad_o,
-    output logic          other_good_o,
     output logic          reload_valid_o,
-    output logic          reload_flag_o,
     output vc_occupancy_t reload_occupancy_o,
     output logic          train_valid_o,
     output logic          train_inverted_o,
@@ -40,8 +38,8 @@ module lny_link_rx
 );
 
   localparam int CrcWidth = WordBits - 16;
-  localparam int SyncBits = $bits(sync_msg_t);
   localparam int ReloadBits = $bits(reload_msg_t);
+  localparam int VcSlots = 2 ** VcBits;
 
   link_word_t                  word;
   logic          [       15:0] crc;
@@ -54,6 +52,8 @@ module lny_link_rx
   logic                        accept;
   logic                        is_sync;
   logic                        is_reload;
+  logic                        sync_kind;
+  logic                        reload_kind;
   vc_occupancy_t               reload_occupancy;
   train_msg_t                  voted;
   logic                        voted_ok;
@@ -64,7 +64,7 @@ module lny_link_rx
   pad_word_t                   checked;
   pad_word_t                   poison_word;
 
-  logic          [VcCount-1:0] open_q;
+  logic          [VcSlots-1:0] open_q;
   logic          [VcCount-1:0] sent_q;
   logic                        armed_q;
   logic          [        1:0] empty_cycles_q;
@@ -84,15 +84,18 @@ module lny_link_rx
       .crc_o (crc)
   );
 
+  // The reload is the one sequenced control word
   assign crc_ok            = (crc == word.sideband.crc);
   assign kind              = ctrl_kind_e'(word.data[3:0]);
-  assign sequenced         = !word.sideband.ctrl;
+  assign sync_kind         = word.sideband.ctrl && (kind == CTRL_SYNC);
+  assign reload_kind       = word.sideband.ctrl && (kind == CTRL_RELOAD);
+  assign sequenced         = !word.sideband.ctrl || reload_kind;
   assign seq_difference    = word.sideband.seq - expected_q;
   assign in_order          = (seq_difference == '0);
   assign behind            = seq_difference[SeqBits-1];
   assign accept            = run_i && crc_ok && sequenced && in_order;
-  assign is_sync           = run_i && crc_ok && word.sideband.ctrl && (kind == CTRL_SYNC);
-  assign is_reload         = crc_ok && word.sideband.ctrl && (kind == CTRL_RELOAD);
+  assign is_sync           = run_i && crc_ok && sync_kind;
+  assign is_reload         = accept && reload_kind;
   assign reload_occupancy  = vc_occupancy_t'(word.data[ReloadBits-1:4]);
 
   // Read cycle: training vote
@@ -102,21 +105,15 @@ module lny_link_rx
   assign train_inverted    = !voted_ok;
   assign train_msg         = voted_ok ? voted : ~voted;
 
-  // Word for the pad
-  always_comb begin
-    checked.valid = accept && (word.sideband.vc != VcNone);
-    checked.sync = is_sync;
-    checked.flit.vc = word.sideband.vc;
-    checked.flit.head = word.sideband.head;
-    checked.flit.tail = word.sideband.tail;
-    checked.flit.data = word.data;
-    if (is_sync) begin
-      checked.flit.vc   = VcNone;
-      checked.flit.head = 1'b0;
-      checked.flit.tail = 1'b0;
-      checked.flit.data = data_t'(word.data[SyncBits-1:0]);
-    end
-  end
+  // Word for the pad. Only the valid and sync bits wait for the CRC, so the
+  // check does not fan out over the data. A sync keeps its message in the
+  // low data bits, and the rest of its word is zero.
+  assign checked.valid     = accept && !word.sideband.ctrl && (word.sideband.vc != VcNone);
+  assign checked.sync      = is_sync;
+  assign checked.flit.vc   = word.sideband.vc;
+  assign checked.flit.head = word.sideband.head;
+  assign checked.flit.tail = word.sideband.tail;
+  assign checked.flit.data = word.data;
 
   assign poison_word = '{
           valid: 1'b1,
@@ -144,21 +141,17 @@ module lny_link_rx
       peer_ack_o       <= 1'b0;
       credit_o         <= '{valid: 1'b0, vc: VcNone};
       bad_o            <= 1'b0;
-      other_good_o     <= 1'b0;
       reload_valid_o   <= 1'b0;
-      reload_flag_o    <= 1'b0;
       train_valid_o    <= 1'b0;
       train_inverted_o <= 1'b0;
     end else begin
       ack_o            <= run_i && crc_ok && sequenced && (in_order || behind);
       peer_good_o      <= crc_ok;
       peer_ack_o       <= word.sideband.ack;
-      credit_o.valid   <= accept && (word.sideband.credit != VcNone);
+      credit_o.valid   <= accept && !word.sideband.ctrl && (word.sideband.credit != VcNone);
       credit_o.vc      <= word.sideband.credit;
       bad_o            <= !crc_ok;
-      other_good_o     <= crc_ok && !is_reload;
       reload_valid_o   <= is_reload;
-      reload_flag_o    <= word.sideband.head;
       train_valid_o    <= !crc_ok && (voted_ok || voted_inverted_ok);
       train_inverted_o <= train_inverted;
     end
@@ -185,7 +178,7 @@ module lny_link_rx
     assign drained[vc] = (occupancy_i[vc] == '0);
   end
 
-  assign candidates   = open_q & ~sent_q & drained;
+  assign candidates   = open_q[VcCount-1:0] & ~sent_q & drained;
   assign issue_onehot = candidates & (~candidates + {{(VcCount - 1) {1'b0}}, 1'b1});
   assign issue        = armed_q && (empty_cycles_q == 2'd2) && (|candidates);
 
@@ -216,8 +209,8 @@ module lny_link_rx
   assign poison_pending_o = armed_q;
 
   // Assertions
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(issue && run_i))
-  else $error("lny_link_rx: poisoned tail on a running link");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(issue && (checked.valid || checked.sync)))
+  else $error("lny_link_rx: poisoned tail collides with a received word");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pad_word_o.valid |-> pad_word_o.flit.vc != VcNone && int'(pad_word_o.flit.vc) < VcCount)
@@ -225,6 +218,9 @@ module lny_link_rx
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) pad_word_o.valid && !run_i |-> issue)
   else $error("lny_link_rx: flit accepted while down");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) is_reload |-> word.sideband.seq == '0)
+  else $error("lny_link_rx: reload with a sequence number other than 0");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(issue_onehot))
   else $error("lny_link_rx: two poisoned tails at once");

@@ -28,15 +28,12 @@ module lny_link_train
     /* verilator lint_on UNUSEDSIGNAL */
     input  link_wires_t                      rx_wire_error_i,
     input  logic                             rx_bad_i,
-    input  logic                             rx_other_good_i,
     input  logic                             rx_reload_valid_i,
-    input  logic                             rx_reload_flag_i,
     input  vc_occupancy_t                    rx_reload_occupancy_i,
     input  logic          [   PhaseBits-1:0] trained_phase_i,
     input  logic          [DistanceBits-1:0] read_distance_i,
     input  logic                             tx_queue_empty_i,
     input  logic                             poison_pending_i,
-    input  vc_occupancy_t                    occupancy_i,
     output logic                             align_o,
     output logic                             track_o,
     output logic                             pad_load_o,
@@ -44,8 +41,7 @@ module lny_link_train
     output tx_mode_e                         tx_mode_o,
     output train_msg_t                       tx_train_msg_o,
     output logic                             tx_train_invert_o,
-    output vc_occupancy_t                    tx_reload_occupancy_o,
-    output logic                             tx_reload_flag_o,
+    output logic                             tx_reload_launch_o,
     output wire_map_t                        tx_map_o,
     output wire_map_t                        rx_map_o,
     output logic                             discard_o,
@@ -133,7 +129,7 @@ module lny_link_train
   logic          [             CountBits-1:0] pattern_count_q    [         2];
   link_wires_t                                bad_wires_q;
   logic                                       judged_q;
-  logic          [                       5:0] pattern_tick_q;
+  logic          [                       6:0] pattern_tick_q;
   logic                                       invert_q;
   judgement_t                                 judgement          [WireGroups];
   wire_map_t                                  own_map_q;
@@ -174,13 +170,13 @@ module lny_link_train
   logic          [                       2:0] train_seen_q;
   logic          [                       6:0] bad_run_q;
   logic          [$clog2(SettleCycles+1)-1:0] settle_q;
-  logic                                       snapshot_done_q;
-  vc_occupancy_t                              snapshot_q;
+  logic                                       launched_q;
+  logic                                       reload_launch;
+  logic                                       reload_abort;
   logic                                       have_reload_q;
   vc_occupancy_t                              peer_occupancy_q;
-  logic                                       peer_confirmed_q;
   logic          [                       2:0] gate_q;
-  logic                                       reload_q;
+  logic                                       go_up;
   fail_reason_e                               fail_reason_q;
   logic                                       link_up;
   logic                                       loss;
@@ -282,8 +278,22 @@ module lny_link_train
     end
   end
 
+  // Credit reload. The reload word waits for the poisoned tails, which also
+  // empties the pad, and for three cycles of low ready with an empty input
+  // queue, so its occupancy counts every flit. We go up once our own reload
+  // is out and we hold the neighbour's. The neighbour only sends flits and
+  // credits after it has taken our reload, so nothing reaches credit_o before
+  // reload_o. reload_abort spells out what ends the step early, which keeps
+  // the training judgement off the path into the TX word.
+  assign reload_abort = !present_i || !enable_i || partner_training || retry_exceeded_i ||
+      (timer_q == TimerLimit);
+  assign reload_launch = (state_q == STATE_RELOAD) && !launched_q && !poison_pending_i &&
+      tx_queue_empty_i && (gate_q == GateCount) && !reload_abort;
+  assign go_up = (state_q == STATE_RELOAD) && launched_q && (have_reload_q || rx_reload_valid_i) &&
+      !reload_abort;
+
   // Running-link monitors
-  assign link_up = (state_q == STATE_UP) ||
+  assign link_up = (state_q == STATE_UP) || go_up ||
       ((state_q == STATE_TRAIN || state_q == STATE_SETTLE) && keep_q);
   assign loss = (bad_run_q == LossCount);
   assign partner_training = (train_seen_q == TrainSeenCount);
@@ -314,9 +324,7 @@ module lny_link_train
           end
         end
         STATE_SETTLE: ;
-        STATE_RELOAD: begin
-          start_full = partner_training || (timer_q == TimerLimit);
-        end
+        STATE_RELOAD: start_full = reload_abort;
         default: begin
           if (retry_exceeded_i || loss || (partner_training && !partner_keep)) begin
             go_down    = 1'b1;
@@ -340,9 +348,7 @@ module lny_link_train
       fail_reason_q     <= FAIL_NONE;
       retrain_pending_q <= 1'b0;
       settle_q          <= '0;
-      reload_q          <= 1'b0;
     end else begin
-      reload_q          <= 1'b0;
       retrain_pending_q <= go_down && start_full;
       if (go_off) begin
         state_q <= STATE_OFF;
@@ -376,11 +382,7 @@ module lny_link_train
             timer_q <= '0;
           end
         end
-        if (state_q == STATE_RELOAD && snapshot_done_q && have_reload_q && peer_confirmed_q &&
-            tx_queue_empty_i && gate_q == GateCount) begin
-          state_q  <= STATE_UP;
-          reload_q <= 1'b1;
-        end
+        if (go_up) state_q <= STATE_UP;
       end
     end
   end
@@ -420,8 +422,11 @@ module lny_link_train
 
   // Map step
   always_comb begin
-    map_send_position = map_index_q[0] ? own_map_q[map_index_q>>1].second :
-        own_map_q[map_index_q>>1].first;
+    padded_map_t own_map;
+    group_map_t  sent_group;
+    own_map = pad_map(own_map_q);
+    sent_group = own_map[map_index_q[MapIndexBits-1:1]];
+    map_send_position = map_index_q[0] ? sent_group.second : sent_group.first;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -526,17 +531,17 @@ module lny_link_train
     phase = trained_phase_i;
     value = local_ready ? ValueReady : 8'h00;
     case (step_q)
-      CTRL_TRAIN_PATTERN: value[6:0] = {keep_q, pattern_tick_q};
+      // The count advances every second cycle. Stepping it with the
+      // inversion would leave its low bit at one level on the wires, and a
+      // wire stuck at that level would pass for good.
+      CTRL_TRAIN_PATTERN: value[6:0] = {keep_q, pattern_tick_q[6:1]};
       CTRL_TRAIN_MAP: begin
         phase      = PhaseBits'(map_index_q);
         value[6:0] = map_send_position;
       end
       CTRL_TRAIN_RTT:     value[1:0] = {probe_now, echo_now};
       CTRL_TRAIN_PHASE:   ;
-      default: begin
-        value[7] = 1'b1;
-        value[6] = keep_q;
-      end
+      default:            value[6] = keep_q;
     endcase
     tx_train_msg_o = make_train(kind, phase, value);
   end
@@ -559,32 +564,23 @@ module lny_link_train
     end
   end
 
-  // Credit reload
+  // Credit reload. The neighbour's reload can arrive while we still settle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      snapshot_done_q  <= 1'b0;
-      snapshot_q       <= '0;
+      launched_q       <= 1'b0;
       have_reload_q    <= 1'b0;
       peer_occupancy_q <= '0;
-      peer_confirmed_q <= 1'b0;
       gate_q           <= '0;
-    end else if (state_q != STATE_RELOAD) begin
-      snapshot_done_q  <= 1'b0;
-      have_reload_q    <= 1'b0;
-      peer_confirmed_q <= 1'b0;
-      gate_q           <= '0;
+    end else if (state_q != STATE_RELOAD && state_q != STATE_SETTLE) begin
+      launched_q    <= 1'b0;
+      have_reload_q <= 1'b0;
+      gate_q        <= '0;
     end else begin
-      if (gate_q != GateCount) gate_q <= gate_q + 1'b1;
-      if (!snapshot_done_q && !poison_pending_i) begin
-        snapshot_done_q <= 1'b1;
-        snapshot_q      <= occupancy_i;
-      end
+      if (state_q == STATE_RELOAD && gate_q != GateCount) gate_q <= gate_q + 1'b1;
+      if (reload_launch) launched_q <= 1'b1;
       if (rx_reload_valid_i && !have_reload_q) begin
         have_reload_q    <= 1'b1;
         peer_occupancy_q <= rx_reload_occupancy_i;
-      end
-      if ((rx_reload_valid_i && rx_reload_flag_i) || (have_reload_q && rx_other_good_i)) begin
-        peer_confirmed_q <= 1'b1;
       end
     end
   end
@@ -594,7 +590,7 @@ module lny_link_train
     case (state_q)
       STATE_TRAIN:  tx_mode_o = TX_TRAIN;
       STATE_SETTLE: tx_mode_o = TX_IDLE;
-      STATE_RELOAD: tx_mode_o = snapshot_done_q ? TX_RELOAD : TX_IDLE;
+      STATE_RELOAD: tx_mode_o = TX_RELOAD;
       STATE_UP:     tx_mode_o = TX_RUN;
       default:      tx_mode_o = TX_QUIET;
     endcase
@@ -604,21 +600,21 @@ module lny_link_train
   assign track_o = (state_q != STATE_OFF) && (state_q != STATE_FAIL);
   assign pad_load_o = finish;
   assign pad_length_o = pad_q;
-  assign tx_reload_occupancy_o = snapshot_q;
-  assign tx_reload_flag_o = have_reload_q;
+  assign tx_reload_launch_o = reload_launch;
   assign tx_map_o = tx_map_q;
   assign rx_map_o = rx_map_q;
   assign discard_o = !link_up;
-  assign clear_o = go_down;
+  assign clear_o = go_down || start_full;
   assign pause_o = start_keep && (state_q == STATE_UP);
   assign resume_o              = (state_q == STATE_SETTLE) && keep_q &&
       (settle_q == SettleLast) && !go_off && !go_down;
-  assign credit_enable_o = link_up || ((state_q == STATE_RELOAD) && snapshot_done_q);
-  assign ready_gate_o = (state_q == STATE_RELOAD);
-  assign rx_run_o = (state_q == STATE_UP);
+  assign credit_enable_o = link_up || launched_q;
+  assign ready_gate_o = ((state_q == STATE_RELOAD) && !go_up) ||
+      ((state_q == STATE_TRAIN || state_q == STATE_SETTLE) && keep_q);
+  assign rx_run_o = (state_q == STATE_SETTLE) || (state_q == STATE_RELOAD) || (state_q == STATE_UP);
   assign link_up_o = link_up;
-  assign reload_o = reload_q;
-  assign reload_occupancy_o = peer_occupancy_q;
+  assign reload_o = go_up;
+  assign reload_occupancy_o = have_reload_q ? peer_occupancy_q : rx_reload_occupancy_i;
   assign round_trip_o = round_trip_q;
   assign flight_o = flight_q;
   assign clock_offset_o = offset_q;
@@ -646,5 +642,12 @@ module lny_link_train
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pad_load_o |-> pad_length_o >= PadOne && pad_length_o <= PadLimit)
   else $error("lny_link_train: pad outside its range");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rx_reload_valid_i |-> state_q != STATE_UP)
+  else $error("lny_link_train: reload accepted on an up link");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rx_reload_valid_i && state_q == STATE_RELOAD |-> !have_reload_q)
+  else $error("lny_link_train: second reload");
 
 endmodule

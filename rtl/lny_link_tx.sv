@@ -1,10 +1,11 @@
 // Link transmit side: word choice, sequencing, replay, CRC and remap
 //
 // Every cycle the TX register launches one word: a sync, an idle word, a
-// replayed word, a new flit (with a credit riding along), a credit alone, or
-// a training or reload message. Sequenced words go into the replay RAM and
-// into a slot ring indexed by launch cycle. R cycles later the reverse word
-// carries their positional ack, and a missing ack rewinds TX to that word.
+// replayed word, a new flit (with a credit riding along), a credit alone, the
+// credit reload or a training message. Sequenced words go into the replay RAM
+// and into a slot ring indexed by launch cycle. R cycles later the reverse
+// word carries their positional ack, and a missing ack rewinds TX to that
+// word. After a link-down the reload is the first sequenced word.
 
 module lny_link_tx
   import lny_pkg::*;
@@ -21,11 +22,12 @@ module lny_link_tx
     input  logic                              ack_i,
     input  logic                              peer_good_i,
     input  logic                              peer_ack_i,
+    input  logic                              peer_train_i,
     input  tx_mode_e                          mode_i,
     input  train_msg_t                        train_msg_i,
     input  logic                              train_invert_i,
-    input  vc_occupancy_t                     reload_occupancy_i,
-    input  logic                              reload_flag_i,
+    input  vc_occupancy_t                     occupancy_i,
+    input  logic                              reload_launch_i,
     input  wire_map_t                         map_i,
     input  logic          [SlotIndexBits-1:0] round_trip_i,
     input  logic                              discard_i,
@@ -50,6 +52,7 @@ module lny_link_tx
   localparam int SyncBits = $bits(sync_msg_t);
   localparam int EntryBits = $bits(replay_entry_t);
   localparam int GapBits = $clog2(SyncGap + 1);
+  localparam int VcSlots = 2 ** VcBits;
   localparam logic [SeqBits-1:0] WindowSize = SeqBits'(ReplayFlits);
   localparam logic [QueueCountBits-1:0] QueueCountOne = QueueCountBits'(1);
   localparam logic [GapBits-1:0] GapOne = GapBits'(1);
@@ -66,6 +69,7 @@ module lny_link_tx
 
   // Word choice
   logic                               run;
+  logic                               sequencing;
   logic                               sync_take;
   logic                               slot_free;
   logic                               replay_launch;
@@ -76,10 +80,13 @@ module lny_link_tx
   logic                               discard_flit;
   logic                               send_flit;
   logic                               send_credit_only;
+  logic                               data_launch;
   logic                               sequenced_launch;
   logic                               credit_used;
   vc_t                                credit_vc;
   logic                               credit_from_input;
+  logic                               best_effort;
+  logic                               queue_best_effort;
   link_word_t                         word;
   link_word_t                         word_with_crc;
   logic          [              15:0] crc;
@@ -95,6 +102,7 @@ module lny_link_tx
   logic          [       SeqBits-1:0] replay_seq_q;
   logic                               ram_valid_q;
   logic          [       SeqBits-1:0] ram_seq_q;
+  logic                               ram_reload;
   logic                               read_issue;
   logic                               replay_done;
   replay_entry_t                      ram_entry;
@@ -108,6 +116,7 @@ module lny_link_tx
   logic                               check_valid;
   logic                               acked;
   logic                               rewind;
+  logic                               peer_ack;
   logic                               forget_slots;
   logic          [               7:0] retry_count_q;
 
@@ -116,12 +125,15 @@ module lny_link_tx
   logic          [       VcCount-1:0] credit_waiting;
   logic          [       VcCount-1:0] credit_grant;
   logic                               credit_granted;
-  logic          [       VcCount-1:0] open_q;
-  logic          [       VcCount-1:0] cut_q;
+  logic          [       VcSlots-1:0] open_q;
+  logic          [       VcSlots-1:0] cut_q;
   logic          [       GapBits-1:0] gap_q;
   logic                               sync_ready_q;
 
+  // New flits and credits only leave on an up link. While reloading, TX
+  // launches the reload word and replays it until it is acknowledged.
   assign run = (mode_i == TX_RUN);
+  assign sequencing = run || (mode_i == TX_RELOAD);
 
   // Input queue. Discards only come from the queue, so credit_o does not
   // depend on tx_valid_i in the same cycle.
@@ -143,21 +155,28 @@ module lny_link_tx
   assign candidate_valid = !queue_empty || tx_valid_i;
   assign candidate = queue_empty ? tx_flit_i : queue_flit;
 
-  assign discard_flit = !queue_empty && (discard_i || cut_q[queue_flit.vc]) && !rx_credit_i.valid;
+  // Packet tracking covers the best-effort VCs, whose packets can span a
+  // link-down. The scheduled VC has one-flit packets with tail as the late mark.
+  assign best_effort = !vc_is_sched(candidate.vc) && (candidate.vc != VcNone);
+  assign queue_best_effort = !vc_is_sched(queue_flit.vc) && (queue_flit.vc != VcNone);
+
+  assign discard_flit = !queue_empty && !rx_credit_i.valid &&
+      (discard_i || (queue_best_effort && cut_q[queue_flit.vc]));
 
   // Word slots, in priority order
   assign sync_take = sync_tx_valid_i && sync_tx_ready_o;
-  assign slot_free = run && !sync_take && (gap_q == '0);
+  assign slot_free = sequencing && !sync_take && (gap_q == '0);
   assign replay_launch = slot_free && ram_valid_q;
   assign new_slot = slot_free && !replaying_q;
   assign outstanding = next_seq_q - ack_seq_q;
   assign window_open = (outstanding < WindowSize);
 
-  assign send_flit = new_slot && window_open && candidate_valid && !discard_i &&
-      !cut_q[candidate.vc];
-  assign send_credit_only = new_slot && window_open && !send_flit &&
+  assign send_flit = run && new_slot && window_open && candidate_valid && !discard_i &&
+      !(best_effort && cut_q[candidate.vc]);
+  assign send_credit_only = run && new_slot && window_open && !send_flit &&
       (credit_granted || (credit_i.valid && credit_enable_i));
-  assign sequenced_launch = send_flit || send_credit_only;
+  assign data_launch = send_flit || send_credit_only;
+  assign sequenced_launch = data_launch || reload_launch_i;
 
   assign queue_push = tx_valid_i && !(queue_empty && send_flit);
   assign queue_pop = !queue_empty && (send_flit || discard_flit);
@@ -174,7 +193,7 @@ module lny_link_tx
       .rst_ni    (rst_ni),
       .request_i (credit_waiting),
       .priority_i('0),
-      .advance_i (sequenced_launch),
+      .advance_i (data_launch),
       .grant_o   (credit_grant),
       .granted_o (credit_granted)
   );
@@ -191,7 +210,7 @@ module lny_link_tx
     end
   end
 
-  assign credit_used = sequenced_launch && (credit_granted || credit_from_input);
+  assign credit_used = data_launch && (credit_granted || credit_from_input);
 
   for (genvar vc = 0; vc < VcCount; vc++) begin : g_credit_count
     logic arrive;
@@ -224,14 +243,11 @@ module lny_link_tx
     word.data[3:0] = CTRL_IDLE;
     launched_entry = '0;
 
-    if (mode_i == TX_RELOAD) begin
-      word.data = data_t'(reload_msg_t'{occupancy: reload_occupancy_i, kind: CTRL_RELOAD});
-      word.sideband.head = reload_flag_i;
-    end else if (sync_take && run) begin
+    if (sync_take && run) begin
       word.data = data_t'(SyncBits'(sync_tx_msg_i));
       word.data[3:0] = CTRL_SYNC;
     end else if (replay_launch) begin
-      word.sideband.ctrl = 1'b0;
+      word.sideband.ctrl = ram_reload;
       word.sideband.seq = ram_seq_q;
       word.sideband.vc = ram_entry.vc;
       word.sideband.head = ram_entry.head;
@@ -243,7 +259,11 @@ module lny_link_tx
       word.sideband.seq = next_seq_q;
       word.sideband.credit = credit_vc;
       word.data = '0;
-      if (send_flit) begin
+      if (reload_launch_i) begin
+        word.sideband.ctrl = 1'b1;
+        word.sideband.credit = VcNone;
+        word.data = data_t'(reload_msg_t'{occupancy: occupancy_i, kind: CTRL_RELOAD});
+      end else if (send_flit) begin
         word.sideband.vc = candidate.vc;
         word.sideband.head = candidate.head;
         word.sideband.tail = candidate.tail || (vc_is_sched(candidate.vc) && !queue_empty);
@@ -302,16 +322,22 @@ module lny_link_tx
       .read_data_o    (ram_read_data)
   );
 
-  assign ram_entry = replay_entry_t'(ram_read_data);
+  // The reload is the only sequenced word with neither a flit nor a credit
+  assign ram_entry  = replay_entry_t'(ram_read_data);
+  assign ram_reload = (ram_entry.vc == VcNone) && (ram_entry.credit == VcNone);
 
   assign read_issue  = replaying_q && (replay_seq_q != next_seq_q) && (!ram_valid_q || replay_launch);
   assign replay_done = replaying_q && (replay_seq_q == next_seq_q) && (!ram_valid_q || replay_launch);
 
   // Slot ring and acks
   assign check_index = tick_q - round_trip_i - 1'b1;
-  assign check_valid = run && slot_valid_q[check_index];
-  assign acked = check_valid && peer_good_i && peer_ack_i;
-  assign rewind = check_valid && !(peer_good_i && peer_ack_i);
+  // A valid training message in the ack slot means the neighbour has started
+  // a keep retrain. We neither free nor rewind, because our own retrain
+  // follows within a few cycles, forgets the slots and replays.
+  assign check_valid = sequencing && slot_valid_q[check_index] && !peer_train_i;
+  assign peer_ack = peer_good_i && peer_ack_i;
+  assign acked = check_valid && peer_ack;
+  assign rewind = check_valid && !peer_ack;
   assign forget_slots = rewind || pause_i || clear_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -388,11 +414,11 @@ module lny_link_tx
       open_q <= '0;
       cut_q  <= cut_q | open_q;
     end else begin
-      if (send_flit) begin
+      if (send_flit && best_effort) begin
         if (candidate.tail) open_q[candidate.vc] <= 1'b0;
         else if (candidate.head) open_q[candidate.vc] <= 1'b1;
       end
-      if (discard_flit) begin
+      if (discard_flit && queue_best_effort) begin
         if (queue_flit.tail) cut_q[queue_flit.vc] <= 1'b0;
         else if (queue_flit.head) cut_q[queue_flit.vc] <= 1'b1;
       end
@@ -445,6 +471,13 @@ module lny_link_tx
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(rewind && acked))
   else $error("lny_link_tx: ack and rewind together");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      reload_launch_i |-> mode_i == TX_RELOAD && new_slot && next_seq_q == '0 && !data_launch)
+  else $error("lny_link_tx: reload is not the first sequenced word");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) data_launch |-> run)
+  else $error("lny_link_tx: flit or credit launched on a link that is not up");
 
   for (genvar vc = 0; vc < VcCount; vc++) begin : g_credit_range
     assert property (@(posedge clk_i) disable iff (!rst_ni) int'(credit_count_q[vc]) <= BufferFlits)

@@ -23,7 +23,10 @@ module lny_meso_pad
 );
 
   localparam int Taps = PadMax;
+  localparam int TapSlots = 2 ** PadBits;
   localparam logic [PadBits-1:0] LengthMax = PadBits'(PadMax);
+  localparam logic [PadBits-1:0] LengthOne = PadBits'(1);
+  localparam logic [PadBits-1:0] LengthTwo = PadBits'(2);
   localparam logic [1:0] AdjustLonger = 2'b01;
   localparam logic [1:0] AdjustShorter = 2'b10;
 
@@ -35,18 +38,26 @@ module lny_meso_pad
   flit_t                   out_flit_q;
   logic      [PadBits-1:0] length_q;
   logic      [        1:0] adjust_q;
-  pad_word_t               tap_word     [Taps];
+  pad_word_t               tap_word     [TapSlots];
+  logic      [TapSlots-1:0] tap_idle;
   pad_word_t               early;
   logic                    skipped_idle;
   logic                    lengthen;
   logic                    shorten;
 
-  for (genvar tap = 0; tap < Taps; tap++) begin : g_tap_word
-    assign tap_word[tap] = '{
-            valid: tap_valid_q[tap],
-            sync: tap_sync_q[tap],
-            flit: tap_flit_q[tap]
-        };
+  // Every index of the length reads a defined word. The slots past the
+  // delay line are never selected, because the length stays within PadMax.
+  for (genvar tap = 0; tap < TapSlots; tap++) begin : g_tap_word
+    if (tap < Taps) begin : g_line
+      assign tap_word[tap] = '{
+              valid: tap_valid_q[tap],
+              sync: tap_sync_q[tap],
+              flit: tap_flit_q[tap]
+          };
+    end else begin : g_past
+      assign tap_word[tap] = '0;
+    end
+    assign tap_idle[tap] = !tap_word[tap].valid && !tap_word[tap].sync;
   end
 
   // Delay line
@@ -70,7 +81,7 @@ module lny_meso_pad
   // Output tap
   always_comb begin
     early = word_i;
-    if (length_q != '0) early = tap_word[length_q-1'b1];
+    if (length_q != '0) early = tap_word[length_q-LengthOne];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -98,10 +109,8 @@ module lny_meso_pad
   // Length changes. Lengthening repeats the word about to be presented,
   // shortening skips the one behind it.
   always_comb begin
-    skipped_idle = !tap_valid_q[0] && !tap_sync_q[0];
-    if (length_q > 4'd1) begin
-      skipped_idle = !tap_valid_q[length_q-4'd2] && !tap_sync_q[length_q-4'd2];
-    end
+    skipped_idle = tap_idle[0];
+    if (length_q > LengthOne) skipped_idle = tap_idle[length_q-LengthTwo];
   end
 
   assign lengthen = (adjust_q == AdjustLonger) && !early.valid && !early.sync;
@@ -109,7 +118,7 @@ module lny_meso_pad
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      length_q <= 4'd1;
+      length_q <= LengthOne;
       adjust_q <= '0;
     end else if (load_i) begin
       length_q <= length_i;
