@@ -20,6 +20,23 @@ if {[llength $tck_clock_ports] > 0} {
   set_clock_groups -asynchronous -group core_clk -group tck
 }
 
+# Forwarded clocks of the inbound links. They run at the core frequency
+# with unknown phase, so the crossing is timed as data only: the crossing
+# FIFO's write side on the forwarded clock, its read with the RX check on
+# the core clock within 1.5 ns of the write.
+set rx_clock_ports [get_ports -quiet {link_rx_clk_i* rx_clk_i}]
+set rx_clocks {}
+set index 0
+foreach port $rx_clock_ports {
+  create_clock -name rx_clk_$index -period $core_period $port
+  lappend rx_clocks [get_clocks rx_clk_$index]
+  incr index
+}
+foreach clock $rx_clocks {
+  set_max_delay -ignore_clock_latency -from $clock -to [get_clocks core_clk] 1500
+  set_max_delay -ignore_clock_latency -from [get_clocks core_clk] -to $clock 1500
+}
+
 proc set_port_delays {clock period inputs outputs} {
   global input_max_share input_min_share output_max_share output_min_share
   if {[llength $inputs] > 0} {
@@ -32,10 +49,22 @@ proc set_port_delays {clock period inputs outputs} {
   }
 }
 
-# Every data port belongs to the core clock but the TAP ones
+# Inbound link wires arrive with their port's forwarded clock
+set rx_data_ports [get_ports -quiet {link_rx_i* rx_wires_i*}]
+set rx_count [llength $rx_clocks]
+if {$rx_count > 0} {
+  set wires_per_link [expr {[llength $rx_data_ports] / $rx_count}]
+  for {set link 0} {$link < $rx_count} {incr link} {
+    set first [expr {$link * $wires_per_link}]
+    set last [expr {$first + $wires_per_link - 1}]
+    set_port_delays rx_clk_$link $core_period [lrange $rx_data_ports $first $last] {}
+  }
+}
+
+# Every other data port belongs to the core clock but the TAP ones
 set core_inputs {}
 foreach port [all_inputs -no_clocks] {
-  if {[lsearch -exact $tck_data_ports $port] < 0} {
+  if {[lsearch -exact $tck_data_ports $port] < 0 && [lsearch -exact $rx_data_ports $port] < 0} {
     lappend core_inputs $port
   }
 }
