@@ -141,14 +141,15 @@ back-to-back single-flit packets.
      - t
      - Write the flit into the buffer. For the head at the front of its VC:
        mask the port set, run the guard checks, choose the output and VC
-       class from the previous cycle's credit summary, and compare the
-       destination with the rectangles of the four neighbour tables.
+       class from the previous cycle's credit summary, and register the
+       destination and epoch for the next-hop lookup.
      - 1.2 ns
    * - allocate
      - t+1
      - VC allocation and speculative switch allocation in parallel. Read the
-       buffer for the flit each input offers. Resolve the first matching
-       rectangle of the chosen output's table, or XY on a miss.
+       buffer for the flit each input offers. Compare the destination with
+       the rectangles of the chosen output's table and take the first
+       match, or XY on a miss.
      - 2.0 ns
    * - traverse
      - t+2
@@ -169,6 +170,20 @@ A head that loses allocation keeps its choice and requests again, and it is
 re-evaluated with fresh credits in any cycle where the input has no new head
 to process. A choice is always used together with the lookup made for it, so
 the route written into a head always belongs to the output it leaves on.
+
+The budgets are shares of the 2.604 ns clock (384 MHz) and guide where
+work goes. Synthesis checks only the clock. The measured worst path of each
+stage is in :doc:`timing`. Three choices keep the deep logic apart:
+
+* The input stage selects the head it processes with the one-hot grant of
+  its arbiter, without encoding the VC first, and it picks the output by
+  comparing every pair of credit levels rather than by a running maximum.
+* The next-hop lookup runs entirely in the allocate stage, against the
+  chosen output's table only, in parallel with the allocators. Only the
+  route it produces is stored, so it never delays a grant.
+* The shared-pool size (``BufferFlits`` minus the sum of the reservations)
+  is registered. It follows a reservation write one cycle later, which is
+  harmless because reservations only change while no traffic is in flight.
 
 Injection adds one cycle before the local input boundary. A flit with
 ``inject_valid_i`` high in cycle t enters the local input in cycle t+1 and
@@ -300,10 +315,12 @@ With table 1 empty the new route is port set E only, primary E, because (6,
 5) is east of (4, 2). If entry 0 of table 1 held x 5 to 7, y 4 to 6, port set
 {E, S}, primary S, the route would be that set and primary.
 
-The rectangles are compared in the input stage against all four neighbour
-tables at once, and the first match for the chosen output is resolved in the
-allocate stage. Tables are flops. Only a bank that is not live can be
-written.
+The input stage registers the destination and epoch of the head it
+processes. In the allocate stage, when the output is known, the
+destination is compared with the ``RectCount`` rectangles of that output's
+table and the first match is taken. Tables are flops. Only a bank that is not live can be
+written, and a write lands one cycle after its request, in the cycle the
+answer is given, so a read that follows the answer sees it.
 
 Guard
 -----

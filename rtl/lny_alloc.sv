@@ -49,6 +49,8 @@ module lny_alloc
 
   localparam int LevelMax = (1 << LevelBits) - 1;
   localparam occupancy_t EjectDepth = occupancy_t'(NiEjectDepth);
+  localparam vc_t VcLimit = vc_t'(VcCount);
+  localparam port_e PortLimit = port_e'(PortCount);
 
   typedef logic [VcCount-1:0] vc_set_t;
   typedef logic [LevelBits-1:0] level_t;
@@ -68,8 +70,12 @@ module lny_alloc
   logic       [PortCount-1:0][VcCount-1:0] sa_nonspec;
 
   // Sends
+  logic       [PortCount-1:0]              pick_drop;
+  port_e      [PortCount-1:0]              pick_port;
+  logic       [PortCount-1:0][VcCount-1:0] pick_out_vc;
   logic       [PortCount-1:0]              send;
-  vc_t        [PortCount-1:0]              send_vc;
+  logic       [PortCount-1:0][VcCount-1:0] sent;
+  logic       [PortCount-1:0][VcCount-1:0] returned;
 
   // Credit check per output VC
   for (genvar port = 0; port < PortCount; port++) begin : g_credit
@@ -90,9 +96,12 @@ module lny_alloc
       localparam msg_class_e Class = vc_class(vc_t'(vc));
       localparam logic Sched = vc_is_sched(vc_t'(vc));
 
+      logic port_ready;
+      logic held_credit;
+
       always_comb begin
         vc_set_t ready;
-        ready = vc_ready[req_port_i[in_port][vc]];
+        ready = (req_port_i[in_port][vc] < PortLimit) ? vc_ready[req_port_i[in_port][vc]] : '0;
         if (Sched) begin
           target_vc[in_port][vc] = VcSched;
         end else if (req_escape_i[in_port][vc]) begin
@@ -111,10 +120,14 @@ module lny_alloc
           target_ok[in_port][vc];
       assign sa_nonspec[in_port][vc] = req_drop_i[in_port][vc] ||
           (req_valid_i[in_port][vc] && !req_spec_i[in_port][vc]);
+      assign port_ready = (req_port_i[in_port][vc] < PortLimit) ?
+          out_ready_i[req_port_i[in_port][vc]] : 1'b0;
+      assign held_credit = (req_port_i[in_port][vc] < PortLimit) ?
+          ((req_out_vc_i[in_port][vc] < VcLimit) ?
+          credit_ok[req_port_i[in_port][vc]][req_out_vc_i[in_port][vc]] : 1'b0) : 1'b0;
       assign sa_request[in_port][vc] = req_drop_i[in_port][vc] ||
-          (req_valid_i[in_port][vc] && out_ready_i[req_port_i[in_port][vc]] &&
-          (req_spec_i[in_port][vc] ? target_ok[in_port][vc] :
-          credit_ok[req_port_i[in_port][vc]][req_out_vc_i[in_port][vc]]));
+          (req_valid_i[in_port][vc] && port_ready &&
+          (req_spec_i[in_port][vc] ? target_ok[in_port][vc] : held_credit));
     end
   end
 
@@ -144,17 +157,39 @@ module lny_alloc
       .success_o   (grant_o)
   );
 
-  // Flits sent this cycle, at most one per output
+  // Flits sent this cycle, at most one per output. The picked VC's fields
+  // are selected while the output arbiters run, so only the grant is late.
   always_comb begin
-    send    = '0;
-    send_vc = '0;
     for (int in_port = 0; in_port < PortCount; in_port++) begin
-      vc_t vc;
-      vc = pick_vc_o[in_port];
-      if (grant_o[in_port] && !req_drop_i[in_port][vc]) begin
-        send[req_port_i[in_port][vc]] = 1'b1;
-        send_vc[req_port_i[in_port][vc]] =
-            req_spec_i[in_port][vc] ? target_vc[in_port][vc] : req_out_vc_i[in_port][vc];
+      pick_drop[in_port]   = 1'b0;
+      pick_port[in_port]   = PORT_N;
+      pick_out_vc[in_port] = '0;
+      for (int vc = 0; vc < VcCount; vc++) begin
+        if (pick_vc_o[in_port] == vc_t'(vc)) begin
+          pick_drop[in_port] = req_drop_i[in_port][vc];
+          pick_port[in_port] = req_port_i[in_port][vc];
+          for (int other = 0; other < VcCount; other++) begin
+            pick_out_vc[in_port][other] = (req_spec_i[in_port][vc] ? target_vc[in_port][vc] :
+                req_out_vc_i[in_port][vc]) == vc_t'(other);
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    send = '0;
+    sent = '0;
+    for (int out_port = 0; out_port < PortCount; out_port++) begin
+      for (int in_port = 0; in_port < PortCount; in_port++) begin
+        if (grant_o[in_port] && !pick_drop[in_port] && (pick_port[in_port] == port_e'(out_port)))
+        begin
+          send[out_port] = 1'b1;
+          sent[out_port] |= pick_out_vc[in_port];
+        end
+      end
+      for (int vc = 0; vc < VcCount; vc++) begin
+        returned[out_port][vc] = credit_i[out_port].valid && (credit_i[out_port].vc == vc_t'(vc));
       end
     end
   end
@@ -165,24 +200,56 @@ module lny_alloc
     if (!rst_ni) begin
       busy_q <= '0;
     end else begin
-      for (int in_port = 0; in_port < PortCount; in_port++) begin
-        for (int vc = 0; vc < VcCount; vc++) begin
-          logic leaves;
-          leaves = grant_o[in_port] && (pick_vc_o[in_port] == vc_t'(vc));
-          if (va_grant_o[in_port][vc] && !(leaves && req_last_i[in_port][vc])) begin
-            busy_q[req_port_i[in_port][vc]][target_vc[in_port][vc]] <= 1'b1;
+      for (int out_port = 0; out_port < PortCount; out_port++) begin
+        for (int out_vc = 0; out_vc < VcCount; out_vc++) begin
+          logic taken;
+          logic released;
+          taken    = 1'b0;
+          released = 1'b0;
+          for (int in_port = 0; in_port < PortCount; in_port++) begin
+            for (int vc = 0; vc < VcCount; vc++) begin
+              logic leaves;
+              logic here;
+              leaves = grant_o[in_port] && (pick_vc_o[in_port] == vc_t'(vc));
+              here   = req_port_i[in_port][vc] == port_e'(out_port);
+              if (va_grant_o[in_port][vc] && !(leaves && req_last_i[in_port][vc]) && here &&
+                  (target_vc[in_port][vc] == vc_t'(out_vc))) begin
+                taken = 1'b1;
+              end
+              if (leaves && !req_drop_i[in_port][vc] && !req_spec_i[in_port][vc] &&
+                  req_last_i[in_port][vc] && here && (req_out_vc_i[in_port][vc] == vc_t'(out_vc)))
+              begin
+                released = 1'b1;
+              end
+            end
           end
-          if (leaves && !req_drop_i[in_port][vc] && !req_spec_i[in_port][vc] &&
-              req_last_i[in_port][vc]) begin
-            busy_q[req_port_i[in_port][vc]][req_out_vc_i[in_port][vc]] <= 1'b0;
+          if (taken) begin
+            busy_q[out_port][out_vc] <= 1'b1;
+          end else if (released) begin
+            busy_q[out_port][out_vc] <= 1'b0;
           end
         end
       end
     end
   end
 
-  // Mesh credits and shared pool
+  // Mesh credits and shared pool. At most one flit is sent and one credit
+  // returned per output and cycle, so the pool moves by one at most, and the
+  // reservation compares come straight from the registers.
   for (genvar port = 0; port < MeshPorts; port++) begin : g_mesh_credit
+    logic [VcCount-1:0] at_reserve;
+    logic [VcCount-1:0] over_reserve;
+    logic               grow;
+    logic               shrink;
+
+    for (genvar vc = 0; vc < VcCount; vc++) begin : g_vc
+      assign at_reserve[vc]   = occupied_q[port][vc] >= reservation_i[vc];
+      assign over_reserve[vc] = occupied_q[port][vc] > reservation_i[vc];
+    end
+
+    assign grow   = (sent[port] & ~returned[port] & at_reserve) != '0;
+    assign shrink = (returned[port] & ~sent[port] & over_reserve) != '0;
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         occupied_q[port] <= '0;
@@ -191,34 +258,28 @@ module lny_alloc
         occupancy_t shared;
         shared = '0;
         for (int vc = 0; vc < VcCount; vc++) begin
-          logic sent;
-          sent = send[port] && (send_vc[port] == vc_t'(vc));
-          occupied_q[port][vc] <= reload_occupancy_i[port][vc] + occupancy_t'(sent);
+          occupied_q[port][vc] <= reload_occupancy_i[port][vc] + occupancy_t'(sent[port][vc]);
           if (reload_occupancy_i[port][vc] > reservation_i[vc]) begin
             shared += reload_occupancy_i[port][vc] - reservation_i[vc];
           end
-          if (sent && (reload_occupancy_i[port][vc] >= reservation_i[vc])) begin
+          if (sent[port][vc] && (reload_occupancy_i[port][vc] >= reservation_i[vc])) begin
             shared += occupancy_t'(1);
           end
         end
         shared_q[port] <= shared;
       end else begin
-        occupancy_t shared;
-        shared = shared_q[port];
         for (int vc = 0; vc < VcCount; vc++) begin
-          logic sent;
-          logic returned;
-          sent = send[port] && (send_vc[port] == vc_t'(vc));
-          returned = credit_i[port].valid && (credit_i[port].vc == vc_t'(vc));
-          if (sent && !returned) begin
+          if (sent[port][vc] && !returned[port][vc]) begin
             occupied_q[port][vc] <= occupied_q[port][vc] + 1'b1;
-            if (occupied_q[port][vc] >= reservation_i[vc]) shared += occupancy_t'(1);
-          end else if (returned && !sent) begin
+          end else if (returned[port][vc] && !sent[port][vc]) begin
             occupied_q[port][vc] <= occupied_q[port][vc] - 1'b1;
-            if (occupied_q[port][vc] > reservation_i[vc]) shared -= occupancy_t'(1);
           end
         end
-        shared_q[port] <= shared;
+        if (grow && !shrink) begin
+          shared_q[port] <= shared_q[port] + 1'b1;
+        end else if (shrink && !grow) begin
+          shared_q[port] <= shared_q[port] - 1'b1;
+        end
       end
     end
   end
@@ -229,13 +290,9 @@ module lny_alloc
       occupied_q[PORT_L] <= '0;
     end else begin
       for (int vc = 0; vc < VcCount; vc++) begin
-        logic sent;
-        logic returned;
-        sent = send[PORT_L] && (send_vc[PORT_L] == vc_t'(vc));
-        returned = credit_i[PORT_L].valid && (credit_i[PORT_L].vc == vc_t'(vc));
-        if (sent && !returned) begin
+        if (sent[PORT_L][vc] && !returned[PORT_L][vc]) begin
           occupied_q[PORT_L][vc] <= occupied_q[PORT_L][vc] + 1'b1;
-        end else if (returned && !sent) begin
+        end else if (returned[PORT_L][vc] && !sent[PORT_L][vc]) begin
           occupied_q[PORT_L][vc] <= occupied_q[PORT_L][vc] - 1'b1;
         end
       end
@@ -279,12 +336,19 @@ module lny_alloc
   // Assertions
   for (genvar port = 0; port < PortCount; port++) begin : g_check
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        credit_i[port].valid |-> (occupied_q[port][credit_i[port].vc] != '0))
+        credit_i[port].valid |-> ((credit_i[port].vc < VcLimit) &&
+        (occupied_q[port][credit_i[port].vc] != '0)))
     else $error("lny_alloc: credit for empty VC %0d at output %0d", credit_i[port].vc, port);
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        send[port] |-> credit_ok[port][send_vc[port]])
+        send[port] |-> ((sent[port] & ~credit_ok[port]) == '0))
     else $error("lny_alloc: flit sent to output %0d without a credit", port);
+  end
+
+  // The shared pool moves by one at most, which needs one send per output
+  for (genvar port = 0; port < PortCount; port++) begin : g_check_send
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(sent[port]))
+    else $error("lny_alloc: two VCs sent on output %0d", port);
   end
 
   for (genvar port = 0; port < MeshPorts; port++) begin : g_check_mesh

@@ -45,6 +45,7 @@ module lny_guard
 );
 
   localparam logic FromMesh = (InPort < MeshPorts);
+  localparam port_e PortLimit = port_e'(PortCount);
 
   port_set_t                 alive;
   logic                      escape_in;
@@ -61,7 +62,7 @@ module lny_guard
   assign alive = {1'b1, ~dead_i} & ~(FromMesh ? port_set_t'(1) << InPort : port_set_t'(0));
 
   assign port_set_o = route_i.port_set & alive;
-  assign primary_alive_o = alive[route_i.primary];
+  assign primary_alive_o = (route_i.primary < PortLimit) ? alive[route_i.primary] : 1'b0;
   assign primary_only_o = vc_is_escape(vc_i) || vc_is_sched(vc_i) || ordered_i;
 
   // Turn rules

@@ -78,9 +78,12 @@ module lny_in
   localparam int RouteBits = $bits(route_t);
   localparam logic [CountBits-1:0] FullCount = CountBits'(BufferFlits);
   localparam logic [7:0] AgeMax = 8'hFF;
+  localparam vc_t VcLimit = vc_t'(VcCount);
+  localparam port_e PortLimit = port_e'(PortCount);
 
   typedef logic [SlotIndexBits-1:0] slot_t;
   typedef logic [CountBits-1:0] count_t;
+  typedef logic [PortCount-1:0][PortCount-1:0] level_order_t;
 
   typedef struct packed {
     tile_xy_t dst;
@@ -109,6 +112,8 @@ module lny_in
   // Arrival
   logic                                 arrive;
   vc_t                                  arrive_vc;
+  logic                                 arrive_open;
+  logic          [    VcCount-1:0]      arrived;
   logic                                 arrive_first;
   logic                                 arrive_last;
   slot_t                                arrive_slot;
@@ -120,17 +125,17 @@ module lny_in
   stored_t                              arrive_store;
 
   // Free list
-  slot_t                                free_slots_q       [BufferFlits];
+  slot_t                                free_slots_q        [BufferFlits];
   slot_t                                free_read_q;
   slot_t                                free_write_q;
   count_t                               free_count_q;
   slot_t                                freed_slot;
 
   // Slot arrays
-  slot_t                                next_q             [BufferFlits];
+  slot_t                                next_q              [BufferFlits];
   logic          [BufferFlits-1:0]      first_q;
   logic          [BufferFlits-1:0]      last_q;
-  meta_t                                meta_q             [BufferFlits];
+  meta_t                                meta_q              [BufferFlits];
 
   // Per-VC queues and packet state
   count_t        [    VcCount-1:0]      count_q;
@@ -151,14 +156,19 @@ module lny_in
   logic          [    VcCount-1:0]      front_first;
   logic          [    VcCount-1:0]      front_last;
   logic          [    VcCount-1:0]      second_first;
+  slot_t         [    VcCount-1:0]      third_slot;
 
   // Input stage
   logic          [    VcCount-1:0]      route_new;
   logic          [    VcCount-1:0]      route_again;
   logic          [    VcCount-1:0]      route_second;
   logic          [    VcCount-1:0]      route_grant;
+  logic          [    VcCount-1:0]      route_front;
+  logic          [    VcCount-1:0]      route_arrival;
+  slot_t         [    VcCount-1:0]      route_slot;
   logic                                 route_any;
   vc_t                                  route_vc;
+  slot_t                                route_slot_chosen;
   logic                                 route_position;
   logic                                 route_from_arrival;
   meta_t                                route_meta;
@@ -169,6 +179,8 @@ module lny_in
   logic                                 primary_only;
   msg_class_e                           route_class;
   port_set_t                            adaptive_ready;
+  level_order_t  [ ClassCount-1:0]      level_ge;
+  logic                                 primary_escape_free;
   port_e                                chosen_port;
   logic                                 chosen_escape;
 
@@ -183,7 +195,14 @@ module lny_in
   choice_t       [    VcCount-1:0]      choice_now;
   logic                                 pop;
   vc_t                                  pop_vc;
-  slot_t                                third_slot;
+  logic          [    VcCount-1:0]      pop_onehot;
+  logic                                 pop_drop;
+  logic                                 pop_first;
+  port_e                                pop_port;
+  vc_t                                  pop_out_vc;
+  route_t                               pop_route;
+  event_reason_e                        pop_reason;
+  logic                                 pop_report;
   logic                                 error_busy;
   logic                                 capture_q;
   event_reason_e                        capture_reason_q;
@@ -206,10 +225,9 @@ module lny_in
   // poisoned tail. Every scheduled flit is a packet of its own.
   assign arrive = in_valid_i;
   assign arrive_vc = in_flit_i.vc;
-  assign arrive_first = vc_is_sched(arrive_vc) || (in_flit_i.head && !open_q[arrive_vc]);
-  assign arrive_last = vc_is_sched(
-      arrive_vc
-  ) || in_flit_i.tail || (in_flit_i.head && open_q[arrive_vc]);
+  assign arrive_open = (arrive_vc < VcLimit) ? open_q[arrive_vc] : 1'b0;
+  assign arrive_first = vc_is_sched(arrive_vc) || (in_flit_i.head && !arrive_open);
+  assign arrive_last = vc_is_sched(arrive_vc) || in_flit_i.tail || (in_flit_i.head && arrive_open);
   assign arrive_head = unpack_head(in_flit_i.data);
   assign arrive_slot = free_slots_q[free_read_q];
 
@@ -234,14 +252,41 @@ module lny_in
       .write_address_i(arrive_slot),
       .write_data_i   (arrive_store),
       .read_enable_i  (pick_valid_i),
-      .read_address_i (front_q[pick_vc_i]),
+      .read_address_i (freed_slot),
       .read_data_o    (read_data)
   );
 
   // Free list
   assign pop = grant_i;
   assign pop_vc = pick_vc_i;
-  assign freed_slot = front_q[pop_vc];
+
+  for (genvar vc = 0; vc < VcCount; vc++) begin : g_pop
+    assign pop_onehot[vc] = pop && (pop_vc == vc_t'(vc));
+  end
+
+  // Front of the picked VC, by a one-hot select
+  always_comb begin
+    freed_slot = '0;
+    pop_drop   = 1'b0;
+    pop_first  = 1'b0;
+    pop_port   = PORT_N;
+    pop_out_vc = '0;
+    pop_route  = '0;
+    pop_reason = EVENT_NONE;
+    pop_report = 1'b0;
+    for (int vc = 0; vc < VcCount; vc++) begin
+      if (pick_vc_i == vc_t'(vc)) begin
+        freed_slot = front_q[vc];
+        pop_drop   = req_drop_o[vc];
+        pop_first  = front_first[vc];
+        pop_port   = req_port_o[vc];
+        pop_out_vc = active_q[vc] ? out_vc_q[vc] : va_out_vc_i[vc];
+        pop_route  = active_q[vc] ? active_route_q[vc] : choice_now[vc].route;
+        pop_reason = choice_now[vc].reason;
+        pop_report = choice_now[vc].report;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -280,8 +325,8 @@ module lny_in
       first_q[arrive_slot] <= arrive_first;
       last_q[arrive_slot]  <= arrive_last;
       meta_q[arrive_slot]  <= arrive_meta;
-      if (count_q[arrive_vc] != '0) begin
-        next_q[back_q[arrive_vc]] <= arrive_slot;
+      for (int vc = 0; vc < VcCount; vc++) begin
+        if (arrived[vc] && (count_q[vc] != '0)) next_q[back_q[vc]] <= arrive_slot;
       end
     end
   end
@@ -290,9 +335,8 @@ module lny_in
     assign front_first[vc]  = first_q[front_q[vc]];
     assign front_last[vc]   = last_q[front_q[vc]];
     assign second_first[vc] = first_q[second_q[vc]];
+    assign third_slot[vc]   = next_q[second_q[vc]];
   end
-
-  assign third_slot = next_q[second_q[pop_vc]];
 
   // Queues
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -305,16 +349,14 @@ module lny_in
     end else begin
       for (int vc = 0; vc < VcCount; vc++) begin
         logic   popped;
-        logic   arrived;
         count_t remaining;
-        popped    = pop && (pop_vc == vc_t'(vc));
-        arrived   = arrive && (arrive_vc == vc_t'(vc));
+        popped    = pop_onehot[vc];
         remaining = count_q[vc] - count_t'(popped);
         if (popped) begin
           front_q[vc]  <= second_q[vc];
-          second_q[vc] <= third_slot;
+          second_q[vc] <= third_slot[vc];
         end
-        if (arrived) begin
+        if (arrived[vc]) begin
           if (remaining == '0) begin
             front_q[vc] <= arrive_slot;
           end else if (remaining == count_t'(1)) begin
@@ -325,7 +367,7 @@ module lny_in
             open_q[vc] <= !arrive_last && (arrive_first || open_q[vc]);
           end
         end
-        count_q[vc] <= remaining + count_t'(arrived);
+        count_q[vc] <= remaining + count_t'(arrived[vc]);
       end
     end
   end
@@ -333,7 +375,6 @@ module lny_in
   // Input stage candidates: a new head at the front, a new head behind a
   // flit that ends a packet, or a waiting front head to re-evaluate
   for (genvar vc = 0; vc < VcCount; vc++) begin : g_candidate
-    logic arrived;
     logic front_valid;
     logic front_is_first;
     logic second_valid;
@@ -341,10 +382,10 @@ module lny_in
     logic pipe_second;
     logic front_free;
 
-    assign arrived = arrive && (arrive_vc == vc_t'(vc));
-    assign front_valid = (count_q[vc] != '0) || arrived;
+    assign arrived[vc] = arrive && (arrive_vc == vc_t'(vc));
+    assign front_valid = (count_q[vc] != '0) || arrived[vc];
     assign front_is_first = (count_q[vc] != '0) ? front_first[vc] : arrive_first;
-    assign second_valid = (count_q[vc] > count_t'(1)) || ((count_q[vc] == count_t'(1)) && arrived);
+    assign second_valid = (count_q[vc] > count_t'(1)) || ((count_q[vc] == count_t'(1)) && arrived[vc]);
     assign second_is_first = (count_q[vc] > count_t'(1)) ? second_first[vc] : arrive_first;
     assign pipe_second = pipe_valid_q && (pipe_vc_q == vc_t'(vc)) && pipe_position_q;
     assign front_free = front_valid && front_is_first && !active_q[vc] && !dropping_q[vc] &&
@@ -354,6 +395,12 @@ module lny_in
     assign route_again[vc] = front_free && front_choice_q[vc].valid;
     assign route_second[vc] = !route_new[vc] && (count_q[vc] != '0) && front_last[vc] &&
         second_valid && second_is_first && !second_choice_q[vc].valid && !pipe_second;
+
+    // What a grant of this VC would route: position, slot and bypass
+    assign route_front[vc] = route_new[vc] || route_again[vc];
+    assign route_slot[vc] = route_front[vc] ? front_q[vc] : second_q[vc];
+    assign route_arrival[vc] = arrived[vc] &&
+        (count_q[vc] == (route_front[vc] ? count_t'(0) : count_t'(1)));
   end
 
   lny_rr_arb #(
@@ -368,18 +415,20 @@ module lny_in
       .granted_o (route_any)
   );
 
+  // The grant is one-hot, so the routed head is picked by AND-OR rather than
+  // by an encoded VC, which would put the encoder ahead of the meta read.
   always_comb begin
     route_vc = '0;
+    route_slot_chosen = '0;
     for (int vc = 0; vc < VcCount; vc++) begin
-      if (route_grant[vc]) route_vc = vc_t'(vc);
+      route_vc |= route_grant[vc] ? vc_t'(vc) : vc_t'(0);
+      route_slot_chosen |= route_grant[vc] ? route_slot[vc] : slot_t'(0);
     end
   end
 
-  assign route_position = !(route_new[route_vc] || route_again[route_vc]);
-  assign route_from_arrival = arrive && (arrive_vc == route_vc) &&
-      (count_q[route_vc] == count_t'(route_position));
-  assign route_meta = route_from_arrival ? arrive_meta :
-      meta_q[route_position ? second_q[route_vc] : front_q[route_vc]];
+  assign route_position = (route_grant & route_front) == '0;
+  assign route_from_arrival = (route_grant & route_arrival) != '0;
+  assign route_meta = route_from_arrival ? arrive_meta : meta_q[route_slot_chosen];
 
   // Guard
   lny_guard #(
@@ -416,20 +465,37 @@ module lny_in
   assign route_class = vc_class(route_vc);
   assign adaptive_ready = guard_set & adaptive_free_i[route_class];
 
-  function automatic port_e best_port(port_set_t candidates, port_e primary,
-                                      logic [PortCount-1:0][LevelBits-1:0] level);
-    logic      [LevelBits-1:0] best_level;
-    port_set_t                 tied;
-    port_e                     result;
-    best_level = '0;
-    for (int port = 0; port < PortCount; port++) begin
-      if (candidates[port] && (level[port] > best_level)) best_level = level[port];
+  // Level compares between every pair of outputs, from registered levels
+  always_comb begin
+    for (int class_index = 0; class_index < ClassCount; class_index++) begin
+      for (int port = 0; port < PortCount; port++) begin
+        for (int other = 0; other < PortCount; other++) begin
+          level_ge[class_index][port][other] =
+              level_i[class_index][port] >= level_i[class_index][other];
+        end
+      end
     end
+  end
+
+  // Best candidate: a port whose level is at least every other candidate's.
+  // The primary port wins a tie, else the lowest port number.
+  function automatic port_e best_port(port_set_t candidates, port_e primary,
+                                      level_order_t level_ge_class);
+    port_set_t tied;
+    logic      primary_tied;
+    port_e     result;
     for (int port = 0; port < PortCount; port++) begin
-      tied[port] = candidates[port] && (level[port] == best_level);
+      tied[port] = candidates[port];
+      for (int other = 0; other < PortCount; other++) begin
+        if (candidates[other] && !level_ge_class[port][other]) tied[port] = 1'b0;
+      end
+    end
+    primary_tied = 1'b0;
+    for (int port = 0; port < PortCount; port++) begin
+      if (primary == port_e'(port)) primary_tied = tied[port];
     end
     result = primary;
-    if (!tied[primary]) begin
+    if (!primary_tied) begin
       for (int port = PortCount - 1; port >= 0; port--) begin
         if (tied[port]) result = port_e'(port);
       end
@@ -437,15 +503,18 @@ module lny_in
     return result;
   endfunction
 
+  assign primary_escape_free = (route_meta.route.primary < PortLimit) ?
+      escape_free_i[route_class][route_meta.route.primary] : 1'b0;
+
   always_comb begin
     chosen_port   = route_meta.route.primary;
     chosen_escape = 1'b1;
     if (!primary_only) begin
       if (adaptive_ready != '0) begin
-        chosen_port   = best_port(adaptive_ready, route_meta.route.primary, level_i[route_class]);
+        chosen_port   = best_port(adaptive_ready, route_meta.route.primary, level_ge[route_class]);
         chosen_escape = 1'b0;
-      end else if (!(primary_alive && escape_free_i[route_class][route_meta.route.primary])) begin
-        chosen_port   = best_port(guard_set, route_meta.route.primary, level_i[route_class]);
+      end else if (!(primary_alive && primary_escape_free)) begin
+        chosen_port   = best_port(guard_set, route_meta.route.primary, level_ge[route_class]);
         chosen_escape = 1'b0;
       end
     end
@@ -464,8 +533,8 @@ module lny_in
       pipe_choice_q   <= '0;
     end else begin
       logic popped;
-      popped = pop && (pop_vc == route_vc);
-      pipe_valid_q <= route_any && (route_position || !(popped || va_grant_i[route_vc]));
+      popped = (route_grant & pop_onehot) != '0;
+      pipe_valid_q <= route_any && (route_position || !(popped || ((route_grant & va_grant_i) != '0)));
       pipe_vc_q <= route_vc;
       pipe_position_q <= route_position && !popped;
       pipe_choice_q.valid <= 1'b1;
@@ -535,7 +604,7 @@ module lny_in
     end else begin
       for (int vc = 0; vc < VcCount; vc++) begin
         logic popped;
-        popped = pop && (pop_vc == vc_t'(vc));
+        popped = pop_onehot[vc];
 
         // Packet state
         if (popped) begin
@@ -589,7 +658,7 @@ module lny_in
       for (int vc = 0; vc < VcCount; vc++) begin
         logic waiting;
         waiting = req_valid_o[vc] || req_drop_o[vc];
-        if (!waiting || (pop && (pop_vc == vc_t'(vc)))) begin
+        if (!waiting || pop_onehot[vc]) begin
           age_q[vc] <= '0;
         end else if (age_q[vc] != AgeMax) begin
           age_q[vc] <= age_q[vc] + 1'b1;
@@ -613,17 +682,17 @@ module lny_in
       capture_report_q <= 1'b0;
       credit_q         <= '0;
     end else begin
-      trav_valid_q <= pop && !req_drop_o[pop_vc];
-      capture_q    <= pop && req_drop_o[pop_vc] && front_first[pop_vc];
+      trav_valid_q <= pop && !pop_drop;
+      capture_q    <= pop && pop_drop && pop_first;
       credit_q     <= '{valid: pop, vc: pop_vc};
       if (pop) begin
-        trav_port_q      <= req_port_o[pop_vc];
-        trav_vc_q        <= active_q[pop_vc] ? out_vc_q[pop_vc] : va_out_vc_i[pop_vc];
-        trav_first_q     <= front_first[pop_vc];
-        trav_route_q     <= active_q[pop_vc] ? active_route_q[pop_vc] : choice_now[pop_vc].route;
-        capture_reason_q <= choice_now[pop_vc].reason;
+        trav_port_q      <= pop_port;
+        trav_vc_q        <= pop_out_vc;
+        trav_first_q     <= pop_first;
+        trav_route_q     <= pop_route;
+        capture_reason_q <= pop_reason;
         capture_vc_q     <= pop_vc;
-        capture_report_q <= choice_now[pop_vc].report;
+        capture_report_q <= pop_report;
       end
     end
   end

@@ -1,11 +1,12 @@
 // Lookahead routing tables and lookups
 //
 // We keep ten rectangle tables in flops: per bank, the exception tables of
-// the four neighbours and our own table. Each input compares its head's
-// destination against all four neighbour tables in the input stage, and in
-// the allocate stage the first match of the chosen output's table gives the
-// next router's route, or XY for the neighbour on a miss. Injected heads get
-// a full lookup of the own table in the injection cycle.
+// the four neighbours and our own table. The input stage registers each
+// processed head's destination and epoch here. In the allocate stage, once
+// the output is known, we compare that destination with the chosen output's
+// table and take the first match as the next router's route, or XY for the
+// neighbour on a miss. Injected heads get a full lookup of the own table in
+// the injection cycle.
 
 module lny_route
   import lny_pkg::*;
@@ -16,20 +17,26 @@ module lny_route
     input logic rst_ni,
     input tile_xy_t tile_xy_i,
 
-    // Register access
-    input  logic                      table_write_i,
+    // Register read
     input  logic                      table_bank_i,
     input  logic      [TableBits-1:0] table_select_i,
     input  logic      [ RectBits-1:0] table_entry_i,
     input  logic                      table_word_i,
+    output reg_data_t                 table_rdata_o,
+
+    // Register write
+    input logic                      table_write_i,
+    input logic                      write_bank_i,
+    input logic      [TableBits-1:0] write_select_i,
+    input logic      [ RectBits-1:0] write_entry_i,
+    input logic                      write_word_i,
     // The upper bit of each coordinate byte and the unused bits of word 1
     // are not stored.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  reg_data_t                 table_wdata_i,
+    input reg_data_t                 table_wdata_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output reg_data_t                 table_rdata_o,
 
-    // Input stage compare
+    // Input stage
     input tile_xy_t [PortCount-1:0] lookup_dst_i,
     input logic     [PortCount-1:0] lookup_epoch_i,
 
@@ -46,6 +53,7 @@ module lny_route
   localparam int Tables = PortCount;
   localparam int Banks = 2;
   localparam int FieldBits = 8;
+  localparam logic [TableBits-1:0] TableLimit = TableBits'(Tables);
 
   typedef struct packed {
     logic   valid;
@@ -62,12 +70,11 @@ module lny_route
 
   typedef logic [RectCount-1:0] match_t;
 
-  entry_t                                  tables_q[Banks][Tables][RectCount];
+  entry_t                   tables_q   [Banks][Tables][RectCount];
 
-  match_t   [PortCount-1:0][MeshPorts-1:0] match;
-  match_t   [PortCount-1:0][MeshPorts-1:0] match_q;
-  tile_xy_t [PortCount-1:0]                dst_q;
-  logic     [PortCount-1:0]                epoch_q;
+  tile_xy_t [PortCount-1:0] dst_q;
+  logic     [PortCount-1:0] epoch_q;
+  entry_t                   read_entry;
 
   function automatic logic in_rect(rect_t rect, tile_xy_t dst);
     return rect.valid && (dst.x >= rect.x_lo) && (dst.x <= rect.x_hi) && (dst.y >= rect.y_lo) &&
@@ -96,73 +103,78 @@ module lny_route
         end
       end
     end else if (table_write_i) begin
-      if (table_word_i == 1'b0) begin
-        tables_q[table_bank_i][table_select_i][table_entry_i].rect.x_lo <=
+      if (write_word_i == 1'b0) begin
+        tables_q[write_bank_i][write_select_i][write_entry_i].rect.x_lo <=
             table_wdata_i[0*FieldBits+:CoordBits];
-        tables_q[table_bank_i][table_select_i][table_entry_i].rect.x_hi <=
+        tables_q[write_bank_i][write_select_i][write_entry_i].rect.x_hi <=
             table_wdata_i[1*FieldBits+:CoordBits];
-        tables_q[table_bank_i][table_select_i][table_entry_i].rect.y_lo <=
+        tables_q[write_bank_i][write_select_i][write_entry_i].rect.y_lo <=
             table_wdata_i[2*FieldBits+:CoordBits];
-        tables_q[table_bank_i][table_select_i][table_entry_i].rect.y_hi <=
+        tables_q[write_bank_i][write_select_i][write_entry_i].rect.y_hi <=
             table_wdata_i[3*FieldBits+:CoordBits];
       end else begin
-        tables_q[table_bank_i][table_select_i][table_entry_i].route.port_set <=
+        tables_q[write_bank_i][write_select_i][write_entry_i].route.port_set <=
             table_wdata_i[PortCount-1:0];
-        tables_q[table_bank_i][table_select_i][table_entry_i].route.primary <= port_e'(table_wdata_i[10:8]);
-        tables_q[table_bank_i][table_select_i][table_entry_i].rect.valid <= table_wdata_i[31];
+        tables_q[write_bank_i][write_select_i][write_entry_i].route.primary <= port_e'(table_wdata_i[10:8]);
+        tables_q[write_bank_i][write_select_i][write_entry_i].rect.valid <= table_wdata_i[31];
       end
     end
   end
 
   // Register read
+  assign read_entry = (table_select_i < TableLimit) ?
+      tables_q[table_bank_i][table_select_i][table_entry_i] : '0;
+
   always_comb begin
-    entry_t entry;
-    entry = tables_q[table_bank_i][table_select_i][table_entry_i];
     table_rdata_o = '0;
     if (table_word_i == 1'b0) begin
-      table_rdata_o[0*FieldBits+:CoordBits] = entry.rect.x_lo;
-      table_rdata_o[1*FieldBits+:CoordBits] = entry.rect.x_hi;
-      table_rdata_o[2*FieldBits+:CoordBits] = entry.rect.y_lo;
-      table_rdata_o[3*FieldBits+:CoordBits] = entry.rect.y_hi;
+      table_rdata_o[0*FieldBits+:CoordBits] = read_entry.rect.x_lo;
+      table_rdata_o[1*FieldBits+:CoordBits] = read_entry.rect.x_hi;
+      table_rdata_o[2*FieldBits+:CoordBits] = read_entry.rect.y_lo;
+      table_rdata_o[3*FieldBits+:CoordBits] = read_entry.rect.y_hi;
     end else begin
-      table_rdata_o[PortCount-1:0] = entry.route.port_set;
-      table_rdata_o[10:8] = entry.route.primary;
-      table_rdata_o[31] = entry.rect.valid;
+      table_rdata_o[PortCount-1:0] = read_entry.route.port_set;
+      table_rdata_o[10:8] = read_entry.route.primary;
+      table_rdata_o[31] = read_entry.rect.valid;
     end
   end
 
-  // Input stage compare against every neighbour table
-  for (genvar port = 0; port < PortCount; port++) begin : g_compare
-    for (genvar side = 0; side < MeshPorts; side++) begin : g_side
-      for (genvar entry = 0; entry < RectCount; entry++) begin : g_entry
-        assign match[port][side][entry] = in_rect(
-            tables_q[lookup_epoch_i[port]][side][entry].rect, lookup_dst_i[port]
-        );
-      end
-    end
-  end
-
+  // Destination and epoch of each input's processed head
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      match_q <= '0;
       dst_q   <= '0;
       epoch_q <= '0;
     end else begin
-      match_q <= match;
       dst_q   <= lookup_dst_i;
       epoch_q <= lookup_epoch_i;
     end
   end
 
-  // Allocate stage resolve. L keeps the incoming route, so its result is
-  // never used and we return the XY route to keep the mux small.
+  // Allocate stage lookup in the chosen output's table. L keeps the incoming
+  // route, so its result is never used. It sees an empty table and gets the
+  // XY route.
   for (genvar port = 0; port < PortCount; port++) begin : g_resolve
-    match_t   hit;
-    match_t   first;
-    tile_xy_t neighbour;
-    route_t   table_route;
+    entry_t   [RectCount-1:0] chosen;
+    match_t                   hit;
+    match_t                   first;
+    tile_xy_t                 neighbour;
+    route_t                   table_route;
 
-    assign hit = (resolve_port_i[port] == PORT_L) ? '0 : match_q[port][resolve_port_i[port]];
+    always_comb begin
+      chosen = '0;
+      for (int side = 0; side < MeshPorts; side++) begin
+        if (resolve_port_i[port] == port_e'(side)) begin
+          for (int entry = 0; entry < RectCount; entry++) begin
+            chosen[entry] = tables_q[epoch_q[port]][side][entry];
+          end
+        end
+      end
+    end
+
+    for (genvar entry = 0; entry < RectCount; entry++) begin : g_entry
+      assign hit[entry] = in_rect(chosen[entry].rect, dst_q[port]);
+    end
+
     assign first = first_set(hit);
     assign neighbour = neighbour_xy(tile_xy_i, resolve_port_i[port]);
 
@@ -170,7 +182,7 @@ module lny_route
       table_route = '0;
       for (int entry = 0; entry < RectCount; entry++) begin
         if (first[entry]) begin
-          table_route |= tables_q[epoch_q[port]][resolve_port_i[port]][entry].route;
+          table_route |= chosen[entry].route;
         end
       end
     end
@@ -202,8 +214,8 @@ module lny_route
 
   // Assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(table_write_i && (int'(table_select_i) >= Tables)))
-  else $error("lny_route: write to table %0d", table_select_i);
+      !(table_write_i && (int'(write_select_i) >= Tables)))
+  else $error("lny_route: write to table %0d", write_select_i);
 
   for (genvar port = 0; port < PortCount; port++) begin : g_check
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(g_resolve[port].first))

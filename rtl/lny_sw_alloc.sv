@@ -73,7 +73,13 @@ module lny_sw_alloc
       end
     end
 
-    assign output_won[in_port] = output_grant[pick_port[in_port]][in_port];
+    // Only the output this input asked for can grant it
+    always_comb begin
+      output_won[in_port] = 1'b0;
+      for (int out_port = 0; out_port < PortCount; out_port++) begin
+        output_won[in_port] |= output_grant[out_port][in_port];
+      end
+    end
     assign success_o[in_port] = pick_valid_o[in_port] &&
         (pick_drop[in_port] || (output_won[in_port] && (pick_nonspec[in_port] || pick_va[in_port])));
   end

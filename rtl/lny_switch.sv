@@ -68,18 +68,23 @@ module lny_switch
   logic          [ MeshPorts-1:0]                               dead;
   logic          [           7:0]                               age_limit;
 
-  logic                                                         table_write;
   logic                                                         table_bank;
   logic          [ TableBits-1:0]                               table_select;
   logic          [  RectBits-1:0]                               table_entry;
   logic                                                         table_word;
-  reg_data_t                                                    table_wdata;
   reg_data_t                                                    table_rdata;
+  logic                                                         table_write;
+  logic                                                         table_write_bank;
+  logic          [ TableBits-1:0]                               table_write_select;
+  logic          [  RectBits-1:0]                               table_write_entry;
+  logic                                                         table_write_word;
+  reg_data_t                                                    table_wdata;
 
   // Injection stage
   logic                                                         inject_valid_q;
   flit_t                                                        inject_flit_q;
   logic          [   VcCount-1:0]                               inject_open_q;
+  logic                                                         inject_open;
   logic                                                         inject_first;
   logic                                                         inject_last;
   // Only the destination and epoch of an injected head are needed here
@@ -161,23 +166,26 @@ module lny_switch
       .turn_mask_response_o(turn_mask_response),
       .dead_mask_o         (dead_software),
       .age_limit_o         (age_limit),
-      .table_write_o       (table_write),
       .table_bank_o        (table_bank),
       .table_select_o      (table_select),
       .table_entry_o       (table_entry),
       .table_word_o        (table_word),
-      .table_wdata_o       (table_wdata),
-      .table_rdata_i       (table_rdata)
+      .table_rdata_i       (table_rdata),
+      .table_write_o       (table_write),
+      .table_write_bank_o  (table_write_bank),
+      .table_write_select_o(table_write_select),
+      .table_write_entry_o (table_write_entry),
+      .table_write_word_o  (table_write_word),
+      .table_wdata_o       (table_wdata)
   );
 
   // Injection: heads take this router's route from the own table
   assign inject_head = unpack_head(inject_flit_i.data);
-  assign inject_first = vc_is_sched(
-      inject_flit_i.vc
-  ) || (inject_flit_i.head && !inject_open_q[inject_flit_i.vc]);
+  assign inject_open = (inject_flit_i.vc < vc_t'(VcCount)) ? inject_open_q[inject_flit_i.vc] : 1'b0;
+  assign inject_first = vc_is_sched(inject_flit_i.vc) || (inject_flit_i.head && !inject_open);
   assign inject_last = vc_is_sched(
       inject_flit_i.vc
-  ) || inject_flit_i.tail || (inject_flit_i.head && inject_open_q[inject_flit_i.vc]);
+  ) || inject_flit_i.tail || (inject_flit_i.head && inject_open);
 
   always_comb begin
     inject_routed = inject_flit_i;
@@ -191,8 +199,7 @@ module lny_switch
     end else begin
       inject_valid_q <= inject_valid_i;
       if (inject_valid_i && !vc_is_sched(inject_flit_i.vc)) begin
-        inject_open_q[inject_flit_i.vc] <= !inject_last && (inject_first ||
-            inject_open_q[inject_flit_i.vc]);
+        inject_open_q[inject_flit_i.vc] <= !inject_last && (inject_first || inject_open);
       end
     end
   end
@@ -206,13 +213,17 @@ module lny_switch
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .tile_xy_i     (tile_xy_i),
-      .table_write_i (table_write),
       .table_bank_i  (table_bank),
       .table_select_i(table_select),
       .table_entry_i (table_entry),
       .table_word_i  (table_word),
-      .table_wdata_i (table_wdata),
       .table_rdata_o (table_rdata),
+      .table_write_i (table_write),
+      .write_bank_i  (table_write_bank),
+      .write_select_i(table_write_select),
+      .write_entry_i (table_write_entry),
+      .write_word_i  (table_write_word),
+      .table_wdata_i (table_wdata),
       .lookup_dst_i  (lookup_dst),
       .lookup_epoch_i(lookup_epoch),
       .resolve_port_i(resolve_port),

@@ -1,4 +1,9 @@
 // Switch register block and routing-table access
+//
+// Table writes are registered and land one cycle after the request, in the
+// cycle the answer is given, which keeps the wide write decode off the bus
+// inputs. The shared-pool size is registered too, because it feeds the
+// credit check at the start of the allocate stage.
 
 module lny_switch_regs
   import lny_pkg::*;
@@ -23,13 +28,20 @@ module lny_switch_regs
     output logic       [MeshPorts-1:0] dead_mask_o,
     output logic       [          7:0] age_limit_o,
 
-    output logic                      table_write_o,
+    // Table read address, in the request cycle
     output logic                      table_bank_o,
     output logic      [TableBits-1:0] table_select_o,
     output logic      [ RectBits-1:0] table_entry_o,
     output logic                      table_word_o,
-    output reg_data_t                 table_wdata_o,
-    input  reg_data_t                 table_rdata_i
+    input  reg_data_t                 table_rdata_i,
+
+    // Table write, one cycle later
+    output logic                      table_write_o,
+    output logic                      table_write_bank_o,
+    output logic      [TableBits-1:0] table_write_select_o,
+    output logic      [ RectBits-1:0] table_write_entry_o,
+    output logic                      table_write_word_o,
+    output reg_data_t                 table_wdata_o
 );
 
   // Word offsets in the router block
@@ -64,6 +76,14 @@ module lny_switch_regs
   logic       [     MeshPorts-1:0] dead_mask_q;
   logic       [               7:0] age_limit_q;
   occupancy_t                      shared_size;
+  occupancy_t                      shared_size_q;
+  logic                            table_write;
+  logic                            table_write_q;
+  logic                            table_write_bank_q;
+  logic       [     TableBits-1:0] table_write_select_q;
+  logic       [      RectBits-1:0] table_write_entry_q;
+  logic                            table_write_word_q;
+  reg_data_t                       table_wdata_q;
   occupancy_t                      reserve_data;
   logic                            reserve_fits;
 
@@ -88,7 +108,6 @@ module lny_switch_regs
   assign table_mapped = int'(table_offset) < TableWords;
   assign table_bank_o = int'(table_group) >= PortCount;
   assign table_select_o = TableBits'(table_bank_o ? table_group - BankGroups : table_group);
-  assign table_wdata_o = reg_req_i.wdata;
 
   // Reservations must fit in the buffer
   assign reserve_data = reg_req_i.wdata[OccBits-1:0];
@@ -117,7 +136,8 @@ module lny_switch_regs
     rdata    = '0;
     if (router_hit) begin
       if (int'(offset) < VcCount) begin
-        rdata[OccBits-1:0] = reservation_q[offset[2:0]];
+        rdata[OccBits-1:0] = (offset[VcBits-1:0] < vc_t'(VcCount)) ?
+            reservation_q[offset[VcBits-1:0]] : '0;
         write_ok = reserve_fits;
         error = reg_req_i.write && !reserve_fits;
       end else if (offset == OffsetTurnRequest) begin
@@ -137,7 +157,7 @@ module lny_switch_regs
         rdata[MeshPorts+:2] = bank_live_i;
         error = reg_req_i.write;
       end else if (offset == OffsetSharedSize) begin
-        rdata[OccBits-1:0] = shared_size;
+        rdata[OccBits-1:0] = shared_size_q;
         error = reg_req_i.write;
       end else begin
         error = 1'b1;
@@ -151,7 +171,37 @@ module lny_switch_regs
     end
   end
 
-  assign table_write_o = request && reg_req_i.write && table_hit && table_mapped && write_ok;
+  assign table_write = request && reg_req_i.write && table_hit && table_mapped && write_ok;
+
+  // Table write and shared-pool size, registered
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_write_q        <= 1'b0;
+      table_write_bank_q   <= 1'b0;
+      table_write_select_q <= '0;
+      table_write_entry_q  <= '0;
+      table_write_word_q   <= 1'b0;
+      table_wdata_q        <= '0;
+      shared_size_q        <= occupancy_t'(BufferFlits - VcCount * CFG.reserved_flits);
+    end else begin
+      table_write_q <= table_write;
+      if (table_write) begin
+        table_write_bank_q   <= table_bank_o;
+        table_write_select_q <= table_select_o;
+        table_write_entry_q  <= table_entry_o;
+        table_write_word_q   <= table_word_o;
+        table_wdata_q        <= reg_req_i.wdata;
+      end
+      shared_size_q <= shared_size;
+    end
+  end
+
+  assign table_write_o        = table_write_q;
+  assign table_write_bank_o   = table_write_bank_q;
+  assign table_write_select_o = table_write_select_q;
+  assign table_write_entry_o  = table_write_entry_q;
+  assign table_write_word_o   = table_write_word_q;
+  assign table_wdata_o        = table_wdata_q;
 
   // Registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -163,7 +213,7 @@ module lny_switch_regs
       age_limit_q     <= AgeLimitReset;
     end else if (request && reg_req_i.write && router_hit && write_ok) begin
       if (int'(offset) < VcCount) begin
-        reservation_q[offset[2:0]] <= reserve_data;
+        reservation_q[offset[VcBits-1:0]] <= reserve_data;
       end
       if (offset == OffsetTurnRequest) turn_request_q <= reg_req_i.wdata[TurnBits-1:0];
       if (offset == OffsetTurnResponse) turn_response_q <= reg_req_i.wdata[TurnBits-1:0];
@@ -195,7 +245,7 @@ module lny_switch_regs
   end
 
   assign reservation_o        = reservation_q;
-  assign shared_size_o        = shared_size;
+  assign shared_size_o        = shared_size_q;
   assign turn_mask_request_o  = turn_request_q;
   assign turn_mask_response_o = turn_response_q;
   assign dead_mask_o          = dead_mask_q;
@@ -206,7 +256,7 @@ module lny_switch_regs
   else $error("lny_switch_regs: request dropped before its answer");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(table_write_o && bank_live_i[table_bank_o]))
+      !(table_write && bank_live_i[table_bank_o]))
   else $error("lny_switch_regs: write to a live bank");
 
 endmodule
