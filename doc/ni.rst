@@ -165,11 +165,15 @@ completes locally with an error and never enters the network:
 When a transaction matches more than one row, DECERR wins. A read that
 ends with an error returns AxLEN + 1 beats, all with that response,
 RDATA zero and RLAST on the last. A write that ends with an error takes
-every W beat up to WLAST before its B is sent. An AW whose AWUSER is
-``ATOMIC_FETCH_ADD`` or ``ATOMIC_CAS`` is an atomic even when it ends
-with an error, so it returns one R beat (RDATA zero, RLAST set) and one
-B, both with the error. An AW with AWUSER equal to 3 is a plain write
-and returns only a B.
+every W beat up to WLAST before its B is sent.
+
+Every AW with AWUSER other than ``ATOMIC_NONE`` is answered as an
+atomic, and that includes the reserved value 3. We do this because a
+core that sets AWUSER waits for an R beat. An atomic that ends with an
+error, whatever its AWLEN, takes every W beat up to WLAST and then
+returns one R beat (RDATA zero, RLAST set) and one B, both with the
+error. For example, a fetch-add with AWLEN 3 takes four W beats and
+returns one SLVERR R beat and one SLVERR B.
 
 Tags and reorder buffer
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -177,10 +181,14 @@ Tags and reorder buffer
 Every AR gets one of 64 read tags and every AW one of 64 write tags.
 An atomic takes one of each. Tags come from two free lists in FIFO
 order (after reset tags 0 to 63 are handed out in order first). The AR
-and AW channels each have a one-entry input register, so one AR and one
-AW can be accepted while no tag is free, and further handshakes wait
-for a tag. A request whose response has been handed to the core gives
-its tag back a cycle or two later.
+and AW channels each have a one-entry input register, and a request
+waiting there counts as holding its tags. AR handshakes stop while no
+read tag is free. AW handshakes stop while no write tag is free, and
+for an atomic also while no read tag is free. When an AR and an atomic
+AW are offered together and only one read tag is free, the AR is taken
+and the AW waits. With every response held, a core can therefore have
+exactly 64 ARs and 64 AWs taken. A request whose response has been
+handed to the core gives its tag back a cycle or two later.
 
 Read tag t owns ROB beats 16t to 16t + 15, so a response always has
 room. The ROB is a 1,024-beat 1R1W RAM.
@@ -214,7 +222,9 @@ Write data
 
 The NI buffers a whole write burst before it injects the packet, so
 W beats are accepted only for an AW that has been accepted, and a
-write packet is sent without gaps. Two bursts can be buffered.
+write packet is sent without gaps. Two bursts can be buffered. The core
+may offer W beats before or together with their AW, but the first beat
+of a burst is taken two cycles after the AW handshake at the earliest.
 
 WSTRB is sent only when some strobe bit of the burst is clear. In that
 case the head has ``strobed`` set and strobe flits follow it, before
@@ -299,13 +309,16 @@ the poisoned tail.
 Epoch hold
 ~~~~~~~~~~
 
-Every injected packet carries ``epoch_i`` of the cycle its head flit
-is injected. Because the primary path can change with the epoch, an
+Every injected packet carries ``epoch_i`` of the cycle in which its
+head flit is chosen, which is the cycle before the flit appears on
+``inject_flit_o`` because that port is driven from flops. Because the primary path can change with the epoch, an
 ordered request (write or atomic) of one epoch could overtake an
 earlier one of the other epoch. To avoid this the NI counts its
 outstanding ordered requests per epoch, and holds the next ordered
 request, without stopping reads, while any ordered request of epoch
-``!epoch_i`` is outstanding.
+``!epoch_i`` is outstanding. A completion reaches these counts one
+cycle after it happens, so the hold can last a cycle longer than the
+last request it waits for.
 
 A timed-out ordered request may still be in the network or being
 performed at its destination. When an ordered request of epoch e times
@@ -458,6 +471,9 @@ its kind. ``KIND_READ_RSP`` names a read tag, ``KIND_WRITE_RSP`` a write
 tag, and ``KIND_ERROR_RSP`` a read tag when ``atomic_op`` is set or
 ``ordered`` is clear, else a write tag. An error response for an atomic
 completes both its R and its B.
+
+The router can deliver a response on any response VC, the escape VC
+included, and a request on any request VC. The NI drains all of them.
 
 Packets that do not fit their class are consumed and dropped: a
 request kind on a response VC, a response kind on a request VC, and any

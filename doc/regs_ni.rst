@@ -5,7 +5,11 @@ The network interface decodes word addresses 0x0300 to 0x03FF. Every
 register is 32 bits wide. Bits not listed read as zero and ignore
 writes. A write to a read-only register, and any access to an address
 in the block that is not listed, ends with an error and has no effect.
-The NI answers one cycle after ``valid``.
+The NI samples ``valid`` on a clock edge and raises ``ready`` for one
+cycle after it, so a requester that drives ``valid`` after one edge
+sees ``ready`` on the second edge after that. The counters TIMEOUTS,
+ERRORS_IN and ERRORS_OUT register their events first and advance two
+cycles after the event.
 
 .. list-table::
    :header-rows: 1

@@ -344,6 +344,7 @@ module lny_ni
       .read_alloc_ready_i   (read_alloc_ready),
       .read_tag_i           (read_alloc_tag),
       .read_gen_i           (read_alloc_gen),
+      .read_in_use_i        (read_in_use),
       .read_complete_o      (read_complete[2:1]),
       .read_complete_tag_o  (read_complete_tag[2:1]),
       .read_complete_resp_o (read_complete_resp[2:1]),
@@ -353,6 +354,7 @@ module lny_ni
       .write_alloc_ready_i  (write_alloc_ready),
       .write_tag_i          (write_alloc_tag),
       .write_gen_i          (write_alloc_gen),
+      .write_in_use_i       (write_in_use),
       .write_complete_o     (write_complete[1]),
       .write_complete_tag_o (write_complete_tag[1]),
       .write_complete_resp_o(write_complete_resp[1]),
@@ -505,6 +507,8 @@ module lny_ni
   // ---------------------------------------------------------------------
 
   logic [CountBits-1:0] ordered_count_q[2];
+  logic [1:0] read_done_q[2];
+  logic [1:0] write_done_q[2];
   logic [1:0] stale_q;
   logic [SettleBits-1:0] settle_count_q;
   logic ordered_head_sent;
@@ -524,13 +528,21 @@ module lny_ni
     if (!rst_ni) begin
       ordered_count_q[0] <= '0;
       ordered_count_q[1] <= '0;
+      read_done_q[0]     <= '0;
+      read_done_q[1]     <= '0;
+      write_done_q[0]    <= '0;
+      write_done_q[1]    <= '0;
       stale_q            <= '0;
       settle_count_q     <= '0;
     end else begin
+      // Completions reach the counts a cycle late, which only holds
+      // ordered requests a cycle longer, to keep them off the receive path.
       for (int epoch = 0; epoch < 2; epoch++) begin
+        read_done_q[epoch] <= read_ordered_done[epoch];
+        write_done_q[epoch] <= write_ordered_done[epoch];
         ordered_count_q[epoch] <= ordered_count_q[epoch] +
             CountBits'(ordered_head_sent && (epoch_i == epoch[0])) -
-            CountBits'(read_ordered_done[epoch]) - CountBits'(write_ordered_done[epoch]);
+            CountBits'(read_done_q[epoch]) - CountBits'(write_done_q[epoch]);
       end
 
       if (settle_running) begin

@@ -46,6 +46,7 @@ module lny_ni_inject
   logic [VcCount-1:0][OccBits-1:0] occupancy_q;
   logic [OccBits-1:0] shared_used_q;
   logic [VcCount-1:0] can_send;
+  logic [2**VcBits-1:0] can_send_slots;
   logic rsp_open_q;
   vc_t rsp_vc_q;
   logic req_open_q;
@@ -55,6 +56,8 @@ module lny_ni_inject
     assign can_send[vc] = (occupancy_q[vc] < ReservedFlits) ||
         (int'(shared_used_q) < int'(inject_shared_i));
   end
+
+  assign can_send_slots = (2 ** VcBits)'(can_send);
 
   // Adaptive VC of a class, rotating between those with a credit
   function automatic vc_t pick_adaptive(msg_class_e cls, logic [VcCount-1:0] allowed,
@@ -97,7 +100,7 @@ module lny_ni_inject
   assign rsp_head_vc = pick_adaptive(CLASS_RSP, can_send, adaptive_pointer_q);
   assign read_head_vc = pick_adaptive(CLASS_REQ, can_send, adaptive_pointer_q);
 
-  assign rsp_ok = rsp_valid_i && (rsp_open_q ? can_send[rsp_vc_q] : rsp_head_vc != VcNone);
+  assign rsp_ok = rsp_valid_i && (rsp_open_q ? can_send_slots[rsp_vc_q] : rsp_head_vc != VcNone);
   assign ordered_ok = ordered_valid_i && can_send[VcReqEscape] && (req_open_q || !ordered_hold_i);
   assign read_ok = read_valid_i && !req_open_q && read_head_vc != VcNone;
 
@@ -206,7 +209,7 @@ module lny_ni_inject
   assign ordered_open_o = req_open_q;
 
   // Assertions
-  assert property (@(posedge clk_i) disable iff (!rst_ni) send |-> can_send[chosen.vc])
+  assert property (@(posedge clk_i) disable iff (!rst_ni) send |-> can_send_slots[chosen.vc])
   else $error("lny_ni_inject: flit injected without a credit");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -170,9 +170,21 @@ module lny_ni_mgr
     end
   end
 
+  // Padded to a power of two so that every index is in range
+  localparam int VcSlots = 2 ** VcIndexBits;
+  logic  [VcSlots-1:0] valid_slots;
+  flit_t [VcSlots-1:0] flit_slots;
+
+  always_comb begin
+    valid_slots             = '0;
+    flit_slots              = '0;
+    valid_slots[ReqVcs-1:0] = valid_i;
+    flit_slots[ReqVcs-1:0]  = flit_i;
+  end
+
   assign current_vc    = open_q ? open_vc_q : grant_index;
-  assign current_valid = open_q ? valid_i[open_vc_q] : vc_granted;
-  assign flit          = flit_i[current_vc];
+  assign current_valid = open_q ? valid_slots[open_vc_q] : vc_granted;
+  assign flit          = flit_slots[current_vc];
   assign flit_head     = unpack_head(flit.data);
   assign slot_free     = slots_used_q != AllSlots;
 

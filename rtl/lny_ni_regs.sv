@@ -51,6 +51,9 @@ module lny_ni_regs
   reg_data_t errors_in_q;
   reg_data_t errors_out_q;
   reg_rsp_t rsp_q;
+  logic timeout_event_seen_q;
+  logic error_in_seen_q;
+  logic error_out_seen_q;
 
   logic access;
   logic [7:0] offset;
@@ -98,13 +101,10 @@ module lny_ni_regs
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      timeout_q    <= TimeoutReset;
-      settle_q     <= SettleReset;
-      shared_q     <= SharedReset;
-      timeouts_q   <= '0;
-      errors_in_q  <= '0;
-      errors_out_q <= '0;
-      rsp_q        <= '0;
+      timeout_q <= TimeoutReset;
+      settle_q  <= SettleReset;
+      shared_q  <= SharedReset;
+      rsp_q     <= '0;
     end else begin
       rsp_q <= '0;
       if (access) begin
@@ -119,9 +119,26 @@ module lny_ni_regs
           endcase
         end
       end
-      if (timeout_event_i) timeouts_q <= timeouts_q + 1'b1;
-      if (error_in_i) errors_in_q <= errors_in_q + 1'b1;
-      if (error_out_i) errors_out_q <= errors_out_q + 1'b1;
+    end
+  end
+
+  // Counters. The events are registered first, because they come from
+  // deep completion logic and a 32-bit increment would not fit behind it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timeout_event_seen_q <= 1'b0;
+      error_in_seen_q      <= 1'b0;
+      error_out_seen_q     <= 1'b0;
+      timeouts_q           <= '0;
+      errors_in_q          <= '0;
+      errors_out_q         <= '0;
+    end else begin
+      timeout_event_seen_q <= timeout_event_i;
+      error_in_seen_q      <= error_in_i;
+      error_out_seen_q     <= error_out_i;
+      timeouts_q           <= timeouts_q + reg_data_t'(timeout_event_seen_q);
+      errors_in_q          <= errors_in_q + reg_data_t'(error_in_seen_q);
+      errors_out_q         <= errors_out_q + reg_data_t'(error_out_seen_q);
     end
   end
 

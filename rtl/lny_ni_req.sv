@@ -12,50 +12,54 @@ module lny_ni_req
 #(
     parameter  int WriteSlots    = 2,
     localparam int ReadInfoBits  = $bits(tile_xy_t) + 1 + TagBits + 8,
-    localparam int WriteInfoBits = $bits(tile_xy_t)
+    localparam int WriteInfoBits = $bits(tile_xy_t),
+    localparam int ReadCountBits = $clog2(ReadTags + 1),
+    localparam int WriteCountBits = $clog2(WriteTags + 1)
 ) (
-    input  logic                                       clk_i,
-    input  logic                                       rst_ni,
-    input  logic                                       active_i,
-    input  tile_xy_t                                   tile_xy_i,
-    input  tile_xy_t                                   mesh_max_i,
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  logic                                        active_i,
+    input  tile_xy_t                                    tile_xy_i,
+    input  tile_xy_t                                    mesh_max_i,
     // Core channels
-    input  logic                                       ar_valid_i,
-    input  axi_ar_t                                    ar_i,
-    output logic                                       ar_ready_o,
-    input  logic                                       aw_valid_i,
-    input  axi_aw_t                                    aw_i,
-    output logic                                       aw_ready_o,
-    input  logic                                       w_valid_i,
-    input  axi_w_t                                     w_i,
-    output logic                                       w_ready_o,
+    input  logic                                        ar_valid_i,
+    input  axi_ar_t                                     ar_i,
+    output logic                                        ar_ready_o,
+    input  logic                                        aw_valid_i,
+    input  axi_aw_t                                     aw_i,
+    output logic                                        aw_ready_o,
+    input  logic                                        w_valid_i,
+    input  axi_w_t                                      w_i,
+    output logic                                        w_ready_o,
     // Read tags
-    output logic                                       read_alloc_o,
-    output logic      [       IdBits-1:0]              read_alloc_id_o,
-    output logic      [ ReadInfoBits-1:0]              read_alloc_info_o,
-    input  logic                                       read_alloc_ready_i,
-    input  logic      [      TagBits-1:0]              read_tag_i,
-    input  logic      [      GenBits-1:0]              read_gen_i,
-    output logic      [              1:0]              read_complete_o,
-    output logic      [              1:0][TagBits-1:0] read_complete_tag_o,
-    output axi_resp_e [              1:0]              read_complete_resp_o,
+    output logic                                        read_alloc_o,
+    output logic      [        IdBits-1:0]              read_alloc_id_o,
+    output logic      [  ReadInfoBits-1:0]              read_alloc_info_o,
+    input  logic                                        read_alloc_ready_i,
+    input  logic      [       TagBits-1:0]              read_tag_i,
+    input  logic      [       GenBits-1:0]              read_gen_i,
+    input  logic      [ ReadCountBits-1:0]              read_in_use_i,
+    output logic      [               1:0]              read_complete_o,
+    output logic      [               1:0][TagBits-1:0] read_complete_tag_o,
+    output axi_resp_e [               1:0]              read_complete_resp_o,
     // Write tags
-    output logic                                       write_alloc_o,
-    output logic      [       IdBits-1:0]              write_alloc_id_o,
-    output logic      [WriteInfoBits-1:0]              write_alloc_info_o,
-    input  logic                                       write_alloc_ready_i,
-    input  logic      [      TagBits-1:0]              write_tag_i,
-    input  logic      [      GenBits-1:0]              write_gen_i,
-    output logic                                       write_complete_o,
-    output logic      [      TagBits-1:0]              write_complete_tag_o,
-    output axi_resp_e                                  write_complete_resp_o,
+    output logic                                        write_alloc_o,
+    output logic      [        IdBits-1:0]              write_alloc_id_o,
+    output logic      [ WriteInfoBits-1:0]              write_alloc_info_o,
+    input  logic                                        write_alloc_ready_i,
+    input  logic      [       TagBits-1:0]              write_tag_i,
+    input  logic      [       GenBits-1:0]              write_gen_i,
+    input  logic      [WriteCountBits-1:0]              write_in_use_i,
+    output logic                                        write_complete_o,
+    output logic      [       TagBits-1:0]              write_complete_tag_o,
+    output axi_resp_e                                   write_complete_resp_o,
     // Request packets
-    output logic                                       read_valid_o,
-    output head_t                                      read_head_o,
-    input  logic                                       read_pop_i,
-    output logic                                       ordered_valid_o,
-    output flit_t                                      ordered_flit_o,
-    input  logic                                       ordered_pop_i
+    output logic                                        read_valid_o,
+    output head_t                                       read_head_o,
+    input  logic                                        read_pop_i,
+    output logic                                        ordered_valid_o,
+    output flit_t                                       ordered_flit_o,
+    input  logic                                        ordered_pop_i
 );
 
   typedef logic [TagBits-1:0] tag_t;
@@ -148,7 +152,9 @@ module lny_ni_req
 
   assign ar_go = ar_valid_q && read_alloc_ready_i && (ar_resp != RESP_OKAY || !read_full);
 
-  assign aw_atomic = (aw_q.user == ATOMIC_FETCH_ADD) || (aw_q.user == ATOMIC_CAS);
+  // Any AWUSER but ATOMIC_NONE is answered as an atomic, the reserved
+  // code 3 included, because the core will be waiting for an R beat.
+  assign aw_atomic = aw_q.user != ATOMIC_NONE;
 
   always_comb begin
     if (addr_outside(aw_q.addr[AddrBits-1-:HighAddrBits], aw_dst, mesh_max_i))
@@ -166,8 +172,38 @@ module lny_ni_req
   assign aw_go = aw_valid_q && write_alloc_ready_i && !aw_wait_full &&
       (!aw_atomic || (read_alloc_ready_i && !ar_valid_q));
 
-  assign ar_ready_o = active_i && (!ar_valid_q || ar_go) && !(aw_valid_q && aw_atomic && !aw_go);
-  assign aw_ready_o = active_i && (!aw_valid_q || aw_go);
+  // Tag claims. A request in the AR or AW stage counts as holding its
+  // tags, so a handshake happens only while a tag is left for it.
+  typedef logic [ReadCountBits+1:0] read_claims_t;
+  typedef logic [WriteCountBits:0] write_claims_t;
+
+  localparam read_claims_t ReadLimit = read_claims_t'(ReadTags);
+  localparam read_claims_t ReadLimitTwo = read_claims_t'(ReadTags - 1);
+  localparam write_claims_t WriteLimit = write_claims_t'(WriteTags);
+
+  logic          ar_fire;
+  logic          aw_offer_atomic;
+  read_claims_t  read_claims;
+  write_claims_t write_claims;
+  logic          read_tag_left;
+  logic          read_tags_left_two;
+  logic          write_tag_left;
+
+  assign read_claims = read_claims_t'(read_in_use_i) + read_claims_t'(ar_valid_q) +
+      read_claims_t'(aw_valid_q && aw_atomic);
+  assign write_claims = write_claims_t'(write_in_use_i) + write_claims_t'(aw_valid_q);
+  assign read_tag_left = read_claims < ReadLimit;
+  assign read_tags_left_two = read_claims < ReadLimitTwo;
+  assign write_tag_left = write_claims < WriteLimit;
+
+  assign ar_ready_o = active_i && (!ar_valid_q || ar_go) && read_tag_left &&
+      !(aw_valid_q && aw_atomic && !aw_go);
+  assign ar_fire = ar_valid_i && ar_ready_o;
+
+  // An atomic offered with an AR in the same cycle comes after it
+  assign aw_offer_atomic = aw_valid_i && (aw_i.user != ATOMIC_NONE);
+  assign aw_ready_o = active_i && (!aw_valid_q || aw_go) && write_tag_left &&
+      (!aw_offer_atomic || (ar_fire ? read_tags_left_two : read_tag_left));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -179,10 +215,14 @@ module lny_ni_req
       if (ar_ready_o) begin
         ar_valid_q <= ar_valid_i;
         if (ar_valid_i) ar_q <= ar_i;
+      end else if (ar_go) begin
+        ar_valid_q <= 1'b0;
       end
       if (aw_ready_o) begin
         aw_valid_q <= aw_valid_i;
         if (aw_valid_i) aw_q <= aw_i;
+      end else if (aw_go) begin
+        aw_valid_q <= 1'b0;
       end
     end
   end

@@ -41,8 +41,6 @@ module lny_ni_rx
   typedef logic [TagBits-1:0] tag_t;
   typedef logic [GenBits-1:0] gen_t;
   typedef logic [LenBits-1:0] beat_t;
-  localparam int VcBitsLocal = (RspVcs > 1) ? $clog2(RspVcs) : 1;
-  typedef logic [VcBitsLocal-1:0] vc_index_t;
 
   typedef struct packed {
     logic      open;
@@ -58,9 +56,9 @@ module lny_ni_rx
   endfunction
 
   // Select and pop one VC per cycle
-  logic      [RspVcs-1:0] grant;
-  logic                   granted;
-  vc_index_t              grant_index;
+  logic  [RspVcs-1:0] grant;
+  logic               granted;
+  flit_t              grant_flit;
 
   lny_rr_arb #(
       .Count(RspVcs)
@@ -75,9 +73,9 @@ module lny_ni_rx
   );
 
   always_comb begin
-    grant_index = '0;
+    grant_flit = '0;
     for (int vc = 0; vc < RspVcs; vc++) begin
-      if (grant[vc]) grant_index |= vc_index_t'(vc);
+      if (grant[vc]) grant_flit |= flit_i[vc];
     end
   end
 
@@ -89,24 +87,20 @@ module lny_ni_rx
     data_t data;
   } stage_flit_t;
 
-  logic        stage_valid_q;
-  stage_flit_t stage_flit_q;
-  vc_index_t   stage_vc_q;
+  logic                     stage_valid_q;
+  stage_flit_t              stage_flit_q;
+  logic        [RspVcs-1:0] stage_grant_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_valid_q <= 1'b0;
       stage_flit_q  <= '0;
-      stage_vc_q    <= '0;
+      stage_grant_q <= '0;
     end else begin
       stage_valid_q <= granted;
       if (granted) begin
-        stage_flit_q <= '{
-            head: flit_i[grant_index].head,
-            tail: flit_i[grant_index].tail,
-            data: flit_i[grant_index].data
-        };
-        stage_vc_q <= grant_index;
+        stage_flit_q  <= '{head: grant_flit.head, tail: grant_flit.tail, data: grant_flit.data};
+        stage_grant_q <= grant;
       end
     end
   end
@@ -123,8 +117,13 @@ module lny_ni_rx
   logic                   head_match;
   logic                   beat_match;
 
-  assign state = state_q[stage_vc_q];
-  assign head  = unpack_head(stage_flit_q.data);
+  always_comb begin
+    state = '0;
+    for (int vc = 0; vc < RspVcs; vc++) begin
+      if (stage_grant_q[vc]) state |= state_q[vc];
+    end
+  end
+  assign head = unpack_head(stage_flit_q.data);
 
   always_comb begin
     case (head.base.kind)
@@ -204,8 +203,10 @@ module lny_ni_rx
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= '0;
-    end else if (stage_valid_q) begin
-      state_q[stage_vc_q] <= state_next;
+    end else begin
+      for (int vc = 0; vc < RspVcs; vc++) begin
+        if (stage_valid_q && stage_grant_q[vc]) state_q[vc] <= state_next;
+      end
     end
   end
 

@@ -81,6 +81,27 @@ module lny_ni_tags
   logic [CountBits-1:0] fresh_q;
   logic [CountBits-1:0] in_use_q;
 
+  localparam int PickGroup = 8;
+  localparam int PickGroups = Tags / PickGroup;
+
+  // Lowest set bit in two levels of eight, which is much shallower than
+  // one carry chain across all the tags
+  function automatic logic [Tags-1:0] lowest_set(logic [Tags-1:0] bits);
+    logic [PickGroups-1:0] group_any;
+    logic [PickGroups-1:0] group_first;
+    logic [PickGroup-1:0] member;
+    logic [Tags-1:0] pick;
+    for (int group = 0; group < PickGroups; group++) begin
+      group_any[group] = |bits[group*PickGroup+:PickGroup];
+    end
+    group_first = group_any & (~group_any + 1'b1);
+    for (int group = 0; group < PickGroups; group++) begin
+      member = bits[group*PickGroup+:PickGroup];
+      pick[group*PickGroup+:PickGroup] = group_first[group] ? (member & (~member + 1'b1)) : '0;
+    end
+    return pick;
+  endfunction
+
   function automatic tag_t encode(logic [Tags-1:0] onehot);
     tag_t index;
     index = '0;
@@ -102,7 +123,7 @@ module lny_ni_tags
   logic [$clog2(Tags+1)-1:0] free_count;
 
   assign freeable  = busy_q & ~live_q & ~hold_i;
-  assign free_pick = freeable & (~freeable + 1'b1);
+  assign free_pick = lowest_set(freeable);
   assign free_push = |freeable;
   assign free_tag  = encode(free_pick);
 
@@ -262,7 +283,7 @@ module lny_ni_tags
       fresh_q  <= '0;
       in_use_q <= '0;
     end else begin
-      if (free_push) busy_q[free_tag] <= 1'b0;
+      busy_q <= busy_q & ~free_pick;
 
       if (take_i) begin
         live_q[stream_tag_o] <= 1'b0;
@@ -324,6 +345,10 @@ module lny_ni_tags
   assign in_use_o  = in_use_q;
 
   // Assertions
+  if (Tags % PickGroup != 0) begin : g_tags_check
+    $error("lny_ni_tags: Tags must be a multiple of eight");
+  end
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> alloc_ready_o)
   else $error("lny_ni_tags: allocation without a free tag");
 
