@@ -72,7 +72,8 @@ against that model, never against another design output.
        sync, a fault, a training or a reset was in progress.
    * - late mark
      - a scheduled flit carries ``tail`` when it arrived late, and only
-       then (unless it was sent marked)
+       then (unless it was sent marked). A flit presented before the latest
+       retrain is judged against the L in force before that retrain.
    * - packets
      - heads, bodies and tails per best-effort VC form packets at the
        receiver. A flit with head and tail inside an open packet is a
@@ -107,9 +108,17 @@ against that model, never against another design output.
        ``tx_ready_o`` after it, no sync ready on a link that is not up,
        valid VC numbers. ``rx_valid_o`` and ``rx_flit_o`` repeat the early
        outputs of the cycle before.
+   * - keep retrain
+     - after a RETRAIN event on an up link, ``tx_ready_o`` is low from the
+       second cycle on for at least 104 cycles (64 pattern messages, eight
+       cycles of DONE and 32 idle words), unless the link goes down
    * - events
      - every event names the port with zero VC and head. Tests on clean
        wires fail on any CRC_ERROR or REWIND event.
+   * - counters
+     - at the end of every run, CRC_ERRORS, REWINDS and RETRAINS of each
+       side read at least the events that side raised since its own last
+       reset. On clean wires CRC_ERRORS and REWINDS read zero.
    * - watchdog
      - a run fails after its cycle limit (400,000 by default)
 
@@ -119,8 +128,8 @@ Tests
 Each line of ``dv/tb/link/runs`` runs one test (``+test=``) at one build,
 seed and latency (``+latency=``). A latency other than the reset value 8 is
 written to LATENCY on both sides after the first training, followed by
-CONTROL.retrain on A. The numbers in the status column refer to the known
-failures below.
+CONTROL.retrain on A. The status column gives the result of the last
+``make test TEST=link``, in which all 47 runs of both builds passed.
 
 .. list-table::
    :header-rows: 1
@@ -134,24 +143,23 @@ failures below.
      - traffic on every VC with bursts of bit errors, syncs, receiver
        stalls, full-rate bursts and slow drains
      - delivery, latency, credits
-     - fails at L = 4, 10 and 16 on 2 only
+     - passes (L = 4, 10, 16 large, L = 4, 16 small)
    * - ``sweep``
      - 64 phase steps of B against A (``+steps=`` to thin), a fresh
        training and traffic at each, training results at each
      - DR-5, exact latency at every phase step
-     - passes at L = 8 (32 steps). Fails at L = 4 and 16 on 1 and 2, with
-       every flit on time.
+     - passes (L = 4 and 16 in both builds, L = 8 large with 32 steps)
    * - ``offset``
      - eight phase and flight cases, flights 0.3 to 2.2 cycles and skews
        up to 0.06 cycle, including 0.8 cycle with B 0.6 late against 0.3
        with B 0.1 late
      - R2-4
-     - passes at L = 8. Fails at L = 10 and 16 on 1 and 2.
+     - passes (L = 8, 16 large, L = 10 small)
    * - ``drift``
      - B drifts a whole cycle at 6 ps per cycle until both sides retrain,
        four times each way, under load. No link-down and no reload.
      - R2-1
-     - passes at L = 8 in both builds. Fails at L = 4 on 1.
+     - passes (L = 4, 8 large, L = 8 small)
    * - ``link_down``
      - kill B to A under load with a slow drain, so credits sit in
        replay. LINK_DOWN on both sides, mask set, link stays down on dead
@@ -160,7 +168,7 @@ failures below.
        ``+mode=retry`` sets RETRY_LIMIT to 2 and corrupts 90 % of B to A
        words, so the link goes down on rewinds.
      - DR-9, retry count
-     - fails on 4
+     - passes (both modes, both builds)
    * - ``tail``
      - A sends only VC 0 packets and the A to B wires die on the fourth
        tail, after the head and bodies went through. B must close the
@@ -170,37 +178,42 @@ failures below.
    * - ``spares``
      - ``+dead=1`` and ``+dead=2`` stick that many wires in every group
        of both directions before training, then compare REMAP. With one,
-       a second wire dies in one group under traffic and the link must
-       come back through a full retrain. ``+dead=3`` puts three in one
+       a second wire into B dies in one group under traffic. Software polls
+       B's CRC_ERRORS for up to 1,000 cycles and then writes
+       CONTROL.retrain on B. The keep retrain must map the wire onto the
+       spare (REMAP) with no link-down, no reload, no loss and no
+       duplicate. A link-down before the write is accepted only with a
+       LINK_DOWN event, and REMAP is then checked after the full retrain.
+       ``+dead=3`` puts three in one
        group: TRAIN_FAIL, reason 1 in STATUS, link stays down.
        ``+group= +position= +value=`` sticks one chosen wire into B.
      - spare remap
-     - three dead passes. One dead fails on 4, two dead fails on 5 when a
-       chosen wire carries message bit 18 (large seed). Wire 18 of group 0
-       stuck at 0 fails on 5, stuck at 1 passes.
+     - passes (one, two and three dead in both builds, wire 18 of group 0
+       stuck at 0 and at 1). With one dead, both runs took the keep
+       retrain path: B counted 47 (large) and 31 (small) CRC errors
+       before the write, and the link stayed up.
    * - ``pad``
      - 16 pad changes under traffic, most of them requested within six
        cycles of a received sync, alternating sides and directions
      - R2-3
-     - passes at L = 8. Fails at L = 4 and 16 on 1 and 3.
+     - passes (L = 4, 8 large, L = 16 small)
    * - ``reset``
      - four resets of one side at a random point in the cycle, for 2 to
        22 cycles, with a flit and a register read in the first cycle
        after each
      - reset rules
-     - fails on 4
+     - passes (L = 4, 8 large, L = 8 small)
    * - ``throughput``
      - one VC streams at full rate for 3,000 cycles, with the credit
        return of a router (two cycles of stay, two cycles to reuse a
        credit). ``+mode=reserved`` first fills the shared pool on another
        VC.
      - DR-13
-     - rates equal the specification (below). The runs fail on 1, since
-       they use L = 4 and 16.
+     - passes, with the rates of the specification (below)
    * - ``backpressure``
      - full-rate sources, long receiver stalls and frequent syncs
      - flow control
-     - passes at L = 8. Fails at L = 12 on 1 and 3.
+     - passes (L = 12 large, L = 8 small)
 
 Measured single-VC throughput in both builds, with the rate
 min(1, C / (L + 7)) from the specification in parentheses. The figures
@@ -226,25 +239,7 @@ specification's L + 7 when a credit crosses the link in three cycles.
 Known failures
 --------------
 
-These runs fail against the specification and stay in the suite.
-
-#. After CONTROL.retrain on A with both sides up and clean wires, B
-   raises four CRC_ERROR events and one REWIND event, and B's TX replays.
-#. After that retrain, ROUND_TRIP.P still reads the pad of the first
-   training (5 with L = 8) although flits follow the new L.
-#. After that retrain, one sync taken by B is never presented at A, on
-   clean wires. Later syncs arrive.
-#. After a link-down and retrain, scheduled-VC flits presented while the
-   link is up are discarded, with their credit returned on ``credit_o``.
-   The testbench treats every scheduled flit as a one-flit packet, so the
-   discard-to-tail rule does not apply to that VC.
-#. Training misses a wire stuck at one value when it carries bit 18 of
-   the training message (wires 18 and 50 of a data group, 18 of the
-   sideband group). Wire 18 of group 0 stuck at 0 is missed and stuck at
-   1 is found. Bit 18 is bit 0 of the running count in PATTERN, which
-   likely toggles in step with the polarity inversion, so the wire reads
-   the same value in every message. REMAP shows no bad wire, CRC errors
-   follow and the link goes down.
+No run is marked ``known`` at present.
 
 Not covered
 -----------
@@ -255,10 +250,21 @@ Not covered
 * Latency is exempt from the exact rule while a fault, sync, training or
   reset is in progress and for 100 cycles after it, which hides a late
   flit there. Early flits are caught everywhere.
+* In the spares runs the stuck wires count as a fault for the whole run,
+  so there the latency check catches only early flits.
 * A pad request that would take P out of 0 to 14 is never made, and
   neither is a second request while one is held.
 * RETRY_LIMIT is set only to 2. The counters are checked only against
-  the events seen, and only in runs without a reset.
+  the events seen, as a lower bound, because events hidden behind a
+  higher-priority one are counted but not shown. Clearing a counter by a
+  write is never exercised.
+* The keep retrain check holds ``tx_ready_o`` low only for the shortest
+  training the steps allow (104 cycles). Whether it rises exactly one
+  cycle after the link resumes is not checked, since the resume point is
+  not visible at the ports.
+* After a wire dies on a running link, whether CRC_ERRORS grows depends
+  on the wire and the traffic, so the spares test logs it and requests
+  the retrain either way.
 * ``present_i`` is always high, and CONTROL.enable is never cleared.
 * The phase sweep starts a fresh training at each step. Phases between
   trainings are reached only by the drift test.

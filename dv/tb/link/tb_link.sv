@@ -27,6 +27,9 @@ module tb_link;
   localparam int StatusMask     = 3;
   localparam int LatencyReset   = 8;
 
+  // Shortest keep retrain: 64 pattern messages, 8 cycles of DONE and 32 idle words
+  localparam int KeepRetrainCycles = 104;
+
   localparam port_e PortOf[2] = '{PORT_E, PORT_W};
 
   // Clocks, resets and wires
@@ -151,6 +154,7 @@ module tb_link;
   int     latency;
   longint cycle_limit;
   int     event_count [2][16];
+  int     event_since_reset [2][16];
   bit     was_up      [2];
   int     settled     [2];
   bit     training_open;
@@ -164,6 +168,8 @@ module tb_link;
   bit     prev_early_valid [2];
   flit_t  prev_early_flit  [2];
   bit     up_fell_once     [2];
+  longint keep_ready_from  [2];
+  longint keep_ready_until [2];
 
   // Clock generators
   for (genvar s = 0; s < 2; s++) begin : g_clock
@@ -286,6 +292,9 @@ module tb_link;
       end
     end else begin
       prev_early_valid[s] = 1'b0;
+      foreach (event_since_reset[s][reason]) event_since_reset[s][reason] = 0;
+      keep_ready_from[s]  = 0;
+      keep_ready_until[s] = 0;
     end
     source[s].tick(edge_time);
     sink[s].tick(edge_time);
@@ -318,6 +327,7 @@ module tb_link;
       int reason;
       reason = int'(port.link_event.reason);
       event_count[s][reason]++;
+      event_since_reset[s][reason]++;
       if (port.link_event.port != PortOf[s] || port.link_event.vc != '0 || port.link_event.head != '0) begin
         board.fail($sformatf("side %0d: event fields port %0d vc %0d head %0h", s,
                              port.link_event.port, port.link_event.vc, port.link_event.head));
@@ -327,6 +337,10 @@ module tb_link;
         EVENT_TRAIN_FAIL: board.saw("TRAIN_FAIL event");
         EVENT_RETRAIN: begin
           board.saw("RETRAIN event");
+          if (up) begin
+            keep_ready_from[s]  = rises[s] + 2;
+            keep_ready_until[s] = rises[s] + KeepRetrainCycles;
+          end
           clock.mark_training(s);
           direction[1-s].retrained(edge_time);
           open_training(edge_time);
@@ -340,6 +354,15 @@ module tb_link;
         end
         default: board.fail($sformatf("side %0d: event reason %0d is not a link event", s, reason));
       endcase
+    end
+
+    // A keep retrain holds tx_ready_o low from two cycles after its event
+    if (!up) begin
+      keep_ready_until[s] = 0;
+    end else if (rises[s] >= keep_ready_from[s] && rises[s] <= keep_ready_until[s] && port.tx_ready) begin
+      board.fail($sformatf("side %0d: tx_ready_o high %0d cycles after a keep RETRAIN event", s,
+                           rises[s] - keep_ready_from[s] + 2));
+      keep_ready_until[s] = 0;
     end
 
     // Received syncs
@@ -668,6 +691,8 @@ module tb_link;
       sync_tx_msg[s]   = '0;
       pad_adjust[s]    = 2'b00;
       was_up[s]        = 1'b0;
+      keep_ready_from[s]  = 0;
+      keep_ready_until[s] = 0;
     end
     source[0] = new(0, port_a, direction[0], board);
     source[1] = new(1, port_b, direction[1], board);

@@ -384,12 +384,14 @@ class tb_link_reference;
                            name, record.index, x, latency, clock.describe()));
     end
 
-    // A scheduled flit carries tail exactly when it waited in the link
+    // A scheduled flit carries tail exactly when it waited in the link. A flit
+    // presented before the latest retrain is judged against the L it was sent under.
+    if (record.presented < old_until) x = lateness(record.presented, when, old_latency);
     was_late = x >= 1.0 + tolerance();
     if (flit.vc == VcSched && !record.flit.tail) begin
       if (was_late && !flit.tail) begin
-        board.fail($sformatf("%s: scheduled flit %0d arrived %0.3f cycles late without the late mark",
-                             name, record.index, x));
+        board.fail($sformatf("%s: scheduled flit %0d arrived %0.3f cycles late against L = %0d without the late mark",
+                             name, record.index, x, record.presented < old_until ? old_latency : latency));
       end
       if (x < 1.0 - tolerance() && flit.tail) begin
         board.fail($sformatf("%s: scheduled flit %0d on time but marked late", name, record.index));

@@ -366,13 +366,49 @@
     set_traffic(70, 75);
     cycles(1000);
 
-    // One more wire dies on the running link, which retrains onto the spare
+    // One more wire dies on the running link. The map changes only at a
+    // training, so software watches CRC_ERRORS and asks for a keep retrain.
     if (dead == 1) begin
+      logic [31:0] errors_before;
+      logic [31:0] errors_now;
+      int          downs_before[2];
+      bit          went_down;
       group = $urandom_range(WireGroups - 1);
+      for (int s = 0; s < 2; s++) begin
+        downs_before[s] = event_count[s][EVENT_LINK_DOWN];
+        up_fell_once[s] = 1'b0;
+      end
+      reg_read(1, RegCrcErrors, errors_before);
       wire_into[1].stick_in_group(group, 1);
-      $display("tb_link: a second wire of group %0d died on the running link", group);
-      wait_down(2000);
-      wait_both_up(8000, "after a wire died");
+      $display("tb_link: a second wire of group %0d into B died on the running link at %0t", group, $time);
+      errors_now = errors_before;
+      for (int poll = 0; poll < 20 && errors_now == errors_before; poll++) begin
+        cycles(50);
+        reg_read(1, RegCrcErrors, errors_now);
+      end
+      $display("tb_link: B's CRC_ERRORS went from %0d to %0d, link %0s", errors_before, errors_now,
+               port_a.link_up && port_b.link_up ? "up" : "down");
+
+      // A link-down is allowed only through its own rules, and then the full retrain remaps
+      went_down = up_fell_once[0] || up_fell_once[1];
+      for (int s = 0; s < 2; s++) begin
+        if (up_fell_once[s] && event_count[s][EVENT_LINK_DOWN] == downs_before[s]) begin
+          board.fail($sformatf("side %0d: link_up_o fell without a LINK_DOWN event after a wire died", s));
+        end
+      end
+      if (went_down) begin
+        $display("tb_link: the link went down on the dead wire before software asked for a retrain");
+        wait_both_up(8000, "after a wire died");
+        wait_settled(4000, "after a wire died");
+      end else begin
+        int reloads_before;
+        reloads_before = board.seen("credit reload");
+        reg_write(1, RegControl, (32'(1) << ControlEnable) | (32'(1) << ControlRetrain));
+        wait_settled(8000, "keep retrain onto the spare");
+        if (up_fell_once[0] || up_fell_once[1]) board.fail("link_up_o fell during the keep retrain onto the spare");
+        if (board.seen("credit reload") != reloads_before) board.fail("credits reloaded after a keep retrain");
+        board.saw("keep retrain onto a spare");
+      end
       check_remap("after a wire died");
       cycles(1000);
     end
@@ -582,7 +618,7 @@
     end
   endtask
 
-  // The link's counters count every event, including those another event hid
+  // The link's counters count every event since its own reset, including those another event hid
   task automatic check_counters();
     int offsets[3] = '{RegCrcErrors, RegRewinds, RegRetrains};
     int reasons[3] = '{EVENT_CRC_ERROR, EVENT_REWIND, EVENT_RETRAIN};
@@ -590,13 +626,16 @@
       for (int i = 0; i < 3; i++) begin
         logic [31:0] value;
         reg_read(s, offsets[i], value);
-        if (value < 32'(event_count[s][reasons[i]])) begin
-          board.fail($sformatf("side %0d: counter word %0h reads %0d, below the %0d events seen", s, offsets[i], value,
-                               event_count[s][reasons[i]]));
+        if (value < 32'(event_since_reset[s][reasons[i]])) begin
+          board.fail($sformatf("side %0d: counter word %0h reads %0d, below the %0d events seen since reset", s,
+                               offsets[i], value, event_since_reset[s][reasons[i]]));
         end
-        if (expect_clean && i == 0 && value != 0) board.fail($sformatf("side %0d: CRC_ERRORS %0d on clean wires", s, value));
+        if (expect_clean && i < 2 && value != 0) begin
+          board.fail($sformatf("side %0d: %s %0d on clean wires", s, i == 0 ? "CRC_ERRORS" : "REWINDS", value));
+        end
       end
     end
+    board.saw("counters checked");
   endtask
 
   task automatic run_test();
@@ -615,5 +654,6 @@
       "backpressure": test_backpressure();
       default: board.fail($sformatf("unknown test %s", test_name));
     endcase
-    if (test_name != "reset" && rst_n[0] && rst_n[1]) check_counters();
+    if (rst_n[0] && rst_n[1]) check_counters();
+    board.need("counters checked");
   endtask
