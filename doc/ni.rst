@@ -260,6 +260,13 @@ value back otherwise. The old value is returned in either case, so
 software compares it with its compare value to see whether the swap
 took place.
 
+The write always covers all eight bytes of the word, even when
+compare-swap writes the old value back. Each new byte depends on the
+whole old word, through the carry of fetch-add or the comparison of
+compare-swap. When part of the old word is unknown, for example after a
+write cut by reset or a write that completed with SLVERR, the whole word
+is unknown after the atomic.
+
 The old value returns as one R beat with RID equal to AWID, RDATA[63:0]
 holding the old value, the other RDATA bits zero, and RLAST set. The
 atomic also completes with one B with BID equal to AWID. Both carry the
@@ -305,6 +312,15 @@ response closed by a poisoned tail (head and tail both set on a flit
 inside an open packet). A read answered this way returns all its
 beats with SLVERR and RDATA zero, including beats that arrived before
 the poisoned tail.
+
+A write or atomic that completes with SLVERR may have been performed
+at its destination in whole, in part or not at all. A request lost in
+the network is never performed, while a timed-out one can still be
+performed after its SLVERR. The NI does not hold later requests of the
+same ID back until such an error is known. An atomic issued behind a
+failed write of its ID therefore works on whatever the word holds when
+the atomic is performed, and the write's SLVERR can arrive after the
+atomic's R beat.
 
 Epoch hold
 ~~~~~~~~~~

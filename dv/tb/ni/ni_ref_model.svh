@@ -142,6 +142,11 @@ class ni_ref_model;
     if (txn.op == ATOMIC_CAS) new_value = (old_value == txn.compare) ? txn.operand : old_value;
     else new_value = old_value + txn.operand;
     if (known) write_word(word_address, new_value, txn.serial);
+    else
+      for (int i = 0; i < 8; i++) begin
+        unknown[word_address+axi_addr_t'(i)] = 1'b1;
+        writer[word_address+axi_addr_t'(i)]  = txn.serial;
+      end
     value = '0;
     mask = '1;
     value[63:0] = old_value;

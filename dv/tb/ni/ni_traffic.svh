@@ -47,7 +47,10 @@ class ni_traffic;
       if (other.complete || model.local_error(other) != RESP_OKAY) continue;
       if (last_byte(other) < low || first_byte(other) > high) continue;
       if (txn.kind == TXN_READ && other.kind == TXN_READ) continue;
-      if (txn.kind != TXN_READ && other.kind != TXN_READ && txn.id == other.id) continue;
+      // An atomic's old value is fixed at push time, so it must not depend
+      // on an earlier write that may still fail
+      if (txn.kind != TXN_READ && other.kind != TXN_READ && txn.id == other.id &&
+          !(allow_slverr && txn.kind == TXN_ATOMIC)) continue;
       return 1'b1;
     end
     return 1'b0;
