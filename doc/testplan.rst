@@ -1,0 +1,340 @@
+Test plan
+=========
+
+Linyi-NoC is verified at two levels. The hardest units (the link with its
+clock crossing, the network interface and the configuration unit) have
+testbenches of their own, and the whole block is verified end to end in
+a mesh of real routers, links and network interfaces. Both levels check
+against one transaction-level reference model written from the
+specification, and expected values never come from the design.
+
+Every test is self-checking. It starts from random initial state with
+assertions on, uses a fixed seed, has a cycle watchdog and prints
+``TEST PASSED`` as its last line only when every check passed. ``make
+test`` runs every line of every testbench's ``runs`` file.
+
+Mesh testbench
+--------------
+
+``dv/tb/mesh`` instantiates ``lny_mesh`` with the parameters ``ROWS`` and
+``COLS``. Every tile gets its own clock with a random phase, an AXI4
+manager standing in for its core, an SRAM model behind its manager port
+and an APB4 driver. Wire models sit on the link nets between the routers.
+
+Clocks and phase codes
+~~~~~~~~~~~~~~~~~~~~~~
+
+All tiles run at 384 MHz (a 2,604 ps period in simulation). The phase of
+tile t is drawn from the seed, uniformly over one period. The PHY code of
+the inbound link on port p is computed as in the link specification,
+floor(64 x d / T), where d is the delay from a local rising edge to the
+next rising edge of the neighbour's forwarded clock, including the wire
+flight.
+
+``lny_mesh`` joins the forwarded clock straight to the neighbour, which
+would make every flight zero. We model a flight instead: each inbound
+link gets a flight drawn from the seed between 60 ps and 300 ps, and the
+testbench forces the inbound clock net (``u_mesh.rx_clk[tile][port]``)
+to a copy of the neighbour's clock delayed by that flight. The data
+wires are not delayed. They hold for a whole cycle around the crossing
+write, which falls half a cycle plus the flight after the sender's edge,
+so only the clock's delay matters. The upper bound keeps the write
+before 5/8 of a cycle, where the bit-flip model releases its wire.
+``+flight=N`` gives every link a flight of N ps, and ``+flight=0`` turns
+the model off.
+
+With a flight of zero, training measures a flight of -1/128 cycle at
+most phases, because both phase codes are rounded down, and the link
+refuses a negative flight. Until the link tolerates that rounding, the
+zero-flight run is kept as a known failure.
+
+Bring-up
+~~~~~~~~
+
+Each live tile is brought up over APB as software would do it:
+
+#. Leave reset. Dead tiles stay in reset for the whole run, so their
+   neighbours see the link down.
+#. Poll STATUS of every link that leads to a live neighbour over a live
+   link until it is up and not training (40,000 cycles at most).
+#. If the run asks for a latency other than the reset value, write
+   LATENCY and a retrain to every live link and poll again.
+#. Write DEAD_MASK with every port that leads off the mesh, to a dead
+   tile or over a dead link, and both turn masks.
+#. Write the routing tables into bank 0. After reset no bank is live, and
+   packets use bank 0 until the first commit, which this version cannot
+   make.
+#. Write TIMEOUT.
+#. Read PORT_STATUS and check that the effective dead mask equals the
+   map's and that no bank is live.
+
+Traffic starts when every live tile has finished.
+
+Routing tables
+~~~~~~~~~~~~~~
+
+The reference model builds the tables from the fault map. A fault-free
+mesh keeps XY as its escape route and the reset turn mask 0x0A0A, so its
+tables hold only the adaptive port sets (four quadrant rectangles per
+table). With faults, the escape route is up*/down* over a breadth-first
+order of the live tiles from a root. A tile that can reach the
+destination with down hops only takes such a path, and any other tile
+goes up to the neighbour with the shortest escape route, so no escape
+route ever turns from a down hop to an up hop. The turn mask of each
+router forbids exactly those turns. The port set of a destination holds
+every live port whose neighbour has a shorter escape route, which makes
+every hop, adaptive or not, shorten the escape route, so packets cannot
+loop. The entries that differ from XY are then covered greedily with
+rectangles, where dead tiles and cells already taken by an earlier entry
+may be covered freely. Every live tile is tried as the root and the one
+with the fewest rectangles in the fullest table wins. If no root fits the
+build's table size, the port sets are cut to the primary port alone.
+
+Before any traffic the model checks its own tables the way the switch
+uses them. For every live source and destination it walks every path the
+switch may choose (each port of a masked set, and the escape fall-back)
+with the guard's rules, and fails on a dead or empty output, a U-turn, a
+refused escape turn, a loop, or delivery at the wrong tile. It then
+checks that the escape channel dependency graph has no cycle.
+
+For the 8x8 map ``dead3_link2`` the small build (eight rectangles per
+table) fits with adaptive sets, at eight rectangles in the fullest
+table.
+
+Fault maps
+~~~~~~~~~~
+
+Fault maps are text files in ``tests/maps``. Each line holds one item,
+and ``#`` starts a comment.
+
+.. list-table::
+   :header-rows: 1
+
+   * - line
+     - meaning
+   * - ``mesh 8x8``
+     - optional, the map is for this mesh (rows x columns). A map used on
+       another mesh fails the run.
+   * - ``tile X Y``
+     - the tile at column X, row Y is dead. It is held in reset and gets
+       no traffic.
+   * - ``link X Y DIR``
+     - the link from tile (X, Y) towards DIR (``N``, ``E``, ``S`` or
+       ``W``) is dead in both directions. The testbench forces its wires
+       to zero from time zero.
+
+For example, ``dead3_link2.map`` kills tiles (2, 2), (5, 3) and (3, 6)
+and the links (1, 5)-(2, 5) and (6, 1)-(6, 2) of an 8x8 mesh.
+
+Traffic and checks
+~~~~~~~~~~~~~~~~~~
+
+Each core issues a fixed number of transactions at a given load (the
+chance of a new transaction in each cycle) with up to 24 outstanding,
+using IDs 0 to 3. Destinations are uniform over the live tiles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - kind
+     - share
+     - expected result
+   * - read of a region nobody writes
+     - 30 %
+     - the SRAM's initial contents
+   * - read of the core's own region at the destination
+     - 20 %
+     - the reference memory, only on beats with no write or atomic open
+   * - write to the core's own region, random strobes in one of five
+     - 36 %
+     - memory updated in AW order; writes overlapping an open write must
+       use its ID
+   * - fetch-add or compare-swap on the core's own region
+     - 7 %
+     - old value from the reference memory, result as specified
+   * - fetch-add on one of four counters per tile shared by all cores
+     - 7 %
+     - no old value returned twice, final value the sum of all adds
+   * - requests the NI must refuse (upper address bits, a column beyond
+       the mesh, AxLEN above 15, FIXED burst, narrow size, atomic with
+       AWLEN above 0, AWUSER 3)
+     - 3 %
+     - DECERR or SLVERR as specified, zero data, AxLEN + 1 beats
+
+The scoreboard checks every R beat and B against the head of its ID's
+queue, in handshake order (an atomic takes its read place at its AW
+handshake, after an AR of the same cycle). It checks data, response,
+beat count and RLAST. Every request must be answered within twice the
+NI timeout plus 5,000 cycles, and at the end nothing may be open. The
+SRAM models are then compared with the reference memory, and every beat
+that no request wrote must still hold its initial value. The SRAM model
+also checks that the NI uses ID 0, full size, INCR bursts and tile
+offsets on its manager port.
+
+Wire models
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - model
+     - how
+   * - bit flip
+     - one wire of one word inverted, forced from 1/8 to 5/8 of a period
+       after the sender's edge, so the receiver's crossing write sees it
+   * - stuck wire
+     - one of three wire positions (data group 0, data group 1, sideband
+       group) forced to 0 or 1 from time zero
+   * - dead link
+     - all wires of both directions forced to zero, from time zero or
+       under traffic
+
+The wires are reached as ``u_mesh.link_wires[tile][port]``, the outbound
+wires of a tile's mesh port.
+
+Resets
+~~~~~~
+
+A core reset of one tile under traffic asserts that tile's ``rst_ni``
+for 40 cycles once half its transactions have been issued. Its own open
+transactions are forgotten, and writes they carried become unknown in
+the reference memory. Other transactions whose destination is the tile,
+or whose source-to-destination or return path may cross it, may end
+with SLVERR. Every other transaction must complete with OKAY and correct
+data. In the first cycle after the reset ends the tile's core presents
+an AR and its APB driver starts a read of TIMEOUT. The AR must not be
+taken in that cycle and must complete later, and the read must return
+the reset value 0x10000. The tile is then brought up again.
+
+The TAP is not built, so a TAP reset under traffic can only check that
+nothing else is disturbed. The forwarded-clock write side of each
+crossing takes the tile's core reset, so it has no reset of its own.
+
+Plusargs
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - plusarg
+     - meaning
+   * - ``+mesh=RxC``
+     - must match the compiled ``ROWS`` and ``COLS``, or the run fails
+   * - ``+seed=N``
+     - seed of the phases and the traffic
+   * - ``+faults=PATH``
+     - fault map
+   * - ``+test=NAME``
+     - one of the tests below (default ``random``)
+   * - ``+traffic=uniform``
+     - traffic pattern, only uniform so far
+   * - ``+load=0.9``
+     - chance of a new transaction per core and cycle
+   * - ``+txns=N``, ``+latency=N``, ``+timeout=N``, ``+adaptive=0``,
+       ``+flip_interval=N``, ``+outstanding=N``, ``+max_cycles=N``
+     - overrides of the test's settings
+   * - ``+flight=N``
+     - wire flight of every link in ps, below 326 (0 turns the model off)
+   * - ``+trace=N``
+     - print the AXI handshakes and the router ports of tile N
+
+Mesh tests
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 44 22 20
+
+   * - test
+     - what it checks
+     - rule or finding
+     - status
+   * - ``tables``
+     - routing tables for the map built and walked for every pair, no
+       traffic
+     - Routing, Guard (:doc:`router`)
+     - passes on all maps
+   * - ``smoke``
+     - 40 transactions per tile without refused requests
+     - end-to-end delivery
+     - see the runs table
+   * - ``random``
+     - the full mix above, with backpressure on every AXI channel
+     - Ordering (:doc:`ni`), Requests that meet (:doc:`interface`)
+     - see the runs table
+   * - ``ordering``
+     - as ``random`` with a single ID, so every read and write of a core
+       is ordered
+     - Ordering (:doc:`ni`), DR-4
+     - see the runs table
+   * - ``backpressure``
+     - SRAM latency up to 60 cycles and heavy stalls on both AXI ports
+     - Manager port (:doc:`ni`), DR-2
+     - see the runs table
+   * - ``flips``
+     - a bit flip about every 400 cycles on every live link, all hidden
+       by replay
+     - Acknowledgment and replay (:doc:`link`)
+     - see the runs table
+   * - ``stuck``
+     - a stuck wire on about 30 % of the live links, repaired at training
+     - Wires and remap (:doc:`link`)
+     - see the runs table
+   * - ``latency``
+     - L = 4 on every link after a retrain
+     - Latency (:doc:`link`), DR-5
+     - see the runs table
+   * - ``tile_reset``
+     - core reset of one tile under traffic and an access in the first
+       cycle after it
+     - Reset (:doc:`ni`, :doc:`link`, :doc:`cfg`)
+     - see the runs table
+   * - ``link_kill``
+     - a live link killed under traffic, every request still answered
+     - Link-down (:doc:`link`), R2-2, DR-9
+     - see the runs table
+   * - ``tap_reset``
+     - TRST_N pulsed under traffic, nothing else disturbed
+     - Clocks and resets
+     - see the runs table
+
+A fault map can be added to any test with ``+faults``.
+
+Cover points
+~~~~~~~~~~~~
+
+The covergroups of the mesh testbench are collected when it is built with
+``--coverage-user``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - bins
+   * - transaction kind x response
+     - the six kinds above against OKAY, SLVERR, DECERR
+   * - burst length
+     - 1, 2 to 8, 9 to 15, 16 beats, and AxLEN above 15
+   * - partial strobes
+     - some strobe bit clear, none clear
+   * - escape route length
+     - local, 1 to 2, 3 to 6, 7 to 14, 15 or more hops
+   * - detour
+     - escape route longer than the Manhattan distance, or not
+   * - events
+     - bit flip, stuck wire, link killed, tile reset, AXI and APB access
+       in the first cycle after reset, TAP reset, same-ID writes to one
+       tile in flight together
+
+Not covered yet
+~~~~~~~~~~~~~~~
+
+The time base, table commits, scheduled traffic, the TAP and the counters
+are not built, so their tests (DR-3, DR-6, DR-7, DR-10, DR-11, DR-15 and
+the commit and scheduled-latency targets) are not written. The mesh test
+does not measure latency, throughput or the saturation target, and does
+not yet force the adaptive-to-escape fall-back at a turning hop (DR-1)
+with a directed pattern. Phase drift is not modelled, and the wire
+flight is modelled on the forwarded clock only.
+After a tile reset, transactions that touch the tile may fail until the
+end of the run, which is weaker than needed once the tile is back.

@@ -1,0 +1,179 @@
+// APB4 driver of one tile and the bring-up that software runs on it
+
+module tb_mesh_apb
+  import lny_pkg::*;
+  import lny_ref_pkg::*;
+  import tb_mesh_pkg::*;
+#(
+    parameter int TILE = 0
+) (
+    input  logic     clk_i,
+    input  logic     rst_ni,
+    output apb_req_t req_o,
+    input  apb_rsp_t rsp_i
+);
+
+  localparam int ApbLimit = 64;
+  localparam int TrainLimit = 40000;
+
+  localparam reg_addr_t RegDeadMask = RegRouterBase + 14'h00A;
+  localparam reg_addr_t RegTurnReq = RegRouterBase + 14'h008;
+  localparam reg_addr_t RegTurnRsp = RegRouterBase + 14'h009;
+  localparam reg_addr_t RegPortStatus = RegRouterBase + 14'h00C;
+  localparam reg_addr_t RegReserve0 = RegRouterBase + 14'h000;
+  localparam reg_addr_t RegTimeout = RegNiBase + 14'h000;
+
+  function automatic reg_addr_t link_register(int port, int offset);
+    return RegLinkBase + reg_addr_t'(64 * port + offset);
+  endfunction
+
+  function automatic reg_addr_t table_register(int bank, int table_index, int entry, int word);
+    return RegTableBase + reg_addr_t'(((bank * 5 + table_index) * RectCount + entry) * 2 + word);
+  endfunction
+
+  int done_count;
+
+  initial req_o = '0;
+
+  task automatic access(input bit write, input reg_addr_t addr, input reg_data_t wdata,
+                        output reg_data_t rdata, output bit error);
+    int waited = 0;
+    req_o.psel <= 1'b1;
+    req_o.penable <= 1'b0;
+    req_o.pwrite <= write;
+    req_o.paddr <= {addr, 2'b00};
+    req_o.pwdata <= wdata;
+    req_o.pstrb <= 4'hF;
+    req_o.pprot <= 3'd0;
+    @(posedge clk_i);
+    req_o.penable <= 1'b1;
+    do begin
+      @(posedge clk_i);
+      waited++;
+    end while (!rsp_i.pready && waited < ApbLimit && rst_ni);
+    rdata = rsp_i.prdata;
+    error = rsp_i.pslverr || !rsp_i.pready;
+    if (!rsp_i.pready && rst_ni)
+      fail($sformatf("tile %0d APB: no PREADY within %0d cycles at %h", TILE, ApbLimit, addr));
+    req_o.psel <= 1'b0;
+    req_o.penable <= 1'b0;
+  endtask
+
+  task automatic write_register(input reg_addr_t addr, input reg_data_t data);
+    reg_data_t rdata;
+    bit        error;
+    @(posedge clk_i);
+    access(1'b1, addr, data, rdata, error);
+    if (error) fail($sformatf("tile %0d APB: write of %h to %h answered with an error", TILE,
+                              data, addr));
+  endtask
+
+  task automatic read_register(input reg_addr_t addr, output reg_data_t data);
+    bit error;
+    @(posedge clk_i);
+    access(1'b0, addr, '0, data, error);
+    if (error) fail($sformatf("tile %0d APB: read of %h answered with an error", TILE, addr));
+  endtask
+
+  // Every live link up and out of training
+  task automatic wait_links(string why);
+    for (int port = 0; port < 4; port++) begin
+      reg_data_t status;
+      int        polls = 0;
+      if (!map.link_alive(TILE, port)) continue;
+      do begin
+        repeat (16) @(posedge clk_i);
+        read_register(link_register(port, 3), status);
+        polls += 17;
+      end while (!(status[0] && !status[1]) && polls < TrainLimit);
+      if (!(status[0] && !status[1]))
+        fail($sformatf("tile %0d port %s: link not up %s, STATUS %h", TILE, port_name(port), why,
+                       status));
+    end
+  endtask
+
+  task automatic bring_up(string why);
+    reg_data_t status;
+
+    wait_links(why);
+
+    // Latency other than the reset value needs a retrain
+    if (link_latency != 8) begin
+      for (int port = 0; port < 4; port++) begin
+        if (!map.link_alive(TILE, port)) continue;
+        write_register(link_register(port, 1), reg_data_t'(link_latency));
+        write_register(link_register(port, 0), 32'h3);
+      end
+      repeat (64) @(posedge clk_i);
+      wait_links("after the latency change");
+    end
+
+    // Switch
+    write_register(RegDeadMask, reg_data_t'(map.dead_mask(TILE)));
+    write_register(RegTurnReq, reg_data_t'(route.turn_mask[TILE]));
+    write_register(RegTurnRsp, reg_data_t'(route.turn_mask[TILE]));
+
+    // Tables: the own table, then the neighbours' tables on their sides
+    for (int table_index = 0; table_index < 5; table_index++) begin
+      int owner = (table_index == 4) ? TILE : map.neighbour(TILE, table_index);
+      if (owner < 0 || !map.tile_alive(owner)) continue;
+      for (int entry = 0; entry < route.rect_count[owner]; entry++) begin
+        for (int word = 0; word < 2; word++) begin
+          reg_data_t rdata;
+          bit        error;
+          @(posedge clk_i);
+          access(1'b1, table_register(table_bank, table_index, entry, word),
+                 route.entry_word(owner, entry, word), rdata, error);
+          if (error)
+            fail($sformatf("tile %0d: table bank %0d refused entry %0d of table %0d", TILE,
+                           table_bank, entry, table_index));
+        end
+      end
+    end
+
+    // Network interface
+    write_register(RegTimeout, reg_data_t'(timeout_cycles));
+
+    // The effective dead mask must match the map once every live link is up
+    read_register(RegPortStatus, status);
+    if (status[3:0] != map.dead_mask(TILE))
+      fail($sformatf("tile %0d: PORT_STATUS dead mask %b, expected %b", TILE, status[3:0],
+                     map.dead_mask(TILE)));
+    if (status[5:4] != 2'b00)
+      fail($sformatf("tile %0d: PORT_STATUS bank_live %b before any commit, expected 00", TILE,
+                     status[5:4]));
+  endtask
+
+  // A read in the first cycle after reset
+  task automatic probe_after_reset();
+    reg_data_t rdata;
+    bit        error;
+    access(1'b0, RegTimeout, '0, rdata, error);
+    scoreboard.event_points.sample(5);
+    if (error || rdata != 32'h0001_0000)
+      fail($sformatf("tile %0d: TIMEOUT read in the first cycle after reset gave %h error %0d",
+                     TILE, rdata, error));
+  endtask
+
+  initial begin
+    wait (phase == PhaseTrain);
+    if (map.tile_alive(TILE)) begin
+      bring_up("after reset");
+      configured++;
+    end
+
+    // Tile reset under traffic
+    if (reset_tile == TILE) begin
+      forever begin
+        @(posedge clk_i);
+        if (probe_armed && probe_tile == TILE && !rst_ni) begin
+          probe_after_reset();
+          bring_up("after the tile reset");
+          tile_in_reset.delete(TILE);
+          break;
+        end
+      end
+    end
+  end
+
+endmodule
