@@ -8,6 +8,7 @@ FAULTS  ?=
 TRAFFIC ?=
 LOAD    ?=
 SCHED   ?=
+RUNS    ?=
 
 BUILDS := $(or $(BUILD),large small)
 NPROC  := $(shell nproc)
@@ -88,7 +89,8 @@ elab/%:
 test:
 	@python3 dv/scripts/run_tests --jobs $(NPROC) --macros "$(MACRO_MODELS)" \
 	  $(if $(BUILD),--build $(BUILD)) $(if $(TEST_SELECT),--test $(TEST_SELECT)) \
-	  $(if $(SEED),--seed $(SEED)) $(if $(PLUSARGS),--plusargs "$(PLUSARGS)")
+	  $(if $(SEED),--seed $(SEED)) $(if $(PLUSARGS),--plusargs "$(PLUSARGS)") \
+	  $(if $(RUNS),--runs runs.$(RUNS))
 
 # Zero-load router latency, from the switch testbench's latency test
 latency:
