@@ -338,3 +338,52 @@ with a directed pattern. Phase drift is not modelled, and the wire
 flight is modelled on the forwarded clock only.
 After a tile reset, transactions that touch the tile may fail until the
 end of the run, which is weaker than needed once the tile is back.
+
+Planned tests for parts not built
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These cases are fixed now so that the tests can be written with the parts
+they need.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - checks
+     - source
+   * - ``tap_trst_handshake``
+     - TRST_N asserted at each TCK offset after a CFGACC write's
+       Update-DR, with TCK stopped before the acknowledge is seen: the
+       write takes effect exactly once, and the TAP answers WAIT until the
+       acknowledge matches. An all-zero scan answers FAULT.
+     - R2-5, DR-10, :doc:`tap`
+   * - ``tap_apb_same_cycle``
+     - a TAP write and an APB write to one register in the same core
+       cycle: both are performed, APB first, and the register keeps the
+       TAP's value
+     - :doc:`tap`
+   * - ``commit_straddle``
+     - a commit at T while packets' heads and tails straddle it, with
+       tables whose primary paths differ, and same-ID writes to one
+       address on both sides of T: no loss, duplicate or misdelivery, and
+       memory holds the last write
+     - DR-6, R2-6, reconfiguration target
+   * - ``commit_rearm``
+     - an old-epoch packet held past the drain interval while its bank is
+       released, rewritten and re-armed: the packet is dropped or routed
+       with its own tables, never the new ones
+     - M-6
+   * - ``sched_exact``
+     - 10,000 scheduled flits on an 8x8 mesh with a bursty schedule at
+       L = 16 under full best-effort load: every hop takes exactly 2 + L
+       cycles and nothing is demoted
+     - DR-3, DR-7, scheduled-traffic target
+   * - ``time_sync``
+     - 8x8, several seeds, after sync and again after a retrain: the
+       largest difference between counters sampled at every tile clock
+       edge over a window is at most one
+     - DR-11, R2-4, time-base target
+   * - ``slot_wrap``
+     - a sync to a time just below the 64-bit wrap with slot length 100,
+       and a length change at the wrap: the slot index matches the model
+     - DR-15
