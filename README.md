@@ -48,11 +48,13 @@ The specification is in `doc/`, starting with `doc/interface.rst`.
 ## Usage
 
 ```
-make lint test elab            # what CI runs, both builds
+make lint test elab ci-mutants # what CI runs, both builds
 make lint test elab BUILD=large
 make test TEST=link BUILD=small
 make model                     # protocol models, outside CI
 make synth SYNTH_TOP=lny_router
+make latency                   # zero-load router latency
+make test TEST=mesh RUNS=long  # 4x4 and 8x8 mesh runs, outside CI
 ```
 
 `make test` prints one line per run and closes with `N passed, N failed`.
@@ -62,10 +64,18 @@ only in `tools/`, whose README says which tool runs each step.
 ## Status
 
 This version holds the links, the switch, the network interface and the
-APB side of the configuration unit, joined in `lny_router` and `lny_mesh`.
-The time base, the slot logic, the TAP and the counters are not built, so
-the scheduled traffic class, table commits, `make sim`, `make tap` and
-`make pnr` do not work yet.
+APB side of the configuration unit, joined in `lny_router` and
+`lny_mesh`. `make test` runs the unit testbenches of the library, the
+configuration unit, the switch, the link pair and the network interface
+on both builds, and the end-to-end mesh testbench on a 2x2 large mesh
+with AXI reads, writes and atomics at every tile, bit flips, stuck wires,
+a killed link and a tile reset. CI (`.ci/run`) runs `make lint test elab
+ci-mutants`.
+
+The time base, the slot logic, the TAP and the counters are not built,
+so the scheduled traffic class, table commits, `make sim`, `make tap` and
+`make pnr` do not work yet. The known issues below list what else is
+missing.
 
 ## Measured results
 
@@ -99,7 +109,7 @@ parts they need are not built.
 | switch misses 384 MHz by 308 ps before placement | two attempts at the input and allocate stages, see `doc/timing.rst` (`make synth SYNTH_TOP=lny_switch BUILD=large`) |
 | NI misses 384 MHz by 1,164 ps before placement | two attempts. The response receiver's VC-state select (fan-out 52) feeds the 64-way tag lookup (`make synth SYNTH_TOP=lny_ni BUILD=large`) |
 | tile top not re-synthesized since the fixes | its one run, before the link, switch and NI timing work, showed -1,706 ps (`make synth SYNTH_TOP=lny_router BUILD=large`) |
-| mesh testbench: only 2x2 runs and one 4x4 smoke run are in CI | an 8x8 small build took over 50 minutes to compile on a loaded machine and did not finish, and the 4x4 traffic runs were not seen to end. Those runs are in `dv/tb/mesh/runs.long` (`make test TEST=mesh RUNS=long`), not run. `make test BUILD=small MESH=8x8 FAULTS=tests/maps/dead3_link2.map SEED=11` builds the 8x8 mesh but has not been seen to finish. |
+| mesh testbench: only 2x2 large runs are in CI | an 8x8 small build took over 50 minutes to compile on a loaded machine and did not finish, a 4x4 build about 13 minutes, and of the 4x4 runs only `smoke` was seen to pass. Those runs are in `dv/tb/mesh/runs.long` (`make test TEST=mesh RUNS=long`), not run. `make test BUILD=small MESH=8x8 FAULTS=tests/maps/dead3_link2.map SEED=11` builds the 8x8 mesh but has not been seen to finish. |
 | a link with zero wire flight fails training | training computes a flight of -1/128 cycle from the two rounded-down phase codes and refuses it. The mesh run with `+flight=0` is kept as a known failure, and the mesh testbench otherwise draws flights of 60 to 300 ps |
 | one-bit epoch can reuse a re-armed bank | table-commit model counterexample M-6 (`doc/model.rst`). The fix is to be chosen with the time base. |
 | a table write lands one cycle after its request | it is checked against the live bank at the request, so once commits exist a commit in that cycle could let the write reach a live bank |
