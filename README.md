@@ -86,7 +86,7 @@ clocks, before placement (see `doc/timing.rst`).
 | figure | target | measured | make target |
 |---|---|---|---|
 | zero-load router latency, input to output boundary | 3 cycles | 3 cycles on every port pair and VC, 4 from injection | `make latency` |
-| link latency | exactly L, 4 to 16 | exact at L = 4, 8 and 16 over phase steps (see known issues for runs still failing) | `make test TEST=link` |
+| link latency | exactly L, 4 to 16 | exact at L = 4, 8 and 16 over phase steps, both builds | `make test TEST=link` |
 | single-VC link throughput, shared pool | full rate | 100 % at L = 4 and 16, both builds | `make test TEST=link` (test `throughput`) |
 | NI read round trip covered at full rate by 1,024 beats | about 1,080 cycles | 1,083 cycles (99 % at 1,093) | `make test TEST=ni` (test `throughput`) |
 | link retry model | no error | no error, 916,200 states | `make model` |
