@@ -166,8 +166,11 @@ into blocks, each decoded by the unit that owns it.
    * - 0x0300 to 0x03FF
      - network interface
      - :doc:`regs_ni`
-   * - 0x0400 to 0x07FF
-     - time base and slot control (not built, answers with an error)
+   * - 0x0400 to 0x05FF
+     - time base (not built, answers with an error)
+     -
+   * - 0x0600 to 0x07FF
+     - slot control, lengths and offsets (not built, answers with an error)
      -
    * - 0x0800 to 0x0FFF
      - counters (not built, answers with an error)

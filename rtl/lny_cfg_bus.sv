@@ -51,11 +51,13 @@ module lny_cfg_bus #(
     result.mapped = 1'b1;
     result.sink   = SinkBits'(SinkGlobal);
     if (addr >= RegSlotBase) begin
-      result.sink = SinkBits'(RegTargetTime);
+      result.sink = SinkBits'(RegTargetSlot);
     end else if (addr >= RegTableBase) begin
       result.sink = SinkBits'(RegTargetSwitch);
     end else if (addr >= RegCountBase) begin
       result.mapped = 1'b0;
+    end else if (addr >= RegSlotCtrlBase) begin
+      result.sink = SinkBits'(RegTargetSlot);
     end else if (addr >= RegTimeBase) begin
       result.sink = SinkBits'(RegTargetTime);
     end else if (addr >= RegNiBase) begin

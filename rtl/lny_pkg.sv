@@ -371,17 +371,19 @@ package lny_pkg;
   localparam reg_addr_t RegRouterBase = 14'h0200;
   localparam reg_addr_t RegNiBase = 14'h0300;
   localparam reg_addr_t RegTimeBase = 14'h0400;
+  localparam reg_addr_t RegSlotCtrlBase = 14'h0600;
   localparam reg_addr_t RegCountBase = 14'h0800;
   localparam reg_addr_t RegTableBase = 14'h1000;
   localparam reg_addr_t RegSlotBase = 14'h2000;
 
   // Register-bus targets behind the configuration unit. Links take
   // RegLinkBase + 64 * port, the switch also takes the routing tables,
-  // and the time unit also takes the slot tables.
+  // and the slot unit takes its control block and the slot tables.
   localparam int RegTargetSwitch = 4;
   localparam int RegTargetNi = 5;
   localparam int RegTargetTime = 6;
-  localparam int RegTargets = 7;
+  localparam int RegTargetSlot = 7;
+  localparam int RegTargets = 8;
 
   // NI ejection buffer, flits per VC, as seen by the local output credits
   localparam int NiEjectDepth = 4;

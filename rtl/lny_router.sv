@@ -197,12 +197,11 @@ module lny_router
       .event_o            (unit_event[MeshPorts+PortCount])
   );
 
-  // The time unit is not built, so its register block answers with an error.
-  assign target_rsp[RegTargetTime] = '{
-          ready: target_req[RegTargetTime].valid,
-          error: 1'b1,
-          rdata: '0
-      };
+  // The time and slot units are not built, so their register blocks
+  // answer with an error.
+  for (genvar target = RegTargetTime; target <= RegTargetSlot; target++) begin : g_unbuilt
+    assign target_rsp[target] = '{ready: target_req[target].valid, error: 1'b1, rdata: '0};
+  end
 
   // Configuration
   lny_cfg #(

@@ -13,10 +13,11 @@ package cfg_apb_pkg;
     if (addr < 'h0200) return (addr - 'h0100) / 64;
     if (addr < 'h0300) return RegTargetSwitch;
     if (addr < 'h0400) return RegTargetNi;
-    if (addr < 'h0800) return RegTargetTime;
+    if (addr < 'h0600) return RegTargetTime;
+    if (addr < 'h0800) return RegTargetSlot;
     if (addr < 'h1000) return TargetNone;
     if (addr < 'h2000) return RegTargetSwitch;
-    if (addr < 'h4000) return RegTargetTime;
+    if (addr < 'h4000) return RegTargetSlot;
     return TargetNone;
   endfunction
 
