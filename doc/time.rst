@@ -1,0 +1,387 @@
+Time base and commit
+====================
+
+``lny_time`` keeps the tile's 64-bit time, which advances by one every
+core cycle. One router, the root, is chosen by software (normally the
+one nearest the mesh centre). It floods sync words over the links, and
+every other router sets its time from the first sync of a new flood so
+that all counters in the mesh agree within one cycle. The same unit
+holds the epoch that the network interface stamps on new packets,
+switches it at a programmed commit time T, and releases the old table
+bank once a drain interval has passed and no packet of the old epoch is
+left in the router.
+
+The register map is in :doc:`regs_time`.
+
+Ports
+-----
+
+All signals run on ``clk_i`` with the active-low asynchronous reset
+``rst_ni``. Arrays marked ``[4]`` are indexed by mesh port (N 0, E 1,
+S 2, W 3) and arrays marked ``[5]`` by router port (L is 4).
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - type
+     - meaning
+   * - ``time_o``
+     - out
+     - ``logic [63:0]``
+     - the time, registered
+   * - ``time_valid_o``
+     - out
+     - ``logic``
+     - the time has been set by a sync, or this router is the root
+   * - ``time_load_o``
+     - out
+     - ``logic``
+     - high in the first cycle in which ``time_o`` shows a value that
+       was loaded rather than reached by the +1 step
+   * - ``epoch_o``
+     - out
+     - ``logic``
+     - the epoch of new packets
+   * - ``commit_o``
+     - out
+     - ``logic``
+     - high in the cycle in which the commit takes effect
+   * - ``bank_live_o``
+     - out
+     - ``logic [1:0]``
+     - bank ``b`` is live or armed and refuses table writes
+   * - ``bank_released_o``
+     - out
+     - ``logic [1:0]``
+     - bank ``b`` has been released, so a packet whose epoch names it
+       is dropped
+   * - ``old_bank_released_o``
+     - out
+     - ``logic``
+     - no drain is running. Goes to the network interface.
+   * - ``link_up_i``
+     - in ``[4]``
+     - ``logic``
+     - the link carries traffic
+   * - ``link_trained_i``
+     - in ``[4]``
+     - ``logic``
+     - one-cycle pulse when the link resumes after any training
+   * - ``clock_offset_i``
+     - in ``[4]``
+     - ``logic signed [15:0]``
+     - the link's trained clock offset, in 1/256 cycle
+   * - ``pad_step_i``
+     - in ``[4]``
+     - ``logic signed [1:0]``
+     - the link's pad length minus its trained length
+   * - ``latency_i``
+     - in ``[4]``
+     - ``logic [4:0]``
+     - the link's latency L
+   * - ``sync_tx_valid_o``, ``sync_tx_msg_o``
+     - out ``[4]``
+     - ``logic``, ``sync_msg_t``
+     - a sync for the link to send
+   * - ``sync_tx_ready_i``
+     - in ``[4]``
+     - ``logic``
+     - the link takes the sync in this cycle
+   * - ``sync_rx_valid_i``, ``sync_rx_msg_i``
+     - in ``[4]``
+     - ``logic``, ``sync_msg_t``
+     - a received sync, at the router input boundary
+   * - ``pad_adjust_o``
+     - out ``[4]``
+     - ``logic [1:0]``
+     - one-cycle request to lengthen (``01``) or shorten (``10``) the
+       pad
+   * - ``arrive_valid_i``, ``arrive_epoch_i``
+     - in ``[5]``
+     - ``logic``, ``logic``
+     - a head flit at a router input boundary, or injected by the
+       network interface
+   * - ``leave_valid_i``, ``leave_epoch_i``
+     - in ``[5]``
+     - ``logic``, ``logic``
+     - a head flit at a router output boundary, or ejected to the
+       network interface
+   * - ``drop_valid_i``, ``drop_epoch_i``
+     - in ``[5]``
+     - ``logic``, ``logic``
+     - a packet dropped by the guard of that input
+   * - ``ni_timeout_i``
+     - in
+     - ``logic [23:0]``
+     - the network interface's TIMEOUT register
+   * - ``reg_req_i``, ``reg_rsp_o``
+     - in, out
+     - ``reg_req_t``, ``reg_rsp_t``
+     - register bus for 0x0400 to 0x05FF, answered one cycle after
+       ``valid``
+
+Phase and the window
+--------------------
+
+Every tile clock has its own phase. We describe a router's counter by
+its phase φ relative to the root, in cycles: the counter takes the
+value n at the rising edge that falls φ cycles after the root's counter
+takes the value n. The root's φ is 0. If every φ in the mesh lies in
+one half-open window one cycle wide, two counters read at the same
+instant differ by at most one, because floor(t - φ1) and floor(t - φ2)
+differ by at most one when φ1 and φ2 are less than a cycle apart.
+
+The window is [cut - 1, cut), where the cut is a register of the root
+between 1/256 and 1 cycle (CUT, in 1/256 cycle, 1 to 256, default
+128). A router does not choose its phase, because that is fixed by its
+clock, but it chooses the whole number of cycles in its counter, and
+with it the whole part of φ. It picks the one that puts φ in the
+window.
+
+Phases are kept in 1/256 cycle. PHASE reads a router's own φ, so
+bring-up software can run one flood, read every φ, put the cut in the
+middle of the widest gap between them (taken around the circle), and
+flood again.
+
+Sync word
+---------
+
+A sync travels in the data field of a link control word and is laid
+out as ``sync_msg_t`` in ``lny_pkg``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - bits
+     - meaning
+   * - ``time_value``
+     - 64
+     - the sender's ``time_o`` in the cycle in which the link took the
+       sync
+   * - ``phase``
+     - 16, signed
+     - the sender's φ in 1/256 cycle
+   * - ``cut``
+     - 16
+     - the root's cut in 1/256 cycle, 1 to 256
+   * - ``generation``
+     - 8
+     - the flood the sync belongs to
+   * - ``kind``
+     - 4
+     - ``CTRL_SYNC``
+
+The link sends a sync ahead of any flit, follows it with eight idle
+words, and presents it at the receiver with the timing of a flit (see
+:doc:`link`). A sync whose CRC fails is lost as a whole, and a sync in
+the link when it starts to train is lost as a whole too.
+
+Per-hop arithmetic
+------------------
+
+Let a sync leave the sender S with ``time_value`` t and ``phase`` φS,
+and arrive at the receiver R in cycle c. The link's trained pad puts the
+arrival at the first receiver edge at or after the launch edge plus L
+cycles, and the link's clock offset o (in 1/256 cycle, -128 to 127,
+positive when R's edge comes later) tells R where that edge falls. In
+1/256 cycle:
+
+   δ = o mod 256, in [0, 256)
+
+   ψ = φS + δ
+
+   x = 1 if ψ >= cut, else 0
+
+   φR = ψ - 256 x
+
+and the value that R's counter should show in cycle c is
+
+   t + L + x + s
+
+where s is ``pad_step_i`` of the link in cycle c (-1 when the pad was
+shortened by one cycle since training). We load the time so that
+``time_o`` equals t + L + x + s + k in cycle c + k. The load is visible
+three cycles after the arrival at the earliest (k = 3), and later when
+syncs from several links wait for the same pipeline.
+
+For example, with the cut at 128, φS = 100, o = -60 and L = 8, a sync
+with t = 5000 gives δ = 196, ψ = 296, x = 1 and φR = 40. With the pad as
+trained R shows 5009 in the arrival cycle.
+
+After a load R compares the arrival time with the launch time. Exact
+latency on a link means that a sync taken in the sender's cycle t is
+presented in the receiver's cycle t + L. R measures
+
+   m = (its own time in cycle c) - t - L
+
+on every sync it receives, on the flood tree or off it, and requests
+one pad step on that link (``10`` to shorten when m > 0, ``01`` to
+lengthen when m < 0). After a load m equals x + s, so on the tree link
+one step settles it. Because all phases share one window, m is -1, 0
+or 1 on every link once the flood has passed, and with the pad as
+trained only shortening is ever needed (see :doc:`link`, Pad change).
+The request is made when the sync leaves the pipeline, which is
+normally within the sender's eight idle words, so the step takes effect
+before the next flit.
+
+Flood
+-----
+
+The root starts a flood when software writes ROOT with 1, or COMMAND
+with the flood bit. It takes the next generation number, and sends a
+sync on every link that is up. A sync is new for a router when its
+generation g differs from the router's own generation G by 1 to 127
+(modulo 256), or when the router's time is not valid.
+
+On a new sync a router that is not the root
+
+* computes its time and φ as above, and loads the time unless it is
+  valid and already equal to the computed value, so a second flood
+  pulses ``time_load_o`` only where the time changes;
+* takes g as its generation, records the link as its parent and sets
+  ``time_valid_o``;
+* sends a sync with its own time and φ on every link that is up, the
+  parent link included, so both directions of every link see a sync.
+
+A sync that is not new only moves the pad. The root never loads from a
+sync, but it adopts a newer generation, so that its next flood is newer
+than any generation seen.
+
+Syncs from the four links are held one per link and taken round robin,
+one every cycle, into a three-stage pipeline. A sync that arrives
+while its link's holding register is full is lost and counted. The
+sender's eight idle words keep this from happening on one link.
+
+Retrain
+~~~~~~~
+
+After a link finishes any training (``link_trained_i``), a router whose
+time is valid sends a fresh sync on it. If that sync reaches the other
+side on its parent link, and is of its current generation, the receiver
+recomputes its time from it as if it were new. When the result differs
+from its time it loads it, takes the next generation and floods every
+link again. The new generation reaches every router, and a router whose
+time does not change keeps it. A sync that the retrain cut off is lost
+whole, so every router still converges once the link is up.
+
+Error bound
+-----------
+
+The link's offset comes from the two ends' phase codes and the
+measured round trip. The floor quantization of the two codes gives an
+error below 1/128 cycle, of either sign. Any difference between the
+wire flights of the two directions adds half that difference (a). The
+errors of the hops on a router's path from the root add up, so a router
+h hops from the root has a phase error E below h (1/128 + a/2) cycles.
+
+Counters differ by more than one at some instant only when two true
+phases lie more than a cycle apart, and that can happen only to routers
+whose computed φ lies within E of the cut on one side or the other. With
+the root at the centre of an 8x8 mesh, h is at most 8 and E below 1/16
+cycle plus 4a. If software places the cut in a gap between tile phases
+that is at least 2E wide, every pair of counters agrees within one
+cycle. A narrower gap does not by itself give a difference of two,
+because the per-hop errors have both signs.
+
+How the target is measured
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The testbench reads every router's ``time_o`` 1 ps after each rising
+edge of each tile clock, over a window of at least 1,000 cycles that
+starts once every router shows ``time_valid_o``, and takes the largest
+difference between any two values read at one instant. The target is a
+largest difference of one.
+
+Epochs and commit
+-----------------
+
+After reset the epoch is 0, no commit is armed and no bank is live or
+released, so both table banks can be written and packets use bank 0.
+This is the state in which the tables are first loaded.
+
+A commit changes the tables on every router at one time value T. Software
+writes the shadow bank (the bank not named by the epoch) on every
+router, writes T to COMMIT_LO and COMMIT_HI and writes 1 to COMMIT_ARM.
+From the arm both banks refuse writes. In the cycle in which ``time_o``
+equals T:
+
+* ``commit_o`` is high;
+* ``epoch_o`` shows the new epoch, so a head flit that the network
+  interface chooses in that cycle or later carries it;
+* both banks are live, the old one to drain the packets that carry its
+  epoch.
+
+``epoch_o`` therefore changes in the same cycle as ``commit_o`` and as
+``time_o`` reaching T, and a router whose time agrees with another's
+commits in the same cycle of that time. The compare is made on T - 1 in
+the cycle before, so a commit takes effect only when the time steps from
+T - 1 to T. A load that lands on T or beyond leaves the commit armed,
+and software must disarm it. COMMIT_ARM refuses a T less than 64 cycles
+ahead of the time at the write.
+
+Packets keep the epoch they were stamped with at every hop, and each
+router looks them up in that epoch's bank.
+
+Drain and release
+~~~~~~~~~~~~~~~~~
+
+The router counts the head flits of each epoch that are in it: a head
+is counted from its router input boundary (or its injection) until its
+output boundary (or its ejection), or until the guard drops it.
+
+The old bank is released in the first cycle c at or after T + DRAIN in
+which the count of old-epoch heads was zero in cycle c - 1 and no
+old-epoch head arrived in cycle c - 1. From cycle c,
+``bank_live_o`` of the old bank is low, ``bank_released_o`` of it is
+high and ``old_bank_released_o`` is high, so the bank can be written
+and a head of its epoch that reaches the guard is dropped and logged. A
+head still in the router could not pass the guard after the release,
+and no head that passed it before is left, so nothing in this router
+reads the old bank once it has been released.
+
+DRAIN must be at least the network interface's TIMEOUT and the register
+refuses a smaller value. Release does not wait for packets in other
+routers. A late packet of the old epoch that reaches a released router
+is dropped there, and its request is answered by the timeout at its
+source.
+
+The bank keeps ``bank_released_o`` high after it has been written and
+armed again, until the next commit makes it current. COMMIT_ARM is
+refused until the old bank has been released, and T must be 64 cycles
+ahead. Together these close the case of a one-bit epoch meeting a bank
+that was written and armed again (M-6 in :doc:`model`): a packet of the
+old epoch is dropped while its bank is released or armed, and none can
+be left in any router by the time the bank is live again.
+
+Register writes and the commit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A bank goes from writable to refusing writes only on an accepted
+COMMIT_ARM write (or, for the current bank, on the first arm after
+reset). The register bus carries one access at a time, so a table write
+that was checked against ``bank_live_o`` one cycle before it lands can
+never meet that change. The commit itself, and the release, change no
+bank from writable to live. A table write in the cycle of the commit,
+or in the cycle before or after it, is refused, because both banks are
+live from the arm to the release.
+
+Reset
+-----
+
+``rst_ni`` resets the time to 0, clears ``time_valid_o``, ROOT and the
+generation, sets the epoch to 0, disarms the commit and leaves no bank
+live or released. While it is low every output is at that value,
+``sync_tx_valid_o`` and ``pad_adjust_o`` are low and the register bus
+answers nothing. The register bus is answered normally from the first
+cycle after the reset ends.
+
+A reset of one tile's core domain takes its links down. When they have
+trained again, the neighbours send fresh syncs, and the reset router
+takes its time from the first of them whatever its generation, then
+sends syncs on its own links, which its neighbours see as not new. Its
+epoch is 0 and its tables are empty. Software must load both banks and
+set EPOCH to the mesh's epoch before the core sends traffic, and set
+ROOT again if the reset router was the root.
