@@ -267,7 +267,8 @@ module lny_link_train
         fail_reason = FAIL_ROUND_TRIP;
       end
       if (step_q == CTRL_TRAIN_PHASE && computed_q) begin
-        if (flight_q < 0) begin
+        // Both codes round down, so a zero flight can measure as -1/128
+        if (flight_q < -16'sd1) begin
           fail = 1'b1;
           fail_reason = FAIL_ROUND_TRIP;
         end else if (pad_q < PadOne || pad_q > PadLimit) begin
