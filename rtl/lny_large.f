@@ -37,5 +37,8 @@ rtl/lny_cfg_bus.sv
 rtl/lny_cfg_global.sv
 rtl/lny_cfg_log.sv
 rtl/lny_cfg.sv
+rtl/lny_time_regs.sv
+rtl/lny_time_sync.sv
+rtl/lny_time.sv
 rtl/lny_router.sv
 rtl/lny_mesh.sv

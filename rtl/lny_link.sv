@@ -43,6 +43,9 @@ module lny_link
     input  logic          [          1:0] pad_adjust_i,
     output logic signed   [         15:0] clock_offset_o,
     output logic          [          7:0] round_trip_o,
+    output logic signed   [PadStepBits-1:0] pad_step_o,
+    output logic          [          4:0] latency_o,
+    output logic                          trained_o,
     input  reg_req_t                      reg_req_i,
     output reg_rsp_t                      reg_rsp_o,
     output log_event_t                    event_o
@@ -93,6 +96,9 @@ module lny_link
   link_wires_t                      read_wires;
   pad_word_t                        pad_word;
   logic          [     PadBits-1:0] pad_length;
+  logic          [     PadBits-1:0] pad_out_length;
+  logic          [     PadBits-1:0] pad_trained_q;
+  logic          [             4:0] latency_trained_q;
   logic                             pad_empty;
   // The early sync bit has no user
   /* verilator lint_off UNUSEDSIGNAL */
@@ -266,6 +272,7 @@ module lny_link
       .pad_length_i   (pad_length_trained),
       .pad_adjust_i   (pad_adjust_i),
       .pad_length_o   (pad_length),
+      .pad_out_length_o(pad_out_length),
       .pad_empty_o    (pad_empty),
       .early_o        (pad_early),
       .out_o          (pad_out)
@@ -303,6 +310,22 @@ module lny_link
   assign rx_early_flit_o  = pad_early.flit;
   assign sync_rx_valid_o  = pad_out.sync;
   assign sync_rx_msg_o    = sync_msg_t'(pad_out.flit.data[SyncBits-1:0]);
+
+  // Time base view. The pad step counts against the length that training
+  // set, so that the time unit knows which edge a sync arrived on.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pad_trained_q     <= PadBits'(1);
+      latency_trained_q <= 5'(LatencyMax);
+    end else if (pad_load) begin
+      pad_trained_q     <= pad_length_trained;
+      latency_trained_q <= latency;
+    end
+  end
+
+  assign pad_step_o = signed'({1'b0, pad_out_length}) - signed'({1'b0, pad_trained_q});
+  assign latency_o  = latency_trained_q;
+  assign trained_o  = resume || reload_o;
 
   // Events, most severe first. Training messages from a neighbour that has
   // started a retrain are not CRC errors.

@@ -28,6 +28,7 @@ module lny_meso
     input  logic        [     PadBits-1:0] pad_length_i,
     input  logic        [             1:0] pad_adjust_i,
     output logic        [     PadBits-1:0] pad_length_o,
+    output logic        [     PadBits-1:0] pad_out_length_o,
     output logic                           pad_empty_o,
     output pad_word_t                      early_o,
     output pad_word_t                      out_o
@@ -160,16 +161,17 @@ module lny_meso
 
   // Pad
   lny_meso_pad u_pad (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .word_i  (pad_word_i),
-      .load_i  (pad_load_i),
-      .length_i(pad_length_i),
-      .adjust_i(pad_adjust_i),
-      .length_o(pad_length_o),
-      .empty_o (pad_empty_o),
-      .early_o (early_o),
-      .out_o   (out_o)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .word_i      (pad_word_i),
+      .load_i      (pad_load_i),
+      .length_i    (pad_length_i),
+      .adjust_i    (pad_adjust_i),
+      .length_o    (pad_length_o),
+      .out_length_o(pad_out_length_o),
+      .empty_o     (pad_empty_o),
+      .early_o     (early_o),
+      .out_o       (out_o)
   );
 
   // Assertions

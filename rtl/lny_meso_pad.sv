@@ -17,6 +17,7 @@ module lny_meso_pad
     input  logic      [PadBits-1:0] length_i,
     input  logic      [        1:0] adjust_i,
     output logic      [PadBits-1:0] length_o,
+    output logic      [PadBits-1:0] out_length_o,
     output logic                    empty_o,
     output pad_word_t               early_o,
     output pad_word_t               out_o
@@ -37,6 +38,7 @@ module lny_meso_pad
   logic                    out_sync_q;
   flit_t                   out_flit_q;
   logic      [PadBits-1:0] length_q;
+  logic      [PadBits-1:0] out_length_q;
   logic      [        1:0] adjust_q;
   pad_word_t               tap_word     [TapSlots];
   logic      [TapSlots-1:0] tap_idle;
@@ -86,11 +88,13 @@ module lny_meso_pad
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_valid_q <= 1'b0;
-      out_sync_q  <= 1'b0;
+      out_valid_q  <= 1'b0;
+      out_sync_q   <= 1'b0;
+      out_length_q <= LengthOne;
     end else begin
-      out_valid_q <= early.valid;
-      out_sync_q  <= early.sync;
+      out_valid_q  <= early.valid;
+      out_sync_q   <= early.sync;
+      out_length_q <= length_q;
     end
   end
 
@@ -138,6 +142,10 @@ module lny_meso_pad
   end
 
   assign length_o = length_q;
+
+  // Length that delivered the word on out_o. A shortening at the edge that
+  // starts the cycle does not apply to the word already in the output register.
+  assign out_length_o = (length_q == '0) ? '0 : out_length_q;
 
   // Assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni) length_q <= LengthMax)

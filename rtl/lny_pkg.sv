@@ -310,13 +310,25 @@ package lny_pkg;
     ctrl_kind_e           kind;
   } train_msg_t;
 
+  // Sync word. Phase and cut are in 1/256 cycle.
+  localparam int PhaseFineBits = 16;
+  localparam int GenerationBits = 8;
+
   typedef struct packed {
-    logic [TimeBits-1:0] time_value;
-    logic signed [15:0]  phase;
-    logic [7:0]          generation;
-    logic [3:0]          reserved;
-    ctrl_kind_e          kind;
+    logic [TimeBits-1:0]             time_value;
+    logic signed [PhaseFineBits-1:0] phase;
+    logic [PhaseFineBits-1:0]        cut;
+    logic [GenerationBits-1:0]       generation;
+    logic [3:0]                      reserved;
+    ctrl_kind_e                      kind;
   } sync_msg_t;
+
+  // Time base
+  localparam int CommitLead = 64;
+  localparam int PadStepBits = $clog2(CFG.pad_max + 1) + 1;
+  typedef logic signed [15:0] clock_offset_t;
+  typedef logic signed [PadStepBits-1:0] pad_step_t;
+  localparam int HeadCountBits = 10;
 
   typedef struct packed {
     vc_occupancy_t occupancy;

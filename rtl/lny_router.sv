@@ -2,7 +2,7 @@
 //
 // One router per compute tile: four mesh links with their clock crossings,
 // the five-port switch, the network interface between the tile's AXI4 ports
-// and the mesh, and the configuration unit on APB. The time base, the slot
+// and the mesh, the time base, and the configuration unit on APB. The slot
 // logic and the TAP are not part of this version; their inputs to the other
 // units are tied to the reset-state values listed in the README.
 
@@ -68,6 +68,32 @@ module lny_router
   head_t                          guard_error_head;
   logic                           guard_error_ready;
 
+  // Time base
+  logic          [ MeshPorts-1:0]                  sync_tx_valid;
+  sync_msg_t     [ MeshPorts-1:0]                  sync_tx_msg;
+  logic          [ MeshPorts-1:0]                  sync_tx_ready;
+  logic          [ MeshPorts-1:0]                  sync_rx_valid;
+  sync_msg_t     [ MeshPorts-1:0]                  sync_rx_msg;
+  logic          [ MeshPorts-1:0][            1:0] pad_adjust;
+  clock_offset_t [ MeshPorts-1:0]                  clock_offset;
+  pad_step_t     [ MeshPorts-1:0]                  pad_step;
+  logic          [ MeshPorts-1:0][            4:0] link_latency;
+  logic          [ MeshPorts-1:0]                  link_trained;
+  logic          [  TimeBits-1:0]                  time_value;
+  logic                                            time_valid;
+  logic                                            time_load;
+  logic                                            epoch;
+  logic                                            commit;
+  logic          [           1:0]                  bank_live;
+  logic          [           1:0]                  bank_released;
+  logic                                            old_bank_released;
+  logic          [ PortCount-1:0]                  head_arrive;
+  logic          [ PortCount-1:0]                  head_arrive_epoch;
+  logic          [ PortCount-1:0]                  head_leave;
+  logic          [ PortCount-1:0]                  head_leave_epoch;
+  logic          [ PortCount-1:0]                  head_drop;
+  logic          [ PortCount-1:0]                  head_drop_epoch;
+
   // Register bus and events
   reg_req_t      [RegTargets-1:0] target_req;
   reg_rsp_t      [RegTargets-1:0] target_rsp;
@@ -114,14 +140,17 @@ module lny_router
         .reload_o          (reload[port]),
         .reload_occupancy_o(reload_occupancy[port]),
         .link_up_o         (link_up[port]),
-        .sync_tx_valid_i   (1'b0),
-        .sync_tx_msg_i     ('0),
-        .sync_tx_ready_o   (),
-        .sync_rx_valid_o   (),
-        .sync_rx_msg_o     (),
-        .pad_adjust_i      (2'b00),
-        .clock_offset_o    (),
+        .sync_tx_valid_i   (sync_tx_valid[port]),
+        .sync_tx_msg_i     (sync_tx_msg[port]),
+        .sync_tx_ready_o   (sync_tx_ready[port]),
+        .sync_rx_valid_o   (sync_rx_valid[port]),
+        .sync_rx_msg_o     (sync_rx_msg[port]),
+        .pad_adjust_i      (pad_adjust[port]),
+        .clock_offset_o    (clock_offset[port]),
         .round_trip_o      (),
+        .pad_step_o        (pad_step[port]),
+        .latency_o         (link_latency[port]),
+        .trained_o         (link_trained[port]),
         .reg_req_i         (target_req[port]),
         .reg_rsp_o         (target_rsp[port]),
         .event_o           (unit_event[port])
@@ -157,8 +186,8 @@ module lny_router
       .guard_error_valid_o(guard_error_valid),
       .guard_error_head_o (guard_error_head),
       .guard_error_ready_i(guard_error_ready),
-      .bank_live_i        (2'b00),
-      .bank_released_i    (2'b00),
+      .bank_live_i        (bank_live),
+      .bank_released_i    (bank_released),
       .reg_req_i          (target_req[RegTargetSwitch]),
       .reg_rsp_o          (target_rsp[RegTargetSwitch]),
       .event_o            (switch_event)
@@ -190,18 +219,85 @@ module lny_router
       .guard_error_valid_i(guard_error_valid),
       .guard_error_head_i (guard_error_head),
       .guard_error_ready_o(guard_error_ready),
-      .epoch_i            (1'b0),
-      .old_bank_released_i(1'b1),
+      .epoch_i            (epoch),
+      .old_bank_released_i(old_bank_released),
       .reg_req_i          (target_req[RegTargetNi]),
       .reg_rsp_o          (target_rsp[RegTargetNi]),
       .event_o            (unit_event[MeshPorts+PortCount])
   );
 
-  // The time and slot units are not built, so their register blocks
-  // answer with an error.
-  for (genvar target = RegTargetTime; target <= RegTargetSlot; target++) begin : g_unbuilt
-    assign target_rsp[target] = '{ready: target_req[target].valid, error: 1'b1, rdata: '0};
+  // Head flits at the router boundaries, for the time unit's drain count
+  for (genvar port = 0; port < MeshPorts; port++) begin : g_heads
+    assign head_arrive[port]       = rx_valid[port] && rx_flit[port].head;
+    assign head_arrive_epoch[port] = unpack_head(rx_flit[port].data).base.epoch;
+    assign head_leave[port]        = tx_valid[port] && tx_flit[port].head;
+    assign head_leave_epoch[port]  = unpack_head(tx_flit[port].data).base.epoch;
   end
+
+  assign head_arrive[PORT_L]       = inject_valid && inject_flit.head;
+  assign head_arrive_epoch[PORT_L] = unpack_head(inject_flit.data).base.epoch;
+  assign head_leave[PORT_L]        = eject_valid && eject_flit.head;
+  assign head_leave_epoch[PORT_L]  = unpack_head(eject_flit.data).base.epoch;
+
+  for (genvar port = 0; port < PortCount; port++) begin : g_drops
+    assign head_drop[port] = switch_event[port].valid &&
+        (switch_event[port].reason inside {EVENT_RELEASED_BANK, EVENT_TURN_DENIED,
+                                           EVENT_DEAD_OUTPUT, EVENT_EMPTY_SET});
+    assign head_drop_epoch[port] = switch_event[port].head.epoch;
+  end
+
+  // Time base
+  lny_time #(
+      .reg_req_t(reg_req_t),
+      .reg_rsp_t(reg_rsp_t)
+  ) u_time (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_core_n),
+      .time_o             (time_value),
+      .time_valid_o       (time_valid),
+      .time_load_o        (time_load),
+      .epoch_o            (epoch),
+      .commit_o           (commit),
+      .bank_live_o        (bank_live),
+      .bank_released_o    (bank_released),
+      .old_bank_released_o(old_bank_released),
+      .link_up_i          (link_up),
+      .link_trained_i     (link_trained),
+      .clock_offset_i     (clock_offset),
+      .pad_step_i         (pad_step),
+      .latency_i          (link_latency),
+      .sync_tx_valid_o    (sync_tx_valid),
+      .sync_tx_msg_o      (sync_tx_msg),
+      .sync_tx_ready_i    (sync_tx_ready),
+      .sync_rx_valid_i    (sync_rx_valid),
+      .sync_rx_msg_i      (sync_rx_msg),
+      .pad_adjust_o       (pad_adjust),
+      .arrive_valid_i     (head_arrive),
+      .arrive_epoch_i     (head_arrive_epoch),
+      .leave_valid_i      (head_leave),
+      .leave_epoch_i      (head_leave_epoch),
+      .drop_valid_i       (head_drop),
+      .drop_epoch_i       (head_drop_epoch),
+      .ni_reg_req_i       (target_req[RegTargetNi]),
+      .ni_reg_rsp_i       (target_rsp[RegTargetNi]),
+      .reg_req_i          (target_req[RegTargetTime]),
+      .reg_rsp_o          (target_rsp[RegTargetTime])
+  );
+
+  // The slot unit is not built, so its register block answers with an
+  // error, and the time outputs that only it uses are collected here.
+  assign target_rsp[RegTargetSlot] = '{
+          ready: target_req[RegTargetSlot].valid,
+          error: 1'b1,
+          rdata: '0
+      };
+
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-net"
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire slot_unused = ^{time_value, time_valid, time_load, commit};
+  /* verilator lint_on UNUSEDSIGNAL */
+`pragma diagnostic pop
 
   // Configuration
   lny_cfg #(

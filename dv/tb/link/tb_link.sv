@@ -54,6 +54,9 @@ module tb_link;
   logic [1:0]           pad_adjust    [2];
   logic signed [15:0]   clock_offset  [2];
   logic [7:0]           round_trip    [2];
+  pad_step_t            pad_step      [2];
+  logic [4:0]           trained_latency[2];
+  logic                 trained       [2];
   reg_req_t             reg_req       [2];
   reg_rsp_t             reg_rsp       [2];
 
@@ -96,6 +99,9 @@ module tb_link;
       .pad_adjust_i      (pad_adjust[0]),
       .clock_offset_o    (clock_offset[0]),
       .round_trip_o      (round_trip[0]),
+      .pad_step_o        (pad_step[0]),
+      .latency_o         (trained_latency[0]),
+      .trained_o         (trained[0]),
       .reg_req_i         (reg_req[0]),
       .reg_rsp_o         (reg_rsp[0]),
       .event_o           (port_a.link_event)
@@ -133,6 +139,9 @@ module tb_link;
       .pad_adjust_i      (pad_adjust[1]),
       .clock_offset_o    (clock_offset[1]),
       .round_trip_o      (round_trip[1]),
+      .pad_step_o        (pad_step[1]),
+      .latency_o         (trained_latency[1]),
+      .trained_o         (trained[1]),
       .reg_req_i         (reg_req[1]),
       .reg_rsp_o         (reg_rsp[1]),
       .event_o           (port_b.link_event)

@@ -1,0 +1,914 @@
+// lny_time: sync arithmetic, flood, pad steps, commit, drain, release, reset
+
+module tb_time;
+
+  import lny_pkg::*;
+  import tb_time_model::*;
+
+  localparam int CycleLimit = 200000;
+  localparam int GridSide = 3;
+  localparam int GridCount = GridSide * GridSide;
+
+  // Register word addresses
+  localparam reg_addr_t AddrRoot = RegTimeBase + 'h0;
+  localparam reg_addr_t AddrCut = RegTimeBase + 'h1;
+  localparam reg_addr_t AddrTimeLo = RegTimeBase + 'h2;
+  localparam reg_addr_t AddrTimeHi = RegTimeBase + 'h3;
+  localparam reg_addr_t AddrLoadLo = RegTimeBase + 'h4;
+  localparam reg_addr_t AddrLoadHi = RegTimeBase + 'h5;
+  localparam reg_addr_t AddrCommand = RegTimeBase + 'h6;
+  localparam reg_addr_t AddrStatus = RegTimeBase + 'h7;
+  localparam reg_addr_t AddrPhase = RegTimeBase + 'h8;
+  localparam reg_addr_t AddrEpoch = RegTimeBase + 'h9;
+  localparam reg_addr_t AddrCommitLo = RegTimeBase + 'hA;
+  localparam reg_addr_t AddrCommitHi = RegTimeBase + 'hB;
+  localparam reg_addr_t AddrCommitArm = RegTimeBase + 'hC;
+  localparam reg_addr_t AddrDrain = RegTimeBase + 'hD;
+  localparam reg_addr_t AddrHeads = RegTimeBase + 'hE;
+  localparam reg_addr_t AddrSyncs = RegTimeBase + 'hF;
+
+  logic clk;
+  logic rst_n;
+  int cycle;
+  int errors;
+  int seed;
+  string test_name;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // What the run exercised
+  int loads_seen;
+  int commits_seen;
+  int releases_seen;
+  int steps_seen;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (time_load) loads_seen++;
+      if (commit) commits_seen++;
+      if ($rose(bank_released[0]) || $rose(bank_released[1])) releases_seen++;
+      if (pad_adjust != '0) steps_seen++;
+    end
+  end
+
+  // Single unit under test, its neighbours played by the testbench
+  logic          [ TimeBits-1:0]      time_value;
+  logic                               time_valid;
+  logic                               time_load;
+  logic                               epoch;
+  logic                               commit;
+  logic          [          1:0]      bank_live;
+  logic          [          1:0]      bank_released;
+  logic                               old_bank_released;
+  logic          [MeshPorts-1:0]      link_up;
+  logic          [MeshPorts-1:0]      link_trained;
+  clock_offset_t [MeshPorts-1:0]      clock_offset;
+  pad_step_t     [MeshPorts-1:0]      pad_step;
+  logic          [MeshPorts-1:0][4:0] latency;
+  logic          [MeshPorts-1:0]      sync_tx_valid;
+  sync_msg_t     [MeshPorts-1:0]      sync_tx_msg;
+  logic          [MeshPorts-1:0]      sync_tx_ready;
+  logic          [MeshPorts-1:0]      sync_rx_valid;
+  sync_msg_t     [MeshPorts-1:0]      sync_rx_msg;
+  logic          [MeshPorts-1:0][1:0] pad_adjust;
+  logic          [PortCount-1:0]      arrive_valid;
+  logic          [PortCount-1:0]      arrive_epoch;
+  logic          [PortCount-1:0]      leave_valid;
+  logic          [PortCount-1:0]      leave_epoch;
+  logic          [PortCount-1:0]      drop_valid;
+  logic          [PortCount-1:0]      drop_epoch;
+  reg_req_t                           ni_req;
+  reg_rsp_t                           ni_rsp;
+  reg_req_t                           reg_req;
+  reg_rsp_t                           reg_rsp;
+
+  lny_time u_dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .time_o             (time_value),
+      .time_valid_o       (time_valid),
+      .time_load_o        (time_load),
+      .epoch_o            (epoch),
+      .commit_o           (commit),
+      .bank_live_o        (bank_live),
+      .bank_released_o    (bank_released),
+      .old_bank_released_o(old_bank_released),
+      .link_up_i          (link_up),
+      .link_trained_i     (link_trained),
+      .clock_offset_i     (clock_offset),
+      .pad_step_i         (pad_step),
+      .latency_i          (latency),
+      .sync_tx_valid_o    (sync_tx_valid),
+      .sync_tx_msg_o      (sync_tx_msg),
+      .sync_tx_ready_i    (sync_tx_ready),
+      .sync_rx_valid_i    (sync_rx_valid),
+      .sync_rx_msg_i      (sync_rx_msg),
+      .pad_adjust_o       (pad_adjust),
+      .arrive_valid_i     (arrive_valid),
+      .arrive_epoch_i     (arrive_epoch),
+      .leave_valid_i      (leave_valid),
+      .leave_epoch_i      (leave_epoch),
+      .drop_valid_i       (drop_valid),
+      .drop_epoch_i       (drop_epoch),
+      .ni_reg_req_i       (ni_req),
+      .ni_reg_rsp_i       (ni_rsp),
+      .reg_req_i          (reg_req),
+      .reg_rsp_o          (reg_rsp)
+  );
+
+  // Grid of units joined by ideal links on one clock
+  logic      [GridCount-1:0][ TimeBits-1:0]      grid_time;
+  logic      [GridCount-1:0]                     grid_valid;
+  logic      [GridCount-1:0]                     grid_commit;
+  logic      [GridCount-1:0]                     grid_epoch;
+  logic      [GridCount-1:0][MeshPorts-1:0]      grid_up;
+  logic      [GridCount-1:0][MeshPorts-1:0]      grid_trained;
+  logic      [GridCount-1:0][MeshPorts-1:0]      grid_tx_valid;
+  sync_msg_t [GridCount-1:0][MeshPorts-1:0]      grid_tx_msg;
+  logic      [GridCount-1:0][MeshPorts-1:0]      grid_rx_valid;
+  sync_msg_t [GridCount-1:0][MeshPorts-1:0]      grid_rx_msg;
+  logic      [GridCount-1:0][MeshPorts-1:0][1:0] grid_adjust;
+  reg_req_t  [GridCount-1:0]                     grid_req;
+  reg_rsp_t  [GridCount-1:0]                     grid_rsp;
+  int                                            grid_latency;
+
+  for (genvar node = 0; node < GridCount; node++) begin : g_grid
+    lny_time u_node (
+        .clk_i              (clk),
+        .rst_ni             (rst_n),
+        .time_o             (grid_time[node]),
+        .time_valid_o       (grid_valid[node]),
+        .time_load_o        (),
+        .epoch_o            (grid_epoch[node]),
+        .commit_o           (grid_commit[node]),
+        .bank_live_o        (),
+        .bank_released_o    (),
+        .old_bank_released_o(),
+        .link_up_i          (grid_up[node]),
+        .link_trained_i     (grid_trained[node]),
+        .clock_offset_i     ('0),
+        .pad_step_i         ('0),
+        .latency_i          ({MeshPorts{5'(grid_latency)}}),
+        .sync_tx_valid_o    (grid_tx_valid[node]),
+        .sync_tx_msg_o      (grid_tx_msg[node]),
+        .sync_tx_ready_i    (grid_up[node]),
+        .sync_rx_valid_i    (grid_rx_valid[node]),
+        .sync_rx_msg_i      (grid_rx_msg[node]),
+        .pad_adjust_o       (grid_adjust[node]),
+        .arrive_valid_i     ('0),
+        .arrive_epoch_i     ('0),
+        .leave_valid_i      ('0),
+        .leave_epoch_i      ('0),
+        .drop_valid_i       ('0),
+        .drop_epoch_i       ('0),
+        .ni_reg_req_i       ('0),
+        .ni_reg_rsp_i       ('0),
+        .reg_req_i          (grid_req[node]),
+        .reg_rsp_o          (grid_rsp[node])
+    );
+  end
+
+  // Ideal links: a sync taken in cycle k is presented in cycle k + L
+  function automatic int neighbour(int node, int port);
+    int x, y;
+    x = node % GridSide;
+    y = node / GridSide;
+    case (port)
+      0: return (y == 0) ? -1 : node - GridSide;
+      1: return (x == GridSide - 1) ? -1 : node + 1;
+      2: return (y == GridSide - 1) ? -1 : node + GridSide;
+      default: return (x == 0) ? -1 : node - 1;
+    endcase
+  endfunction
+
+  sync_msg_t flight_msg[GridCount][MeshPorts][$];
+  int        flight_due[GridCount][MeshPorts][$];
+
+  always @(negedge clk) begin
+    for (int node = 0; node < GridCount; node++) begin
+      for (int port = 0; port < MeshPorts; port++) begin
+        grid_rx_valid[node][port] = 1'b0;
+        grid_rx_msg[node][port]   = '0;
+        if (flight_due[node][port].size() > 0 && flight_due[node][port][0] == cycle) begin
+          grid_rx_valid[node][port] = 1'b1;
+          grid_rx_msg[node][port]   = flight_msg[node][port].pop_front();
+          void'(flight_due[node][port].pop_front());
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int node = 0; node < GridCount; node++) begin
+      for (int port = 0; port < MeshPorts; port++) begin
+        int far;
+        far = neighbour(node, port);
+        if (rst_n && grid_tx_valid[node][port] && grid_up[node][port] && far >= 0) begin
+          flight_msg[far][(port+2)%4].push_back(grid_tx_msg[node][port]);
+          flight_due[far][(port+2)%4].push_back(cycle + grid_latency);
+        end
+        if (rst_n && grid_adjust[node][port] != 2'b00) begin
+          $error("grid node %0d port %0d: pad step %b on an exact link", node, port,
+                 grid_adjust[node][port]);
+          errors++;
+        end
+      end
+    end
+  end
+
+  // Checks and helpers
+  task automatic fail(string text);
+    $error("%s", text);
+    errors++;
+  endtask
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  task automatic bus_access(input reg_addr_t addr, input bit write, input logic [31:0] wdata,
+                            output logic [31:0] rdata, output bit error);
+    @(negedge clk);
+    reg_req = '{valid: 1'b1, write: write, addr: addr, wdata: wdata};
+    do @(negedge clk); while (!reg_rsp.ready);
+    rdata   = reg_rsp.rdata;
+    error   = reg_rsp.error;
+    reg_req = '0;
+  endtask
+
+  task automatic write_ok(reg_addr_t addr, logic [31:0] wdata);
+    logic [31:0] rdata;
+    bit error;
+    bus_access(addr, 1'b1, wdata, rdata, error);
+    if (error) fail($sformatf("write of %h to %h refused", wdata, addr));
+  endtask
+
+  task automatic write_refused(reg_addr_t addr, logic [31:0] wdata);
+    logic [31:0] rdata;
+    bit error;
+    bus_access(addr, 1'b1, wdata, rdata, error);
+    if (!error) fail($sformatf("write of %h to %h accepted, expected a refusal", wdata, addr));
+  endtask
+
+  task automatic read(reg_addr_t addr, output logic [31:0] rdata);
+    bit error;
+    bus_access(addr, 1'b0, '0, rdata, error);
+    if (error) fail($sformatf("read of %h refused", addr));
+  endtask
+
+  task automatic grid_write(int node, reg_addr_t addr, logic [31:0] wdata);
+    @(negedge clk);
+    grid_req[node] = '{valid: 1'b1, write: 1'b1, addr: addr, wdata: wdata};
+    do @(negedge clk); while (!grid_rsp[node].ready);
+    if (grid_rsp[node].error) fail($sformatf("grid node %0d: write to %h refused", node, addr));
+    grid_req[node] = '0;
+  endtask
+
+  task automatic ni_timeout_write(logic [23:0] value);
+    @(negedge clk);
+    ni_req = '{valid: 1'b1, write: 1'b1, addr: RegNiBase, wdata: 32'(value)};
+    @(negedge clk);
+    ni_rsp = '{ready: 1'b1, error: 1'b0, rdata: '0};
+    @(negedge clk);
+    ni_req = '0;
+    ni_rsp = '0;
+  endtask
+
+  task automatic reset_all();
+    rst_n         = 1'b0;
+    link_up       = '1;
+    link_trained  = '0;
+    clock_offset  = '0;
+    pad_step      = '0;
+    latency       = '{default: 5'd8};
+    sync_tx_ready = '1;
+    sync_rx_valid = '0;
+    sync_rx_msg   = '0;
+    arrive_valid  = '0;
+    arrive_epoch  = '0;
+    leave_valid   = '0;
+    leave_epoch   = '0;
+    drop_valid    = '0;
+    drop_epoch    = '0;
+    ni_req        = '0;
+    ni_rsp        = '0;
+    reg_req       = '0;
+    grid_req      = '0;
+    grid_up       = '0;
+    grid_trained  = '0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+  endtask
+
+  // Sync arithmetic: one sync at a time, so every load lands three cycles
+  // after the arrival
+  task automatic expect_sync_result(int port, sync_msg_t message, int offset, int step,
+                                    int link_latency, bit expect_load, int measured,
+                                    int expect_generation);
+    placement_t        placed;
+    time_t             expected;
+    logic       [ 1:0] adjust;
+    logic       [31:0] rdata;
+    int                arrival;
+
+    placed  = place(int'(message.phase), offset, int'(message.cut));
+    arrival = cycle;
+    @(negedge clk);
+    sync_rx_valid[port] = 1'b0;
+    wait_cycles(2);
+
+    // Cycle arrival + 3
+    if (time_load !== expect_load) begin
+      fail($sformatf("port %0d: time_load %b, expected %b", port, time_load, expect_load));
+    end
+    if (expect_load) begin
+      expected = arrival_time(message.time_value, link_latency, placed.wrap, step) + 3;
+      if (time_value !== expected) begin
+        fail($sformatf("port %0d: time %0d after the load, expected %0d", port, time_value, expected
+             ));
+      end
+      adjust = pad_request(placed.wrap + step);
+    end else begin
+      adjust = pad_request(measured);
+    end
+    if (pad_adjust[port] !== adjust) begin
+      fail($sformatf(
+           "port %0d: pad request %b, expected %b (wrap %0d step %0d measured %0d)",
+           port,
+           pad_adjust[port],
+           adjust,
+           placed.wrap,
+           step,
+           measured
+           ));
+    end
+    for (int other = 0; other < MeshPorts; other++) begin
+      if (other != port && pad_adjust[other] !== 2'b00) begin
+        fail($sformatf("port %0d: pad request on port %0d", port, other));
+      end
+    end
+
+    if (expect_load) begin
+      check_forward(placed.phase, int'(message.cut), expect_generation);
+      read(AddrPhase, rdata);
+      if (int'(signed'(rdata)) != placed.phase) begin
+        fail($sformatf("PHASE %0d, expected %0d", int'(signed'(rdata)), placed.phase));
+      end
+      read(AddrStatus, rdata);
+      if (rdata[10:8] != 3'(port) || rdata[23:16] != 8'(expect_generation) || !rdata[0]) begin
+        fail($sformatf(
+             "STATUS %h after a load from port %0d, generation %0d", rdata, port, expect_generation
+             ));
+      end
+    end
+  endtask
+
+  // The forwarded syncs carry our time in the cycle the link takes them
+  task automatic check_forward(int phase, int cut, int generation);
+    bit [MeshPorts-1:0] seen;
+    int waited;
+    seen   = '0;
+    waited = 0;
+    while ((seen | ~link_up) != '1 && waited < 40) begin
+      sync_tx_ready = $urandom_range(0, 3) != 0 ? '1 : '0;
+      for (int port = 0; port < MeshPorts; port++) begin
+        if (sync_tx_valid[port] && sync_tx_ready[port] && link_up[port]) begin
+          if (sync_tx_msg[port].time_value !== time_value ||
+              int'(sync_tx_msg[port].phase) != phase || int'(sync_tx_msg[port].cut) != cut ||
+              int'(sync_tx_msg[port].generation) != generation ||
+              sync_tx_msg[port].kind != CTRL_SYNC) begin
+            fail($sformatf(
+                 {
+                   "port %0d: forwarded sync time %0d phase %0d cut %0d gen %0d, ",
+                   "expected time %0d phase %0d cut %0d gen %0d"
+                 },
+                 port,
+                 sync_tx_msg[port].time_value,
+                 sync_tx_msg[port].phase,
+                 sync_tx_msg[port].cut,
+                 sync_tx_msg[port].generation,
+                 time_value,
+                 phase,
+                 cut,
+                 generation
+                 ));
+          end
+          seen[port] = 1'b1;
+        end
+      end
+      @(negedge clk);
+      waited++;
+    end
+    sync_tx_ready = '1;
+    if ((seen | ~link_up) != '1) fail($sformatf("syncs forwarded on %b only", seen));
+  endtask
+
+  task automatic send_sync(int port, sync_msg_t message);
+    sync_rx_valid[port] = 1'b1;
+    sync_rx_msg[port]   = message;
+  endtask
+
+  function automatic sync_msg_t make_sync(time_t launch, int phase, int cut, int generation);
+    sync_msg_t message;
+    message            = '0;
+    message.time_value = launch;
+    message.phase      = 16'(phase);
+    message.cut        = 16'(cut);
+    message.generation = 8'(generation);
+    message.kind       = CTRL_SYNC;
+    return message;
+  endfunction
+
+  task automatic randomize_links();
+    for (int port = 0; port < MeshPorts; port++) begin
+      clock_offset[port] = 16'($urandom_range(0, 255) - 128);
+      pad_step[port]     = PadStepBits'($urandom_range(0, 2) - 1);
+      latency[port]      = 5'($urandom_range(LatencyMin, LatencyMax));
+    end
+  endtask
+
+  // Test: new floods, same-generation syncs and stale ones
+  task automatic test_sync(int rounds);
+    int generation;
+    int cut;
+    int parent;
+
+    generation = $urandom_range(0, 255);
+    for (int round = 0; round < rounds; round++) begin
+      sync_msg_t message;
+      int port;
+      int sender_phase;
+      int measured;
+      time_t launch;
+
+      randomize_links();
+      link_up = 4'($urandom_range(1, 15));
+      cut = $urandom_range(1, 256);
+      sender_phase = cut - $urandom_range(1, 256);
+      port = $urandom_range(0, MeshPorts - 1);
+      generation = (generation + $urandom_range(1, 127)) % 256;
+      launch = {$urandom, $urandom};
+      if (round % 7 == 3) launch = 64'hFFFF_FFFF_FFFF_FFF0 + time_t'($urandom_range(0, 15));
+      message = make_sync(launch, sender_phase, cut, generation);
+      @(negedge clk);
+      send_sync(port, message);
+      expect_sync_result(port, message, int'(clock_offset[port]), int'(pad_step[port]),
+                         int'(latency[port]), 1'b1, 0, generation);
+      parent = port;
+      wait_cycles(4);
+
+      // Syncs of the same generation on the other links move only the pad
+      for (int other = 0; other < MeshPorts; other++) begin
+        if (other == parent) continue;
+        measured = $urandom_range(0, 4) - 2;
+        @(negedge clk);
+        launch  = time_value - time_t'(latency[other]) - time_t'(measured);
+        message = make_sync(launch, cut - $urandom_range(1, 256), cut, generation);
+        send_sync(other, message);
+        expect_sync_result(other, message, int'(clock_offset[other]), int'(pad_step[other]),
+                           int'(latency[other]), 1'b0, measured, generation);
+        wait_cycles(4);
+      end
+
+      // A stale generation moves only the pad too
+      measured = $urandom_range(0, 2) - 1;
+      port = (parent + 1) % MeshPorts;
+      @(negedge clk);
+      launch  = time_value - time_t'(latency[port]) - time_t'(measured);
+      message = make_sync(launch, 0, cut, (generation + 256 - $urandom_range(1, 100)) % 256);
+      send_sync(port, message);
+      expect_sync_result(port, message, int'(clock_offset[port]), int'(pad_step[port]),
+                         int'(latency[port]), 1'b0, measured, generation);
+      wait_cycles(4);
+    end
+    link_up = '1;
+  endtask
+
+  // Test: after a retrain of the parent link a sync that gives another time
+  // reloads it and floods again with the next generation
+  task automatic test_rederive();
+    sync_msg_t message;
+    int generation;
+    time_t launch;
+    logic [31:0] rdata;
+    placement_t placed;
+
+    randomize_links();
+    generation = 40;
+    message = make_sync(64'd5000, 20, 128, generation);
+    @(negedge clk);
+    send_sync(1, message);
+    expect_sync_result(1, message, int'(clock_offset[1]), int'(pad_step[1]), int'(latency[1]), 1'b1,
+                       0, generation);
+    wait_cycles(10);
+
+    // Same generation on the parent without a retrain: pad only
+    @(negedge clk);
+    placed  = place(20, int'(clock_offset[1]), 128);
+    launch  = time_value - time_t'(latency[1]) - 2;
+    message = make_sync(launch, 20, 128, generation);
+    send_sync(1, message);
+    expect_sync_result(1, message, int'(clock_offset[1]), int'(pad_step[1]), int'(latency[1]), 1'b0,
+                       2, generation);
+    wait_cycles(10);
+
+    // Retrain of the parent link: a fresh sync goes out on it
+    @(negedge clk);
+    link_trained[1] = 1'b1;
+    @(negedge clk);
+    link_trained[1] = 1'b0;
+    begin
+      int waited;
+      waited = 0;
+      while (!(sync_tx_valid[1] && sync_tx_ready[1]) && waited < 10) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (waited >= 10) fail("no fresh sync after a retrain");
+      else if (sync_tx_msg[1].time_value !== time_value) fail("fresh sync with a wrong time");
+    end
+    wait_cycles(10);
+
+    // The parent's time moved by 5 cycles: reload and next generation
+    clock_offset[1] = 16'($urandom_range(0, 255) - 128);
+    pad_step[1] = '0;
+    @(negedge clk);
+    placed  = place(20, int'(clock_offset[1]), 128);
+    launch  = time_value - time_t'(latency[1]) - time_t'(placed.wrap) + 5;
+    message = make_sync(launch, 20, 128, generation);
+    send_sync(1, message);
+    expect_sync_result(1, message, int'(clock_offset[1]), 0, int'(latency[1]), 1'b1, 0,
+                       (generation + 1) % 256);
+    wait_cycles(10);
+
+    // A second sync from the retrained parent is not fresh any more
+    @(negedge clk);
+    launch  = time_value - time_t'(latency[1]) + 9;
+    message = make_sync(launch, 20, 128, (generation + 1) % 256);
+    send_sync(1, message);
+    expect_sync_result(1, message, int'(clock_offset[1]), 0, int'(latency[1]), 1'b0, -9,
+                       (generation + 1) % 256);
+    read(AddrSyncs, rdata);
+    if (rdata[15:0] != 16'd4) fail($sformatf("SYNCS received %0d, expected 4", rdata[15:0]));
+  endtask
+
+  // Test: the root floods, never loads, and adopts a newer generation
+  task automatic test_root();
+    logic [31:0] rdata;
+    sync_msg_t message;
+    int generation;
+
+    write_ok(AddrCut, 32'd200);
+    write_refused(AddrCut, 32'd0);
+    write_refused(AddrCut, 32'd257);
+    write_refused(AddrCommand, 32'h1);
+    write_ok(AddrRoot, 32'h1);
+    read(AddrStatus, rdata);
+    if (!rdata[0] || rdata[23:16] != 8'd1 || rdata[10:8] != 3'd7) begin
+      fail($sformatf("STATUS %h after ROOT", rdata));
+    end
+    generation = 1;
+
+    // The flood started with the write: look at the syncs that follow
+    write_ok(AddrCommand, 32'h1);
+    generation = 2;
+    check_forward(0, 200, generation);
+
+    // A newer generation from elsewhere is adopted, not loaded
+    @(negedge clk);
+    message = make_sync(time_value + 1000, 50, 128, 9);
+    send_sync(2, message);
+    @(negedge clk);
+    sync_rx_valid[2] = 1'b0;
+    wait_cycles(4);
+    if (time_load) fail("root loaded from a sync");
+    read(AddrStatus, rdata);
+    if (rdata[23:16] != 8'd9) fail($sformatf("root generation %0d, expected 9", rdata[23:16]));
+    write_ok(AddrCommand, 32'h1);
+    check_forward(0, 200, 10);
+    write_ok(AddrRoot, 32'h0);
+  endtask
+
+  // Test: software load and the 64-bit read
+  task automatic test_load();
+    logic [31:0] low;
+    logic [31:0] high;
+    time_t earlier;
+
+    write_ok(AddrLoadLo, 32'hFFFF_FF00);
+    write_ok(AddrLoadHi, 32'h1234_5678);
+    @(negedge clk);
+    reg_req = '{valid: 1'b1, write: 1'b1, addr: AddrCommand, wdata: 32'h2};
+    do @(negedge clk); while (!reg_rsp.ready);
+    reg_req = '0;
+    if (!time_load || time_value !== 64'h1234_5678_FFFF_FF00) begin
+      fail($sformatf("load: time %h load %b in the cycle of the answer", time_value, time_load));
+    end
+    wait_cycles(300);
+    earlier = time_value;
+    read(AddrTimeLo, low);
+    read(AddrTimeHi, high);
+    if ({high, low} < earlier || {high, low} > earlier + 4) begin
+      fail($sformatf("TIME %h:%h, time before the read %h", high, low, earlier));
+    end
+    if (high != 32'h1234_5679) fail($sformatf("TIME_HI %h after the carry", high));
+  endtask
+
+  // Head events for the drain: random epochs, never below zero, and one
+  // old-epoch head kept in the router until well past the drain interval
+  commit_model model;
+  time_t       commit_at;
+  int          drain;
+  bit          commit_checking;
+  bit          heads_quiet;
+  int          heads_model     [2];
+  int          next_arrive     [2];
+  int          next_depart     [2];
+
+  always @(negedge clk) begin
+    if (commit_checking) begin
+      bit keep_old;
+      bit only_new;
+      keep_old = model.draining && time_value < model.commit_cycle + time_t'(drain) + 100;
+      only_new = (model.draining && !keep_old) || model.released || heads_quiet;
+      arrive_valid = '0;
+      leave_valid = '0;
+      drop_valid = '0;
+      next_arrive = '{0, 0};
+      next_depart = '{0, 0};
+      for (int port = 0; port < PortCount; port++) begin
+        bit e;
+        e = only_new ? epoch : 1'($urandom_range(0, 1));
+        if (!heads_quiet && $urandom_range(0, 99) < 15) begin
+          arrive_valid[port] = 1'b1;
+          arrive_epoch[port] = e;
+          next_arrive[e]++;
+        end
+        e = 1'($urandom_range(0, 1));
+        if (heads_model[e] - next_depart[e] > ((keep_old && e == !epoch) ? 1 : 0) && $urandom_range(
+                0, 99
+            ) < (heads_quiet ? 0 : 25)) begin
+          if ($urandom_range(0, 3) == 0) begin
+            drop_valid[port] = 1'b1;
+            drop_epoch[port] = e;
+          end else begin
+            leave_valid[port] = 1'b1;
+            leave_epoch[port] = e;
+          end
+          next_depart[e]++;
+        end
+      end
+    end
+  end
+
+  // Outputs of the ending cycle against the model
+  always @(posedge clk) begin
+    if (commit_checking && rst_n) begin
+      if (commit !== (model.commit_cycle == commit_at && time_value == commit_at)) begin
+        fail($sformatf("commit %b at time %0d, T %0d", commit, time_value, commit_at));
+      end
+      if (epoch !== model.epoch) begin
+        fail($sformatf("epoch %b at time %0d, T %0d", epoch, time_value, commit_at));
+      end
+      if (bank_live !== model.live()) begin
+        fail($sformatf("bank_live %b, expected %b at time %0d", bank_live, model.live(), time_value
+             ));
+      end
+      if (bank_released !== model.released_banks()) begin
+        fail($sformatf(
+             "bank_released %b, expected %b at time %0d",
+             bank_released,
+             model.released_banks(),
+             time_value
+             ));
+      end
+      if (old_bank_released !== !model.draining) fail("old_bank_released");
+      if (model.armed && time_value >= commit_at - 2 && time_value <= commit_at + 2 &&
+          bank_live !== 2'b11) begin
+        fail($sformatf("bank_live %b at time %0d next to the commit", bank_live, time_value));
+      end
+      model.step(time_value, next_arrive, next_depart);
+      for (int e = 0; e < 2; e++) heads_model[e] += next_arrive[e] - next_depart[e];
+    end
+  end
+
+  // Test: commit at T, drain, release, and the one-bit epoch meeting a bank
+  // written and armed again
+  task automatic test_commit(int rounds);
+    logic [31:0] rdata;
+
+    model = new();
+    heads_model = '{0, 0};
+    commit_at = '1;
+
+    if (bank_live !== 2'b00 || bank_released !== 2'b00 || epoch !== 1'b0 ||
+        !old_bank_released) begin
+      fail("state after reset");
+    end
+    write_ok(AddrEpoch, 32'h0);
+
+    ni_timeout_write(24'h000100);
+    write_refused(AddrDrain, 32'h0FF);
+    write_refused(AddrDrain, 32'h0);
+    drain = $urandom_range(256, 400);
+    write_ok(AddrDrain, 32'(drain));
+    model.drain = time_t'(drain);
+    commit_checking = 1'b1;
+
+    for (int round = 0; round < rounds; round++) begin
+      @(negedge clk);
+      commit_at = time_value + 40;
+      write_ok(AddrCommitLo, commit_at[31:0]);
+      write_ok(AddrCommitHi, commit_at[63:32]);
+      write_refused(AddrCommitArm, 32'h1);
+
+      @(negedge clk);
+      commit_at = time_value + time_t'($urandom_range(300, 600));
+      write_ok(AddrCommitLo, commit_at[31:0]);
+      write_ok(AddrCommitHi, commit_at[63:32]);
+      write_ok(AddrCommitArm, 32'h1);
+      model.arm(commit_at);
+      write_refused(AddrCommitLo, 32'h0);
+      write_refused(AddrEpoch, 32'h1);
+      write_ok(AddrCommand, 32'h4);
+      model.armed = 0;
+      write_refused(AddrCommand, 32'h4);
+      write_ok(AddrCommitArm, 32'h1);
+      model.arm(commit_at);
+      write_refused(AddrCommitArm, 32'h1);
+
+      wait_until_draining();
+      write_refused(AddrCommitArm, 32'h1);
+      write_refused(AddrDrain, 32'(drain));
+      wait_until_released();
+
+      heads_quiet = 1'b1;
+      wait_cycles(3);
+      read(AddrHeads, rdata);
+      if (rdata[9:0] != 10'(heads_model[0]) || rdata[25:16] != 10'(heads_model[1])) begin
+        fail($sformatf("HEADS %h, expected %0d and %0d", rdata, heads_model[0], heads_model[1]));
+      end
+      heads_quiet = 1'b0;
+    end
+    commit_checking = 1'b0;
+  endtask
+
+  task automatic wait_until_draining();
+    int waited;
+    waited = 0;
+    while (!model.draining && waited < 2000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!model.draining) fail("no commit");
+  endtask
+
+  task automatic wait_until_released();
+    int waited;
+    waited = 0;
+    while (!model.released && waited < 20000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!model.released) fail("no release");
+    if (model.commit_cycle + time_t'(drain) + 100 > time_value) begin
+      fail("released with an old head still in the router");
+    end
+  endtask
+
+  // Test: a reset in mid-operation and an access in its first cycle after
+  task automatic test_reset();
+    logic [31:0] rdata;
+    sync_msg_t message;
+
+    message = make_sync(64'd777, 0, 128, 3);
+    @(negedge clk);
+    send_sync(0, message);
+    @(negedge clk);
+    sync_rx_valid[0] = 1'b0;
+    rst_n = 1'b0;
+    @(negedge clk);
+    if (time_value !== '0 || time_valid || time_load || epoch || commit || bank_live !== '0 ||
+        bank_released !== '0 || sync_tx_valid !== '0 || pad_adjust !== '0 ||
+        reg_rsp.ready) begin
+      fail("outputs in reset");
+    end
+    @(negedge clk);
+    reg_req = '{valid: 1'b1, write: 1'b0, addr: AddrStatus, wdata: '0};
+    rst_n   = 1'b1;
+    @(negedge clk);
+    if (!reg_rsp.ready || reg_rsp.error || reg_rsp.rdata !== 32'h0000_0700) begin
+      fail($sformatf("first access after reset: %p", reg_rsp));
+    end
+    reg_req = '0;
+    wait_cycles(5);
+    if (time_valid) fail("time valid after reset without a sync");
+
+    // The first sync of any generation sets the time
+    message = make_sync(64'd100000, 0, 128, 0);
+    @(negedge clk);
+    send_sync(3, message);
+    expect_sync_result(3, message, int'(clock_offset[3]), int'(pad_step[3]), int'(latency[3]), 1'b1,
+                       0, 0);
+  endtask
+
+  // Test: flood and commit over a grid of units
+  task automatic test_grid();
+    time_t commit_at;
+    int root;
+    int spread;
+    int commit_times[GridCount];
+
+    grid_latency = $urandom_range(LatencyMin, LatencyMax);
+    grid_up = '1;
+    for (int node = 0; node < GridCount; node++) begin
+      for (int port = 0; port < MeshPorts; port++) begin
+        if (neighbour(node, port) < 0) grid_up[node][port] = 1'b0;
+      end
+    end
+    wait_cycles($urandom_range(10, 300));
+    root = GridCount / 2;
+    grid_write(root, AddrRoot, 32'h1);
+    wait_cycles(200);
+    for (int node = 0; node < GridCount; node++) begin
+      if (!grid_valid[node]) fail($sformatf("grid node %0d: time not valid", node));
+      if (grid_time[node] !== grid_time[root]) begin
+        fail($sformatf("grid node %0d: time %0d, root %0d", node, grid_time[node], grid_time[root]
+             ));
+      end
+    end
+
+    // Every node commits on the same time value
+    commit_at = grid_time[root] + 2000;
+    for (int node = 0; node < GridCount; node++) begin
+      grid_write(node, AddrCommitLo, commit_at[31:0]);
+      grid_write(node, AddrCommitHi, commit_at[63:32]);
+      grid_write(node, AddrCommitArm, 32'h1);
+    end
+    commit_times = '{default: -1};
+    spread = 0;
+    while (grid_time[root] < commit_at + 10) begin
+      for (int node = 0; node < GridCount; node++) begin
+        if (grid_commit[node]) begin
+          commit_times[node] = cycle;
+          if (grid_time[node] !== commit_at) begin
+            fail($sformatf(
+                 "grid node %0d: commit at time %0d, T %0d", node, grid_time[node], commit_at));
+          end
+        end
+      end
+      @(negedge clk);
+    end
+    for (int node = 0; node < GridCount; node++) begin
+      if (commit_times[node] != commit_times[root]) begin
+        fail($sformatf(
+             "grid node %0d committed in cycle %0d, root in %0d",
+             node,
+             commit_times[node],
+             commit_times[root]
+             ));
+      end
+      if (grid_epoch[node] !== 1'b1) fail($sformatf("grid node %0d: epoch not flipped", node));
+    end
+  endtask
+
+  // Watchdog
+  initial begin
+    wait (cycle >= CycleLimit);
+    $error("cycle limit reached");
+    $finish;
+  end
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "sync";
+    void'($urandom(seed));
+    errors = 0;
+    cycle = 0;
+    grid_latency = 8;
+    reset_all();
+
+    case (test_name)
+      "sync": test_sync(60);
+      "rederive": test_rederive();
+      "root": test_root();
+      "load": test_load();
+      "commit": test_commit(4);
+      "reset": test_reset();
+      "grid": test_grid();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    wait_cycles(10);
+    $display("%0d cycles, %0d loads, %0d pad steps, %0d commits, %0d releases", cycle, loads_seen,
+             steps_seen, commits_seen, releases_seen);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,295 @@
+// Sync flood: receive, compute, load, forward and pad steps
+//
+// Each link's sync waits in its own holding register, and one per cycle is
+// taken round robin. Stage one works out the phase, the whole-cycle choice
+// and the distance between our time and the sender's; stage two decides
+// whether the sync starts a new flood, loads the time, and which way the
+// link's pad should move. Syncs are forwarded on every link that is up.
+
+module lny_time_sync
+  import lny_pkg::*;
+(
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    input  logic          [      TimeBits-1:0]      time_i,
+    input  logic                                    time_valid_i,
+    input  logic                                    other_load_i,
+    input  logic                                    root_i,
+    input  logic                                    flood_i,
+    input  logic          [ PhaseFineBits-1:0]      cut_i,
+    input  logic          [     MeshPorts-1:0]      link_up_i,
+    input  logic          [     MeshPorts-1:0]      link_trained_i,
+    input  clock_offset_t [     MeshPorts-1:0]      clock_offset_i,
+    input  pad_step_t     [     MeshPorts-1:0]      pad_step_i,
+    input  logic          [     MeshPorts-1:0][4:0] latency_i,
+    output logic          [     MeshPorts-1:0]      sync_tx_valid_o,
+    output sync_msg_t     [     MeshPorts-1:0]      sync_tx_msg_o,
+    input  logic          [     MeshPorts-1:0]      sync_tx_ready_i,
+    input  logic          [     MeshPorts-1:0]      sync_rx_valid_i,
+    input  sync_msg_t     [     MeshPorts-1:0]      sync_rx_msg_i,
+    output logic          [     MeshPorts-1:0][1:0] pad_adjust_o,
+    output logic                                    load_o,
+    output logic          [      TimeBits-1:0]      load_value_o,
+    output logic                                    adopt_o,
+    output logic signed   [ PhaseFineBits-1:0]      phase_o,
+    output logic          [               2:0]      parent_o,
+    output logic          [GenerationBits-1:0]      generation_o,
+    output logic                                    received_o,
+    output logic                                    lost_o,
+    output logic                                    stepped_o
+);
+
+  localparam int PortBits = 2;
+  localparam int AgeBits = 8;
+  localparam int ExpectBits = 12;
+  localparam logic [2:0] ParentNone = 3'd7;
+  localparam logic [1:0] AdjustLonger = 2'b01;
+  localparam logic [1:0] AdjustShorter = 2'b10;
+  localparam logic signed [PhaseFineBits:0] CycleFine = (PhaseFineBits + 1)'(256);
+
+  typedef struct packed {
+    sync_msg_t                     message;
+    logic [AgeBits-1:0]            age;
+    logic [7:0]                    offset;
+    logic signed [PadStepBits-1:0] step;
+    logic [4:0]                    latency;
+    logic                          fresh;
+  } held_t;
+
+  typedef struct packed {
+    logic [PortBits-1:0]             port;
+    logic [TimeBits-1:0]             time_value;
+    logic [TimeBits-1:0]             distance;
+    logic [AgeBits:0]                arrival;
+    logic signed [ExpectBits-1:0]    expected;
+    logic signed [ExpectBits-1:0]    settled;
+    logic signed [PhaseFineBits-1:0] phase;
+    logic [PhaseFineBits-1:0]        cut;
+    logic [GenerationBits-1:0]       generation;
+    logic                            fresh;
+  } stage_t;
+
+  // Holding registers
+  logic        [     MeshPorts-1:0]      held_valid_q;
+  held_t       [     MeshPorts-1:0]      held_q;
+  logic        [     MeshPorts-1:0]      grant;
+  logic                                  granted;
+  logic        [     MeshPorts-1:0]      fresh_q;
+  held_t                                 pick;
+  logic        [      PortBits-1:0]      pick_port;
+
+  // Stage one
+  logic signed [   PhaseFineBits:0]      reach;
+  logic                                  wrap;
+  logic                                  stage_valid_q;
+  stage_t                                stage_q;
+
+  // Stage two
+  logic        [      TimeBits-1:0]      measured;
+  logic                                  newer;
+  logic                                  is_new;
+  logic                                  rederive;
+  logic                                  agrees;
+  logic                                  load;
+  logic                                  adopt;
+  logic signed [    ExpectBits-1:0]      step_sign;
+
+  // Flood state
+  logic        [GenerationBits-1:0]      generation_q;
+  logic        [               2:0]      parent_q;
+  logic signed [ PhaseFineBits-1:0]      phase_q;
+  logic        [ PhaseFineBits-1:0]      cut_q;
+  logic        [     MeshPorts-1:0]      send_q;
+  logic        [     MeshPorts-1:0][1:0] adjust_q;
+
+  function automatic logic is_newer(logic [GenerationBits-1:0] candidate,
+                                    logic [GenerationBits-1:0] current);
+    logic [GenerationBits-1:0] ahead;
+    ahead = candidate - current;
+    return (ahead != '0) && !ahead[GenerationBits-1];
+  endfunction
+
+  // Arrivals
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_valid_q <= '0;
+      fresh_q      <= '0;
+    end else begin
+      for (int port = 0; port < MeshPorts; port++) begin
+        if (sync_rx_valid_i[port] && (!held_valid_q[port] || grant[port])) begin
+          held_valid_q[port] <= 1'b1;
+          fresh_q[port]      <= 1'b0;
+        end else if (grant[port]) begin
+          held_valid_q[port] <= 1'b0;
+        end
+        if (link_trained_i[port]) fresh_q[port] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int port = 0; port < MeshPorts; port++) begin
+      if (sync_rx_valid_i[port] && (!held_valid_q[port] || grant[port])) begin
+        held_q[port].message <= sync_rx_msg_i[port];
+        held_q[port].age     <= AgeBits'(1);
+        held_q[port].offset  <= unsigned'(clock_offset_i[port][7:0]);
+        held_q[port].step    <= pad_step_i[port];
+        held_q[port].latency <= latency_i[port];
+        held_q[port].fresh   <= fresh_q[port];
+      end else if (held_q[port].age != '1) begin
+        held_q[port].age <= held_q[port].age + 1'b1;
+      end
+    end
+  end
+
+  assign received_o = |sync_rx_valid_i;
+  assign lost_o     = |(sync_rx_valid_i & held_valid_q & ~grant);
+
+  // Pick one. A load at the end of this cycle would make the distance stale,
+  // so nothing is taken in that cycle.
+  lny_rr_arb #(
+      .Count(MeshPorts)
+  ) u_arb (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .request_i (held_valid_q & {MeshPorts{!load_o && !other_load_i}}),
+      .priority_i('0),
+      .advance_i (granted),
+      .grant_o   (grant),
+      .granted_o (granted)
+  );
+
+  always_comb begin
+    pick      = '0;
+    pick_port = '0;
+    for (int port = 0; port < MeshPorts; port++) begin
+      if (grant[port]) begin
+        pick      = held_q[port];
+        pick_port = PortBits'(unsigned'(port));
+      end
+    end
+  end
+
+  // Stage one: phase in the root's window and the sender's distance
+  assign reach = (PhaseFineBits + 1)'(pick.message.phase) + signed'({9'd0, pick.offset});
+  assign wrap  = reach >= signed'({1'b0, pick.message.cut});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= 1'b0;
+    end else begin
+      stage_valid_q <= granted;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (granted) begin
+      stage_q.port <= pick_port;
+      stage_q.time_value <= pick.message.time_value;
+      stage_q.distance <= time_i - pick.message.time_value;
+      stage_q.arrival <= (AgeBits + 1)'(pick.latency) + (AgeBits + 1)'(pick.age);
+      stage_q.expected   <= signed'(ExpectBits'(pick.latency)) + signed'(ExpectBits'(pick.age)) +
+          signed'(ExpectBits'(wrap)) + ExpectBits'(signed'(pick.step));
+      stage_q.settled <= signed'(ExpectBits'(wrap)) + ExpectBits'(signed'(pick.step));
+      stage_q.phase <= PhaseFineBits'(wrap ? reach - CycleFine : reach);
+      stage_q.cut <= pick.message.cut;
+      stage_q.generation <= pick.message.generation;
+      stage_q.fresh <= pick.fresh;
+    end
+  end
+
+  // Stage two: decide
+  assign measured = stage_q.distance - TimeBits'(stage_q.arrival);
+  assign agrees = stage_q.distance == unsigned'(TimeBits'(stage_q.expected));
+  assign newer = is_newer(stage_q.generation, generation_q);
+  assign is_new = !root_i && (!time_valid_i || newer);
+  assign rederive = !root_i && time_valid_i && !newer && (stage_q.generation == generation_q) &&
+      ({1'b0, stage_q.port} == parent_q) && stage_q.fresh;
+  assign load = stage_valid_q && ((is_new && !(time_valid_i && agrees)) || (rederive && !agrees));
+  assign adopt = stage_valid_q && (is_new || (rederive && !agrees));
+
+  // After a load the arrival sits wrap + step cycles late
+  always_comb begin
+    step_sign = '0;
+    if (load) begin
+      step_sign = stage_q.settled;
+    end else if (measured[TimeBits-1]) begin
+      step_sign = -ExpectBits'(1);
+    end else if (measured != '0) begin
+      step_sign = ExpectBits'(1);
+    end
+  end
+
+  assign load_o = load;
+  assign load_value_o = stage_q.time_value + unsigned'(TimeBits'(stage_q.expected)) + TimeBits'(2'd2);
+  assign adopt_o = adopt;
+
+  // Flood state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      generation_q <= '0;
+      parent_q     <= ParentNone;
+      phase_q      <= '0;
+      cut_q        <= PhaseFineBits'(128);
+      send_q       <= '0;
+      adjust_q     <= '0;
+    end else begin
+      adjust_q <= '0;
+      for (int port = 0; port < MeshPorts; port++) begin
+        if (sync_tx_ready_i[port]) send_q[port] <= 1'b0;
+        if (link_trained_i[port] && (time_valid_i || root_i)) send_q[port] <= 1'b1;
+      end
+
+      if (flood_i) begin
+        generation_q <= generation_q + 1'b1;
+        parent_q     <= ParentNone;
+        phase_q      <= '0;
+        send_q       <= link_up_i;
+      end else if (adopt) begin
+        generation_q <= is_new ? stage_q.generation : generation_q + 1'b1;
+        parent_q     <= {1'b0, stage_q.port};
+        phase_q      <= stage_q.phase;
+        cut_q        <= stage_q.cut;
+        send_q       <= link_up_i;
+      end else if (stage_valid_q && root_i && newer) begin
+        generation_q <= stage_q.generation;
+      end
+
+      if (stage_valid_q && step_sign > 0) adjust_q[stage_q.port] <= AdjustShorter;
+      if (stage_valid_q && step_sign < 0) adjust_q[stage_q.port] <= AdjustLonger;
+    end
+  end
+
+  assign stepped_o = |adjust_q;
+
+  // Outgoing syncs
+  for (genvar port = 0; port < MeshPorts; port++) begin : g_send
+    assign sync_tx_valid_o[port] = send_q[port];
+    assign sync_tx_msg_o[port] = '{
+            time_value: time_i,
+            phase: root_i ? PhaseFineBits'(0) : phase_q,
+            cut: root_i ? cut_i : cut_q,
+            generation: generation_q,
+            reserved: '0,
+            kind: CTRL_SYNC
+        };
+  end
+
+  assign pad_adjust_o = adjust_q;
+  assign phase_o      = root_i ? PhaseFineBits'(0) : phase_q;
+  assign parent_o     = parent_q;
+  assign generation_o = generation_q;
+
+  // Assertions
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant))
+  else $error("lny_time_sync: more than one sync taken");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) granted |-> !load_o && !other_load_i)
+  else $error("lny_time_sync: sync taken in a load cycle");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stage_valid_q |-> stage_q.phase >= signed'(stage_q.cut) - signed'(PhaseFineBits'(256)) &&
+      stage_q.phase < signed'(stage_q.cut))
+  else $error("lny_time_sync: phase outside the window");
+
+endmodule
