@@ -110,6 +110,7 @@ module lny_time
       .released_i   (released_q),
       .locked_i     (locked_q),
       .commit_near_i(commit_near),
+      .old_heads_i  (heads_q[!epoch_q] != '0),
       .phase_i      (phase),
       .parent_i     (parent),
       .generation_i (generation),

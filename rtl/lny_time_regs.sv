@@ -23,6 +23,7 @@ module lny_time_regs
     input  logic                                                released_i,
     input  logic                                                locked_i,
     input  logic                                                commit_near_i,
+    input  logic                                                old_heads_i,
     input  logic signed [ PhaseFineBits-1:0]                    phase_i,
     input  logic        [               2:0]                    parent_i,
     input  logic        [GenerationBits-1:0]                    generation_i,
@@ -173,8 +174,9 @@ module lny_time_regs
         error     = reg_req_i.write && !write_ok;
       end
       ADDR_COMMIT_ARM: begin
-        write_ok = reg_req_i.write && reg_req_i.wdata[0] && !armed_i && !draining_i && lead_ok;
-        error    = reg_req_i.write && !write_ok;
+        write_ok = reg_req_i.write && reg_req_i.wdata[0] && !armed_i && !draining_i &&
+            !old_heads_i && lead_ok;
+        error = reg_req_i.write && !write_ok;
       end
       ADDR_DRAIN: begin
         read_data = drain_q;

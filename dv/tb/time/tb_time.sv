@@ -625,6 +625,8 @@ module tb_time;
   int          drain;
   bit          commit_checking;
   bit          heads_quiet;
+  bit          one_old_arrival;
+  bit          one_old_drop;
   int          heads_model     [2];
   int          next_arrive     [2];
   int          next_depart     [2];
@@ -634,12 +636,24 @@ module tb_time;
       bit keep_old;
       bit only_new;
       keep_old = model.draining && time_value < model.commit_cycle + time_t'(drain) + 100;
-      only_new = (model.draining && !keep_old) || model.released || heads_quiet;
+      only_new = !keep_old || heads_quiet;
       arrive_valid = '0;
       leave_valid = '0;
       drop_valid = '0;
       next_arrive = '{0, 0};
       next_depart = '{0, 0};
+      if (one_old_arrival) begin
+        arrive_valid[0] = 1'b1;
+        arrive_epoch[0] = !epoch;
+        next_arrive[!epoch]++;
+        one_old_arrival = 1'b0;
+      end
+      if (one_old_drop) begin
+        drop_valid[0] = 1'b1;
+        drop_epoch[0] = !epoch;
+        next_depart[!epoch]++;
+        one_old_drop = 1'b0;
+      end
       for (int port = 0; port < PortCount; port++) begin
         bit e;
         e = only_new ? epoch : 1'($urandom_range(0, 1));
@@ -752,6 +766,17 @@ module tb_time;
       if (rdata[9:0] != 10'(heads_model[0]) || rdata[25:16] != 10'(heads_model[1])) begin
         fail($sformatf("HEADS %h, expected %0d and %0d", rdata, heads_model[0], heads_model[1]));
       end
+      // A head of the released epoch in the router holds the next arm off
+      one_old_arrival = 1'b1;
+      wait_cycles(3);
+      @(negedge clk);
+      commit_at = time_value + 1000;
+      write_ok(AddrCommitLo, commit_at[31:0]);
+      write_ok(AddrCommitHi, commit_at[63:32]);
+      write_refused(AddrCommitArm, 32'h1);
+      if (bank_released[!epoch] !== 1'b1) fail("released bank lost its release");
+      one_old_drop = 1'b1;
+      wait_cycles(3);
       heads_quiet = 1'b0;
     end
     commit_checking = 1'b0;
