@@ -9,7 +9,10 @@ const
 
   -- Experiment switches
   HoldOrdered:   true;   -- NI holds new-epoch ordered requests across T
-  BoundLifetime: true;   -- no packet outlives the drain interval
+  BoundLifetime: false;  -- no packet outlives the drain interval
+  CountHeads:    true;   -- release waits until no old packet is at the router
+  DropUntilLive: true;   -- a released bank drops its epoch until it is live again
+  LeadCoversWait: true;  -- the guard sees a packet within the commit lead
 
 type
   Router: 0..RouterCount-1;
@@ -38,6 +41,8 @@ type
     gen:   Gen;     -- contents of the tables the packet was stamped for
     order: Order;   -- issue order among packets in flight
     age:   Age;
+    late:  boolean; -- reached its router after that router was armed
+    wire:  boolean; -- on the link into its router, not yet counted there
   end;
 
 var
@@ -59,6 +64,33 @@ begin
     end;
   end;
   return true;
+end;
+
+function packet_at(r: Router; e: Bank): boolean;
+begin
+  for p: Slot do
+    if packet[p].busy & packet[p].hop = r & packet[p].epoch = e & !packet[p].wire then
+      return true;
+    end;
+  end;
+  return false;
+end;
+
+-- A packet of an earlier generation on a link into an armed router, or
+-- one that reached it after the arm and waits there at the armed bank
+function stale_waiting(): boolean;
+var r: Router;
+begin
+  for p: Slot do
+    if packet[p].busy & packet[p].hop < RouterCount then
+      r := packet[p].hop;
+      if (packet[p].late | packet[p].wire) & tables[r].state[packet[p].epoch] = BANK_ARMED
+         & tables[r].gen[packet[p].epoch] != packet[p].gen then
+        return true;
+      end;
+    end;
+  end;
+  return false;
 end;
 
 function old_epoch_busy(e: Bank): boolean;
@@ -128,17 +160,27 @@ ruleset r: Router; b: Bank do
   end;
 end;
 
-rule "software arms the commit"
-  phase = PHASE_WRITE
-  & forall r: Router do
-      tables[r].state[1 - tables[r].epoch] = BANK_WRITING
-    end
-==>
-begin
-  for r: Router do
+-- Software arms the routers one by one. With CountHeads a router refuses
+-- the arm while a packet of the released epoch is in it.
+ruleset r: Router do
+  rule "software arms a router"
+    phase = PHASE_WRITE
+    & tables[r].state[1 - tables[r].epoch] = BANK_WRITING
+    & (CountHeads -> !packet_at(r, 1 - tables[r].epoch))
+  ==>
+  var done: boolean;
+  begin
     tables[r].state[1 - tables[r].epoch] := BANK_ARMED;
+    done := true;
+    for q: Router do
+      if tables[q].state[1 - tables[q].epoch] != BANK_ARMED then
+        done := false;
+      end;
+    end;
+    if done then
+      phase := PHASE_ARMED;
+    end;
   end;
-  phase := PHASE_ARMED;
 end;
 
 -- Time reaches T. Routers may see it in any order, which covers the time
@@ -163,6 +205,7 @@ ruleset r: Router do
   rule "router releases the old bank"
     phase = PHASE_DRAIN & drain = DrainTicks
     & tables[r].state[1 - tables[r].epoch] = BANK_DRAINING
+    & (CountHeads -> !packet_at(r, 1 - tables[r].epoch))
   ==>
   var done: boolean;
   begin
@@ -184,9 +227,16 @@ end;
 
 -- Time passes. A packet at MaxAge holds time back when lifetimes are
 -- bounded, which is the assumption the drain interval rests on.
+-- The commit lead (T at least CommitLead cycles after the arm) is taken
+-- to be longer than a link flight plus the wait of a packet that arrives
+-- after the arm before its guard check, so T does not come while such a
+-- packet of an earlier generation is on the link or waits at the armed
+-- bank. Packets that were in the router at the arm are kept out by
+-- CountHeads instead.
 rule "tick"
-  BoundLifetime ->
-    forall p: Slot do !packet[p].busy | packet[p].age < MaxAge end
+  (BoundLifetime ->
+    forall p: Slot do !packet[p].busy | packet[p].age < MaxAge end)
+  & (LeadCoversWait & phase = PHASE_ARMED -> !stale_waiting())
 ==>
 begin
   if phase = PHASE_ARMED then
@@ -219,6 +269,8 @@ ruleset p: Slot do
     packet[p].gen := tables[0].gen[e];
     packet[p].order := issued;
     packet[p].age := 0;
+    packet[p].late := false;
+    packet[p].wire := false;
     issued := issued + 1;
   end;
 end;
@@ -227,9 +279,14 @@ end;
 
 -- Packets of one epoch follow one escape path and keep their order. Packets
 -- of different epochs may take different paths, so either may go first.
+-- A hop takes longer than the time base's error, so a packet stamped with
+-- the new tables never reaches a router before that router's own T. The
+-- ghost generation stands for that timing here.
 ruleset p: Slot do
   rule "router forwards a packet"
-    packet[p].busy & packet[p].hop < RouterCount
+    packet[p].busy & packet[p].hop < RouterCount & !packet[p].wire
+    & !(tables[packet[p].hop].state[packet[p].epoch] = BANK_ARMED
+        & tables[packet[p].hop].gen[packet[p].epoch] = packet[p].gen)
     & forall q: Slot do
         !(packet[q].busy & packet[q].epoch = packet[p].epoch
           & packet[q].order < packet[p].order
@@ -241,15 +298,18 @@ ruleset p: Slot do
   begin
     r := packet[p].hop;
     b := packet[p].epoch;
-    switch tables[r].state[b]
-    case BANK_FREE, BANK_WRITING:
+    if tables[r].state[b] = BANK_FREE | tables[r].state[b] = BANK_WRITING
+       | (DropUntilLive & tables[r].state[b] = BANK_ARMED) then
       -- released bank, so the packet is dropped and logged
       retire(p);
-    case BANK_ARMED, BANK_LIVE, BANK_DRAINING:
+    else
       if tables[r].gen[b] != packet[p].gen then
         error "packet routed with another generation's table";
       end;
       packet[p].hop := packet[p].hop + 1;
+      if packet[p].hop < RouterCount then
+        packet[p].wire := true;
+      end;
       if packet[p].hop = RouterCount then
         if packet[p].order != delivered then
           error "ordered request overtook an earlier one";
@@ -257,6 +317,17 @@ ruleset p: Slot do
         delivered := delivered + 1;
       end;
     end;
+  end;
+end;
+
+-- The link delivers a packet into the next router, where it is counted
+ruleset p: Slot do
+  rule "packet crosses a link"
+    packet[p].busy & packet[p].wire
+  ==>
+  begin
+    packet[p].wire := false;
+    packet[p].late := tables[packet[p].hop].state[packet[p].epoch] = BANK_ARMED;
   end;
 end;
 
