@@ -67,8 +67,10 @@ README's known-issues list carries it.
      - high
      - The NI holds new-epoch ordered requests until its old-epoch
        ordered requests have completed.
-     - NI testbench, test ``epoch``, at the NI's ports. The time base is
-       not built, so no mesh test yet.
+     - NI testbench, test ``epoch``, at the NI's ports, and time
+       testbench, test ``commit``, for the epoch flip at T. The mesh test
+       of same-ID writes across T is listed in the test plan and was not
+       run here.
    * - DR-7
      - A scheduled flit launched before a commit reaches the next hop
        after it, is looked up in the new slot bank and is misrouted or
@@ -94,7 +96,8 @@ README's known-issues list carries it.
      - After a link-down and retrain, and before traffic, the receiver
        sends its per-VC occupancy and the sender reloads its counters.
      - link testbench, test ``link_down``; switch testbench, test
-       ``reload``
+       ``reload``; link retry model with the RTL's reload timing
+       (``RtlReload``)
    * - DR-10
      - TRST_N asserts after a CFGACC Update-DR toggled the request but
        before the acknowledge returned. The core sees a second edge and
@@ -110,8 +113,11 @@ README's known-issues list carries it.
      - high
      - The link offset comes from both ends' codes, phases travel in
        1/256 cycle, the root sits at the centre and software places the
-       window's cut in the widest gap.
-     - time base not built, so no test yet
+       window's cut in the widest gap. The bound is stated in the time
+       base specification.
+     - time testbench, tests ``sync`` (per-hop arithmetic) and ``grid``
+       (flood and commit over nine units). The 8x8 measurement belongs
+       to the mesh testbench and was not run here.
    * - DR-12
      - 64 reads of 16 beats put 1,024 beats in flight against a required
        figure of about 1,080 cycles of round trip, and each response is
@@ -157,8 +163,9 @@ README's known-issues list carries it.
      - A drift retrain keeps credit counters, sequence numbers and replay
        buffers. Credits are reloaded from occupancy only after a
        link-down, which clears both replay buffers.
-     - link retry model (counterexample CE-1), and link testbench, test
-       ``drift``
+     - link retry model (counterexample CE-1), and link testbench, tests
+       ``drift`` and ``crc_limit`` (a keep retrain started by the CRC
+       error limit)
    * - R2-2
      - A link dies with the last beat of a 16-beat write in replay. The
        next router ends the packet with a poisoned tail, but the only
@@ -178,7 +185,9 @@ README's known-issues list carries it.
      - The sender follows each sync word with idle words, and the
        receiver changes the pad only while the skipped or repeated word
        is idle.
-     - link retry model (CE-2, CE-3), and link testbench, test ``pad``
+     - link retry model (CE-2, CE-3), link testbench, test ``pad``, and
+       time testbench, test ``sync``, for the pad requests the time base
+       makes
    * - R2-4
      - Phase codes are modulo one cycle, so half their difference leaves
        the clock offset uncertain by half a cycle when the wire flight
@@ -186,9 +195,11 @@ README's known-issues list carries it.
      - high
      - Training finds the wire flight with its whole half-cycles from the
        measured unpadded round trip, both codes and the read points, and
-       derives the offset from the flight and one code.
+       derives the offset from the flight and one code. Both codes round
+       down, so a zero flight can measure as -1/128 cycle, which training
+       accepts.
      - link testbench, test ``offset`` with flights of 0.8, 1.3 and 2.2
-       cycles
+       cycles, and the 2x2 mesh run with zero flight
    * - R2-5
      - TCK stops right after Update-DR, so the TCK side has not yet seen
        the acknowledge. TRST_N then loads the request toggle with the
@@ -207,10 +218,13 @@ README's known-issues list carries it.
        first, and the old write lands later and overwrites it.
      - high
      - After an old-epoch ordered request ends by timeout, new-epoch
-       ordered requests wait until the old bank has been released on
-       every router and any old write at its destination has finished.
-     - NI testbench, test ``epoch``, at the NI's ports. No mesh test yet,
-       because the time base is not built.
+       ordered requests wait until the old bank has been released and
+       any old write at its destination has finished. The release that
+       the NI sees is its own router's, which comes only when no head of
+       the old epoch is left in that router.
+     - NI testbench, test ``epoch``, at the NI's ports. The mesh test of
+       a request timing out across the commit is listed in the test plan
+       and was not run here.
    * - M-6
      - The far router reaches a commit first, a packet stamped with the
        old epoch is held, every router releases that bank, software
@@ -218,9 +232,11 @@ README's known-issues list carries it.
        new tables. The one-bit epoch protects a packet only until its
        bank is armed again.
      - high
-     - Not fixed, because the time base and commit are not built. The
-       table-commit model passes only when no packet lives longer than
-       the drain interval. The fix (a stated lifetime bound, a count of
-       old-epoch flits read as zero before re-arming, or a wider epoch)
-       must be chosen with the time base.
-     - table-commit model (counterexample CE-6)
+     - Each router counts the heads of each epoch in it. The old bank is
+       released only when the count is zero, a released bank drops its
+       epoch until it is live again, and the arm is refused while the
+       count of the released epoch is not zero. The rules assume that the
+       64-cycle commit lead covers a link flight and the wait before a
+       guard check, and need no bound on packet lifetime.
+     - table-commit model (CE-6 runs), and time testbench, test
+       ``commit``

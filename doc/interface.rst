@@ -167,8 +167,8 @@ into blocks, each decoded by the unit that owns it.
      - network interface
      - :doc:`regs_ni`
    * - 0x0400 to 0x05FF
-     - time base (not built, answers with an error)
-     -
+     - time base, sync and commit
+     - :doc:`regs_time`
    * - 0x0600 to 0x07FF
      - slot control, lengths and offsets (not built, answers with an error)
      -
@@ -183,8 +183,9 @@ into blocks, each decoded by the unit that owns it.
      -
 
 An access to an address that no register decodes, a write to read-only
-state, or a write to a table bank that is live ends with an error
-(PSLVERR on APB). Such a write has no effect.
+state, or a write to a table bank that is live or armed ends with an
+error (PSLVERR on APB). Such a write has no effect. The time base is
+specified in :doc:`time`.
 
 Requests that meet
 ------------------
@@ -220,8 +221,18 @@ fixed as follows, or stated to be free.
        built in this version, so APB is at present the only master.
    * - a table write and a packet using the same bank
      - cannot happen. A write to a live bank is refused.
+   * - a table write in the cycle of a commit, or in the cycle before or
+       after it
+     - refused, because both banks refuse writes from the arm until the
+       old bank is released. No bank becomes live except by an accepted
+       COMMIT_ARM, which is itself a bus access.
+   * - a COMMIT_ARM and the commit it would replace
+     - the arm is refused while a commit is armed or the old bank drains
+   * - COMMAND.disarm in the cycle before the commit
+     - refused, and the commit takes effect
 
 .. include:: regs_global.rst
 .. include:: regs_link.rst
 .. include:: regs_router.rst
 .. include:: regs_ni.rst
+.. include:: regs_time.rst

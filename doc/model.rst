@@ -477,22 +477,39 @@ interface to a destination, with up to three ordered write requests in
 flight, all with one AXI ID to one tile. Each router has two banks in one
 of five states: free, being written, armed, live or draining. Software
 writes a bank (the router refuses a write to an armed, live or draining
-bank), arms the commit on every router, and the routers commit at T in any
-order, which covers the error of the time base. The drain interval starts
-once every router has committed, and each router then releases its old
-bank on its own.
+bank) and arms the routers one at a time, and the routers commit at T in
+any order, which covers the error of the time base. The drain interval
+starts once every router has committed, and each router then releases its
+old bank on its own. A packet moves from a router onto the link to the
+next one, and is counted in that router only when it crosses the link.
 
 Each bank carries a ghost generation for the contents software wrote, and
 each packet carries the generation of the tables it was stamped for. A
-router that forwards a packet on a free or half-written bank drops it,
-which the architecture allows. The model checks that every packet
+router that forwards a packet on a free, half-written or (with
+``DropUntilLive``) armed bank drops it. The model checks that every packet
 forwarded uses tables of its own generation, that ordered requests are
 delivered in issue order, and that every router has exactly one live
 bank.
 
-Time is counted in ticks. A packet holds time back once it has been in
-the network for ``MaxAge`` ticks, which is the assumption that packet
-lifetime is bounded.
+Time is counted in ticks. The switches at the top of the model select the
+rules of the time base specification:
+
+* ``CountHeads``: a router releases its old bank, and accepts an arm,
+  only while no packet of the old epoch is in it;
+* ``DropUntilLive``: a released bank drops its epoch until a commit makes
+  it current again, armed included;
+* ``LeadCoversWait``: T does not come while a packet of an earlier
+  generation is on a link into an armed router, or reached it after the
+  arm and still waits there. This stands for the commit lead of 64
+  cycles being longer than a link flight and the wait before a guard
+  check;
+* ``BoundLifetime``: a packet holds time back once it has been in the
+  network for ``MaxAge`` ticks. The committed model leaves it off.
+
+A hop takes longer than the time base's error, so a packet stamped with
+the new tables never reaches a router before that router's own T. The
+forward rule keeps such a packet waiting while its bank at that router is
+still armed.
 
 .. list-table:: Table commit runs
    :header-rows: 1
@@ -502,28 +519,46 @@ lifetime is bounded.
      - expected
      - result
      - states
-   * - committed (``DrainTicks`` 3, ``MaxAge`` 2)
+   * - committed (``DrainTicks`` 3, lifetime not bounded)
      - none
      - pass
      - pass
-     - 83,838
+     - 1,356,786
+   * - drain interval equal to ``MaxAge``
+     - ``DrainTicks`` 2
+     - pass
+     - pass
+     - 1,282,800
    * - new-epoch ordered requests not held
      - ``HoldOrdered`` false
      - fail
      - fail, ordered request overtaken (CE-5)
-     - 3,190
-   * - drain interval equal to the lifetime
-     - ``DrainTicks`` 2
+     - 15,392
+   * - no head count
+     - ``CountHeads`` false
      - fail
      - fail, wrong generation (CE-6)
-     - 13,566
-   * - lifetime not bounded
-     - ``BoundLifetime`` false
+     - 17,583
+   * - armed bank routes its epoch
+     - ``DropUntilLive`` false
      - fail
      - fail, wrong generation (CE-6)
-     - 14,750
+     - 11,503
+   * - commit lead not covering a link flight
+     - ``LeadCoversWait`` false
+     - fail
+     - fail, wrong generation (CE-6)
+     - 20,876
+   * - the earlier rules, lifetime bounded
+     - ``CountHeads``, ``DropUntilLive`` and ``LeadCoversWait`` false,
+       ``BoundLifetime`` true
+     - pass
+     - pass
+     - 292,194
 
-Every table-commit run takes under five seconds.
+The committed run takes about 25 seconds on the build machine, and every
+other run under five. The last run is the plan before this change, whose
+drain interval had to outlast every packet.
 
 CE-5, ordered requests across the commit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -540,29 +575,28 @@ CE-5, ordered requests across the commit
 CE-6, old packet meets a rewritten bank
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* Stimulus. The far router reaches T first. Packet P is then stamped with
-  epoch 0 by the NI, whose router has not yet reached T, and is held
-  there. The drain interval runs from the last commit, every router
-  releases bank 0, and software writes new tables into bank 0 and arms
-  the next commit. P then moves on, at exactly the drain interval after it
-  was injected.
-* Expected. P is dropped and logged, or routed with the tables it was
-  stamped for.
-* Observed. Bank 0 is armed again, so the router accepts epoch 0 and
-  routes P with the new tables, which may send it to a wrong output or
+* Stimulus. Packets of epoch 0 wait in the first router while the drain
+  interval passes. The second router releases bank 0, the packets move
+  onto the link towards it, the first router releases too, and software
+  writes new tables into bank 0 on both routers and arms them. One router
+  commits, and a packet of the old generation then crosses the link and
+  is forwarded.
+* Expected. The packet is dropped and logged, or routed with the tables
+  it was stamped for.
+* Observed without the fix. The bank is live again, so the router routes
+  the packet with the new tables, which may send it to a wrong output or
   against the turn rules.
 * What it means. The epoch is one bit, so the rule "a packet on a
   released bank is dropped" protects a packet only until that bank is
-  armed again. The model passes when no packet lives in the network
-  longer than the drain interval, strictly. The drain interval must
-  therefore be longer than the longest time a packet can spend in the
-  network, not only at least the NI timeout, because the NI timeout
-  bounds how long the NI waits and not how long a packet stays in the
-  buffers. The architecture does not yet bound that time, so it needs
-  one of these: a bound on packet lifetime that the specification states
-  and the testbench checks, a count of old-epoch flits per router that
-  software reads as zero everywhere before it arms the next commit, or a
-  wider epoch field (which only moves the problem out by one commit).
+  live again. The time base therefore counts heads per epoch, releases
+  only an empty router, refuses an arm while a head of the released
+  epoch is in the router, keeps the bank released until it is current,
+  and asks for a commit lead. Each of the three rules alone, when
+  switched off, gives the trace above or one like it.
+* Test. Time testbench, test ``commit``: release waits for the last head
+  of the old epoch, the arm is refused while a head of the released epoch
+  is in the router, and ``bank_released_o`` stays high through the next
+  arm until T.
 
 Left out
 --------
@@ -593,4 +627,5 @@ The model leaves out the following.
   changed and was not repeated.
 * In the table-commit model, the slot tables, scheduled flits and the
   demotion of an old-epoch flit on a clash (DR-7), reads and atomics, and
-  more than one path. The time base is reduced to ticks.
+  more than one path. The time base is reduced to ticks, so the commit
+  lead is an assumption (``LeadCoversWait``) and not a count of cycles.

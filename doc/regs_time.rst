@@ -5,8 +5,10 @@ The time base decodes the word addresses 0x0400 to 0x05FF. Every
 register is 32 bits wide. Bits not listed read as zero and ignore
 writes. A write to a read-only register, a write that the table says is
 refused, and any access to an address that is not listed end with an
-error and have no effect. The unit answers one cycle after ``valid``,
-and a write takes effect in the cycle of the answer.
+error and have no effect. The unit samples a request in the cycle in
+which ``valid`` rises and answers in the next cycle. A write takes
+effect in the cycle of the answer, and a read returns the state of the
+sampling cycle.
 
 .. list-table::
    :header-rows: 1
@@ -39,7 +41,7 @@ and a write takes effect in the cycle of the answer.
      - 31:0
      - read-only
      - 0
-     - bits 31:0 of the time in the cycle of the answer. The read also
+     - bits 31:0 of the time in the sampling cycle. The read also
        copies bits 63:32 of that cycle into TIME_HI.
    * - 0x0403
      - TIME_HI
@@ -71,7 +73,7 @@ and a write takes effect in the cycle of the answer.
      - 1
      - write 1
      - 0
-     - load. ``time_o`` shows LOAD_HI:LOAD_LO in the cycle after the
+     - load. ``time_o`` shows LOAD_HI:LOAD_LO in the cycle of the
        answer, and ``time_load_o`` is high in that cycle. The time
        becomes valid.
    * -
@@ -163,8 +165,9 @@ and a write takes effect in the cycle of the answer.
      - write 1
      - 0
      - arms the commit at T. Refused while a commit is armed, while the
-       old bank drains, and when T is less than the time in the cycle
-       of the answer plus 64. Reads as 0.
+       old bank drains, while HEADS counts a head of the epoch that is
+       not current, when T is less than the time in the sampling cycle
+       plus 64, and when bit 0 is 0. Reads as 0.
    * - 0x040D
      - DRAIN
      - 31:0
@@ -226,7 +229,8 @@ Committing new tables
 
 On every router software:
 
-1. checks that STATUS.draining is 0;
+1. checks that STATUS.draining is 0 and that HEADS shows no head of
+   the epoch that is not current;
 2. writes the shadow bank (the bank named by the inverse of
    STATUS.epoch) of the routing and slot tables;
 3. writes COMMIT_LO and COMMIT_HI with T, then COMMIT_ARM with 1.

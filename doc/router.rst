@@ -101,14 +101,16 @@ types.
    * - ``bank_live_i``
      - in
      - ``logic [1:0]``
-     - table bank ``b`` is live, so it cannot be written
+     - table bank ``b`` is live, draining or armed for a commit, so it
+       cannot be written (``bank_live_o`` of the time base)
    * - ``bank_released_i``
      - in
      - ``logic [1:0]``
      - table bank ``b`` has been released after a commit's drain interval,
-       so a packet whose epoch names it is dropped. After reset no bank is
-       live or released. Both banks can then be written, and packets use
-       bank 0 until the first commit.
+       so a packet whose epoch names it is dropped. It stays released
+       while it is written and armed again, until a commit makes it
+       current. After reset no bank is live or released. Both banks can
+       then be written, and packets use bank 0 until the first commit.
    * - ``reg_req_i``, ``reg_rsp_o``
      - in, out
      - ``reg_req_t``, ``reg_rsp_t``

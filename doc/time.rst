@@ -71,16 +71,17 @@ S 2, W 3) and arrays marked ``[5]`` by router port (L is 4).
      - one-cycle pulse when the link resumes after any training
    * - ``clock_offset_i``
      - in ``[4]``
-     - ``logic signed [15:0]``
+     - ``clock_offset_t``
      - the link's trained clock offset, in 1/256 cycle
    * - ``pad_step_i``
      - in ``[4]``
-     - ``logic signed [1:0]``
-     - the link's pad length minus its trained length
+     - ``pad_step_t``
+     - the length of the pad that delivered the word now at the router
+       input boundary, minus the length that training set (signed)
    * - ``latency_i``
      - in ``[4]``
      - ``logic [4:0]``
-     - the link's latency L
+     - the latency L of the link's last training
    * - ``sync_tx_valid_o``, ``sync_tx_msg_o``
      - out ``[4]``
      - ``logic``, ``sync_msg_t``
@@ -112,10 +113,12 @@ S 2, W 3) and arrays marked ``[5]`` by router port (L is 4).
      - in ``[5]``
      - ``logic``, ``logic``
      - a packet dropped by the guard of that input
-   * - ``ni_timeout_i``
+   * - ``ni_reg_req_i``, ``ni_reg_rsp_i``
      - in
-     - ``logic [23:0]``
-     - the network interface's TIMEOUT register
+     - ``reg_req_t``, ``reg_rsp_t``
+     - the register bus of the network interface, watched so that the
+       unit keeps a copy of TIMEOUT (0x0300) from every write the
+       interface accepts
    * - ``reg_req_i``, ``reg_rsp_o``
      - in, out
      - ``reg_req_t``, ``reg_rsp_t``
@@ -346,15 +349,39 @@ DRAIN must be at least the network interface's TIMEOUT and the register
 refuses a smaller value. Release does not wait for packets in other
 routers. A late packet of the old epoch that reaches a released router
 is dropped there, and its request is answered by the timeout at its
-source.
+source. Note that a late packet can still be delivered when every router
+left on its path holds other heads of the old epoch and has not yet
+released, and that ``old_bank_released_o`` tells the network interface
+only about its own router. The interface's hold after an ordered request
+timed out (see :doc:`ni`, Epoch hold) therefore covers that case only in
+so far as SETTLE outlasts it.
 
-The bank keeps ``bank_released_o`` high after it has been written and
-armed again, until the next commit makes it current. COMMIT_ARM is
-refused until the old bank has been released, and T must be 64 cycles
-ahead. Together these close the case of a one-bit epoch meeting a bank
-that was written and armed again (M-6 in :doc:`model`): a packet of the
-old epoch is dropped while its bank is released or armed, and none can
-be left in any router by the time the bank is live again.
+The epoch is one bit, so a packet of the old epoch that is still in the
+network when its bank has been written and armed again would be routed
+with the new tables once they go live (M-6 in :doc:`model`). Three rules
+keep that from happening:
+
+* the bank keeps ``bank_released_o`` high after it has been written and
+  armed again, until the commit makes it current, so a head of its epoch
+  that reaches the guard in that time is dropped;
+* COMMIT_ARM is refused while the old bank drains and while any head of
+  the released epoch is in the router (HEADS), so no such head can wait
+  in the router through the arm;
+* T must be at least 64 cycles after the arm.
+
+A head of the released epoch can then reach an armed router only over a
+link, after the arm. It is dropped if its guard sees it before T. The
+rules rely on a link flight plus the wait of such a head before its
+guard check being shorter than the commit lead, which software can
+lengthen by choosing a later T. The table-commit model checks the rules
+under that assumption, with no bound on packet lifetime.
+
+For example, with DRAIN at 0x100 and a commit at T = 50,000, a write
+request of epoch 0 that was stuck behind a busy output keeps the router
+from releasing bank 0 at 50,256. The head leaves in cycle 50,300, and
+bank 0 is released in cycle 50,302 if no other head of epoch 0 arrives
+in 50,301. Software can then write bank 0 and arm T = 60,000. A second epoch-0 request that arrives over a link at
+55,000 is dropped by the guard and counted out of HEADS.
 
 Register writes and the commit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -42,6 +42,9 @@ module lny_time_sync
   localparam int PortBits = 2;
   localparam int AgeBits = 8;
   localparam int ExpectBits = 12;
+  localparam int LowBits = 16;
+  localparam int HighBits = TimeBits - LowBits;
+  localparam int DistanceLowBits = 12;
   localparam logic [2:0] ParentNone = 3'd7;
   localparam logic [1:0] AdjustLonger = 2'b01;
   localparam logic [1:0] AdjustShorter = 2'b10;
@@ -58,7 +61,11 @@ module lny_time_sync
 
   typedef struct packed {
     logic [PortBits-1:0]             port;
-    logic [TimeBits-1:0]             time_value;
+    logic [LowBits-1:0]              time_low;
+    logic [HighBits-1:0]             time_high;
+    logic [HighBits-1:0]             time_high_next;
+    logic [HighBits-1:0]             time_high_prev;
+    logic signed [ExpectBits-1:0]    load_offset;
     logic [TimeBits-1:0]             distance;
     logic [AgeBits:0]                arrival;
     logic signed [ExpectBits-1:0]    expected;
@@ -85,7 +92,11 @@ module lny_time_sync
   stage_t                                stage_q;
 
   // Stage two
-  logic        [      TimeBits-1:0]      measured;
+  logic                                  distance_small;
+  logic                                  measured_late;
+  logic                                  measured_early;
+  logic signed [       LowBits+1:0]      load_low;
+  logic        [      HighBits-1:0]      load_high;
   logic                                  newer;
   logic                                  is_new;
   logic                                  rederive;
@@ -185,7 +196,12 @@ module lny_time_sync
   always_ff @(posedge clk_i) begin
     if (granted) begin
       stage_q.port <= pick_port;
-      stage_q.time_value <= pick.message.time_value;
+      stage_q.time_low <= pick.message.time_value[LowBits-1:0];
+      stage_q.time_high <= pick.message.time_value[TimeBits-1:LowBits];
+      stage_q.time_high_next <= pick.message.time_value[TimeBits-1:LowBits] + 1'b1;
+      stage_q.time_high_prev <= pick.message.time_value[TimeBits-1:LowBits] - 1'b1;
+      stage_q.load_offset <= signed'(ExpectBits'(pick.latency)) + signed'(ExpectBits'(pick.age)) +
+          signed'(ExpectBits'(wrap)) + ExpectBits'(signed'(pick.step)) + ExpectBits'(3'sd2);
       stage_q.distance <= time_i - pick.message.time_value;
       stage_q.arrival <= (AgeBits + 1)'(pick.latency) + (AgeBits + 1)'(pick.age);
       stage_q.expected   <= signed'(ExpectBits'(pick.latency)) + signed'(ExpectBits'(pick.age)) +
@@ -199,7 +215,16 @@ module lny_time_sync
   end
 
   // Stage two: decide
-  assign measured = stage_q.distance - TimeBits'(stage_q.arrival);
+  // The measured lateness is distance minus arrival, a small number unless
+  // our time is far off. Only its sign is used, so we compare the low bits
+  // and look at the rest whole.
+  assign distance_small = stage_q.distance[TimeBits-1:DistanceLowBits] == '0;
+  assign measured_late = distance_small ?
+      (stage_q.distance[DistanceLowBits-1:0] > DistanceLowBits'(stage_q.arrival)) :
+      !stage_q.distance[TimeBits-1];
+  assign measured_early = distance_small ?
+      (stage_q.distance[DistanceLowBits-1:0] < DistanceLowBits'(stage_q.arrival)) :
+      stage_q.distance[TimeBits-1];
   assign agrees = stage_q.distance == unsigned'(TimeBits'(stage_q.expected));
   assign newer = is_newer(stage_q.generation, generation_q);
   assign is_new = !root_i && (!time_valid_i || newer);
@@ -213,15 +238,25 @@ module lny_time_sync
     step_sign = '0;
     if (load) begin
       step_sign = stage_q.settled;
-    end else if (measured[TimeBits-1]) begin
+    end else if (measured_early) begin
       step_sign = -ExpectBits'(1);
-    end else if (measured != '0) begin
+    end else if (measured_late) begin
       step_sign = ExpectBits'(1);
     end
   end
 
-  assign load_o = load;
-  assign load_value_o = stage_q.time_value + unsigned'(TimeBits'(stage_q.expected)) + TimeBits'(2'd2);
+  assign load_o   = load;
+  // Load value, with the carry into the high part chosen from precomputed
+  // neighbours so that no 64-bit adder sits in front of the time register
+  assign load_low = signed'({2'b00, stage_q.time_low}) + (LowBits + 2)'(stage_q.load_offset);
+
+  always_comb begin
+    load_high = stage_q.time_high;
+    if (load_low[LowBits+1]) load_high = stage_q.time_high_prev;
+    else if (load_low[LowBits]) load_high = stage_q.time_high_next;
+  end
+
+  assign load_value_o = {load_high, load_low[LowBits-1:0]};
   assign adopt_o = adopt;
 
   // Flood state
