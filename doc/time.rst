@@ -173,6 +173,9 @@ out as ``sync_msg_t`` in ``lny_pkg``:
    * - ``generation``
      - 8
      - the flood the sync belongs to
+   * - ``reserved``
+     - 4
+     - zero
    * - ``kind``
      - 4
      - ``CTRL_SYNC``

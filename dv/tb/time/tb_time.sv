@@ -380,7 +380,7 @@ module tb_time;
           if (sync_tx_msg[port].time_value !== time_value ||
               int'(sync_tx_msg[port].phase) != phase || int'(sync_tx_msg[port].cut) != cut ||
               int'(sync_tx_msg[port].generation) != generation ||
-              sync_tx_msg[port].kind != CTRL_SYNC) begin
+              sync_tx_msg[port].kind != CTRL_SYNC || sync_tx_msg[port].reserved != '0) begin
             fail($sformatf(
                  {
                    "port %0d: forwarded sync time %0d phase %0d cut %0d gen %0d, ",
