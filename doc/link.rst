@@ -143,6 +143,23 @@ the type parameters ``reg_req_t`` and ``reg_rsp_t``.
      - out
      - ``logic [7:0]``
      - measured unpadded round trip R in cycles
+   * - ``pad_step_o``
+     - out
+     - ``pad_step_t``
+     - the length of the pad that delivered the word now on the router
+       side, minus the length that the last training set. A sync on
+       ``sync_rx_valid_o`` arrived with exactly this many cycles more
+       than the trained path.
+   * - ``latency_o``
+     - out
+     - ``logic [4:0]``
+     - the latency L that the last training used. LATENCY takes effect
+       only at a training, so it can differ from this value.
+   * - ``trained_o``
+     - out
+     - ``logic``
+     - one-cycle pulse when the link resumes after a keep retrain, or
+       comes up after a full training (with ``reload_o``)
    * - ``reg_req_i``, ``reg_rsp_o``
      - in, out
      - ``reg_req_t``, ``reg_rsp_t``
@@ -453,11 +470,22 @@ Training
 
 Training runs after reset (when ``present_i`` and CONTROL.enable are
 set, and once the write side of the crossing has left reset), after a
-link-down, on drift and on a write to CONTROL.retrain. A
-training started by drift or by CONTROL.retrain keeps the replay
-buffers, sequence numbers and credit counters (a "keep" retrain), while
-the other two start from empty (a "full" retrain). A keep retrain
-becomes a full one when the neighbour has lost its state.
+link-down, on drift, on a write to CONTROL.retrain and when the CRC
+error limit is reached. A training started by drift, by CONTROL.retrain
+or by the CRC error limit keeps the replay buffers, sequence numbers and
+credit counters (a "keep" retrain), while the other two start from empty
+(a "full" retrain). A keep retrain becomes a full one when the neighbour
+has lost its state.
+
+A wire that sticks on a running link is not remapped until the next
+training, and until then it shows only as CRC errors and replays, which
+cut the rate. The link counts CRC errors over windows of CRC_WINDOW
+cycles while it is up and not training, and when a window reaches
+CRC_LIMIT errors it starts a keep retrain in the next cycle, which finds
+the wire and moves it to a spare without losing a word. With the reset
+values (32 errors in 1,024 cycles) occasional bit errors never reach the
+limit, while a stuck data wire under traffic reaches it within one or
+two windows.
 
 An up link notices that the neighbour has started training when four
 valid training messages arrive in a row. With the keep flag it starts a
@@ -525,8 +553,9 @@ Steps
    * - 4 PHASE
      - ``phase`` is the trained phase code
      - A side is ready when it has the neighbour's code. It then
-       computes the flight, the clock offset and the pad. A pad
-       outside 1 to 14 fails training.
+       computes the flight, the clock offset and the pad. A flight
+       below -1/128 cycle fails training (reason 3), and so does a pad
+       outside 1 to 14 (reason 2).
    * - 5 DONE
      - ``value`` [6] is the keep flag
      - A side is ready after eight cycles in the step. Training ends
@@ -580,6 +609,12 @@ and ``clock_offset_o`` is 4 x offset, in 1/256 cycle. Each code is
 floor-quantized, so the offset is within 1/64 cycle of the true one,
 plus half the difference between the flights of the two directions,
 which the method cannot see. The pad uses r - t = f + 32 + D.
+
+Both codes round down, so the computed 2f is up to two 1/128 steps
+below the true one and, being whole, at most one step below it. A link
+with no wire flight can therefore measure 2f = -1. Training accepts
+that and uses it as it is, and refuses only a flight below -1/128
+cycle. The 2x2 mesh run with ``+flight=0`` covers it.
 
 Link-down
 ---------
@@ -664,12 +699,11 @@ at the earliest, so it reaches ``credit_o`` in the cycle after
 reload is still being replayed to us is ahead of the expected sequence
 number, gets no ack and is replayed behind the reload.
 
-The RTL differs from the model in two ways, and both only delay words.
-The model lets a side send queued credits right after its own reload,
-while the RTL holds them until the side is up, which the conservation
-sum covers as credits queued at the receiver. The model launches the
-reload once the pad is empty, while the RTL also waits for the input
-queue and the four cycles, which the model has no counterpart for.
+The model follows this timing: it holds queued credits until the side is
+up and launches the reload no earlier than four cycles into the step
+(``RtlReload`` in :doc:`model`), and it passes. The RTL also waits for
+the input queue to empty, which the model has no counterpart for and
+which only delays the reload.
 
 A side in the reload step restarts a full training, without an event,
 when it sees the neighbour training, when its rewinds without progress

@@ -285,6 +285,16 @@ includes every slot freed up to and including that cycle. Every credit
 freed up to that cycle is dropped from the queue, and credits freed later
 leave in later sequenced words.
 
+With ``RtlReload`` (the committed setting) the model follows the RTL's
+timing: the reload leaves no earlier than ``ReloadDelay`` (4) cycles
+after the link-down, and credits queued at an end wait until that end has
+accepted its peer's reload, that is until it is up. The other runs in the
+table were made before this setting existed and were not repeated with
+it. The committed run with it took 496 seconds on one thread, because the
+build machine was shared under a two-job limit. ``make model`` lets the
+verifier use every thread, which took the earlier committed run under
+two minutes, and was not timed with this setting.
+
 Until its peer's reload has been accepted, an end sends no flit. On
 accepting the reload it loads each counter with the buffer size minus the
 reported occupancy, and ``link_up_o`` rises in the same cycle as
@@ -335,8 +345,14 @@ faults the rules above prevent.
      - result
      - states
      - time
-   * - committed
+   * - committed, with the RTL's reload timing
      - none
+     - pass
+     - pass
+     - 901,705
+     - 496 s (1 thread)
+   * - committed before the reload timing was added
+     - ``RtlReload`` false
      - pass
      - pass
      - 916,200

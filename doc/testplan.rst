@@ -44,9 +44,8 @@ before 5/8 of a cycle, where the bit-flip model releases its wire.
 the model off.
 
 With a flight of zero, training measures a flight of -1/128 cycle at
-most phases, because both phase codes are rounded down, and the link
-refuses a negative flight. Until the link tolerates that rounding, the
-zero-flight run is kept as a known failure.
+most phases, because both phase codes are rounded down. Training accepts
+that value, and the zero-flight run (``+flight=0``) is an ordinary run.
 
 Bring-up
 ~~~~~~~~
@@ -62,8 +61,8 @@ Each live tile is brought up over APB as software would do it:
 #. Write DEAD_MASK with every port that leads off the mesh, to a dead
    tile or over a dead link, and both turn masks.
 #. Write the routing tables into bank 0. After reset no bank is live, and
-   packets use bank 0 until the first commit, which this version cannot
-   make.
+   packets use bank 0 until the first commit. The runs listed above make
+   no commit and do not program the time base.
 #. Write TIMEOUT.
 #. Read PORT_STATUS and check that the effective dead mask equals the
    map's and that no bank is live.
@@ -329,9 +328,11 @@ The covergroups of the mesh testbench are collected when it is built with
 Not covered yet
 ~~~~~~~~~~~~~~~
 
-The time base, table commits, scheduled traffic, the TAP and the counters
-are not built, so their tests (DR-3, DR-6, DR-7, DR-10, DR-11, DR-15 and
-the commit and scheduled-latency targets) are not written. The mesh test
+Scheduled traffic, the TAP and the counters are not built, so their
+tests (DR-3, DR-7, DR-10, DR-15 and the scheduled-latency target) are not
+written. The time base and the commit have their own testbench (below),
+and their mesh tests (DR-6, DR-11, the time-base and reconfiguration
+targets) are planned below and not yet in the runs files. The mesh test
 does not measure latency, throughput or the saturation target, and does
 not yet force the adaptive-to-escape fall-back at a turning hop (DR-1)
 with a directed pattern. Phase drift is not modelled, and the wire
@@ -387,3 +388,58 @@ they need.
      - a sync to a time just below the 64-bit wrap with slot length 100,
        and a length change at the wrap: the slot index matches the model
      - DR-15
+
+Time base testbench
+-------------------
+
+``dv/tb/time`` drives one ``lny_time`` with its four links played by the
+testbench, and a grid of nine more joined by ideal links on one clock.
+The expected values come from ``tb_time_model``, written from the time
+base specification: window placement, arrival time, generation order,
+pad requests, and a commit model that steps each cycle through arm,
+commit, drain and release with the head events of that cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - checks
+     - source
+   * - ``sync``
+     - 60 rounds with random offsets, pad steps, latencies, cuts and
+       launch times (some near the 64-bit wrap): the load lands three
+       cycles after the arrival with t + L + x + s + 3, PHASE and STATUS
+       follow, the pad request is the sign of x + s, syncs are forwarded
+       on every up link with the time of the cycle the link takes them.
+       Same-generation and stale syncs move only the pad.
+     - DR-11, R2-3
+   * - ``rederive``
+     - a retrain of the parent link sends a fresh sync; the first sync
+       from the parent after it reloads a time that moved and floods the
+       next generation; a later one moves only the pad
+     - retrain rule
+   * - ``root``
+     - CUT limits, flood refused off the root, ROOT and COMMAND floods
+       with phase 0 and the root's cut, no load at the root, a newer
+       generation adopted
+     - flood rules
+   * - ``load``
+     - COMMAND.load, ``time_load_o``, and a 64-bit read across a carry
+     - registers
+   * - ``commit``
+     - four commits under random head traffic: ``commit_o`` and
+       ``epoch_o`` exactly at T, ``bank_live_o`` high from T - 2 to
+       T + 2, release at the model's cycle with one old head held past
+       the drain interval, arm refused too near, while draining and while
+       a released-epoch head is in the router, disarm, EPOCH locked,
+       DRAIN against the NI timeout, HEADS
+     - M-6, DR-6, table-write race
+   * - ``reset``
+     - reset with a sync in the pipeline: outputs at reset values, a
+       register read in the first cycle after reset, and a load from the
+       first sync of any generation
+     - reset of one tile
+   * - ``grid``
+     - a flood from the centre of a 3x3 grid: every time equal, and a
+       commit on the same cycle and time value at every unit
+     - commit target

@@ -10,11 +10,14 @@ const
   TagCount:    2;   -- flit tags for the order check
   PadMax:      1;   -- latency pad taps
   StallLimit:  12;  -- fault-free cycles a direction may go without a flit
+  ReloadDelay: 4;   -- cycles in the reload step before the reload leaves
 
   -- Experiment switches
   DriftReload: false;  -- reload credits after a drift retrain
   PadChange:   false;  -- pad moves one tap while the link runs
   PadGuard:    true;   -- pad moves only over an idle word
+  RtlReload:   true;   -- the RTL's reload timing: the delay above, and
+                       -- queued credits held until this end is up
 
 type
   Side:     0..1;
@@ -28,6 +31,7 @@ type
   AckStage: 0..2*WireStages-1;
   Tap:      1..PadMax;
   Retry:    0..RetryLimit;
+  Delay:    0..ReloadDelay;
   Stall:    0..StallLimit;
   Choices:  array [Side] of Choice;
   Hits:     array [Side] of boolean;
@@ -68,6 +72,7 @@ type
     credit:       array [Vc] of Level;
     credit_valid: boolean;
     reload_due:   boolean;
+    reload_wait:  Delay;
     returns:      array [Vc] of Level;
     tag:          array [Vc] of Tag;
   end;
@@ -289,6 +294,7 @@ begin
   undefine tx[s].credit;
   tx[s].credit_valid := false;
   tx[s].reload_due := true;
+  tx[s].reload_wait := 0;
   for v: Vc do
     tx[s].returns[v] := 0;
   end;
@@ -480,13 +486,16 @@ begin
     elsif tx[s].unacked < Window then
       if tx[s].reload_due then
         -- reload waits for the pad to empty into the buffer
-        if pad_empty(s) then
+        if RtlReload & tx[s].reload_wait < ReloadDelay then
+          tx[s].reload_wait := tx[s].reload_wait + 1;
+        elsif pad_empty(s) then
           w.kind := WORD_RELOAD;
           for u: Vc do
             w.occupancy[u] := rx[s].occupancy[u];
             tx[s].returns[u] := 0;
           end;
           tx[s].reload_due := false;
+          undefine tx[s].reload_wait;
         end;
       else
         w.has_flit := false;
@@ -503,7 +512,8 @@ begin
           end;
         end;
         for u: Vc do
-          if !w.has_credit & tx[s].returns[u] > 0 then
+          if !w.has_credit & tx[s].returns[u] > 0
+             & (!RtlReload | tx[s].credit_valid) then
             w.kind := WORD_DATA;
             w.has_credit := true;
             w.credit_vc := u;
