@@ -86,6 +86,29 @@ Type parameters: ``axi_req_t``, ``axi_rsp_t``, ``apb_req_t``,
      - out
      - 1
      - level interrupt to the local core
+   * - ``sched_tx_valid_i``, ``sched_tx_i``
+     - in
+     - 1, ``sched_tx_t``
+     - a scheduled flit from the tile core: launch time ``launch_time``
+       (64 bits), destination ``dst`` and ``payload`` (215 bits, small
+       95). It enters the local input in the cycle in which the time
+       equals ``launch_time`` (see :doc:`slots`).
+   * - ``sched_tx_ready_o``
+     - out
+     - 1
+     - the NI takes the flit in a cycle in which valid and ready are
+       both high. Low in reset and in the first cycle after it.
+   * - ``sched_rx_valid_o``, ``sched_rx_o``
+     - out
+     - 1, ``sched_rx_t``
+     - a scheduled flit delivered to the tile core: ``late`` (it was
+       demoted or injected late on its way), ``epoch``, source ``src``
+       and ``payload``. Held until taken.
+   * - ``sched_rx_ready_i``
+     - in
+     - 1
+     - the core takes the flit in a cycle in which valid and ready are
+       both high
 
 The AXI4 channels carry the fields of ``lny_pkg::axi_req_t`` and
 ``axi_rsp_t``: 8-bit IDs, 40-bit addresses, 256-bit (128-bit) data, and a
@@ -137,6 +160,14 @@ column ``t % COLS``, with x equal to the column and y equal to the row.
      - out
      - ``TILES`` x 1
      - interrupt of each tile
+   * - ``sched_tx_valid_i[t]``, ``sched_tx_i[t]``, ``sched_tx_ready_o[t]``
+     - in, in, out
+     - ``TILES`` x (1, ``sched_tx_t``, 1)
+     - scheduled injection port of each tile
+   * - ``sched_rx_valid_o[t]``, ``sched_rx_o[t]``, ``sched_rx_ready_i[t]``
+     - out, out, in
+     - ``TILES`` x (1, ``sched_rx_t``, 1)
+     - scheduled delivery port of each tile
 
 Edge ports of the mesh are absent. Their inbound wires and clock are tied
 low, and the router never trains them.
@@ -170,8 +201,9 @@ into blocks, each decoded by the unit that owns it.
      - time base (not built, answers with an error)
      -
    * - 0x0600 to 0x07FF
-     - slot control, lengths and offsets (not built, answers with an error)
-     -
+     - slot control: lengths and offsets per bank and output, counter
+       status, reservation check, scheduled-flit counts
+     - :doc:`regs_slot`
    * - 0x0800 to 0x0FFF
      - counters (not built, answers with an error)
      -
@@ -179,8 +211,8 @@ into blocks, each decoded by the unit that owns it.
      - routing tables, both banks
      - :doc:`regs_router`
    * - 0x2000 to 0x3FFF
-     - slot tables (not built, answers with an error)
-     -
+     - slot tables, both banks
+     - :doc:`regs_slot`
 
 An access to an address that no register decodes, a write to read-only
 state, or a write to a table bank that is live ends with an error
@@ -220,8 +252,15 @@ fixed as follows, or stated to be free.
        built in this version, so APB is at present the only master.
    * - a table write and a packet using the same bank
      - cannot happen. A write to a live bank is refused.
+   * - an old-epoch and a new-epoch scheduled flit claiming one output in
+       one slot
+     - the old-epoch flit takes the bypass and the other is demoted (see
+       :doc:`slots`)
+   * - two scheduled flits from the core with the same launch time
+     - the first is on time and the second is late
 
 .. include:: regs_global.rst
 .. include:: regs_link.rst
 .. include:: regs_router.rst
 .. include:: regs_ni.rst
+.. include:: regs_slot.rst
