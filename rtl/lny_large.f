@@ -21,6 +21,10 @@ rtl/lny_vc_alloc.sv
 rtl/lny_sw_alloc.sv
 rtl/lny_alloc.sv
 rtl/lny_xbar.sv
+rtl/lny_tdm_rem.sv
+rtl/lny_tdm_regs.sv
+rtl/lny_tdm_check.sv
+rtl/lny_tdm.sv
 rtl/lny_switch_regs.sv
 rtl/lny_switch.sv
 rtl/lny_ni_tags.sv

@@ -1,0 +1,1 @@
+dv/tb/tdm_rem/tb_tdm_rem.sv
