@@ -33,6 +33,7 @@ rtl/lny_ni_rx.sv
 rtl/lny_ni_resp.sv
 rtl/lny_ni_mgr_rsp.sv
 rtl/lny_ni_mgr.sv
+rtl/lny_ni_sched.sv
 rtl/lny_ni_inject.sv
 rtl/lny_ni_regs.sv
 rtl/lny_ni.sv

@@ -25,7 +25,13 @@ module lny_mesh
     input  logic     [ ROWS-1:0]                               tdi_i,
     input  logic     [ ROWS-1:0]                               trst_ni,
     output logic     [ ROWS-1:0]                               tdo_o,
-    output logic     [TILES-1:0]                               irq_o
+    output logic     [TILES-1:0]                               irq_o,
+    input  logic     [TILES-1:0]                               sched_tx_valid_i,
+    input  sched_tx_t [TILES-1:0]                              sched_tx_i,
+    output logic     [TILES-1:0]                               sched_tx_ready_o,
+    output logic     [TILES-1:0]                               sched_rx_valid_o,
+    output sched_rx_t [TILES-1:0]                              sched_rx_o,
+    input  logic     [TILES-1:0]                               sched_rx_ready_i
 );
 
   // Link nets, indexed by the sending tile and its output port
@@ -112,7 +118,13 @@ module lny_mesh
           .tdi_i        (tdi),
           .trst_ni      (trst_ni[row]),
           .tdo_o        (tdo[Tile]),
-          .irq_o        (irq_o[Tile])
+          .irq_o        (irq_o[Tile]),
+          .sched_tx_valid_i(sched_tx_valid_i[Tile]),
+          .sched_tx_i      (sched_tx_i[Tile]),
+          .sched_tx_ready_o(sched_tx_ready_o[Tile]),
+          .sched_rx_valid_o(sched_rx_valid_o[Tile]),
+          .sched_rx_o      (sched_rx_o[Tile]),
+          .sched_rx_ready_i(sched_rx_ready_i[Tile])
       );
     end
 

@@ -39,6 +39,19 @@ module lny_ni
     // Time base
     input  logic       epoch_i,
     input  logic       old_bank_released_i,
+    input  logic [TimeBits-1:0] time_i,
+    input  logic       time_valid_i,
+    input  logic       time_load_i,
+    // Scheduled stream of the core
+    input  logic       sched_tx_valid_i,
+    input  sched_tx_t  sched_tx_i,
+    output logic       sched_tx_ready_o,
+    output logic       sched_rx_valid_o,
+    output sched_rx_t  sched_rx_o,
+    input  logic       sched_rx_ready_i,
+    output logic       sched_injected_o,
+    output logic       sched_late_o,
+    output logic       sched_delivered_o,
     // Configuration
     input  reg_req_t   reg_req_i,
     output reg_rsp_t   reg_rsp_o,
@@ -56,6 +69,7 @@ module lny_ni
   localparam int WriteInfoBits = $bits(tile_xy_t);
   localparam int RobAddrBits = TagBits + LenBits;
   localparam int PendingBits = $clog2(NiEjectDepth + 1);
+  localparam int CreditBits = $clog2(2 * NiEjectDepth + 1);
 
   typedef logic [TagBits-1:0] tag_t;
   typedef logic [GenBits-1:0] gen_t;
@@ -93,12 +107,16 @@ module lny_ni
   logic [VcCount-1:0] eject_empty;
   logic [VcCount-1:0] eject_full;
   logic [VcCount-1:0] eject_pop;
+  logic sched_eject_pop;
+  logic sched_valid;
+  flit_t sched_flit;
+  logic sched_pop;
   flit_t [VcCount-1:0] eject_head;
   logic [VcCount-1:0][PendingBits-1:0] eject_count;
 
   for (genvar vc = 0; vc < VcCount; vc++) begin : g_eject
-    if (vc == int'(VcSched)) begin : g_drop
-      // No scheduled traffic in this version, so its flits are dropped
+    if (vc == int'(VcSched)) begin : g_sched
+      // Scheduled flits have their own buffer in lny_ni_sched
       assign eject_empty[vc] = 1'b1;
       assign eject_full[vc]  = 1'b0;
       assign eject_head[vc]  = '0;
@@ -121,7 +139,7 @@ module lny_ni
     end
   end
 
-  logic [VcCount-1:0][PendingBits-1:0] pending_q;
+  logic [VcCount-1:0][CreditBits-1:0] pending_q;
   logic [VcCount-1:0] pending_any;
   logic [VcCount-1:0] credit_grant;
   logic credit_granted;
@@ -157,8 +175,8 @@ module lny_ni
       eject_credit_q <= '{valid: 1'b0, vc: VcNone};
     end else begin
       for (int vc = 0; vc < VcCount; vc++) begin
-        pending_q[vc] <= pending_q[vc] + PendingBits'(eject_pop[vc]) -
-            PendingBits'(credit_grant[vc]);
+        pending_q[vc] <= pending_q[vc] + CreditBits'(eject_pop[vc]) -
+            CreditBits'(credit_grant[vc]);
       end
       eject_credit_q.valid <= credit_granted;
       eject_credit_q.vc    <= credit_granted ? credit_vc : VcNone;
@@ -461,7 +479,7 @@ module lny_ni
     for (int index = 0; index < RspVcs; index++) begin
       eject_pop[int'(VcRspBase)+index] = rsp_vc_pop[index];
     end
-    eject_pop[VcSched] = eject_valid_i && eject_flit_i.vc == VcSched;
+    eject_pop[VcSched] = sched_eject_pop;
   end
 
   lny_ni_mgr #(
@@ -564,6 +582,32 @@ module lny_ni
   // Injection
   logic ordered_open;
 
+  // Scheduled injection and ejection
+  lny_ni_sched u_sched (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .active_i        (active_q),
+      .tile_xy_i       (tile_xy_i),
+      .time_i          (time_i),
+      .time_valid_i    (time_valid_i),
+      .time_load_i     (time_load_i),
+      .sched_tx_valid_i(sched_tx_valid_i),
+      .sched_tx_i      (sched_tx_i),
+      .sched_tx_ready_o(sched_tx_ready_o),
+      .sched_rx_valid_o(sched_rx_valid_o),
+      .sched_rx_o      (sched_rx_o),
+      .sched_rx_ready_i(sched_rx_ready_i),
+      .inject_valid_o  (sched_valid),
+      .inject_flit_o   (sched_flit),
+      .inject_taken_i  (sched_pop),
+      .eject_valid_i   (eject_valid_i && eject_flit_i.vc == VcSched),
+      .eject_flit_i    (eject_flit_i),
+      .eject_pop_o     (sched_eject_pop),
+      .injected_o      (sched_injected_o),
+      .late_o          (sched_late_o),
+      .delivered_o     (sched_delivered_o)
+  );
+
   lny_ni_inject #(
       .SharedBits(SharedBits)
   ) u_inject (
@@ -581,6 +625,9 @@ module lny_ni
       .read_valid_i       (read_valid),
       .read_head_i        (read_head),
       .read_pop_o         (read_pop),
+      .sched_valid_i      (sched_valid),
+      .sched_flit_i       (sched_flit),
+      .sched_pop_o        (sched_pop),
       .inject_valid_o     (inject_valid_o),
       .inject_flit_o      (inject_flit_o),
       .inject_credit_i    (inject_credit_i),
@@ -720,7 +767,8 @@ module lny_ni
   // Flits held plus credits owed never exceed the buffer
   for (genvar vc = 0; vc < VcCount; vc++) begin : g_pending_check
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        int'(eject_count[vc]) + int'(pending_q[vc]) <= NiEjectDepth)
+        int'(eject_count[vc]) + int'(pending_q[vc]) <=
+        ((vc == int'(VcSched)) ? 2 * NiEjectDepth : NiEjectDepth))
     else $error("lny_ni: more credits owed than buffer slots");
   end
 

@@ -27,6 +27,10 @@ module lny_ni_inject
     input  logic                     read_valid_i,
     input  head_t                    read_head_i,
     output logic                     read_pop_o,
+    // Scheduled flits, due now, ahead of every other source
+    input  logic                     sched_valid_i,
+    input  flit_t                    sched_flit_i,
+    output logic                     sched_pop_o,
     // Router local input
     output logic                     inject_valid_o,
     output flit_t                    inject_flit_o,
@@ -92,6 +96,7 @@ module lny_ni_inject
   flit_t chosen;
   head_t chosen_head;
   logic send;
+  logic sched_ok;
 
   localparam int SourceRsp = 0;
   localparam int SourceOrdered = 1;
@@ -104,9 +109,10 @@ module lny_ni_inject
   assign ordered_ok = ordered_valid_i && can_send[VcReqEscape] && (req_open_q || !ordered_hold_i);
   assign read_ok = read_valid_i && !req_open_q && read_head_vc != VcNone;
 
-  assign source_request[SourceRsp] = rsp_ok;
-  assign source_request[SourceOrdered] = ordered_ok;
-  assign source_request[SourceRead] = read_ok;
+  assign sched_ok = sched_valid_i && can_send[VcSched];
+  assign source_request[SourceRsp] = rsp_ok && !sched_ok;
+  assign source_request[SourceOrdered] = ordered_ok && !sched_ok;
+  assign source_request[SourceRead] = read_ok && !sched_ok;
 
   lny_rr_arb #(
       .Count(3)
@@ -120,13 +126,16 @@ module lny_ni_inject
       .granted_o (source_granted)
   );
 
-  assign send          = source_granted;
+  assign send          = source_granted || sched_ok;
+  assign sched_pop_o   = sched_ok;
   assign rsp_pop_o     = source_grant[SourceRsp];
   assign ordered_pop_o = source_grant[SourceOrdered];
   assign read_pop_o    = source_grant[SourceRead];
 
   always_comb begin
-    if (source_grant[SourceRsp]) begin
+    if (sched_ok) begin
+      chosen = sched_flit_i;
+    end else if (source_grant[SourceRsp]) begin
       chosen    = rsp_flit_i;
       chosen.vc = rsp_open_q ? rsp_vc_q : rsp_head_vc;
     end else if (source_grant[SourceOrdered]) begin
@@ -145,7 +154,7 @@ module lny_ni_inject
 
   // Request heads start their deadline
   logic request_head;
-  assign request_head = send && !source_grant[SourceRsp] && chosen.head;
+  assign request_head = source_granted && !source_grant[SourceRsp] && chosen.head;
   assign inject_tag_o = chosen_head.tag;
   assign inject_ordered_o = chosen_head.ordered;
   assign read_inject_o = request_head && chosen_head.base.kind != KIND_WRITE_REQ;
@@ -171,7 +180,7 @@ module lny_ni_inject
         rsp_vc_q   <= chosen.vc;
       end
       if (source_grant[SourceOrdered]) req_open_q <= !chosen.tail;
-      if (send && chosen.head && !(rsp_open_q && source_grant[SourceRsp]) &&
+      if (source_granted && chosen.head && !(rsp_open_q && source_grant[SourceRsp]) &&
           !(req_open_q && source_grant[SourceOrdered])) begin
         adaptive_pointer_q <= rotate(adaptive_pointer_q);
       end

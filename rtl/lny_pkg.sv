@@ -239,6 +239,20 @@ package lny_pkg;
     head_base_t                  base;
   } sched_head_t;
 
+  // Scheduled stream ports of the tile core
+  typedef struct packed {
+    logic [TimeBits-1:0]         launch_time;
+    tile_xy_t                    dst;
+    logic [SchedPayloadBits-1:0] payload;
+  } sched_tx_t;
+
+  typedef struct packed {
+    logic                        late;
+    logic                        epoch;
+    tile_xy_t                    src;
+    logic [SchedPayloadBits-1:0] payload;
+  } sched_rx_t;
+
   typedef logic [DataBits-1:0] data_t;
   typedef logic [StrbBits-1:0] strb_t;
 

@@ -47,7 +47,12 @@ module lny_route
     // Injection
     input  tile_xy_t inject_dst_i,
     input  logic     inject_epoch_i,
-    output route_t   inject_route_o
+    output route_t   inject_route_o,
+
+    // Scheduled bypass, one lookup per mesh output in that output's table
+    input  tile_xy_t [MeshPorts-1:0] bypass_dst_i,
+    input  logic     [MeshPorts-1:0] bypass_epoch_i,
+    output route_t   [MeshPorts-1:0] bypass_route_o
 );
 
   localparam int Tables = PortCount;
@@ -211,6 +216,33 @@ module lny_route
   end
 
   assign inject_route_o = (|inject_hit) ? inject_table_route : xy_route(tile_xy_i, inject_dst_i);
+
+  // Scheduled bypass lookups
+  for (genvar port = 0; port < MeshPorts; port++) begin : g_bypass
+    match_t   hit;
+    match_t   first;
+    route_t   table_route;
+    tile_xy_t neighbour;
+
+    for (genvar entry = 0; entry < RectCount; entry++) begin : g_entry
+      assign hit[entry] = in_rect(tables_q[bypass_epoch_i[port]][port][entry].rect,
+                                  bypass_dst_i[port]);
+    end
+
+    assign first = first_set(hit);
+    assign neighbour = neighbour_xy(tile_xy_i, port_e'(port));
+
+    always_comb begin
+      table_route = '0;
+      for (int entry = 0; entry < RectCount; entry++) begin
+        if (first[entry]) begin
+          table_route |= tables_q[bypass_epoch_i[port]][port][entry].route;
+        end
+      end
+    end
+
+    assign bypass_route_o[port] = (|hit) ? table_route : xy_route(neighbour, bypass_dst_i[port]);
+  end
 
   // Assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni)

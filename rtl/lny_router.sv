@@ -2,9 +2,10 @@
 //
 // One router per compute tile: four mesh links with their clock crossings,
 // the five-port switch, the network interface between the tile's AXI4 ports
-// and the mesh, and the configuration unit on APB. The time base, the slot
-// logic and the TAP are not part of this version; their inputs to the other
-// units are tied to the reset-state values listed in the README.
+// and the mesh, and the configuration unit on APB. The slot logic sits in
+// the switch. The time base and the TAP are not part of this version, so
+// their outputs to the other units are tied: the time is never valid, the
+// epoch is 0 and no bank is live or released.
 
 module lny_router
   import lny_pkg::*;
@@ -36,10 +37,16 @@ module lny_router
     input  logic                                       tdi_i,
     input  logic                                       trst_ni,
     output logic                                       tdo_o,
-    output logic                                       irq_o
+    output logic                                       irq_o,
+    input  logic                                       sched_tx_valid_i,
+    input  sched_tx_t                                  sched_tx_i,
+    output logic                                       sched_tx_ready_o,
+    output logic                                       sched_rx_valid_o,
+    output sched_rx_t                                  sched_rx_o,
+    input  logic                                       sched_rx_ready_i
 );
 
-  localparam int EventCount = MeshPorts + PortCount + 1;
+  localparam int EventCount = MeshPorts + 2 * PortCount + 1;
 
   logic                           rst_core_n;
 
@@ -56,6 +63,21 @@ module lny_router
   vc_occupancy_t [ MeshPorts-1:0] reload_occupancy;
   logic          [ MeshPorts-1:0] link_up;
   logic          [ MeshPorts-1:0] port_present;
+  logic          [ MeshPorts-1:0] rx_early_valid;
+  flit_t         [ MeshPorts-1:0] rx_early_flit;
+
+  // Time base
+  logic          [  TimeBits-1:0] time_value;
+  logic                           time_valid;
+  logic                           time_load;
+  logic                           epoch;
+  logic          [           1:0] bank_live;
+  logic          [           1:0] bank_released;
+
+  // Scheduled flit counts
+  logic                           sched_injected;
+  logic                           sched_late;
+  logic                           sched_delivered;
 
   // Switch to NI
   logic                           inject_valid;
@@ -73,6 +95,7 @@ module lny_router
   reg_rsp_t      [RegTargets-1:0] target_rsp;
   log_event_t    [EventCount-1:0] unit_event;
   log_event_t    [ PortCount-1:0] switch_event;
+  log_event_t    [ PortCount-1:0] sched_event;
 
   lny_rst_sync u_rst_sync (
       .clk_i (clk_i),
@@ -108,8 +131,8 @@ module lny_router
         .credit_o          (credit_downstream[port]),
         .rx_valid_o        (rx_valid[port]),
         .rx_flit_o         (rx_flit[port]),
-        .rx_early_valid_o  (),
-        .rx_early_flit_o   (),
+        .rx_early_valid_o  (rx_early_valid[port]),
+        .rx_early_flit_o   (rx_early_flit[port]),
         .occupancy_i       (occupancy[port]),
         .reload_o          (reload[port]),
         .reload_occupancy_o(reload_occupancy[port]),
@@ -127,6 +150,15 @@ module lny_router
         .event_o           (unit_event[port])
     );
   end
+
+  // The time base is not built: the time stays invalid, so every scheduled
+  // flit is demoted and delivered late.
+  assign time_value    = '0;
+  assign time_valid    = 1'b0;
+  assign time_load     = 1'b0;
+  assign epoch         = 1'b0;
+  assign bank_live     = 2'b00;
+  assign bank_released = 2'b00;
 
   // Switch
   lny_switch #(
@@ -148,6 +180,8 @@ module lny_router
       .reload_i           (reload),
       .reload_occupancy_i (reload_occupancy),
       .link_up_i          (link_up),
+      .in_early_valid_i   (rx_early_valid),
+      .in_early_flit_i    (rx_early_flit),
       .inject_valid_i     (inject_valid),
       .inject_flit_i      (inject_flit),
       .inject_credit_o    (inject_credit),
@@ -157,14 +191,25 @@ module lny_router
       .guard_error_valid_o(guard_error_valid),
       .guard_error_head_o (guard_error_head),
       .guard_error_ready_i(guard_error_ready),
-      .bank_live_i        (2'b00),
-      .bank_released_i    (2'b00),
+      .bank_live_i        (bank_live),
+      .bank_released_i    (bank_released),
+      .time_i             (time_value),
+      .time_valid_i       (time_valid),
+      .time_load_i        (time_load),
+      .epoch_i            (epoch),
       .reg_req_i          (target_req[RegTargetSwitch]),
       .reg_rsp_o          (target_rsp[RegTargetSwitch]),
-      .event_o            (switch_event)
+      .event_o            (switch_event),
+      .slot_reg_req_i     (target_req[RegTargetSlot]),
+      .slot_reg_rsp_o     (target_rsp[RegTargetSlot]),
+      .sched_injected_i   (sched_injected),
+      .sched_late_i       (sched_late),
+      .sched_delivered_i  (sched_delivered),
+      .sched_event_o      (sched_event)
   );
 
   assign unit_event[MeshPorts+:PortCount] = switch_event;
+  assign unit_event[MeshPorts+PortCount+1+:PortCount] = sched_event;
 
   // Network interface
   lny_ni #(
@@ -190,18 +235,31 @@ module lny_router
       .guard_error_valid_i(guard_error_valid),
       .guard_error_head_i (guard_error_head),
       .guard_error_ready_o(guard_error_ready),
-      .epoch_i            (1'b0),
+      .epoch_i            (epoch),
       .old_bank_released_i(1'b1),
+      .time_i             (time_value),
+      .time_valid_i       (time_valid),
+      .time_load_i        (time_load),
+      .sched_tx_valid_i   (sched_tx_valid_i),
+      .sched_tx_i         (sched_tx_i),
+      .sched_tx_ready_o   (sched_tx_ready_o),
+      .sched_rx_valid_o   (sched_rx_valid_o),
+      .sched_rx_o         (sched_rx_o),
+      .sched_rx_ready_i   (sched_rx_ready_i),
+      .sched_injected_o   (sched_injected),
+      .sched_late_o       (sched_late),
+      .sched_delivered_o  (sched_delivered),
       .reg_req_i          (target_req[RegTargetNi]),
       .reg_rsp_o          (target_rsp[RegTargetNi]),
       .event_o            (unit_event[MeshPorts+PortCount])
   );
 
-  // The time and slot units are not built, so their register blocks
-  // answer with an error.
-  for (genvar target = RegTargetTime; target <= RegTargetSlot; target++) begin : g_unbuilt
-    assign target_rsp[target] = '{ready: target_req[target].valid, error: 1'b1, rdata: '0};
-  end
+  // The time base is not built, so its register block answers with an error
+  assign target_rsp[RegTargetTime] = '{
+          ready: target_req[RegTargetTime].valid,
+          error: 1'b1,
+          rdata: '0
+      };
 
   // Configuration
   lny_cfg #(

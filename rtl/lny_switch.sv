@@ -1,10 +1,12 @@
-// Five-port switch: input buffers, lookahead routing, guard, allocators and
-// crossbar
+// Five-port switch: input buffers, lookahead routing, guard, allocators,
+// crossbar and the scheduled bypass
 //
 // Mesh ports 0 to 3 connect to the links and port 4 to the NI. Injected
 // flits take one extra cycle here, in which heads get the route for this
 // router from the own table. Dropped request heads from the five inputs are
-// served round robin into one holding register for the NI.
+// served round robin into one holding register for the NI. Scheduled flits
+// that lny_tdm lets through skip lny_in and reach the output register one
+// cycle after they arrive, and their credits are merged with lny_in's.
 
 module lny_switch
   import lny_pkg::*;
@@ -30,6 +32,8 @@ module lny_switch
     input  logic          [MeshPorts-1:0] reload_i,
     input  vc_occupancy_t [MeshPorts-1:0] reload_occupancy_i,
     input  logic          [MeshPorts-1:0] link_up_i,
+    input  logic          [MeshPorts-1:0] in_early_valid_i,
+    input  flit_t         [MeshPorts-1:0] in_early_flit_i,
 
     // Local port
     input  logic    inject_valid_i,
@@ -47,9 +51,23 @@ module lny_switch
     input logic [1:0] bank_live_i,
     input logic [1:0] bank_released_i,
 
+    // Time base
+    input logic [TimeBits-1:0] time_i,
+    input logic                time_valid_i,
+    input logic                time_load_i,
+    input logic                epoch_i,
+
     input  reg_req_t                   reg_req_i,
     output reg_rsp_t                   reg_rsp_o,
-    output log_event_t [PortCount-1:0] event_o
+    output log_event_t [PortCount-1:0] event_o,
+
+    // Slot unit
+    input  reg_req_t                   slot_reg_req_i,
+    output reg_rsp_t                   slot_reg_rsp_o,
+    input  logic                       sched_injected_i,
+    input  logic                       sched_late_i,
+    input  logic                       sched_delivered_i,
+    output log_event_t [PortCount-1:0] sched_event_o
 );
 
   localparam int LevelBits = 4;
@@ -143,6 +161,27 @@ module lny_switch
   logic                                                         error_valid_q;
   head_t                                                        error_head_q;
 
+  // Scheduled bypass
+  occupancy_t    [   VcCount-1:0]                               alloc_reservation;
+  credit_t       [ PortCount-1:0]                               alloc_credit;
+  logic          [ PortCount-1:0]                               early_valid;
+  flit_t         [ PortCount-1:0]                               early_flit;
+  logic          [ PortCount-1:0]                               bypass_in;
+  logic          [ PortCount-1:0]                               bypass_out;
+  port_e         [ PortCount-1:0]                               bypass_from;
+  logic          [ PortCount-1:0]                               credit_hold;
+  logic          [ PortCount-1:0]                               bypass_valid_q;
+  flit_t         [ PortCount-1:0]                               bypass_flit_q;
+  flit_t         [ PortCount-1:0]                               bypass_flit;
+  tile_xy_t      [ MeshPorts-1:0]                               bypass_dst;
+  logic          [ MeshPorts-1:0]                               bypass_epoch;
+  route_t        [ MeshPorts-1:0]                               bypass_route;
+  logic          [ PortCount-1:0]                               in_accept;
+  logic          [ PortCount-1:0]                               pending_sent;
+  occupancy_t    [ PortCount-1:0]                               pending_q;
+  occupancy_t    [ PortCount-1:0]                               pending_next;
+  credit_t       [ PortCount-1:0]                               merged_credit;
+
   // Dead neighbours: software, link down, or off the mesh
   // W, S, E, N
   assign absent = {
@@ -230,7 +269,10 @@ module lny_switch
       .route_o       (next_route),
       .inject_dst_i  (inject_head.base.dst),
       .inject_epoch_i(inject_head.base.epoch),
-      .inject_route_o(inject_route)
+      .inject_route_o(inject_route),
+      .bypass_dst_i  (bypass_dst),
+      .bypass_epoch_i(bypass_epoch),
+      .bypass_route_o(bypass_route)
   );
 
   // Input ports
@@ -245,7 +287,7 @@ module lny_switch
     ) u_in (
         .clk_i               (clk_i),
         .rst_ni              (rst_ni),
-        .in_valid_i          (port_valid[port]),
+        .in_valid_i          (in_accept[port]),
         .in_flit_i           (port_flit[port]),
         .credit_o            (port_credit[port]),
         .occupancy_o         (port_occupancy[port]),
@@ -284,22 +326,130 @@ module lny_switch
     );
   end
 
-  assign credit_out_o             = port_credit[MeshPorts-1:0];
-  assign inject_credit_o          = port_credit[PORT_L];
-  assign occupancy_o              = port_occupancy[MeshPorts-1:0];
+  // Slot unit and bypass decision
+  assign early_valid = {inject_valid_i, in_early_valid_i};
+  assign early_flit[MeshPorts-1:0] = in_early_flit_i;
+  assign early_flit[PORT_L] = inject_routed;
+
+  lny_tdm #(
+      .flit_t   (flit_t),
+      .reg_req_t(reg_req_t),
+      .reg_rsp_t(reg_rsp_t)
+  ) u_tdm (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .time_i           (time_i),
+      .time_valid_i     (time_valid_i),
+      .time_load_i      (time_load_i),
+      .epoch_i          (epoch_i),
+      .bank_live_i      (bank_live_i),
+      .bank_released_i  (bank_released_i),
+      .early_valid_i    (early_valid),
+      .early_flit_i     (early_flit),
+      .out_ready_i      (out_ready),
+      .dead_i           (dead),
+      .reservation_i    (reservation[VcSched]),
+      .credit_in_i      (credit_in),
+      .reload_i         (reload_i),
+      .bypass_in_o      (bypass_in),
+      .bypass_out_o     (bypass_out),
+      .bypass_from_o    (bypass_from),
+      .credit_hold_o    (credit_hold),
+      .event_o          (sched_event_o),
+      .sched_injected_i (sched_injected_i),
+      .sched_late_i     (sched_late_i),
+      .sched_delivered_i(sched_delivered_i),
+      .reg_req_i        (slot_reg_req_i),
+      .reg_rsp_o        (slot_reg_rsp_o)
+  );
+
+  assign in_accept = port_valid & ~bypass_in;
+
+  // Bypass flits wait one cycle here, and heads on a mesh output take the
+  // next router's route on the way into the output register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bypass_valid_q <= '0;
+      bypass_flit_q  <= '0;
+    end else begin
+      bypass_valid_q <= bypass_out;
+      for (int port = 0; port < PortCount; port++) begin
+        if (bypass_out[port]) bypass_flit_q[port] <= port_flit[bypass_from[port]];
+      end
+    end
+  end
+
+  for (genvar port = 0; port < PortCount; port++) begin : g_bypass
+    if (port == int'(PORT_L)) begin : g_local
+      assign bypass_flit[port] = bypass_flit_q[port];
+    end else begin : g_mesh
+      // Only the destination and epoch are read here
+      /* verilator lint_off UNUSEDSIGNAL */
+      head_base_t head;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign head = head_base_t'(bypass_flit_q[port].data[HeadBaseBits-1:0]);
+      assign bypass_dst[port] = head.dst;
+      assign bypass_epoch[port] = head.epoch;
+
+      always_comb begin
+        bypass_flit[port] = bypass_flit_q[port];
+        bypass_flit[port].data[RouteBits-1:0] = bypass_route[port];
+      end
+    end
+  end
+
+  // A bypass credit goes upstream at arrival, or in the next cycle in which
+  // lny_in returns none. Credits still waiting count as occupied.
+  for (genvar port = 0; port < PortCount; port++) begin : g_merge
+    assign pending_sent[port] = !port_credit[port].valid &&
+        ((pending_q[port] != '0) || bypass_in[port]);
+    assign pending_next[port] = pending_q[port] + occupancy_t'(bypass_in[port]) -
+        occupancy_t'(pending_sent[port]);
+    assign merged_credit[port] = port_credit[port].valid ? port_credit[port] :
+        '{valid: pending_sent[port], vc: pending_sent[port] ? VcSched : VcNone};
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) pending_q[port] <= '0;
+      else pending_q[port] <= pending_next[port];
+    end
+  end
+
+  for (genvar port = 0; port < MeshPorts; port++) begin : g_occupancy
+    always_comb begin
+      occupancy_o[port] = port_occupancy[port];
+      occupancy_o[port][VcSched] = port_occupancy[port][VcSched] + pending_next[port];
+    end
+  end
+
+  assign credit_out_o             = merged_credit[MeshPorts-1:0];
+  assign inject_credit_o          = merged_credit[PORT_L];
 
   // Allocation
   assign out_ready                = {1'b1, out_ready_i};
   assign credit_in[MeshPorts-1:0] = credit_in_i;
   assign credit_in[PORT_L]        = eject_credit_i;
 
+  // The allocator keeps two scheduled flits of the downstream buffer, and
+  // the rest of the scheduled reservation belongs to the bypass. A
+  // scheduled credit repays the bypass first.
+  always_comb begin
+    alloc_reservation = reservation;
+    if (reservation[VcSched] > occupancy_t'(CFG.reserved_flits)) begin
+      alloc_reservation[VcSched] = occupancy_t'(CFG.reserved_flits);
+    end
+    for (int port = 0; port < PortCount; port++) begin
+      alloc_credit[port] = credit_hold[port] ? '{valid: 1'b0, vc: VcNone} : credit_in[port];
+    end
+  end
+
   lny_alloc u_alloc (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .reservation_i     (reservation),
+      .reservation_i     (alloc_reservation),
       .shared_size_i     (shared_size),
       .out_ready_i       (out_ready),
-      .credit_i          (credit_in),
+      .credit_i          (alloc_credit),
       .reload_i          (reload_i),
       .reload_occupancy_i(reload_occupancy_i),
       .req_valid_i       (req_valid),
@@ -310,6 +460,8 @@ module lny_switch
       .req_last_i        (req_last),
       .req_drop_i        (req_drop),
       .req_aged_i        (req_aged),
+      .sched_in_mask_i   (bypass_in),
+      .sched_out_mask_i  (bypass_out),
       .pick_valid_o      (pick_valid),
       .pick_vc_o         (pick_vc),
       .grant_o           (grant),
@@ -329,6 +481,8 @@ module lny_switch
       .in_valid_i (trav_valid),
       .in_port_i  (trav_port),
       .in_flit_i  (trav_flit),
+      .bypass_valid_i(bypass_valid_q),
+      .bypass_flit_i (bypass_flit),
       .out_valid_o(xbar_valid),
       .out_flit_o (xbar_flit)
   );
@@ -382,5 +536,14 @@ module lny_switch
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       inject_valid_i |-> (int'(inject_flit_i.vc) < VcCount))
   else $error("lny_switch: injected flit on VC %0d", inject_flit_i.vc);
+
+  for (genvar port = 0; port < PortCount; port++) begin : g_check_bypass
+    assert property (@(posedge clk_i) disable iff (!rst_ni) bypass_in[port] |-> port_valid[port])
+    else $error("lny_switch: bypass from input %0d without a flit", port);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        pending_q[port] < occupancy_t'(BufferFlits))
+    else $error("lny_switch: pending bypass credits of input %0d overflow", port);
+  end
 
 endmodule

@@ -1,4 +1,8 @@
-// 5x5 crossbar with registered outputs
+// 5x5 crossbar with registered outputs and a scheduled bypass per output
+//
+// A scheduled flit on the crossbar has been demoted, so its late mark (the
+// tail bit) is set on the way out. A bypass flit takes the output register
+// in a cycle that the allocator kept free for it.
 
 module lny_xbar
   import lny_pkg::*;
@@ -10,6 +14,8 @@ module lny_xbar
     input  logic  [PortCount-1:0] in_valid_i,
     input  port_e [PortCount-1:0] in_port_i,
     input  flit_t [PortCount-1:0] in_flit_i,
+    input  logic  [PortCount-1:0] bypass_valid_i,
+    input  flit_t [PortCount-1:0] bypass_flit_i,
     output logic  [PortCount-1:0] out_valid_o,
     output flit_t [PortCount-1:0] out_flit_o
 );
@@ -35,18 +41,20 @@ module lny_xbar
             {$bits(flit_t) {select[out_port][in_port]}};
       end
       flit = flit_t'(flit_bits);
+      if (vc_is_sched(flit.vc)) flit.tail = 1'b1;
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         out_valid_q[out_port] <= 1'b0;
       end else begin
-        out_valid_q[out_port] <= |select[out_port];
+        out_valid_q[out_port] <= |select[out_port] || bypass_valid_i[out_port];
       end
     end
 
     always_ff @(posedge clk_i) begin
-      if (|select[out_port]) out_flit_q[out_port] <= flit;
+      if (bypass_valid_i[out_port]) out_flit_q[out_port] <= bypass_flit_i[out_port];
+      else if (|select[out_port]) out_flit_q[out_port] <= flit;
     end
   end
 
@@ -57,6 +65,10 @@ module lny_xbar
   for (genvar out_port = 0; out_port < PortCount; out_port++) begin : g_check
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(select[out_port]))
     else $error("lny_xbar: two inputs to output %0d", out_port);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(bypass_valid_i[out_port] && (|select[out_port])))
+    else $error("lny_xbar: bypass and crossbar flit on output %0d", out_port);
   end
 
 endmodule
