@@ -24,6 +24,10 @@ module lny_alloc
     input logic          [MeshPorts-1:0] reload_i,
     input vc_occupancy_t [MeshPorts-1:0] reload_occupancy_i,
 
+    // Inputs and outputs taken by scheduled flits this cycle
+    input logic [PortCount-1:0] sched_in_mask_i,
+    input logic [PortCount-1:0] sched_out_mask_i,
+
     // Requests per input VC
     input logic  [PortCount-1:0][VcCount-1:0] req_valid_i,
     input logic  [PortCount-1:0][VcCount-1:0] req_spec_i,
@@ -61,6 +65,7 @@ module lny_alloc
   occupancy_t [MeshPorts-1:0]              shared_q;
   logic       [PortCount-1:0][VcCount-1:0] credit_ok;
   logic       [PortCount-1:0][VcCount-1:0] vc_ready;
+  logic       [PortCount-1:0]              out_open;
 
   // Head targets
   vc_t        [PortCount-1:0][VcCount-1:0] target_vc;
@@ -89,6 +94,9 @@ module lny_alloc
       assign vc_ready[port][vc] = !busy_q[port][vc] && credit_ok[port][vc];
     end
   end
+
+  // Outputs that best-effort flits may take
+  assign out_open = out_ready_i & ~sched_out_mask_i;
 
   // Output VC each head asks for
   for (genvar in_port = 0; in_port < PortCount; in_port++) begin : g_target
@@ -121,13 +129,13 @@ module lny_alloc
       assign sa_nonspec[in_port][vc] = req_drop_i[in_port][vc] ||
           (req_valid_i[in_port][vc] && !req_spec_i[in_port][vc]);
       assign port_ready = (req_port_i[in_port][vc] < PortLimit) ?
-          out_ready_i[req_port_i[in_port][vc]] : 1'b0;
+          out_open[req_port_i[in_port][vc]] : 1'b0;
       assign held_credit = (req_port_i[in_port][vc] < PortLimit) ?
           ((req_out_vc_i[in_port][vc] < VcLimit) ?
           credit_ok[req_port_i[in_port][vc]][req_out_vc_i[in_port][vc]] : 1'b0) : 1'b0;
-      assign sa_request[in_port][vc] = req_drop_i[in_port][vc] ||
+      assign sa_request[in_port][vc] = !sched_in_mask_i[in_port] && (req_drop_i[in_port][vc] ||
           (req_valid_i[in_port][vc] && port_ready &&
-          (req_spec_i[in_port][vc] ? target_ok[in_port][vc] : held_credit));
+          (req_spec_i[in_port][vc] ? target_ok[in_port][vc] : held_credit)));
     end
   end
 
@@ -344,6 +352,12 @@ module lny_alloc
         send[port] |-> ((sent[port] & ~credit_ok[port]) == '0))
     else $error("lny_alloc: flit sent to output %0d without a credit", port);
   end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (grant_o & sched_in_mask_i) == '0)
+  else $error("lny_alloc: best-effort grant from an input held for a scheduled flit");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (send & sched_out_mask_i) == '0)
+  else $error("lny_alloc: best-effort flit sent to an output held for a scheduled flit");
 
   // The shared pool moves by one at most, which needs one send per output
   for (genvar port = 0; port < PortCount; port++) begin : g_check_send
