@@ -452,8 +452,6 @@ module lny_switch
       .credit_i          (alloc_credit),
       .reload_i          (reload_i),
       .reload_occupancy_i(reload_occupancy_i),
-      .sched_in_mask_i   ('0),
-      .sched_out_mask_i  ('0),
       .req_valid_i       (req_valid),
       .req_spec_i        (req_spec),
       .req_escape_i      (req_escape),
