@@ -110,6 +110,7 @@ claim. The flit takes the bypass when all of the following hold:
 #. the counter of bank ``e`` and output ``o`` is ready and
    ``bank_released_i[e]`` is low;
 #. the entry of slot s(t) in that table names input ``i``;
+#. ``o`` is not the input itself (the guard drops such a flit);
 #. no old-epoch flit claims ``o`` for the same cycle (see below);
 #. ``o`` is not dead (software mask, link down or off the mesh);
 #. the bypass count of ``o`` is below its limit (see `Credits`_) in
@@ -158,19 +159,21 @@ and hands the whole occupancy to the allocator. After reset ``R`` is 2,
 so no flit takes the bypass until software raises it.
 
 The credit of a flit that takes the bypass goes upstream at arrival. It
-is presented on ``credit_out_o`` (``inject_credit_o`` for L) in cycle t
+is presented on ``credit_out_o`` (``inject_credit_o`` for L) in cycle t+1
 when the input buffer returns no credit in that cycle, and otherwise in
 the next cycle in which it returns none. Each input keeps a small count of
-such pending credits, and ``occupancy_o`` of the scheduled VC includes it,
-so a reload after a retrain stays exact. A demoted flit returns its
-credit from the input buffer when it leaves, like any flit.
+such pending credits, and ``occupancy_o`` of the scheduled VC includes it
+from cycle t+1 until the credit is presented, so a reload after a retrain
+stays exact. A demoted flit returns its credit from the input buffer when
+it leaves, like any flit.
 
-With the credit back at arrival, the scheduled credit loop is L + 8
-cycles at most (L + 7 at most phases): bypass in cycle t, arrival
-downstream in t + 2 + L, the credit on the reverse link and back in the
-count by t + L + 8. Software sets R to 2 plus the largest number of slots
-owned on one mesh output in any window of L + 8 consecutive slots of the
-schedule, and the slot logic can check this (SLOT_CHECK).
+With the credit back at arrival, the scheduled credit loop is L + 9
+cycles at most (L + 8 at most phases): bypass in cycle t, arrival
+downstream in t + 2 + L, the credit presented there in t + 3 + L, and back
+in the count by t + L + 9 after the reverse link. Software sets R to 2
+plus the largest number of slots owned on one mesh output in any window of
+L + 9 consecutive slots of the schedule, and the slot logic can check this
+(SLOT_CHECK).
 
 Densities
 ~~~~~~~~~
@@ -187,10 +190,10 @@ the schedule.
    * - build
      - largest R
      - bypass flits
-     - L = 4 (window 12)
-     - L = 8 (16)
-     - L = 12 (20)
-     - L = 16 (24)
+     - L = 4 (window 13)
+     - L = 8 (17)
+     - L = 12 (21)
+     - L = 16 (25)
    * - large
      - 52
      - 50
@@ -204,13 +207,14 @@ the schedule.
      - 100 %
      - 100 %
      - 100 %
-     - 22 of 24 (92 %)
+     - 22 of 25 (88 %)
 
-The R a full-rate schedule needs is L + 10: 14 at L = 4 and 26 at L = 16.
-In the large build that leaves a shared pool of 38 and 26 flits. The small
-build reaches a dense schedule only up to L = 14 (R = 24), and then has no
-shared pool, so demoted flits move only through the allocator's two
-scheduled flits.
+The R a full-rate schedule needs is L + 11: 15 at L = 4 and 27 at L = 16.
+In the large build that leaves a shared pool of 37 and 25 flits. The small
+build reaches a full-rate schedule only up to L = 13 (R = 24), and then has
+no shared pool, so demoted flits move only through the allocator's two
+scheduled flits. These figures follow from the design. They have not been
+measured, because the mesh test needs the time base.
 
 Demotion
 --------
@@ -248,7 +252,7 @@ bank that fails it. Writing the bank during the walk makes the result
 undefined. The L table is not checked, because its credit loop (the NI
 buffer) is a few cycles long.
 
-Example: length 64, output E owns slots 0 to 15, L = 16, W = 24. Every
+Example: length 64, output E owns slots 0 to 15, L = 16, W = 25. Every
 window that covers slots 0 to 15 counts 16, so the peak is 16 and R must
 be at least 18.
 
@@ -323,7 +327,7 @@ whose input is L) the flow owns its output at that router in slot
 output is L. Two flows that claim one output of one router in one slot
 make the file invalid, and the testbench stops with an error that names
 both lines. RESERVATION of the scheduled VC is set to 2 plus the largest
-peak of any mesh output over windows of L + 8 slots. When that exceeds
+peak of any mesh output over windows of L + 9 slots. When that exceeds
 what the build can give (see `Densities`_), the testbench stops with an
 error.
 

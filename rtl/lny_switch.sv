@@ -399,11 +399,11 @@ module lny_switch
     end
   end
 
-  // A bypass credit goes upstream at arrival, or in the next cycle in which
-  // lny_in returns none. Credits still waiting count as occupied.
+  // A bypass credit goes upstream in the cycle after arrival, like lny_in's
+  // registered credits, or in the next cycle in which lny_in returns none.
+  // Credits still waiting count as occupied.
   for (genvar port = 0; port < PortCount; port++) begin : g_merge
-    assign pending_sent[port] = !port_credit[port].valid &&
-        ((pending_q[port] != '0) || bypass_in[port]);
+    assign pending_sent[port] = !port_credit[port].valid && (pending_q[port] != '0);
     assign pending_next[port] = pending_q[port] + occupancy_t'(bypass_in[port]) -
         occupancy_t'(pending_sent[port]);
     assign merged_credit[port] = port_credit[port].valid ? port_credit[port] :

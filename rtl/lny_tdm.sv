@@ -59,7 +59,9 @@ module lny_tdm
 
   // The counter shows the index of two cycles ahead, and the start value is
   // taken for the cycle in which the counter becomes ready plus those two.
-  localparam logic [TimeBits-1:0] StartLead = 68;
+  // The remainder unit starts one cycle after the request, from registered
+  // time, so the 64-bit add never follows the time input.
+  localparam logic [TimeBits-1:0] StartLead = 69;
   localparam logic [EntryBits-1:0] EntryNone = '1;
   localparam occupancy_t EjectLimit = occupancy_t'(NiEjectDepth);
   localparam occupancy_t AllocReserve = occupancy_t'(CFG.reserved_flits);
@@ -96,8 +98,10 @@ module lny_tdm
   // Tables and counters
   entry_t                                                    tables_q        [Banks][PortCount][SlotEntries];
   logic                                                      time_valid_q;
+  logic       [ TimeBits-1:0]                                time_q;
   logic                                                      time_start;
   logic       [    Banks-1:0][PortCount-1:0]                 start;
+  logic       [    Banks-1:0][PortCount-1:0]                 start_q;
   logic       [    Banks-1:0][PortCount-1:0]                 ready_q;
   logic       [    Banks-1:0][PortCount-1:0][ SlotBits-1:0]  counter_q;
   entry_t     [    Banks-1:0][PortCount-1:0]                 owner_q;
@@ -179,8 +183,13 @@ module lny_tdm
 
   // Counter starts: time loaded, time becoming valid, or a length write
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) time_valid_q <= 1'b0;
-    else time_valid_q <= time_valid_i;
+    if (!rst_ni) begin
+      time_valid_q <= 1'b0;
+      time_q       <= '0;
+    end else begin
+      time_valid_q <= time_valid_i;
+      time_q       <= time_i;
+    end
   end
 
   assign time_start = time_valid_i && (time_load_i || !time_valid_q);
@@ -196,7 +205,7 @@ module lny_tdm
       logic [SlotBits-1:0] last_index;
 
       assign start[bank][port] = time_start || (time_valid_i && length_write[bank][port]);
-      assign start_value = time_i + StartLead - TimeBits'(offset[bank][port]);
+      assign start_value = time_q + StartLead - TimeBits'(offset[bank][port]);
       assign last_index = SlotBits'(length[bank][port] - 1'b1);
 
       lny_tdm_rem #(
@@ -205,7 +214,7 @@ module lny_tdm
       ) u_rem (
           .clk_i      (clk_i),
           .rst_ni     (rst_ni),
-          .start_i    (start[bank][port]),
+          .start_i    (start_q[bank][port]),
           .value_i    (start_value),
           .divisor_i  (length[bank][port]),
           .busy_o     (),
@@ -215,18 +224,21 @@ module lny_tdm
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
+          start_q[bank][port]       <= 1'b0;
           ready_q[bank][port]       <= 1'b0;
           counter_q[bank][port]     <= '0;
           owner_q[bank][port]       <= EntryNone;
           owner_ready_q[bank][port] <= 1'b0;
         end else begin
-          if (!time_valid_i || start[bank][port]) begin
+          start_q[bank][port] <= start[bank][port];
+
+          if (!time_valid_i || start[bank][port] || start_q[bank][port]) begin
             ready_q[bank][port] <= 1'b0;
           end else if (done) begin
             ready_q[bank][port] <= 1'b1;
           end
 
-          if (done && !start[bank][port]) begin
+          if (done && !start[bank][port] && !start_q[bank][port]) begin
             counter_q[bank][port] <= remainder[SlotBits-1:0];
           end else if (counter_q[bank][port] >= last_index) begin
             counter_q[bank][port] <= '0;
@@ -257,8 +269,8 @@ module lny_tdm
     always_comb begin
       want[port] = 1'b0;
       if (early_sched[port] && !early_flit_i[port].tail && int'(primary) < PortCount &&
-          !(port != int'(PORT_L) && primary == port_e'(port)) && !bank_released_i[epoch]) begin
-        want[port] = owner_ready_q[epoch][primary] &&
+          primary != port_e'(port) && !bank_released_i[epoch]) begin
+        want[port] = owner_ready_q[epoch][primary] && !start[epoch][primary] &&
             (owner_q[epoch][primary] == SelfEntry) &&
             ((primary == PORT_L) || !dead_i[primary[1:0]]);
       end

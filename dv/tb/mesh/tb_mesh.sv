@@ -70,7 +70,13 @@ module tb_mesh
       .tdi_i       (tdi),
       .trst_ni     (trst_n),
       .tdo_o       (tdo),
-      .irq_o       (irq)
+      .irq_o       (irq),
+      .sched_tx_valid_i('0),
+      .sched_tx_i      ('0),
+      .sched_tx_ready_o(),
+      .sched_rx_valid_o(),
+      .sched_rx_o      (),
+      .sched_rx_ready_i('1)
   );
 
   // Settings from plusargs and the test name

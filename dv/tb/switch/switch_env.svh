@@ -7,6 +7,7 @@ class switch_env;
   switch_source        sources[PortCount];
   switch_sink          sinks[PortCount];
   switch_regbus        regbus;
+  switch_slots         slots;
   int                  guard_ready_rate;
   longint              cycle;
   int                  cycles_after_reset;
@@ -22,9 +23,11 @@ class switch_env;
     model = new();
     sb = new(model);
     regbus = new(vif);
+    slots = new(vif, model);
     for (int port = 0; port < PortCount; port++) begin
       sources[port] = new(port, vif, model, sb);
       sinks[port] = new(port, vif, model, sb);
+      slots.sources[port] = sources[port];
     end
     guard_ready_rate = 100;
     in_reset = 1'b1;
@@ -35,6 +38,7 @@ class switch_env;
     sb.reset();
     regbus.reset();
     model.reset_registers();
+    slots.reset();
     foreach (sources[port]) sources[port].reset();
     foreach (sinks[port]) sinks[port].reset();
   endfunction
@@ -99,16 +103,19 @@ class switch_env;
     if (vif.inject_credit.valid) credit_cycle[PORT_L] = cycle;
 
     // Inputs of this cycle
+    slots.drive_time(cycle);
+    slots.decide(cycle);
     foreach (sources[port]) begin
       sources[port].step(cycle);
       sources[port].sample(1'b1);
     end
+    slots.finish(cycle);
     regbus.step();
   endfunction
 
   function bit quiet();
     int busy;
-    busy = sb.pending();
+    busy = sb.pending() + slots.pending();
     foreach (sources[port]) busy += sources[port].queued() + sources[port].in_buffer();
     foreach (sinks[port]) if (!sinks[port].withhold) busy += sinks[port].held_total();
     return busy == 0 && regbus.idle();

@@ -9,6 +9,11 @@ class switch_packet;
   bit            sched;
   int            arrival_index;
 
+  // Scheduled flits: planned arrival cycle and the slot model's verdict
+  longint        planned_cycle;
+  bit            bypass;
+  bit            demoted;
+
   // Prediction, made when the head enters the switch
   head_t         seen_head;
   event_reason_e drop;

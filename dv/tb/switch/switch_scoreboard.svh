@@ -52,6 +52,8 @@ class switch_scoreboard;
     flit = pkt.flits[index];
     flit.vc = out_vc;
     if (index == 0) flit.data[RouteBits-1:0] = pkt.next_route[output_port];
+    // A scheduled flit that left through the crossbar carries the late mark
+    if (pkt.sched && !pkt.bypass) flit.tail = 1'b1;
     return flit;
   endfunction
 
@@ -122,6 +124,19 @@ class switch_scoreboard;
                      expected.data[RouteBits-1:0],
                      flit.data[DataBits-1:RouteBits] !== expected.data[DataBits-1:RouteBits] ?
                      ", data differs" : ""));
+    end
+    // An injected flit reaches the local input one cycle after it is sent
+    if (pkt.sched) begin
+      longint arrived;
+      arrived = pkt.sent_cycle[0] + (pkt.port == PORT_L ? 1 : 0);
+      if (pkt.bypass && cycle != arrived + 2) begin
+        fail($sformatf("%s took the bypass and left %0d cycles after arrival, expected 2",
+                       pkt.describe(), cycle - arrived));
+      end
+      if (!pkt.bypass && cycle < arrived + 3) begin
+        fail($sformatf("%s was demoted and left %0d cycles after arrival", pkt.describe(),
+                       cycle - arrived));
+      end
     end
     pkt.out_cycle.push_back(cycle);
     pkt.received++;

@@ -85,7 +85,8 @@ class switch_sink;
 
   function bit send_allowed(int vc);
     int shared;
-    if (port == PORT_L) return view[vc] < NiEjectDepth;
+    // The NI's scheduled buffer holds the allocator's share and the bypass's
+    if (port == PORT_L) return view[vc] < (vc == VcSched ? 2 * NiEjectDepth : NiEjectDepth);
     shared = 0;
     foreach (view[v]) if (view[v] > model.reserve[v]) shared += view[v] - model.reserve[v];
     return view[vc] < model.reserve[vc] || shared < model.pool();

@@ -11,6 +11,9 @@ class switch_source;
   bit                  enable;
   int                  next_arrival[VcCount];
 
+  // Scheduled flits that must arrive in a given cycle
+  switch_packet        planned[longint];
+
   // Credit state of the buffer behind this input
   int                  outstanding[VcCount];
   int                  shared;
@@ -36,6 +39,7 @@ class switch_source;
     foreach (hold_at[v]) hold_at[v] = -1;
     foreach (outstanding[v]) outstanding[v] = 0;
     foreach (next_arrival[v]) next_arrival[v] = 0;
+    planned.delete();
     foreach (arrived_before[v]) arrived_before[v] = 0;
     shared = 0;
     total = 0;
@@ -46,8 +50,17 @@ class switch_source;
     queue[pkt.vc].push_back(pkt);
   endfunction
 
+  // A scheduled flit for one arrival cycle, sent ahead of everything else
+  function void plan(switch_packet pkt, longint cycle);
+    if (planned.exists(cycle)) fail($sformatf("input %s: two flits planned for cycle %0d",
+                                              port_name(port), cycle));
+    pkt.planned_cycle = cycle;
+    pkt.arrival_index = next_arrival[pkt.vc]++;
+    planned[cycle] = pkt;
+  endfunction
+
   function int queued();
-    int count = 0;
+    int count = planned.size();
     foreach (queue[v]) count += queue[v].size();
     return count;
   endfunction
@@ -72,7 +85,15 @@ class switch_source;
     end else begin
       vif.in_valid[port] = 1'b0;
       vif.in_flit[port] = idle;
+      vif.early_valid[port] = 1'b0;
+      vif.early_flit[port] = idle;
     end
+  endfunction
+
+  function void drive_early(longint cycle);
+    if (port == PORT_L) return;
+    vif.early_valid[port] = planned.exists(cycle + 1);
+    vif.early_flit[port] = planned.exists(cycle + 1) ? planned[cycle + 1].flits[0] : '0;
   endfunction
 
   function void step(longint cycle);
@@ -81,8 +102,31 @@ class switch_source;
     switch_packet pkt;
     flit_t        flit;
 
-    // Pick a VC with a flit and a credit
+    // A planned flit goes first, and the early-arrival signal shows the
+    // planned flit of the next cycle
     foreach (queue[v]) arrived_now[v] = 0;
+    if (planned.exists(cycle)) begin
+      pkt = planned[cycle];
+      planned.delete(cycle);
+      vc = int'(pkt.vc);
+      if (!has_credit(vc)) fail($sformatf("input %s: planned flit without a credit", port_name(port)));
+      sb.head_sent(pkt);
+      pkt.sent_cycle.push_back(cycle);
+      pkt.sent++;
+      if (outstanding[vc] >= model.reserve[vc]) shared++;
+      outstanding[vc]++;
+      total++;
+      arrived_now[vc] = 1;
+      if (port == PORT_L) begin
+        vif.inject_valid = 1'b1;
+        vif.inject_flit = pkt.flits[0];
+      end else begin
+        vif.in_valid[port] = 1'b1;
+        vif.in_flit[port] = pkt.flits[0];
+      end
+      drive_early(cycle);
+      return;
+    end
     if (enable && $urandom_range(99) < rate) begin
       foreach (queue[v]) begin
         if (queue[v].size() != 0 && queue[v][0].sent != hold_at[v] && has_credit(v))
@@ -111,6 +155,7 @@ class switch_source;
         vif.in_flit[port] = flit;
       end
     end
+    drive_early(cycle);
   endfunction
 
   // Credits and occupancy seen in this cycle, after the send decision

@@ -52,6 +52,13 @@ task automatic start_test(tile_xy_t tile = DefaultTile, tile_xy_t mesh_max = Def
   bus.link_up = '1;
   bus.bank_live = 2'b00;
   bus.bank_released = 2'b00;
+  bus.early_valid = '0;
+  bus.early_flit = '0;
+  bus.time_value = '0;
+  bus.time_valid = 1'b0;
+  bus.time_load = 1'b0;
+  bus.epoch = 1'b0;
+  bus.slot_reg_req = '0;
   env.model.here = tile;
   env.model.mesh_max = mesh_max;
   env.model.link_up = '1;
@@ -959,6 +966,8 @@ task automatic test_random(int packets);
   check(env.sb.fallbacks > 0, "random: no adaptive packet fell back to an escape VC");
 endtask
 
+`include "switch_sched_tests.svh"
+
 initial begin
   if (!$value$plusargs("seed=%d", seed)) seed = 1;
   if (!$value$plusargs("test=%s", test_name)) test_name = "pairs";
@@ -986,6 +995,10 @@ initial begin
     "reload":       test_reload();
     "reset":        test_reset();
     "random":       test_random(2000);
+    "bypass":       test_bypass(1'b0);
+    "bypass_load":  test_bypass(1'b1);
+    "demote":       test_demote();
+    "bypass_credit": test_bypass_credit();
     default:        fail($sformatf("unknown test %s", test_name));
   endcase
   finish_test();

@@ -42,6 +42,8 @@ module tb_switch;
       .reload_i           (bus.reload),
       .reload_occupancy_i (bus.reload_occupancy),
       .link_up_i          (bus.link_up),
+      .in_early_valid_i   (bus.early_valid),
+      .in_early_flit_i    (bus.early_flit),
       .inject_valid_i     (bus.inject_valid),
       .inject_flit_i      (bus.inject_flit),
       .inject_credit_o    (bus.inject_credit),
@@ -53,9 +55,19 @@ module tb_switch;
       .guard_error_ready_i(bus.guard_error_ready),
       .bank_live_i        (bus.bank_live),
       .bank_released_i    (bus.bank_released),
+      .time_i             (bus.time_value),
+      .time_valid_i       (bus.time_valid),
+      .time_load_i        (bus.time_load),
+      .epoch_i            (bus.epoch),
       .reg_req_i          (bus.reg_req),
       .reg_rsp_o          (bus.reg_rsp),
-      .event_o            (bus.events)
+      .event_o            (bus.events),
+      .slot_reg_req_i     (bus.slot_reg_req),
+      .slot_reg_rsp_o     (bus.slot_reg_rsp),
+      .sched_injected_i   (1'b0),
+      .sched_late_i       (1'b0),
+      .sched_delivered_i  (1'b0),
+      .sched_event_o      (bus.sched_events)
   );
 
   // Inputs change and outputs are sampled at the falling edge

@@ -40,4 +40,15 @@ interface tb_switch_if (
   reg_req_t reg_req;
   reg_rsp_t reg_rsp;
   log_event_t [PortCount-1:0] events;
+
+  // Scheduled traffic
+  logic [MeshPorts-1:0] early_valid;
+  flit_t [MeshPorts-1:0] early_flit;
+  logic [TimeBits-1:0] time_value;
+  logic time_valid;
+  logic time_load;
+  logic epoch;
+  reg_req_t slot_reg_req;
+  reg_rsp_t slot_reg_rsp;
+  log_event_t [PortCount-1:0] sched_events;
 endinterface

@@ -37,6 +37,7 @@ package tb_switch_pkg;
   `include "switch_scoreboard.svh"
   `include "switch_source.svh"
   `include "switch_sink.svh"
+  `include "switch_slots.svh"
   `include "switch_regbus.svh"
   `include "switch_env.svh"
 endpackage
