@@ -3,8 +3,7 @@
 // One router per compute tile: four mesh links with their clock crossings,
 // the five-port switch, the network interface between the tile's AXI4 ports
 // and the mesh, the time base, and the configuration unit on APB. The slot
-// logic and the TAP are not part of this version; their inputs to the other
-// units are tied to the reset-state values listed in the README.
+// logic sits in the switch. The TAP is not part of this version.
 
 module lny_router
   import lny_pkg::*;
@@ -36,10 +35,16 @@ module lny_router
     input  logic                                       tdi_i,
     input  logic                                       trst_ni,
     output logic                                       tdo_o,
-    output logic                                       irq_o
+    output logic                                       irq_o,
+    input  logic                                       sched_tx_valid_i,
+    input  sched_tx_t                                  sched_tx_i,
+    output logic                                       sched_tx_ready_o,
+    output logic                                       sched_rx_valid_o,
+    output sched_rx_t                                  sched_rx_o,
+    input  logic                                       sched_rx_ready_i
 );
 
-  localparam int EventCount = MeshPorts + PortCount + 1;
+  localparam int EventCount = MeshPorts + 2 * PortCount + 1;
 
   logic                           rst_core_n;
 
@@ -56,6 +61,13 @@ module lny_router
   vc_occupancy_t [ MeshPorts-1:0] reload_occupancy;
   logic          [ MeshPorts-1:0] link_up;
   logic          [ MeshPorts-1:0] port_present;
+  logic          [ MeshPorts-1:0] rx_early_valid;
+  flit_t         [ MeshPorts-1:0] rx_early_flit;
+
+  // Scheduled flit counts
+  logic                           sched_injected;
+  logic                           sched_late;
+  logic                           sched_delivered;
 
   // Switch to NI
   logic                           inject_valid;
@@ -99,6 +111,7 @@ module lny_router
   reg_rsp_t      [RegTargets-1:0] target_rsp;
   log_event_t    [EventCount-1:0] unit_event;
   log_event_t    [ PortCount-1:0] switch_event;
+  log_event_t    [ PortCount-1:0] sched_event;
 
   lny_rst_sync u_rst_sync (
       .clk_i (clk_i),
@@ -134,8 +147,8 @@ module lny_router
         .credit_o          (credit_downstream[port]),
         .rx_valid_o        (rx_valid[port]),
         .rx_flit_o         (rx_flit[port]),
-        .rx_early_valid_o  (),
-        .rx_early_flit_o   (),
+        .rx_early_valid_o  (rx_early_valid[port]),
+        .rx_early_flit_o   (rx_early_flit[port]),
         .occupancy_i       (occupancy[port]),
         .reload_o          (reload[port]),
         .reload_occupancy_o(reload_occupancy[port]),
@@ -177,6 +190,8 @@ module lny_router
       .reload_i           (reload),
       .reload_occupancy_i (reload_occupancy),
       .link_up_i          (link_up),
+      .in_early_valid_i   (rx_early_valid),
+      .in_early_flit_i    (rx_early_flit),
       .inject_valid_i     (inject_valid),
       .inject_flit_i      (inject_flit),
       .inject_credit_o    (inject_credit),
@@ -188,12 +203,23 @@ module lny_router
       .guard_error_ready_i(guard_error_ready),
       .bank_live_i        (bank_live),
       .bank_released_i    (bank_released),
+      .time_i             (time_value),
+      .time_valid_i       (time_valid),
+      .time_load_i        (time_load),
+      .epoch_i            (epoch),
       .reg_req_i          (target_req[RegTargetSwitch]),
       .reg_rsp_o          (target_rsp[RegTargetSwitch]),
-      .event_o            (switch_event)
+      .event_o            (switch_event),
+      .slot_reg_req_i     (target_req[RegTargetSlot]),
+      .slot_reg_rsp_o     (target_rsp[RegTargetSlot]),
+      .sched_injected_i   (sched_injected),
+      .sched_late_i       (sched_late),
+      .sched_delivered_i  (sched_delivered),
+      .sched_event_o      (sched_event)
   );
 
   assign unit_event[MeshPorts+:PortCount] = switch_event;
+  assign unit_event[MeshPorts+PortCount+1+:PortCount] = sched_event;
 
   // Network interface
   lny_ni #(
@@ -221,6 +247,18 @@ module lny_router
       .guard_error_ready_o(guard_error_ready),
       .epoch_i            (epoch),
       .old_bank_released_i(old_bank_released),
+      .time_i             (time_value),
+      .time_valid_i       (time_valid),
+      .time_load_i        (time_load),
+      .sched_tx_valid_i   (sched_tx_valid_i),
+      .sched_tx_i         (sched_tx_i),
+      .sched_tx_ready_o   (sched_tx_ready_o),
+      .sched_rx_valid_o   (sched_rx_valid_o),
+      .sched_rx_o         (sched_rx_o),
+      .sched_rx_ready_i   (sched_rx_ready_i),
+      .sched_injected_o   (sched_injected),
+      .sched_late_o       (sched_late),
+      .sched_delivered_o  (sched_delivered),
       .reg_req_i          (target_req[RegTargetNi]),
       .reg_rsp_o          (target_rsp[RegTargetNi]),
       .event_o            (unit_event[MeshPorts+PortCount])
@@ -284,18 +322,11 @@ module lny_router
       .reg_rsp_o          (target_rsp[RegTargetTime])
   );
 
-  // The slot unit is not built, so its register block answers with an
-  // error, and the time outputs that only it uses are collected here.
-  assign target_rsp[RegTargetSlot] = '{
-          ready: target_req[RegTargetSlot].valid,
-          error: 1'b1,
-          rdata: '0
-      };
-
+  // Both banks' slot counters always run, so the commit pulse has no user
 `pragma diagnostic push
 `pragma diagnostic ignore="-Wunused-net"
   /* verilator lint_off UNUSEDSIGNAL */
-  wire slot_unused = ^{time_value, time_valid, time_load, commit};
+  wire commit_unused = commit;
   /* verilator lint_on UNUSEDSIGNAL */
 `pragma diagnostic pop
 
