@@ -393,7 +393,8 @@ Time base testbench
 -------------------
 
 ``dv/tb/time`` drives one ``lny_time`` with its four links played by the
-testbench, and a grid of nine more joined by ideal links on one clock.
+testbench, a switch register block on its bank outputs, and a grid of
+nine more units joined by ideal links on one clock.
 The expected values come from ``tb_time_model``, written from the time
 base specification: window placement, arrival time, generation order,
 pad requests, and a commit model that steps each cycle through arm,
@@ -443,3 +444,10 @@ commit, drain and release with the head events of that cycle.
      - a flood from the centre of a 3x3 grid: every time equal, and a
        commit on the same cycle and time value at every unit
      - commit target
+   * - ``race``
+     - ``lny_switch_regs`` on the unit's bank outputs: a table write
+       sampled at T - 3 to T + 1 (so landing from T - 2 to T + 2) on the
+       bank going live or the one draining is refused and never lands,
+       while a write to the shadow bank before the arm and to the
+       released bank after the release lands
+     - table-write race

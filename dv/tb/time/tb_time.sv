@@ -119,6 +119,41 @@ module tb_time;
       .reg_rsp_o          (reg_rsp)
   );
 
+  // Switch register block on the unit's bank state, for the table-write race
+  reg_req_t table_req;
+  reg_rsp_t table_rsp;
+  logic     table_write;
+  logic     table_write_bank;
+  int       table_writes_seen;
+
+  lny_switch_regs u_switch_regs (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .reg_req_i           (table_req),
+      .reg_rsp_o           (table_rsp),
+      .bank_live_i         (bank_live),
+      .dead_status_i       ('0),
+      .reservation_o       (),
+      .shared_size_o       (),
+      .turn_mask_request_o (),
+      .turn_mask_response_o(),
+      .dead_mask_o         (),
+      .age_limit_o         (),
+      .table_bank_o        (),
+      .table_select_o      (),
+      .table_entry_o       (),
+      .table_word_o        (),
+      .table_rdata_i       ('0),
+      .table_write_o       (table_write),
+      .table_write_bank_o  (table_write_bank),
+      .table_write_select_o(),
+      .table_write_entry_o (),
+      .table_write_word_o  (),
+      .table_wdata_o       ()
+  );
+
+  always @(posedge clk) if (rst_n && table_write) table_writes_seen++;
+
   // Grid of units joined by ideal links on one clock
   logic      [GridCount-1:0][ TimeBits-1:0]      grid_time;
   logic      [GridCount-1:0]                     grid_valid;
@@ -297,6 +332,7 @@ module tb_time;
     ni_rsp        = '0;
     reg_req       = '0;
     grid_req      = '0;
+    table_req     = '0;
     grid_up       = '0;
     grid_trained  = '0;
     repeat (3) @(negedge clk);
@@ -901,6 +937,63 @@ module tb_time;
     end
   endtask
 
+  // A table write whose request is sampled k cycles after time T - 1, so
+  // that k = 0 lands in the cycle of the commit
+  task automatic table_write_at(time_t at, bit bank, output bit error, output int landed);
+    int writes_before;
+    while (time_value != at) @(negedge clk);
+    writes_before = table_writes_seen;
+    table_req = '{
+        valid: 1'b1,
+        write: 1'b1,
+        addr: RegTableBase + reg_addr_t'(bank * 5 * RectCount * 2),
+        wdata: 32'h0102_0304
+    };
+    do @(negedge clk); while (!table_rsp.ready);
+    error = table_rsp.error;
+    @(negedge clk);
+    table_req = '0;
+    landed = table_writes_seen - writes_before;
+  endtask
+
+  // Test: table writes on the commit cycle and the cycles next to it
+  task automatic test_race();
+    bit error;
+    int landed;
+    bit bank;
+
+    ni_timeout_write(24'h000040);
+    write_ok(AddrDrain, 32'h100);
+    for (int k = -2; k <= 2; k++) begin
+      // The shadow bank takes writes before the arm
+      bank = !epoch;
+      @(negedge clk);
+      table_write_at(time_value + 2, bank, error, landed);
+      if (error || landed != 1)
+        fail($sformatf("shadow bank write before the arm: error %b, %0d landed", error, landed));
+
+      @(negedge clk);
+      commit_at = time_value + 200;
+      write_ok(AddrCommitLo, commit_at[31:0]);
+      write_ok(AddrCommitHi, commit_at[63:32]);
+      write_ok(AddrCommitArm, 32'h1);
+
+      // Alternate between the bank going live and the one draining
+      table_write_at(commit_at - 1 + time_t'(k), (k % 2 == 0) ? bank : !bank, error, landed);
+      if (!error || landed != 0) begin
+        fail($sformatf("table write sampled at T - 1 + %0d: error %b, %0d landed", k, error, landed
+             ));
+      end
+
+      // After the release the old bank takes writes again
+      while (bank_released[!epoch] !== 1'b1) @(negedge clk);
+      @(negedge clk);
+      table_write_at(time_value + 2, !epoch, error, landed);
+      if (error || landed != 1)
+        fail($sformatf("released bank write: error %b, %0d landed", error, landed));
+    end
+  endtask
+
   // Watchdog
   initial begin
     wait (cycle >= CycleLimit);
@@ -925,6 +1018,7 @@ module tb_time;
       "commit": test_commit(4);
       "reset": test_reset();
       "grid": test_grid();
+      "race": test_race();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
