@@ -197,6 +197,20 @@ cycle after ``valid``.
      - 0
      - trainings started from an up link or after a link-down (the
        RETRAIN events). Saturates.
+   * - 0x13
+     - CRC_WINDOW
+     - 15:0
+     - read-write
+     - 1024
+     - length in cycles of the window over which CRC errors are
+       counted against CRC_LIMIT. 0 is refused.
+   * - 0x14
+     - CRC_LIMIT
+     - 7:0
+     - read-write
+     - 32
+     - CRC errors within one window that start a keep retrain, as a
+       write to CONTROL.retrain would. 0 turns the limit off.
 
 A write to a counter clears it whatever the data. An increment in the
 same cycle as the clearing write is lost. Like every register, the

@@ -192,7 +192,7 @@ sampling cycle.
      - 15:0
      - read-only
      - 0
-     - syncs received, wrapping
+     - cycles in which a sync was received on any link, wrapping
    * -
      -
      - 23:16
@@ -205,7 +205,7 @@ sampling cycle.
      - 31:24
      -
      - 0
-     - pad steps requested, wrapping
+     - cycles in which a pad step was requested, wrapping
 
 Syncing the mesh
 ~~~~~~~~~~~~~~~~

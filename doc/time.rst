@@ -257,9 +257,11 @@ sync, but it adopts a newer generation, so that its next flood is newer
 than any generation seen.
 
 Syncs from the four links are held one per link and taken round robin,
-one every cycle, into a three-stage pipeline. A sync that arrives
-while its link's holding register is full is lost and counted. The
-sender's eight idle words keep this from happening on one link.
+at most one a cycle, into two compute stages. No sync is taken in a
+cycle in which the time is loaded, because its distance to our time
+would be stale. A sync that arrives while its link's holding register is
+full is lost and counted. The sender's eight idle words keep this from
+happening on one link.
 
 Retrain
 ~~~~~~~
