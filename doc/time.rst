@@ -11,7 +11,9 @@ switches it at a programmed commit time T, and releases the old table
 bank once a drain interval has passed and no packet of the old epoch is
 left in the router.
 
-The register map is in :doc:`regs_time`.
+The register map is in :doc:`regs_time`. In ``lny_router`` the unit is
+the instance ``u_time``, so a testbench can read ``u_time.time_o`` and
+the other outputs below at every tile.
 
 Ports
 -----
@@ -138,7 +140,8 @@ differ by at most one when φ1 and φ2 are less than a cycle apart.
 
 The window is [cut - 1, cut), where the cut is a register of the root
 between 1/256 and 1 cycle (CUT, in 1/256 cycle, 1 to 256, default
-128). A router does not choose its phase, because that is fixed by its
+128). A phase that equals the cut belongs to the next cycle, so it is
+placed at cut - 1. A router does not choose its phase, because that is fixed by its
 clock, but it chooses the whole number of cycles in its counter, and
 with it the whole part of φ. It picks the one that puts φ in the
 window.
@@ -267,7 +270,9 @@ Retrain
 ~~~~~~~
 
 After a link finishes any training (``link_trained_i``), a router whose
-time is valid sends a fresh sync on it. If that sync reaches the other
+time is valid sends a fresh sync on it. Software can force this on one
+link by writing CONTROL.retrain of that link on either side (see
+:doc:`regs_link`), which starts a keep retrain of both ends. If that sync reaches the other
 side on its parent link, and is of its current generation, the receiver
 recomputes its time from it as if it were new. When the result differs
 from its time it loads it, takes the next generation and floods every
