@@ -51,7 +51,7 @@ PLUSARGS := $(strip $(if $(MESH),+mesh=$(MESH)) $(if $(SEED),+seed=$(SEED)) \
   $(if $(LOAD),+load=$(LOAD)) $(if $(SCHED),+sched=$(SCHED)))
 TEST_SELECT := $(or $(TEST),$(if $(MESH)$(FAULTS)$(TRAFFIC)$(LOAD)$(SCHED),mesh))
 
-.PHONY: all tools lint elab test latency ci-mutants model sim tap synth pnr coverage formal mutants clean
+.PHONY: all tools lint elab test latency saturation ci-mutants model sim tap synth pnr coverage formal mutants clean
 
 all: lint test elab
 
@@ -97,6 +97,12 @@ latency:
 	@python3 dv/scripts/run_tests --jobs $(NPROC) --macros "$(MACRO_MODELS)" --test switch \
 	  $(if $(BUILD),--build $(BUILD)) --plusargs "+test=latency +verilator+error+limit+30"
 	@grep -h "zero-load latency" build/test/*/switch/run0.log
+
+# Saturation throughput with three dead tiles against the fault-free mesh
+saturation:
+	@python3 dv/scripts/run_tests --jobs $(NPROC) --macros "$(MACRO_MODELS)" --test mesh \
+	  --build small --plusargs "+mesh=8x8 +seed=$(or $(SEED),21) +test=saturation"
+	@grep -h "^saturation" build/test/small/mesh_ROWS8_COLS8/run0.log
 
 # Protocol models; a model past five minutes must be cut down
 model:

@@ -16,10 +16,33 @@ test`` runs every line of every testbench's ``runs`` file.
 Mesh testbench
 --------------
 
-``dv/tb/mesh`` instantiates ``lny_mesh`` with the parameters ``ROWS`` and
-``COLS``. Every tile gets its own clock with a random phase, an AXI4
-manager standing in for its core, an SRAM model behind its manager port
-and an APB4 driver. Wire models sit on the link nets between the routers.
+``dv/tb/mesh`` places ``ROWS`` by ``COLS`` routers and wires them as
+``lny_mesh`` does (see :doc:`interface`). Every tile gets its own clock with a
+random phase, an AXI4 manager standing in for its core, an SRAM model behind
+its manager port and an APB4 driver. Wire models sit on the link nets between
+the routers.
+
+Verilator would inline every router of a flat mesh, which makes a 4x4 mesh
+take many minutes to build. The testbench therefore wraps the router in a
+parameter-free tile (``tb_mesh_tile``) that ``tb_mesh.vlt`` marks as a
+hierarchical block, so the router is compiled once per build and linked into
+every position. Verilator cannot take ``lny_router`` itself as a hierarchical
+block, because its type parameters break the generated parameter file, and
+it allows no reference from outside into the block, so every check looks at
+the router ports only. The tile drivers are plain modules without
+parameters, and the wire models one module per link direction, so one copy
+of their code serves every tile.
+
+Built with the define ``LNY_TB_FLAT_MESH`` (``-DLNY_TB_FLAT_MESH`` in a runs
+line), the testbench instantiates ``lny_mesh`` itself instead, so the mesh top
+is simulated too. This flat build is used for the 2x2 runs.
+
+Each test is a class in ``tb_mesh_test_NAME.svh``, chosen with
+``+test=NAME`` and listed in ``tb_mesh_tests.svh``. The base class
+``mesh_test`` holds the run sequence (bring-up, traffic, drain, checks), and a
+test changes settings in ``configure`` or replaces steps of ``run``. A test
+reaches the registers of any tile through ``register_access``, which the
+tile's APB driver performs.
 
 Clocks and phase codes
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -31,17 +54,24 @@ floor(64 x d / T), where d is the delay from a local rising edge to the
 next rising edge of the neighbour's forwarded clock, including the wire
 flight.
 
-``lny_mesh`` joins the forwarded clock straight to the neighbour, which
-would make every flight zero. We model a flight instead: each inbound
-link gets a flight drawn from the seed between 60 ps and 300 ps, and the
-testbench forces the inbound clock net (``u_mesh.rx_clk[tile][port]``)
-to a copy of the neighbour's clock delayed by that flight. The data
-wires are not delayed. They hold for a whole cycle around the crossing
-write, which falls half a cycle plus the flight after the sender's edge,
-so only the clock's delay matters. The upper bound keeps the write
-before 5/8 of a cycle, where the bit-flip model releases its wire.
-``+flight=N`` gives every link a flight of N ps, and ``+flight=0`` turns
-the model off.
+Each direction of a link gets a wire flight drawn from the seed between
+60 ps and 300 ps. The wire model delays the forwarded clock and the data
+wires by the same flight, edge by edge, as a real wire would. The upper
+bound keeps the crossing write before 5/8 of a cycle, where the bit-flip
+model releases its wire. ``+flight=N`` gives every link a flight of N ps.
+
+In the flat build ``lny_mesh`` joins the forwarded clock straight to the
+neighbour, so the testbench forces the inbound clock net
+(``u_mesh.rx_clk[tile][port]``) to a copy delayed by the flight and leaves
+the data wires undelayed. That is safe only because they hold for a whole
+cycle around the crossing write. ``+flight=0`` turns the delay off.
+
+The drift test adds a slowly growing delay to both directions of one link
+under traffic, 1 ps per cycle up to 1,800 ps (``+drift=N``), and updates the
+PHY codes of the two receivers a little after each of their clock edges.
+Past half a cycle (32 codes) each receiver must start a keep retrain. The
+scoreboard must stay clean, and RETRAINS of both receivers must be non-zero
+at the end.
 
 With a flight of zero, training measures a flight of -1/128 cycle at
 most phases, because both phase codes are rounded down, and the link
@@ -189,8 +219,10 @@ Wire models
      - all wires of both directions forced to zero, from time zero or
        under traffic
 
-The wires are reached as ``u_mesh.link_wires[tile][port]``, the outbound
-wires of a tile's mesh port.
+In the tile build the wire model of each link direction applies these
+faults between the sender's port and the flight delay. In the flat build
+they are forced on ``u_mesh.link_wires[tile][port]``, the outbound wires of
+a tile's mesh port.
 
 Resets
 ~~~~~~
@@ -236,7 +268,12 @@ Plusargs
    * - ``+flight=N``
      - wire flight of every link in ps, below 326 (0 turns the model off)
    * - ``+trace=N``
-     - print the AXI handshakes and the router ports of tile N
+     - print the AXI handshakes of tile N
+   * - ``+drift=N``
+     - total drift of the drift test in ps
+   * - ``+saturation_map=PATH``, ``+warm=N``, ``+window=N``
+     - second map, warm-up and measurement cycles of each load of the
+       saturation test
 
 Mesh tests
 ~~~~~~~~~~
@@ -297,8 +334,60 @@ Mesh tests
      - TRST_N pulsed under traffic, nothing else disturbed
      - Clocks and resets
      - see the runs table
+   * - ``drift``
+     - one link drifts past half a cycle under traffic and retrains
+     - Drift (:doc:`link`)
+     - see the runs table
+   * - ``dr1``
+     - reads converge on a stalled tile until adaptive heads fall back to
+       escape at a masked turn
+     - Routing, Guard (:doc:`router`), DR-1
+     - see the runs table
+   * - ``saturation``
+     - load sweep on the fault-free mesh and on ``dead3.map`` in one run
+     - best-effort target
+     - see the runs table
 
 A fault map can be added to any test with ``+faults``.
+
+Escape hops
+~~~~~~~~~~~
+
+A monitor on every router output decodes the link words (flit words with
+``ctrl`` clear, a VC and the head bit, whose CRC matches) and reports each
+head to one checker. The checker pairs a head leaving tile t with the same
+head arriving at t, ignoring the route field that every hop rewrites. A
+head with no recorded arrival was injected at t. For every head that leaves
+on an escape VC it checks that it leaves on the primary port of its arrival
+route, and, when it also arrived on an escape VC, an assertion checks that
+the turn is allowed by the tile's turn mask. A head that arrived on an
+adaptive VC and leaves on escape is a fall-back, and the checker counts the
+fall-backs whose turn the mask forbids (the DR-1 case). The ``dr1`` test
+fails when there is none.
+
+The monitor reads the wires without undoing a remap, so the ``stuck`` test
+turns it off. Two heads that are identical apart from the route and meet at
+one tile cannot be told apart.
+
+Saturation throughput
+~~~~~~~~~~~~~~~~~~~~~
+
+The saturation test runs on the fault-free mesh first. Every core offers
+uniform random traffic without refused requests, at most 64 open, at the
+offered loads 0.01, 0.02, 0.03, 0.04, 0.05, 0.07 and 0.10 transactions per
+core and cycle. Each load runs 1,500 cycles to settle and is then measured
+over 2,500 cycles. The accepted throughput is the number of transactions
+completed in that window per live tile and cycle. The traffic is then
+drained, the tiles of the second map (``tests/maps/dead3.map`` by default)
+are held in reset, every live tile gets the new dead mask and tables over
+APB, and the same sweep runs again.
+
+For each sweep, the saturation point is the lowest offered load whose
+accepted throughput falls below 90 % of it, and the saturation throughput is
+the highest accepted throughput of the sweep. A sweep that never saturates
+fails. The test fails when the faulty mesh's saturation throughput is below
+70 % of the fault-free one. ``make saturation`` runs it alone on the 8x8
+small mesh.
 
 Cover points
 ~~~~~~~~~~~~
@@ -332,12 +421,9 @@ Not covered yet
 The time base, table commits, scheduled traffic, the TAP and the counters
 are not built, so their tests (DR-3, DR-6, DR-7, DR-10, DR-11, DR-15 and
 the commit and scheduled-latency targets) are not written. The mesh test
-does not measure latency, throughput or the saturation target, and does
-not yet force the adaptive-to-escape fall-back at a turning hop (DR-1)
-with a directed pattern. Phase drift is not modelled, and the wire
-flight is modelled on the forwarded clock only.
-After a tile reset, transactions that touch the tile may fail until the
-end of the run, which is weaker than needed once the tile is back.
+does not measure latency. After a tile reset, transactions that touch the
+tile may fail until the end of the run, which is weaker than needed once the
+tile is back.
 
 Planned tests for parts not built
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

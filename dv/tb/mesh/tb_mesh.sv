@@ -2,11 +2,6 @@
 
 `timescale 1ps / 1ps
 
-`ifndef LNY_MESH_WIRES
-`define LNY_MESH_WIRES u_mesh.link_wires
-`endif
-`define LNY_MESH_TILE(t) u_mesh.g_row[(t)/COLS].g_col[(t)%COLS].u_router
-
 module tb_mesh
   import lny_pkg::*;
   import lny_ref_pkg::*;
@@ -17,22 +12,15 @@ module tb_mesh
 );
 
   localparam int TILES = ROWS * COLS;
-  localparam int Period = 2604;
-  localparam int HalfPeriod = Period / 2;
-  localparam int StuckWires = 3;
-  localparam int StuckPosition[StuckWires] = '{5, 64 + 2 + 17, WireCount - 6};
-  localparam int FlightMin = 60;
-  localparam int FlightMax = 300;
 
-  // Tile clocks, resets and PHY phase codes
-  wire      [TILES-1:0]                               clk;
-  wire      [TILES-1:0]                               rst_n;
-  logic     [TILES-1:0][MeshPorts-1:0][PhaseBits-1:0] link_phase;
-  int                                                 clock_phase   [TILES];
-  int                                                 flight        [TILES][MeshPorts];
-  bit                                                 clocks_ready;
-  bit                                                 map_ready;
-  logic                                               ref_clk;
+  wire  [TILES-1:0]                               clk;
+  wire  [TILES-1:0]                               rst_n;
+`ifdef LNY_TB_FLAT_MESH
+  logic [TILES-1:0][MeshPorts-1:0][PhaseBits-1:0] link_phase;
+`else
+  wire  [TILES-1:0][MeshPorts-1:0][PhaseBits-1:0] link_phase;
+`endif
+  logic                                           ref_clk;
 
   axi_req_t [TILES-1:0] core_req;
   axi_rsp_t [TILES-1:0] core_rsp;
@@ -47,11 +35,7 @@ module tb_mesh
   logic     [ ROWS-1:0] tdo;
   logic     [TILES-1:0] irq;
 
-  bit                   kill_now;
-  int                   kill_neighbour = -1;
-  int                   flight_setting = -1;
-  int                   trace_tile = -1;
-
+`ifdef LNY_TB_FLAT_MESH
   lny_mesh #(
       .ROWS(ROWS),
       .COLS(COLS)
@@ -73,6 +57,47 @@ module tb_mesh
       .irq_o       (irq)
   );
 
+`else
+  // Routers wired as lny_mesh does, one tile wrapper per position, so that
+  // hierarchical verilation compiles the router once. The wire models drive
+  // the inbound clock and data wires.
+  wire link_wires_t [MeshPorts-1:0] tile_tx     [TILES];
+  wire logic        [MeshPorts-1:0] tile_tx_clk [TILES];
+  wire link_wires_t                 rx_wires    [TILES][MeshPorts];
+  wire logic                        rx_clk      [TILES][MeshPorts];
+  wire logic                        tile_tdo    [TILES];
+
+  for (genvar t = 0; t < TILES; t++) begin : g_mesh
+    tb_mesh_tile u_tile (
+        .clk_i        (clk[t]),
+        .rst_ni       (rst_n[t]),
+        .tile_xy_i    ('{y: coord_t'(t / COLS), x: coord_t'(t % COLS)}),
+        .mesh_max_i   ('{y: coord_t'(ROWS - 1), x: coord_t'(COLS - 1)}),
+        .link_tx_o    (tile_tx[t]),
+        .link_tx_clk_o(tile_tx_clk[t]),
+        .link_rx_i    ({rx_wires[t][3], rx_wires[t][2], rx_wires[t][1], rx_wires[t][0]}),
+        .link_rx_clk_i({rx_clk[t][3], rx_clk[t][2], rx_clk[t][1], rx_clk[t][0]}),
+        .link_phase_i (link_phase[t]),
+        .core_req_i   (core_req[t]),
+        .core_rsp_o   (core_rsp[t]),
+        .mem_req_o    (mem_req[t]),
+        .mem_rsp_i    (mem_rsp[t]),
+        .apb_req_i    (apb_req[t]),
+        .apb_rsp_o    (apb_rsp[t]),
+        .tck_i        (tck[t/COLS]),
+        .tms_i        (tms[t/COLS]),
+        .tdi_i        ((t % COLS == 0) ? tdi[t/COLS] : tile_tdo[(t>0)?t-1:0]),
+        .trst_ni      (trst_n[t/COLS]),
+        .tdo_o        (tile_tdo[t]),
+        .irq_o        (irq[t])
+    );
+  end
+
+  for (genvar r = 0; r < ROWS; r++) begin : g_chain
+    assign tdo[r] = tile_tdo[r*COLS+COLS-1];
+  end
+`endif
+
   // Settings from plusargs and the test name
   function automatic void read_settings();
     string text;
@@ -91,32 +116,9 @@ module tb_mesh
     if ($value$plusargs("traffic=%s", text) && text != "uniform")
       $fatal(1, "+traffic=%s is not supported, only uniform", text);
 
-    case (test_name)
-      "smoke": begin
-        txns_per_tile = 40;
-        error_permille = 0;
-      end
-      "random", "tables": ;
-      "flips": flip_interval = 400;
-      "stuck": stuck_permille = 300;
-      "tile_reset": begin
-        reset_tile = -2;
-        timeout_cycles = 6000;
-      end
-      "link_kill": begin
-        kill_tile = -2;
-        timeout_cycles = 6000;
-      end
-      "tap_reset": ;
-      "latency": link_latency = 4;
-      "backpressure": begin
-        sram_stall_permille = 600;
-        core_stall_permille = 500;
-        sram_latency = 60;
-      end
-      "ordering": id_count = 1;
-      default: $fatal(1, "unknown +test=%s", test_name);
-    endcase
+    test = make_test(test_name);
+    if (test == null) $fatal(1, "unknown +test=%s", test_name);
+    test.configure();
 
     if ($value$plusargs("txns=%d", value)) txns_per_tile = value;
     if ($value$plusargs("load=%s", text)) load_permille = int'(text.atoreal() * 1000.0);
@@ -128,35 +130,12 @@ module tb_mesh
     if ($value$plusargs("max_cycles=%d", value)) cycle_limit = value;
     if ($value$plusargs("flight=%d", value)) flight_setting = value;
     if ($value$plusargs("trace=%d", value)) trace_tile = value;
+`ifdef LNY_TB_FLAT_MESH
+    if (test_name == "drift") $fatal(1, "+test=drift needs the delayed data wires of the tile build");
+`endif
     if (flight_setting >= HalfPeriod / 4)
       $fatal(1, "+flight=%0d must stay below %0d ps", flight_setting, HalfPeriod / 4);
     if ($value$plusargs("outstanding=%d", value)) max_outstanding = value;
-  endfunction
-
-  function automatic int mix(int a, int b);
-    logic [31:0] word = 32'(a) * 32'h9E3779B1 + 32'(b) * 32'h7FEB352D + 32'h165667B1;
-    word = word ^ (word >> 15);
-    word = word * 32'h846CA68B;
-    return int'(word ^ (word >> 16)) & 32'h7FFF_FFFF;
-  endfunction
-
-  // Random phase per tile and flight per inbound link. The PHY code of an
-  // inbound link is the delay from a local rising edge to the next
-  // forwarded edge, in 1/64 cycle.
-  function automatic void make_clocks();
-    for (int t = 0; t < TILES; t++) clock_phase[t] = mix(seed, t) % Period;
-    for (int t = 0; t < TILES; t++) begin
-      for (int p = 0; p < MeshPorts; p++) begin
-        int next = map.neighbour(t, p);
-        flight[t][p] = (flight_setting >= 0) ? flight_setting :
-            FlightMin + mix(seed + 1, 4 * t + p) % (FlightMax - FlightMin + 1);
-        link_phase[t][p] = '0;
-        if (next >= 0) begin
-          int delay = (clock_phase[next] + flight[t][p] - clock_phase[t] + 2 * Period) % Period;
-          link_phase[t][p] = PhaseBits'((64 * delay) / Period);
-        end
-      end
-    end
   endfunction
 
   initial begin
@@ -174,6 +153,7 @@ module tb_mesh
     expected = new();
     sram = new();
     scoreboard = new();
+    hops = new();
     for (int t = 0; t < TILES; t++) begin
       scoreboard.issued[t] = 0;
       scoreboard.outstanding[t] = 0;
@@ -189,6 +169,10 @@ module tb_mesh
       kill_neighbour = map.neighbour(kill_tile, kill_port);
     end
     make_clocks();
+`ifdef LNY_TB_FLAT_MESH
+    for (int t = 0; t < TILES; t++)
+      for (int p = 0; p < MeshPorts; p++) link_phase[t][p] = phase_code(t, p);
+`endif
     $display("tb_mesh: %0dx%0d %s build, test %s, seed %0d, %0d live tiles, L %0d, load %0d/1000",
              ROWS, COLS, (RectCount == 8) ? "small" : "large", test_name, seed, map.live_count(),
              link_latency, load_permille);
@@ -215,129 +199,55 @@ module tb_mesh
       scoreboard.check_age(2 * timeout_cycles + 5000);
   end
 
-  // Tiles
+  // Tile clocks and drivers
   for (genvar t = 0; t < TILES; t++) begin : g_tile
-    logic tile_clk;
-    logic tile_rst_n;
+`ifdef LNY_TB_FLAT_MESH
+    tb_mesh_clock u_clock (
+        .tile_i (t),
+        .clk_o  (clk[t]),
+        .rst_no (rst_n[t]),
+        .phase_o()
+    );
+`else
+    tb_mesh_clock u_clock (
+        .tile_i (t),
+        .clk_o  (clk[t]),
+        .rst_no (rst_n[t]),
+        .phase_o(link_phase[t])
+    );
+`endif
 
-    assign clk[t] = tile_clk;
-    assign rst_n[t] = tile_rst_n;
-
-    initial begin
-      tile_clk = 1'b0;
-      wait (clocks_ready);
-      #(clock_phase[t] + 1);
-      forever #(HalfPeriod) tile_clk = ~tile_clk;
-    end
-
-    // Dead tiles stay in reset. A live tile may be reset once under traffic.
-    // The reset starts with a falling edge before the first clock edge,
-    // because a reset that is low from time zero never triggers the
-    // asynchronous reset of a flop that starts at a random value.
-    initial begin
-      tile_rst_n = 1'b1;
-      #1 tile_rst_n = 1'b0;
-      wait (clocks_ready);
-      if (map.tile_alive(t)) begin
-        repeat (8) @(posedge tile_clk);
-        #1 tile_rst_n = 1'b1;
-        if (reset_tile == t) begin
-          wait (phase == PhaseTraffic);
-          while (scoreboard.issued[t] < txns_per_tile / 2) @(posedge tile_clk);
-          $display("cycle %0d: tile %0d reset under traffic", cycle, t);
-          scoreboard.disturb(t);
-          tile_in_reset[t] = 1;
-          scoreboard.event_points.sample(3);
-          @(posedge tile_clk);
-          #1 tile_rst_n = 1'b0;
-          repeat (reset_cycles) @(posedge tile_clk);
-          @(negedge tile_clk);
-          probe_tile = t;
-          probe_armed = 1;
-          @(posedge tile_clk);
-          #1 tile_rst_n = 1'b1;
-          @(negedge tile_clk);
-          probe_armed = 0;
-          $display("cycle %0d: tile %0d out of reset", cycle, t);
-        end
-      end
-    end
-
-    // Handshake trace of one tile, for debugging
-    always @(posedge tile_clk) begin
-      if (trace_tile == t && tile_rst_n) begin
-        if (core_req[t].ar_valid && core_rsp[t].ar_ready)
-          $display("cycle %0d tile %0d core AR id %0d addr %h len %0d", cycle, t,
-                   core_req[t].ar.id, core_req[t].ar.addr, core_req[t].ar.len);
-        if (core_req[t].aw_valid && core_rsp[t].aw_ready)
-          $display("cycle %0d tile %0d core AW id %0d addr %h len %0d user %0d", cycle, t,
-                   core_req[t].aw.id, core_req[t].aw.addr, core_req[t].aw.len,
-                   core_req[t].aw.user);
-        if (core_rsp[t].r_valid && core_req[t].r_ready)
-          $display("cycle %0d tile %0d core R id %0d resp %0d last %0d", cycle, t,
-                   core_rsp[t].r.id, core_rsp[t].r.resp, core_rsp[t].r.last);
-        if (core_rsp[t].b_valid && core_req[t].b_ready)
-          $display("cycle %0d tile %0d core B id %0d resp %0d", cycle, t, core_rsp[t].b.id,
-                   core_rsp[t].b.resp);
-        if (mem_req[t].ar_valid && mem_rsp[t].ar_ready)
-          $display("cycle %0d tile %0d mem AR addr %h len %0d", cycle, t, mem_req[t].ar.addr,
-                   mem_req[t].ar.len);
-        if (mem_req[t].aw_valid && mem_rsp[t].aw_ready)
-          $display("cycle %0d tile %0d mem AW addr %h len %0d", cycle, t, mem_req[t].aw.addr,
-                   mem_req[t].aw.len);
-        if (mem_rsp[t].r_valid && mem_req[t].r_ready)
-          $display("cycle %0d tile %0d mem R last %0d", cycle, t, mem_rsp[t].r.last);
-        if (mem_rsp[t].b_valid && mem_req[t].b_ready)
-          $display("cycle %0d tile %0d mem B", cycle, t);
-        if (`LNY_MESH_TILE(t).inject_valid)
-          $display("cycle %0d tile %0d inject vc %0d head %0d tail %0d %h", cycle, t,
-                   `LNY_MESH_TILE(t).inject_flit.vc, `LNY_MESH_TILE(t).inject_flit.head,
-                   `LNY_MESH_TILE(t).inject_flit.tail, `LNY_MESH_TILE(t).inject_flit.data[HeadBits-1:0]);
-        if (`LNY_MESH_TILE(t).eject_valid)
-          $display("cycle %0d tile %0d eject vc %0d head %0d tail %0d %h", cycle, t,
-                   `LNY_MESH_TILE(t).eject_flit.vc, `LNY_MESH_TILE(t).eject_flit.head,
-                   `LNY_MESH_TILE(t).eject_flit.tail, `LNY_MESH_TILE(t).eject_flit.data[HeadBits-1:0]);
-        for (int p = 0; p < MeshPorts; p++) begin
-          if (`LNY_MESH_TILE(t).tx_valid[p])
-            $display("cycle %0d tile %0d out %s vc %0d head %0d tail %0d", cycle, t, port_name(p),
-                     `LNY_MESH_TILE(t).tx_flit[p].vc, `LNY_MESH_TILE(t).tx_flit[p].head,
-                     `LNY_MESH_TILE(t).tx_flit[p].tail);
-          if (`LNY_MESH_TILE(t).rx_valid[p])
-            $display("cycle %0d tile %0d in %s vc %0d head %0d tail %0d", cycle, t, port_name(p),
-                     `LNY_MESH_TILE(t).rx_flit[p].vc, `LNY_MESH_TILE(t).rx_flit[p].head,
-                     `LNY_MESH_TILE(t).rx_flit[p].tail);
-        end
-      end
-    end
-
-    tb_mesh_core #(
-        .TILE(t)
-    ) u_core (
-        .clk_i (tile_clk),
-        .rst_ni(tile_rst_n),
+    tb_mesh_core u_core (
+        .tile_i(t),
+        .clk_i (clk[t]),
+        .rst_ni(rst_n[t]),
         .req_o (core_req[t]),
         .rsp_i (core_rsp[t])
     );
 
-    tb_mesh_sram #(
-        .TILE(t)
-    ) u_sram (
-        .clk_i (tile_clk),
-        .rst_ni(tile_rst_n),
+    tb_mesh_sram u_sram (
+        .tile_i(t),
+        .clk_i (clk[t]),
+        .rst_ni(rst_n[t]),
         .req_i (mem_req[t]),
         .rsp_o (mem_rsp[t])
     );
 
-    tb_mesh_apb #(
-        .TILE(t)
-    ) u_apb (
-        .clk_i (tile_clk),
-        .rst_ni(tile_rst_n),
+    tb_mesh_apb u_apb (
+        .tile_i(t),
+        .clk_i (clk[t]),
+        .rst_ni(rst_n[t]),
         .req_o (apb_req[t]),
         .rsp_i (apb_rsp[t])
     );
+  end
 
-    // Wire models on the outbound wires of each mesh port
+`ifdef LNY_TB_FLAT_MESH
+  // Wire models on the nets inside lny_mesh. It joins the forwarded clock
+  // without delay, so we force the inbound clock net to a copy delayed by
+  // the flight. The data wires cannot be delayed here, which is safe only
+  // while the flight is short.
+  for (genvar t = 0; t < TILES; t++) begin : g_flat
     for (genvar p = 0; p < MeshPorts; p++) begin : g_port
       localparam bit Present = (p == 0) ? (t / COLS > 0) : (p == 1) ? (t % COLS < COLS - 1) :
                                (p == 2) ? (t / COLS < ROWS - 1) : (t % COLS > 0);
@@ -346,40 +256,43 @@ module tb_mesh
 
         link_wires_t flipped;
         logic        stuck_value;
-        int          stuck_choice;
         logic        clock_level;
+        int          position;
 
-        // The mesh joins the forwarded clock without delay, so we force the
-        // inbound clock net to a copy delayed by the link's flight. The data
-        // wires stay put, which is safe because they hold for a whole cycle
-        // around the crossing write.
         initial begin
           wait (clocks_ready);
-          if (flight[t][p] > 0) begin
+          if (flight[4*t+p] > 0) begin
             forever begin
               @(u_mesh.link_clk[Neighbour][p^2]);
               clock_level = u_mesh.link_clk[Neighbour][p^2];
-              #(flight[t][p]);
+              #(flight[4*t+p]);
               force u_mesh.rx_clk[t][p] = clock_level;
             end
           end
         end
+
+        tb_mesh_hop_monitor u_monitor (
+            .tile_i (t),
+            .port_i (p),
+            .clk_i  (clk[t]),
+            .wires_i(u_mesh.link_wires[t][p])
+        );
 
         // Dead links and stuck wires from the start
         initial begin
           wait (map_ready);
           if (map.tile_alive(t) && map.tile_alive(map.neighbour(t, p)) &&
               !map.link_alive(t, p)) begin
-            force `LNY_MESH_WIRES[t][p] = '0;
+            force u_mesh.link_wires[t][p] = '0;
           end else if (map.link_alive(t, p) && ($urandom % 1000) < stuck_permille) begin
-            stuck_choice = $urandom % StuckWires;
+            position = $urandom % StuckWires;
             stuck_value = $urandom % 2;
             stuck_wires++;
             scoreboard.event_points.sample(1);
-            case (stuck_choice)
-              0: force `LNY_MESH_WIRES[t][p][StuckPosition[0]] = stuck_value;
-              1: force `LNY_MESH_WIRES[t][p][StuckPosition[1]] = stuck_value;
-              default: force `LNY_MESH_WIRES[t][p][StuckPosition[2]] = stuck_value;
+            case (position)
+              0: force u_mesh.link_wires[t][p][StuckPosition[0]] = stuck_value;
+              1: force u_mesh.link_wires[t][p][StuckPosition[1]] = stuck_value;
+              default: force u_mesh.link_wires[t][p][StuckPosition[2]] = stuck_value;
             endcase
           end
         end
@@ -392,13 +305,13 @@ module tb_mesh
               #(Period * (1 + $urandom % (2 * flip_interval)));
               if (phase != PhaseTraffic) break;
               if (tile_in_reset.exists(t) || tile_in_reset.exists(map.neighbour(t, p))) continue;
-              @(posedge tile_clk);
+              @(posedge clk[t]);
               #(Period / 8);
-              flipped = `LNY_MESH_WIRES[t][p];
+              flipped = u_mesh.link_wires[t][p];
               flipped[$urandom%WireCount] ^= 1'b1;
-              force `LNY_MESH_WIRES[t][p] = flipped;
+              force u_mesh.link_wires[t][p] = flipped;
               #(Period / 2);
-              release `LNY_MESH_WIRES[t][p];
+              release u_mesh.link_wires[t][p];
               flips++;
               scoreboard.event_points.sample(0);
             end
@@ -410,12 +323,37 @@ module tb_mesh
           wait (kill_now);
           if ((kill_tile == t && kill_port == p) ||
               (kill_neighbour == t && kill_port == (p ^ 2))) begin
-            force `LNY_MESH_WIRES[t][p] = '0;
+            force u_mesh.link_wires[t][p] = '0;
           end
         end
       end
     end
   end
+
+`else
+  // Wire models between the tiles, one per direction of every link
+  for (genvar t = 0; t < TILES; t++) begin : g_link
+    for (genvar p = 0; p < MeshPorts; p++) begin : g_port
+      localparam bit Present = (p == 0) ? (t / COLS > 0) : (p == 1) ? (t % COLS < COLS - 1) :
+                               (p == 2) ? (t / COLS < ROWS - 1) : (t % COLS > 0);
+      localparam int Neighbour = (p == 0) ? t - COLS : (p == 1) ? t + 1 : (p == 2) ? t + COLS : t - 1;
+      if (Present) begin : g_wire
+        tb_mesh_wire u_wire (
+            .tile_i  (t),
+            .port_i  (p),
+            .clk_i   (clk[t]),
+            .tx_i    (tile_tx[t][p]),
+            .tx_clk_i(tile_tx_clk[t][p]),
+            .rx_o    (rx_wires[Neighbour][p^2]),
+            .rx_clk_o(rx_clk[Neighbour][p^2])
+        );
+      end else begin : g_edge
+        assign rx_wires[t][p] = '0;
+        assign rx_clk[t][p] = 1'b0;
+      end
+    end
+  end
+`endif
 
   // Link kill and TAP reset under traffic
   initial begin
@@ -433,7 +371,7 @@ module tb_mesh
       scoreboard.event_points.sample(2);
       kill_now = 1;
     end
-    if (test_name == "tap_reset") begin
+    if (tap_reset_pulse) begin
       repeat (500) @(posedge ref_clk);
       trst_n = '0;
       repeat (20) @(posedge ref_clk);
@@ -444,41 +382,8 @@ module tb_mesh
 
   // Run sequence
   initial begin
-    longint drain_start;
     wait (clocks_ready);
-    if (test_name == "tables") begin
-      $display("tables built and checked for every source and destination");
-      finish_run();
-    end
-    repeat (12) @(posedge ref_clk);
-    phase = PhaseTrain;
-    while (configured < map.live_count()) @(posedge ref_clk);
-    $display("cycle %0d: bring-up done on %0d tiles, traffic starts", cycle, configured);
-    phase = PhaseTraffic;
-
-    forever begin
-      bit done;
-      done = 1;
-      @(posedge ref_clk);
-      for (int t = 0; t < TILES; t++)
-        if (map.tile_alive(t) && scoreboard.issued[t] < txns_per_tile) done = 0;
-      if (reset_tile >= 0 && tile_in_reset.exists(reset_tile)) done = 0;
-      if (done) break;
-    end
-    $display("cycle %0d: every tile has issued its requests, draining", cycle);
-    phase = PhaseDrain;
-    drain_start = cycle;
-    while (scoreboard.open_count() > 0 && cycle - drain_start < 2 * timeout_cycles + 10000)
-      @(posedge ref_clk);
-    if (scoreboard.open_count() > 0) begin
-      scoreboard.show_open(10);
-      fail($sformatf("%0d transactions never answered", scoreboard.open_count()));
-    end
-    repeat (50) @(posedge ref_clk);
-    phase = PhaseCheck;
-    scoreboard.check_memory();
-    scoreboard.report();
-    $display("cycles %0d, bit flips %0d, stuck wires %0d", cycle, flips, stuck_wires);
+    test.run();
     finish_run();
   end
 

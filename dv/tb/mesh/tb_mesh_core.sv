@@ -4,9 +4,8 @@ module tb_mesh_core
   import lny_pkg::*;
   import lny_ref_pkg::*;
   import tb_mesh_pkg::*;
-#(
-    parameter int TILE = 0
-) (
+(
+    input  int       tile_i,
     input  logic     clk_i,
     input  logic     rst_ni,
     output axi_req_t req_o,
@@ -58,7 +57,7 @@ module tb_mesh_core
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_o <= '0;
-      if (!was_in_reset && phase >= PhaseTraffic) scoreboard.forget_tile(TILE);
+      if (!was_in_reset && phase >= PhaseTraffic) scoreboard.forget_tile(tile_i);
       ar_queue.delete();
       aw_queue.delete();
       w_queue.delete();
@@ -67,8 +66,8 @@ module tb_mesh_core
       probe_check = 0;
 
       // Present a read in the first cycle after reset
-      if (probe_armed && probe_tile == TILE && phase >= PhaseTraffic) begin
-        probe = scoreboard.make(TILE);
+      if (probe_armed && probe_tile == tile_i && phase >= PhaseTraffic) begin
+        probe = scoreboard.make(tile_i);
         if (probe != null && !probe.write) begin
           req_o.ar <= ar_of(probe);
           req_o.ar_valid <= 1'b1;
@@ -88,7 +87,7 @@ module tb_mesh_core
         probe_check = 0;
         scoreboard.event_points.sample(4);
         if (rsp_i.ar_ready || rsp_i.aw_ready || rsp_i.w_ready)
-          fail($sformatf("tile %0d: AXI ready high in the first cycle after reset", TILE));
+          fail($sformatf("tile %0d: AXI ready high in the first cycle after reset", tile_i));
       end
 
       // Handshakes, AR before AW
@@ -101,14 +100,14 @@ module tb_mesh_core
           w_beat = 0;
         end
       end
-      if (rsp_i.r_valid && req_o.r_ready) scoreboard.r_beat(TILE, rsp_i.r);
-      if (rsp_i.b_valid && req_o.b_ready) scoreboard.b_taken(TILE, rsp_i.b);
+      if (rsp_i.r_valid && req_o.r_ready) scoreboard.r_beat(tile_i, rsp_i.r);
+      if (rsp_i.b_valid && req_o.b_ready) scoreboard.b_taken(tile_i, rsp_i.b);
 
       // New requests
-      if (phase == PhaseTraffic && scoreboard.issued[TILE] < txns_per_tile &&
-          scoreboard.outstanding[TILE] < max_outstanding && chance(load_permille)) begin
+      if (phase == PhaseTraffic && scoreboard.issued[tile_i] < txns_per_tile &&
+          scoreboard.outstanding[tile_i] < max_outstanding && chance(load_permille)) begin
         mesh_txn txn;
-        txn = scoreboard.make(TILE);
+        txn = scoreboard.make(tile_i);
         if (txn != null) queue_txn(txn);
       end
 
@@ -138,6 +137,24 @@ module tb_mesh_core
       end
       req_o.r_ready <= !chance(core_stall_permille);
       req_o.b_ready <= !chance(core_stall_permille);
+    end
+  end
+
+  // Handshake trace, for debugging
+  always @(posedge clk_i) begin
+    if (trace_tile == tile_i && rst_ni) begin
+      if (req_o.ar_valid && rsp_i.ar_ready)
+        $display("cycle %0d tile %0d core AR id %0d addr %h len %0d", cycle, tile_i, req_o.ar.id,
+                 req_o.ar.addr, req_o.ar.len);
+      if (req_o.aw_valid && rsp_i.aw_ready)
+        $display("cycle %0d tile %0d core AW id %0d addr %h len %0d user %0d", cycle, tile_i,
+                 req_o.aw.id, req_o.aw.addr, req_o.aw.len, req_o.aw.user);
+      if (rsp_i.r_valid && req_o.r_ready)
+        $display("cycle %0d tile %0d core R id %0d resp %0d last %0d", cycle, tile_i,
+                 rsp_i.r.id, rsp_i.r.resp, rsp_i.r.last);
+      if (rsp_i.b_valid && req_o.b_ready)
+        $display("cycle %0d tile %0d core B id %0d resp %0d", cycle, tile_i, rsp_i.b.id,
+                 rsp_i.b.resp);
     end
   end
 

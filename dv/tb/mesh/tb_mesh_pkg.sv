@@ -11,6 +11,14 @@ package tb_mesh_pkg;
   localparam int PhaseDrain = 3;
   localparam int PhaseCheck = 4;
 
+  // Clocks and wires
+  localparam int Period = 2604;
+  localparam int HalfPeriod = Period / 2;
+  localparam int FlightMin = 60;
+  localparam int FlightMax = 300;
+  localparam int StuckWires = 3;
+  localparam int StuckPosition[StuckWires] = '{5, 64 + 2 + 17, WireCount - 6};
+
   // Address regions inside every tile
   localparam longint ReadOnlyBeats = 64'h10_0000 >> BeatShift;
   localparam longint PrivateBase = 64'h10_0000;
@@ -51,10 +59,28 @@ package tb_mesh_pkg;
   int     reset_cycles = 40;
   int     kill_tile = -1;
   int     kill_port = -1;
+  bit     tap_reset_pulse;
+  bit     hop_check = 1;
+  int     hotspot_tile = -1;
+  int     hotspot_permille;
+  int     hotspot_stall_permille;
+  bit     reads_only;
   longint cycle_limit = 400000;
+
+  int     flight_setting = -1;
+  int     trace_tile = -1;
 
   // Run state
   int          phase = PhaseReset;
+  bit          clocks_ready;
+  bit          map_ready;
+  bit          kill_now;
+  int          kill_neighbour = -1;
+  int          clock_phase   [int];
+  int          flight        [int];
+  int          bring_up_round;
+  int          map_generation;
+  int          drift_ps      [int];
   longint      cycle;
   int          errors;
   int          configured;
@@ -158,6 +184,7 @@ package tb_mesh_pkg;
     int        outstanding  [int];
     int        issued       [int];
     int        completed;
+    longint    beats_completed;
     int        failed_allowed;
     int        kind_count   [int];
     int        pending_write[longint];
@@ -206,8 +233,9 @@ package tb_mesh_pkg;
     // A new transaction from one tile's core, or null when no free address turned up
     function mesh_txn make(int src);
       mesh_txn txn = new();
-      int      pick = $urandom % 1000;
-      int      dst = random_live_tile();
+      int      pick = reads_only ? 100 : $urandom % 1000;
+      int      dst = (hotspot_tile >= 0 && $urandom % 1000 < hotspot_permille) ? hotspot_tile :
+          random_live_tile();
       int      beats;
       longint  first;
       txn.src = src;
@@ -470,6 +498,7 @@ package tb_mesh_pkg;
       end
       outstanding[txn.src]--;
       completed++;
+      beats_completed += (txn.write && txn.op == ATOMIC_NONE) ? txn.wdata.size() : txn.rdata.size();
       kind_count[int'(txn.kind)] = kind_count.exists(int'(txn.kind)) ?
           kind_count[int'(txn.kind)] + 1 : 1;
       txn_points.sample(txn.kind, txn.failed ? RESP_SLVERR : txn.resp, int'(txn.len), partial);
@@ -590,5 +619,85 @@ package tb_mesh_pkg;
   endclass
 
   mesh_scoreboard scoreboard;
+
+  // Extra flight of an inbound link under drift, in ps
+  function automatic int drift_of(int tile, int port);
+    return drift_ps.exists(4 * tile + port) ? drift_ps[4*tile+port] : 0;
+  endfunction
+
+  function automatic int mix(int a, int b);
+    logic [31:0] word = 32'(a) * 32'h9E3779B1 + 32'(b) * 32'h7FEB352D + 32'h165667B1;
+    word = word ^ (word >> 15);
+    word = word * 32'h846CA68B;
+    return int'(word ^ (word >> 16)) & 32'h7FFF_FFFF;
+  endfunction
+
+  // PHY code of an inbound link: floor(64 x d / T), with d the delay from a
+  // local rising edge to the next forwarded edge
+  function automatic logic [PhaseBits-1:0] phase_code(int tile, int port);
+    int next = map.neighbour(tile, port);
+    int delay;
+    if (next < 0) return '0;
+    delay = (clock_phase[next] + flight[4*tile+port] + drift_of(tile, port) - clock_phase[tile] +
+             2 * Period) % Period;
+    return PhaseBits'((64 * delay) / Period);
+  endfunction
+
+  // Random phase per tile and flight per inbound link
+  function automatic void make_clocks();
+    for (int t = 0; t < tiles; t++) clock_phase[t] = mix(seed, t) % Period;
+    for (int t = 0; t < tiles; t++)
+      for (int p = 0; p < MeshPorts; p++)
+        flight[4*t+p] = (flight_setting >= 0) ? flight_setting :
+            FlightMin + mix(seed + 1, 4 * t + p) % (FlightMax - FlightMin + 1);
+  endfunction
+
+  // Reference clock cycles, counted by the testbench top
+  task automatic wait_cycles(int count);
+    repeat (count) @(cycle);
+  endtask
+
+  // A register access by a tile's APB driver, on behalf of a test
+  class register_op;
+    bit        write;
+    reg_addr_t addr;
+    reg_data_t data;
+    bit        error;
+    bit        done;
+  endclass
+
+  register_op register_ops[int][$];
+
+  task automatic register_access(int tile, register_op operation);
+    register_ops[tile].push_back(operation);
+    while (!operation.done) wait_cycles(1);
+  endtask
+
+  function automatic reg_addr_t link_register(int port, int offset);
+    return RegLinkBase + reg_addr_t'(64 * port + offset);
+  endfunction
+
+  `include "tb_mesh_hops.svh"
+
+  mesh_hop_checker hops;
+
+  `include "tb_mesh_test.svh"
+  `include "tb_mesh_test_smoke.svh"
+  `include "tb_mesh_test_random.svh"
+  `include "tb_mesh_test_tables.svh"
+  `include "tb_mesh_test_flips.svh"
+  `include "tb_mesh_test_stuck.svh"
+  `include "tb_mesh_test_tile_reset.svh"
+  `include "tb_mesh_test_link_kill.svh"
+  `include "tb_mesh_test_tap_reset.svh"
+  `include "tb_mesh_test_latency.svh"
+  `include "tb_mesh_test_backpressure.svh"
+  `include "tb_mesh_test_ordering.svh"
+  `include "tb_mesh_test_saturation.svh"
+  `include "tb_mesh_test_drift.svh"
+  `include "tb_mesh_test_dr1.svh"
+  `include "tb_mesh_tests.svh"
+
+  mesh_test test;
 
 endpackage

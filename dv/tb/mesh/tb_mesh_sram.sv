@@ -4,9 +4,8 @@ module tb_mesh_sram
   import lny_pkg::*;
   import lny_ref_pkg::*;
   import tb_mesh_pkg::*;
-#(
-    parameter int TILE = 0
-) (
+(
+    input  int       tile_i,
     input  logic     clk_i,
     input  logic     rst_ni,
     input  axi_req_t req_i,
@@ -36,6 +35,7 @@ module tb_mesh_sram
   longint       local_cycle;
   longint       last_read_due;
   longint       last_write_due;
+  int           stall_permille;
 
   function automatic bit chance(int permille);
     return ($urandom % 1000) < permille;
@@ -49,10 +49,10 @@ module tb_mesh_sram
   function automatic void check_request(axi_addr_t addr, logic [2:0] size, logic [1:0] burst,
                                         axi_id_t id, string channel);
     if (size != SizeFull || burst != BurstIncr || id != '0)
-      fail($sformatf("tile %0d SRAM: %s with size %0d burst %0d id %0d", TILE, channel, size,
+      fail($sformatf("tile %0d SRAM: %s with size %0d burst %0d id %0d", tile_i, channel, size,
                      burst, id));
     if ((addr >> OffsetBits) != 0)
-      fail($sformatf("tile %0d SRAM: %s address %h beyond the tile offset", TILE, channel, addr));
+      fail($sformatf("tile %0d SRAM: %s address %h beyond the tile offset", tile_i, channel, addr));
   endfunction
 
   // Perform whole write beats as soon as their burst is known
@@ -60,10 +60,10 @@ module tb_mesh_sram
     while (write_bursts.size() > 0 && write_beats.size() > 0) begin
       axi_w_t w = write_beats.pop_front();
       longint beat = beat_of(write_bursts[0].aw.addr) + write_bursts[0].beat;
-      sram.write(TILE, beat, w.data, w.strb);
+      sram.write(tile_i, beat, w.data, w.strb);
       write_bursts[0].beat++;
       if (w.last != (write_bursts[0].beat == int'(write_bursts[0].aw.len) + 1))
-        fail($sformatf("tile %0d SRAM: WLAST at beat %0d of a %0d-beat burst", TILE,
+        fail($sformatf("tile %0d SRAM: WLAST at beat %0d of a %0d-beat burst", tile_i,
                        write_bursts[0].beat, int'(write_bursts[0].aw.len) + 1));
       if (w.last || write_bursts[0].beat > int'(write_bursts[0].aw.len)) begin
         write_done_t done;
@@ -90,6 +90,7 @@ module tb_mesh_sram
       rsp_o <= '0;
     end else begin
       local_cycle++;
+      stall_permille = (tile_i == hotspot_tile) ? hotspot_stall_permille : sram_stall_permille;
 
       // Handshakes
       if (req_i.aw_valid && rsp_o.aw_ready) begin
@@ -119,15 +120,15 @@ module tb_mesh_sram
       end
 
       // Ready with random stalls
-      rsp_o.aw_ready <= !chance(sram_stall_permille);
-      rsp_o.w_ready <= !chance(sram_stall_permille);
-      rsp_o.ar_ready <= !chance(sram_stall_permille);
+      rsp_o.aw_ready <= !chance(stall_permille);
+      rsp_o.w_ready <= !chance(stall_permille);
+      rsp_o.ar_ready <= !chance(stall_permille);
 
       // Responses in order, held until taken
       if (!(rsp_o.b_valid && !req_i.b_ready)) begin
         rsp_o.b_valid <= 1'b0;
         if (write_dones.size() > 0 && write_dones[0].due <= local_cycle &&
-            !chance(sram_stall_permille)) begin
+            !chance(stall_permille)) begin
           rsp_o.b_valid <= 1'b1;
           rsp_o.b.id <= write_dones[0].id;
           rsp_o.b.resp <= RESP_OKAY;
@@ -136,14 +137,29 @@ module tb_mesh_sram
       if (!(rsp_o.r_valid && !req_i.r_ready)) begin
         rsp_o.r_valid <= 1'b0;
         if (read_bursts.size() > 0 && read_bursts[0].due <= local_cycle &&
-            !chance(sram_stall_permille)) begin
+            !chance(stall_permille)) begin
           rsp_o.r_valid <= 1'b1;
           rsp_o.r.id <= read_bursts[0].ar.id;
-          rsp_o.r.data <= sram.read(TILE, beat_of(read_bursts[0].ar.addr) + read_beat);
+          rsp_o.r.data <= sram.read(tile_i, beat_of(read_bursts[0].ar.addr) + read_beat);
           rsp_o.r.resp <= RESP_OKAY;
           rsp_o.r.last <= (read_beat == int'(read_bursts[0].ar.len));
         end
       end
+    end
+  end
+
+  // Handshake trace, for debugging
+  always @(posedge clk_i) begin
+    if (trace_tile == tile_i && rst_ni) begin
+      if (req_i.ar_valid && rsp_o.ar_ready)
+        $display("cycle %0d tile %0d mem AR addr %h len %0d", cycle, tile_i, req_i.ar.addr,
+                 req_i.ar.len);
+      if (req_i.aw_valid && rsp_o.aw_ready)
+        $display("cycle %0d tile %0d mem AW addr %h len %0d", cycle, tile_i, req_i.aw.addr,
+                 req_i.aw.len);
+      if (rsp_o.r_valid && req_i.r_ready)
+        $display("cycle %0d tile %0d mem R last %0d", cycle, tile_i, rsp_o.r.last);
+      if (rsp_o.b_valid && req_i.b_ready) $display("cycle %0d tile %0d mem B", cycle, tile_i);
     end
   end
 

@@ -1,0 +1,63 @@
+// Test selection by +test=NAME
+
+function automatic mesh_test make_test(string name);
+  case (name)
+    "smoke": begin
+      mesh_test_smoke test = new();
+      return test;
+    end
+    "random": begin
+      mesh_test_random test = new();
+      return test;
+    end
+    "tables": begin
+      mesh_test_tables test = new();
+      return test;
+    end
+    "flips": begin
+      mesh_test_flips test = new();
+      return test;
+    end
+    "stuck": begin
+      mesh_test_stuck test = new();
+      return test;
+    end
+    "tile_reset": begin
+      mesh_test_tile_reset test = new();
+      return test;
+    end
+    "link_kill": begin
+      mesh_test_link_kill test = new();
+      return test;
+    end
+    "tap_reset": begin
+      mesh_test_tap_reset test = new();
+      return test;
+    end
+    "latency": begin
+      mesh_test_latency test = new();
+      return test;
+    end
+    "backpressure": begin
+      mesh_test_backpressure test = new();
+      return test;
+    end
+    "ordering": begin
+      mesh_test_ordering test = new();
+      return test;
+    end
+    "saturation": begin
+      mesh_test_saturation test = new();
+      return test;
+    end
+    "drift": begin
+      mesh_test_drift test = new();
+      return test;
+    end
+    "dr1": begin
+      mesh_test_dr1 test = new();
+      return test;
+    end
+    default: return null;
+  endcase
+endfunction

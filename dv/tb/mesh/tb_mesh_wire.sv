@@ -1,0 +1,98 @@
+// One direction of a link: flight, dead link, stuck wire and bit flips
+
+`timescale 1ps / 1ps
+
+module tb_mesh_wire
+  import lny_pkg::*;
+  import lny_ref_pkg::*;
+  import tb_mesh_pkg::*;
+(
+    input  int          tile_i,
+    input  int          port_i,
+    input  logic        clk_i,
+    input  link_wires_t tx_i,
+    input  logic        tx_clk_i,
+    output link_wires_t rx_o,
+    output logic        rx_clk_o
+);
+
+  int          neighbour;
+  bit          dead;
+  link_wires_t stuck_clear;
+  link_wires_t stuck_set;
+  link_wires_t flip;
+  link_wires_t line;
+
+  // Clock and data share the flight of the neighbour's inbound port, which
+  // may change under drift. Every edge is delayed on its own.
+  function automatic int delay();
+    return flight[4*neighbour+(port_i^2)] + drift_of(neighbour, port_i ^ 2);
+  endfunction
+
+  initial begin
+    rx_o = '0;
+    rx_clk_o = 1'b0;
+    dead = 1'b0;
+    stuck_clear = '0;
+    stuck_set = '0;
+    flip = '0;
+  end
+
+  always @(tx_clk_i) rx_clk_o <= #(delay()) tx_clk_i;
+
+  always @(tx_i or dead or stuck_clear or stuck_set or flip) begin
+    line = dead ? '0 : ((tx_i & ~stuck_clear) | stuck_set) ^ flip;
+    rx_o <= #(delay()) line;
+  end
+
+  // Dead links and stuck wires from the start
+  initial begin
+    wait (map_ready);
+    neighbour = map.neighbour(tile_i, port_i);
+    if (map.tile_alive(tile_i) && map.tile_alive(neighbour) && !map.link_alive(tile_i, port_i)) begin
+      dead = 1'b1;
+    end else if (map.link_alive(tile_i, port_i) && ($urandom % 1000) < stuck_permille) begin
+      int position;
+      position = StuckPosition[$urandom%StuckWires];
+      if ($urandom % 2) stuck_set[position] = 1'b1;
+      else stuck_clear[position] = 1'b1;
+      stuck_wires++;
+      scoreboard.event_points.sample(1);
+    end
+  end
+
+  // Single-word bit flips, held across the receiver's sampling edge
+  initial begin
+    wait (phase == PhaseTraffic);
+    if (flip_interval > 0 && map.link_alive(tile_i, port_i)) begin
+      while (phase == PhaseTraffic) begin
+        #(Period * (1 + $urandom % (2 * flip_interval)));
+        if (phase != PhaseTraffic) break;
+        if (tile_in_reset.exists(tile_i) || tile_in_reset.exists(neighbour)) continue;
+        @(posedge clk_i);
+        #(Period / 8);
+        flip[$urandom%WireCount] = 1'b1;
+        #(Period / 2);
+        flip = '0;
+        flips++;
+        scoreboard.event_points.sample(0);
+      end
+    end
+  end
+
+  // A link killed under traffic, both directions
+  initial begin
+    wait (kill_now);
+    if ((kill_tile == tile_i && kill_port == port_i) ||
+        (kill_neighbour == tile_i && kill_port == (port_i ^ 2)))
+      dead = 1'b1;
+  end
+
+  tb_mesh_hop_monitor u_monitor (
+      .tile_i (tile_i),
+      .port_i (port_i),
+      .clk_i  (clk_i),
+      .wires_i(tx_i)
+  );
+
+endmodule
