@@ -75,6 +75,24 @@ module lny_ni
     else active_q <= 1'b1;
   end
 
+  // The epoch is taken through a flop because it reaches the ordered hold,
+  // the injection choice and its credit update in one cycle otherwise
+  logic epoch_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) epoch_q <= 1'b0;
+    else epoch_q <= epoch_i;
+  end
+
+  // The mesh size is static, so a flop keeps the port delay off the
+  // address check of the AR and AW stages
+  tile_xy_t mesh_max_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) mesh_max_q <= '0;
+    else mesh_max_q <= mesh_max_i;
+  end
+
   // Settings and free-running time
   logic [TimeoutBits-2:0] timeout;
   logic [ SettleBits-1:0] settle;
@@ -249,7 +267,7 @@ module lny_ni
       .alloc_gen_o     (read_alloc_gen),
       .inject_i        (read_inject),
       .inject_tag_i    (inject_tag),
-      .inject_epoch_i  (epoch_i),
+      .inject_epoch_i  (epoch_q),
       .inject_ordered_i(inject_ordered),
       .complete_i      (read_complete),
       .complete_tag_i  (read_complete_tag),
@@ -289,7 +307,7 @@ module lny_ni
       .alloc_gen_o     (write_alloc_gen),
       .inject_i        (write_inject),
       .inject_tag_i    (inject_tag),
-      .inject_epoch_i  (epoch_i),
+      .inject_epoch_i  (epoch_q),
       .inject_ordered_i(1'b1),
       .complete_i      (write_complete),
       .complete_tag_i  (write_complete_tag),
@@ -328,7 +346,7 @@ module lny_ni
       .rst_ni               (rst_ni),
       .active_i             (active_q),
       .tile_xy_i            (tile_xy_i),
-      .mesh_max_i           (mesh_max_i),
+      .mesh_max_i           (mesh_max_q),
       .ar_valid_i           (core_req_i.ar_valid),
       .ar_i                 (core_req_i.ar),
       .ar_ready_o           (core_rsp_o.ar_ready),
@@ -521,8 +539,8 @@ module lny_ni
 
   assign read_timeout_fields = read_info_t'(read_timeout_info);
   assign read_timeout_ordered = read_timeout && read_timeout_fields.atomic;
-  assign ordered_hold = (ordered_count_q[!epoch_i] != '0) || stale_q[!epoch_i];
-  assign settle_running = stale_q[!epoch_i] && old_bank_released_i;
+  assign ordered_hold = (ordered_count_q[!epoch_q] != '0) || stale_q[!epoch_q];
+  assign settle_running = stale_q[!epoch_q] && old_bank_released_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -541,13 +559,13 @@ module lny_ni
         read_done_q[epoch] <= read_ordered_done[epoch];
         write_done_q[epoch] <= write_ordered_done[epoch];
         ordered_count_q[epoch] <= ordered_count_q[epoch] +
-            CountBits'(ordered_head_sent && (epoch_i == epoch[0])) -
+            CountBits'(ordered_head_sent && (epoch_q == epoch[0])) -
             CountBits'(read_done_q[epoch]) - CountBits'(write_done_q[epoch]);
       end
 
       if (settle_running) begin
         if (settle_count_q >= settle) begin
-          stale_q[!epoch_i] <= 1'b0;
+          stale_q[!epoch_q] <= 1'b0;
           settle_count_q    <= '0;
         end else begin
           settle_count_q <= settle_count_q + 1'b1;
@@ -569,7 +587,7 @@ module lny_ni
   ) u_inject (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
-      .epoch_i            (epoch_i),
+      .epoch_i            (epoch_q),
       .ordered_hold_i     (ordered_hold),
       .inject_shared_i    (inject_shared),
       .rsp_valid_i        (rsp_valid),
@@ -682,9 +700,9 @@ module lny_ni
       .write_tags_i(write_in_use),
       .hold_i({
         ordered_valid && !ordered_open && ordered_hold,
-        stale_q[epoch_i],
-        stale_q[!epoch_i],
-        ordered_count_q[!epoch_i] != '0
+        stale_q[epoch_q],
+        stale_q[!epoch_q],
+        ordered_count_q[!epoch_q] != '0
       }),
       .ordered_epoch0_i(ordered_count_q[0]),
       .ordered_epoch1_i(ordered_count_q[1]),

@@ -66,10 +66,14 @@ module lny_ni_resp
   // Burst being streamed
   logic            active_q;
   tag_t            tag_q;
+  logic [Tags-1:0] hold_q;
+
+  localparam logic [Tags-1:0] TagOne = 1;
   axi_id_t         id_q;
   axi_resp_e       resp_q;
   logic      [7:0] beat_q;
   logic      [7:0] len_q;
+  logic            at_last_q;
   logic            issue;
   logic            issue_last;
   logic            start;
@@ -86,7 +90,9 @@ module lny_ni_resp
   axi_r_t          r_push;
 
   assign issue = active_q && (int'(r_count) + int'(pipe_valid_q) < RDepth);
-  assign issue_last = issue && (beat_q == len_q);
+  // The last beat is flagged a cycle ahead, because beat_q drives every
+  // ROB macro and would reach the tag tables' stream pick too late
+  assign issue_last = issue && at_last_q;
   assign start = read_valid_i && (!active_q || issue_last);
   assign read_take_o = start;
 
@@ -94,10 +100,12 @@ module lny_ni_resp
     if (!rst_ni) begin
       active_q     <= 1'b0;
       tag_q        <= '0;
+      hold_q       <= '0;
       id_q         <= '0;
       resp_q       <= RESP_OKAY;
       beat_q       <= '0;
       len_q        <= '0;
+      at_last_q    <= 1'b0;
       pipe_valid_q <= 1'b0;
       pipe_id_q    <= '0;
       pipe_resp_q  <= RESP_OKAY;
@@ -109,15 +117,21 @@ module lny_ni_resp
         pipe_resp_q <= resp_q;
         pipe_last_q <= issue_last;
         beat_q      <= beat_q + 1'b1;
-        if (issue_last) active_q <= 1'b0;
+        at_last_q   <= (beat_q + 1'b1) == len_q;
+        if (issue_last) begin
+          active_q <= 1'b0;
+          hold_q   <= '0;
+        end
       end
       if (start) begin
-        active_q <= 1'b1;
-        tag_q    <= read_tag_i;
-        id_q     <= read_id_i;
-        resp_q   <= read_resp_i;
-        beat_q   <= '0;
-        len_q    <= read_info.len;
+        active_q  <= 1'b1;
+        tag_q     <= read_tag_i;
+        hold_q    <= TagOne << read_tag_i;
+        id_q      <= read_id_i;
+        resp_q    <= read_resp_i;
+        beat_q    <= '0;
+        len_q     <= read_info.len;
+        at_last_q <= read_info.len == '0;
       end
     end
   end
@@ -161,15 +175,34 @@ module lny_ni_resp
 
   assign r_valid_o = !r_empty;
 
-  always_comb begin
-    read_hold_o = '0;
-    if (active_q) read_hold_o[tag_q] = 1'b1;
+  // Held as its own one-hot flops, because tag_q fans out to every ROB
+  // macro and the free-list pick should not wait on that net
+  assign read_hold_o = hold_q;
+
+  // An atomic's B completes when its R burst starts. The completion is
+  // registered so that the read-tag pick does not run on into the write
+  // tags' update, and it still lands before the R beat is queued.
+  logic      complete_q;
+  tag_t      complete_tag_q;
+  axi_resp_e complete_resp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      complete_q      <= 1'b0;
+      complete_tag_q  <= '0;
+      complete_resp_q <= RESP_OKAY;
+    end else begin
+      complete_q <= start && read_info.atomic;
+      if (start) begin
+        complete_tag_q  <= read_info.write_tag;
+        complete_resp_q <= read_resp_i;
+      end
+    end
   end
 
-  // An atomic's B completes when its R burst starts
-  assign write_complete_o      = start && read_info.atomic;
-  assign write_complete_tag_o  = read_info.write_tag;
-  assign write_complete_resp_o = read_resp_i;
+  assign write_complete_o      = complete_q;
+  assign write_complete_tag_o  = complete_tag_q;
+  assign write_complete_resp_o = complete_resp_q;
 
   // B
   logic b_full;
@@ -200,6 +233,13 @@ module lny_ni_resp
   // Assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni) int'(b_count) <= 2)
   else $error("lny_ni_resp: B queue past its depth");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hold_q == (active_q ? TagOne << tag_q : '0))
+  else $error("lny_ni_resp: hold flops disagree with the burst being streamed");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) active_q |-> at_last_q == (beat_q == len_q))
+  else $error("lny_ni_resp: last-beat flag out of step");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) pipe_valid_q |-> !r_full)
   else $error("lny_ni_resp: R queue overflow");

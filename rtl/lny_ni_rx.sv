@@ -3,7 +3,9 @@
 // Takes one flit per cycle from the response VCs of the ejection buffer,
 // keeps one open packet per VC, and checks every head and every data beat
 // against the tag's generation before it completes a tag or writes the
-// reorder buffer. Anything that does not match is consumed and dropped.
+// reorder buffer. The first stage picks a VC and works out which tag the
+// flit names, and the second reads that tag's state from the tag tables
+// and acts on it. Anything that does not match is consumed and dropped.
 
 module lny_ni_rx
   import lny_pkg::*;
@@ -81,63 +83,90 @@ module lny_ni_rx
 
   assign pop_o = grant;
 
+  function automatic logic read_space(kind_e kind, atomic_e atomic_op, logic ordered);
+    case (kind)
+      KIND_READ_RSP:  return 1'b1;
+      KIND_ERROR_RSP: return (atomic_op != ATOMIC_NONE) || !ordered;
+      default:        return 1'b0;
+    endcase
+  endfunction
+
   typedef struct packed {
     logic  head;
     logic  tail;
     data_t data;
   } stage_flit_t;
 
+  // The staged flit carries its VC's state and the tag to look up, so the
+  // next stage starts from flops. A flit of the VC in the stage now sees
+  // that stage's update.
+  vc_state_t   [RspVcs-1:0] state_q;
+  vc_state_t   [RspVcs-1:0] state_seen;
+  vc_state_t                state_next;
+  vc_state_t                grant_state;
+  // A response uses only some of the head fields
+  // verilator lint_off UNUSEDSIGNAL
+  head_t                    grant_head;
+  head_t                    head;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                     grant_starts;
+
   logic                     stage_valid_q;
   stage_flit_t              stage_flit_q;
   logic        [RspVcs-1:0] stage_grant_q;
+  vc_state_t                stage_state_q;
+  vc_state_t                state;
+  tag_t                     lookup_tag_q;
+  logic                     lookup_read_q;
+  gen_t                     lookup_gen_q;
+
+  always_comb begin
+    grant_state = '0;
+    for (int vc = 0; vc < RspVcs; vc++) begin
+      state_seen[vc] = (stage_valid_q && stage_grant_q[vc]) ? state_next : state_q[vc];
+      if (grant[vc]) grant_state |= state_seen[vc];
+    end
+  end
+
+  assign grant_head   = unpack_head(grant_flit.data);
+  assign grant_starts = !grant_state.open && grant_flit.head;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_valid_q <= 1'b0;
       stage_flit_q  <= '0;
       stage_grant_q <= '0;
+      stage_state_q <= '0;
+      lookup_tag_q  <= '0;
+      lookup_read_q <= 1'b0;
+      lookup_gen_q  <= '0;
     end else begin
       stage_valid_q <= granted;
       if (granted) begin
         stage_flit_q  <= '{head: grant_flit.head, tail: grant_flit.tail, data: grant_flit.data};
         stage_grant_q <= grant;
+        stage_state_q <= grant_state;
+        lookup_tag_q  <= grant_starts ? grant_head.tag : grant_state.tag;
+        lookup_read_q <= grant_starts ? read_space(grant_head.base.kind, grant_head.atomic_op, grant_head.ordered) : grant_state.read;
+        lookup_gen_q  <= grant_starts ? grant_head.gen : grant_state.gen;
       end
     end
   end
 
-  // Process the staged flit
-  vc_state_t [RspVcs-1:0] state_q;
-  vc_state_t              state;
-  vc_state_t              state_next;
-  // A response uses only some of the head fields
-  // verilator lint_off UNUSEDSIGNAL
-  head_t                  head;
-  // verilator lint_on UNUSEDSIGNAL
-  logic                   head_read_space;
-  logic                   head_match;
-  logic                   beat_match;
+  // Tag check
+  logic head_read_space;
+  logic lookup_waiting;
+  gen_t lookup_gen;
+  logic head_match;
+  logic beat_match;
 
-  always_comb begin
-    state = '0;
-    for (int vc = 0; vc < RspVcs; vc++) begin
-      if (stage_grant_q[vc]) state |= state_q[vc];
-    end
-  end
+  assign state = stage_state_q;
   assign head = unpack_head(stage_flit_q.data);
-
-  always_comb begin
-    case (head.base.kind)
-      KIND_READ_RSP:  head_read_space = 1'b1;
-      KIND_ERROR_RSP: head_read_space = (head.atomic_op != ATOMIC_NONE) || !head.ordered;
-      default:        head_read_space = 1'b0;
-    endcase
-  end
-
-  assign head_match = head_read_space ?
-      (read_waiting_i[head.tag] && read_gen_i[head.tag] == head.gen) :
-      (write_waiting_i[head.tag] && write_gen_i[head.tag] == head.gen);
-  assign beat_match = state.read && read_waiting_i[state.tag] &&
-      (read_gen_i[state.tag] == state.gen);
+  assign head_read_space = lookup_read_q;
+  assign lookup_waiting = lookup_read_q ? read_waiting_i[lookup_tag_q] : write_waiting_i[lookup_tag_q];
+  assign lookup_gen = lookup_read_q ? read_gen_i[lookup_tag_q] : write_gen_i[lookup_tag_q];
+  assign head_match = lookup_waiting && (lookup_gen == lookup_gen_q);
+  assign beat_match = state.read && head_match;
 
   always_comb begin
     state_next            = state;

@@ -102,6 +102,28 @@ module lny_ni_tags
     return pick;
   endfunction
 
+  // Positions above a one-hot bit
+  function automatic logic [Tags-1:0] above(logic [Tags-1:0] onehot);
+    logic [PickGroups-1:0] group_hit;
+    logic [PickGroups-1:0] groups_before;
+    logic [PickGroup-1:0] members_before;
+    logic [Tags-1:0] result;
+    for (int group = 0; group < PickGroups; group++) begin
+      group_hit[group] = |onehot[group*PickGroup+:PickGroup];
+    end
+    for (int group = 0; group < PickGroups; group++) begin
+      groups_before = '0;
+      for (int other = 0; other < group; other++) groups_before[other] = 1'b1;
+      for (int member = 0; member < PickGroup; member++) begin
+        members_before = '0;
+        for (int other = 0; other <= member; other++) members_before[other] = 1'b1;
+        result[group*PickGroup+member] = |(group_hit & groups_before) |
+            |(onehot[group*PickGroup+:PickGroup] & members_before);
+      end
+    end
+    return ~result;
+  endfunction
+
   function automatic tag_t encode(logic [Tags-1:0] onehot);
     tag_t index;
     index = '0;
@@ -142,6 +164,8 @@ module lny_ni_tags
       .count_o(free_count)
   );
 
+  logic [Tags-1:0] stream_grant;
+
   // Allocation
   logic fresh_left;
   tag_t alloc_tag;
@@ -159,39 +183,65 @@ module lny_ni_tags
   // response is taken in this very cycle.
   assign tail_tag = tail_q[alloc_id_i];
   assign tail_linked = live_q[tail_tag] && (id_q[tail_tag] == alloc_id_i) &&
-      !has_next_q[tail_tag] && !(take_i && (stream_tag_o == tail_tag));
+      !has_next_q[tail_tag] && !(take_i && stream_grant[tail_tag]);
 
-  // Response stream
+  // Response stream, round robin in two levels of eight like the free
+  // pick, because a carry chain over 64 tags does not fit the cycle
   logic [Tags-1:0] stream_ready;
-  logic [Tags-1:0] stream_grant;
+  logic [Tags-1:0] stream_masked;
   logic            stream_granted;
+  logic [Tags-1:0] stream_after_q;
 
-  assign stream_ready = done_q & head_q & live_q;
+  assign stream_ready   = done_q & head_q & live_q;
+  assign stream_masked  = stream_ready & stream_after_q;
+  assign stream_grant   = lowest_set((|stream_masked) ? stream_masked : stream_ready);
+  assign stream_granted = |stream_ready;
 
-  lny_rr_arb #(
-      .Count(Tags)
-  ) u_stream_arb (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .request_i (stream_ready),
-      .priority_i('0),
-      .advance_i (take_i),
-      .grant_o   (stream_grant),
-      .granted_o (stream_granted)
-  );
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) stream_after_q <= '1;
+    else if (take_i) stream_after_q <= above(stream_grant);
+  end
+
+  // Fields of the picked tag are selected by the one-hot grant, which is
+  // shallower than encoding it and indexing
+  tag_t       stream_next;
+  logic       stream_has_next;
+  logic [1:0] stream_resp;
+
+  always_comb begin
+    stream_id_o     = '0;
+    stream_resp     = '0;
+    stream_info_o   = '0;
+    stream_next     = '0;
+    stream_has_next = 1'b0;
+    for (int tag = 0; tag < Tags; tag++) begin
+      if (stream_grant[tag]) begin
+        stream_id_o     |= id_q[tag];
+        stream_resp     |= 2'(resp_q[tag]);
+        stream_info_o   |= info_q[tag];
+        stream_next     |= next_q[tag];
+        stream_has_next |= has_next_q[tag];
+      end
+    end
+  end
+
+  assign stream_resp_o = axi_resp_e'(stream_resp);
 
   assign stream_valid_o = stream_granted;
   assign stream_tag_o   = encode(stream_grant);
-  assign stream_id_o    = id_q[stream_tag_o];
-  assign stream_resp_o  = resp_q[stream_tag_o];
-  assign stream_info_o  = info_q[stream_tag_o];
 
-  // Sweep
+  // Sweep in three steps: read a start time, compare it, then time the
+  // tag out. The compare gets a cycle of its own because the subtract and
+  // the compare are two carry chains.
   tag_t sweep_tag_q;
   logic check_q;
   tag_t check_tag_q;
   logic inject_last_q;
   tag_t inject_last_tag_q;
+  logic decide_q;
+  tag_t decide_tag_q;
+  logic over_q;
+  logic skip_q;
   logic [TimeoutBits-1:0] start_time;
   logic [TimeoutBits-1:0] elapsed;
   logic check_completed;
@@ -211,19 +261,19 @@ module lny_ni_tags
       .read_data_o    (start_time)
   );
 
+  assign elapsed = now_i - start_time;
+
   always_comb begin
     check_completed = 1'b0;
     for (int port = 0; port < CompletePorts; port++) begin
-      if (complete_i[port] && complete_tag_i[port] == check_tag_q) check_completed = 1'b1;
+      if (complete_i[port] && complete_tag_i[port] == decide_tag_q) check_completed = 1'b1;
     end
   end
 
-  // A start time read in the cycle its head was injected is stale, so we
-  // skip that tag until the next pass.
-  assign elapsed = now_i - start_time;
-  assign expired = check_q && waiting_q[check_tag_q] && (timeout_i != '0) &&
-      (elapsed >= TimeoutBits'(timeout_i)) && !check_completed &&
-      !(inject_last_q && inject_last_tag_q == check_tag_q);
+  // A start time read in the cycle its head was injected, or compared in
+  // the cycle after, belongs to an older request, so we skip that tag
+  // until the next pass.
+  assign expired = decide_q && over_q && waiting_q[decide_tag_q] && !check_completed && !skip_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -232,6 +282,10 @@ module lny_ni_tags
       check_tag_q       <= '0;
       inject_last_q     <= 1'b0;
       inject_last_tag_q <= '0;
+      decide_q          <= 1'b0;
+      decide_tag_q      <= '0;
+      over_q            <= 1'b0;
+      skip_q           <= 1'b0;
     end else begin
       check_q           <= sweep_i;
       inject_last_q     <= inject_i;
@@ -240,12 +294,17 @@ module lny_ni_tags
         sweep_tag_q <= sweep_tag_q + 1'b1;
         check_tag_q <= sweep_tag_q;
       end
+      decide_q     <= check_q;
+      decide_tag_q <= check_tag_q;
+      over_q       <= (timeout_i != '0) && (elapsed >= TimeoutBits'(timeout_i));
+      skip_q      <= (inject_last_q && inject_last_tag_q == check_tag_q) ||
+          (inject_i && inject_tag_i == check_tag_q);
     end
   end
 
   assign timeout_o       = expired;
-  assign timeout_epoch_o = epoch_q[check_tag_q];
-  assign timeout_info_o  = info_q[check_tag_q];
+  assign timeout_epoch_o = epoch_q[decide_tag_q];
+  assign timeout_info_o  = info_q[decide_tag_q];
 
   // Ordered requests that stop waiting
   always_comb begin
@@ -258,8 +317,8 @@ module lny_ni_tags
         else ordered_done_o[0] = ordered_done_o[0] + 1'b1;
       end
     end
-    if (expired && ordered_q[check_tag_q]) begin
-      if (epoch_q[check_tag_q]) ordered_done_o[1] = ordered_done_o[1] + 1'b1;
+    if (expired && ordered_q[decide_tag_q]) begin
+      if (epoch_q[decide_tag_q]) ordered_done_o[1] = ordered_done_o[1] + 1'b1;
       else ordered_done_o[0] = ordered_done_o[0] + 1'b1;
     end
   end
@@ -287,7 +346,7 @@ module lny_ni_tags
 
       if (take_i) begin
         live_q[stream_tag_o] <= 1'b0;
-        if (has_next_q[stream_tag_o]) head_q[next_q[stream_tag_o]] <= 1'b1;
+        if (stream_has_next) head_q[stream_next] <= 1'b1;
       end
 
       if (alloc_i) begin
@@ -322,10 +381,10 @@ module lny_ni_tags
       end
 
       if (expired) begin
-        done_q[check_tag_q]    <= 1'b1;
-        waiting_q[check_tag_q] <= 1'b0;
-        resp_q[check_tag_q]    <= RESP_SLVERR;
-        gen_q[check_tag_q]     <= gen_q[check_tag_q] + 1'b1;
+        done_q[decide_tag_q]    <= 1'b1;
+        waiting_q[decide_tag_q] <= 1'b0;
+        resp_q[decide_tag_q]    <= RESP_SLVERR;
+        gen_q[decide_tag_q]     <= gen_q[decide_tag_q] + 1'b1;
       end
 
       in_use_q <= in_use_q + CountBits'(alloc_i) - CountBits'(free_push);
@@ -361,6 +420,10 @@ module lny_ni_tags
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       int'(free_count) + int'(in_use_q) + int'(AllTags) - int'(fresh_q) == Tags)
   else $error("lny_ni_tags: tag lost or duplicated");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(stream_grant) &&
+      (stream_grant & ~stream_ready) == '0)
+  else $error("lny_ni_tags: stream grant not one of the ready tags");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) take_i |-> stream_valid_o)
   else $error("lny_ni_tags: take without a ready tag");
