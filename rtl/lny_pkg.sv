@@ -107,7 +107,7 @@ package lny_pkg;
   localparam int ReadTags = CFG.read_tags;
   localparam int WriteTags = CFG.write_tags;
   localparam int TagBits = 6;
-  localparam int GenBits = 4;
+  localparam int GenBits = 8;
   localparam int LenBits = 4;
   localparam int RobBeats = CFG.rob_beats;
   localparam int MaxBurst = CFG.max_burst;
