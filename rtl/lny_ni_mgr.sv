@@ -3,10 +3,11 @@
 // Request packets are taken from the request VCs one packet at a time.
 // Writes are buffered whole, so a poisoned packet can be dropped before
 // it touches SRAM, and then queued as commands. Commands are issued in
-// order with several reads and writes in flight. An atomic waits for
-// every earlier write's B, reads, writes its word, and holds later
-// commands until that write's B. Responses are built into one staging
-// queue, one packet at a time.
+// order with several reads and writes in flight. An atomic is taken aside:
+// it waits for every earlier write's B, reads, and writes its word, while
+// later commands go on unless they touch that word. One more atomic can
+// wait aside behind it. Responses are built
+// into one staging queue, one packet at a time.
 
 
 module lny_ni_mgr
@@ -349,14 +350,24 @@ module lny_ni_mgr
   // Command issue
   // ---------------------------------------------------------------------
 
-  typedef enum logic [1:0] {
-    ISSUE_NEXT,
-    ISSUE_ATOMIC_READ,
-    ISSUE_ATOMIC_WRITE,
-    ISSUE_ATOMIC_WAIT
-  } issue_e;
+  typedef enum logic [2:0] {
+    ATOMIC_IDLE,
+    ATOMIC_DRAIN,
+    ATOMIC_READ,
+    ATOMIC_WRITE,
+    ATOMIC_WAIT
+  } atomic_state_e;
 
-  issue_e   issue_q;
+  localparam int BeatIndexBits = OffsetBits - BeatOffsetBits;
+  typedef logic [BeatIndexBits-1:0] beat_index_t;
+
+  atomic_state_e atomic_q;
+  logic     [2:0] earlier_writes_q;
+  logic           waiting_valid_q;
+  head_t          waiting_head_q;
+  operand_t       waiting_operand_q;
+  logic     [2:0] waiting_writes_q;
+  logic           promote;
   logic     ar_valid_q;
   axi_ar_t  ar_q;
   logic     aw_valid_q;
@@ -391,36 +402,59 @@ module lny_ni_mgr
   logic     atomic_read_done;
   logic     atomic_read_ok;
   logic     atomic_write_done;
-  logic     atomic_busy;
   data_t    atomic_data;
   strb_t    atomic_strobe;
 
   assign ar_free = !ar_valid_q || mem_ar_ready_i;
   assign aw_free = !aw_valid_q || mem_aw_ready_i;
 
+  // Later requests that touch the word of the atomic in progress, or of
+  // the one waiting behind it, wait for that atomic's write's B
+  beat_index_t command_beat;
+  beat_index_t atomic_distance;
+  beat_index_t waiting_distance;
+  logic        word_blocked;
+
+  assign command_beat = command.head.addr[OffsetBits-1:BeatOffsetBits];
+  assign atomic_distance = atomic_head_q.addr[OffsetBits-1:BeatOffsetBits] - command_beat;
+  assign waiting_distance = waiting_head_q.addr[OffsetBits-1:BeatOffsetBits] - command_beat;
+  assign word_blocked =
+      ((atomic_q != ATOMIC_IDLE) && (atomic_distance <= beat_index_t'(command.head.len))) ||
+      (waiting_valid_q && (waiting_distance <= beat_index_t'(command.head.len)));
+
   logic issue_read;
   logic issue_write;
-  logic issue_atomic;
+  logic take_atomic;
   logic issue_error;
+  logic issue_atomic_read;
   logic issue_atomic_write;
 
-  assign issue_read = (issue_q == ISSUE_NEXT) && !command_empty &&
-      command.command == CMD_READ && ar_free && !read_record_full;
-  assign issue_write = (issue_q == ISSUE_NEXT) && !command_empty &&
-      command.command == CMD_WRITE && aw_free && !write_record_full && !wjob_full;
-  assign issue_atomic = (issue_q == ISSUE_NEXT) && !command_empty &&
-      command.command == CMD_ATOMIC && ar_free && !read_record_full && write_record_empty &&
-      !aw_valid_q && !atomic_busy;
-  assign issue_error = (issue_q == ISSUE_NEXT) && !command_empty &&
-      command.command == CMD_ERROR && !error_full;
-  assign issue_atomic_write = (issue_q == ISSUE_ATOMIC_WRITE) && aw_free &&
+  // The atomic's own AR and AW go ahead of later commands on their
+  // channel. An atomic with no earlier write left reads as it moves in.
+  head_t read_head;
+
+  assign read_head = promote ? waiting_head_q : atomic_head_q;
+  assign issue_atomic_read = ((atomic_q == ATOMIC_DRAIN && earlier_writes_q == '0) ||
+      (promote && waiting_writes_q == '0)) && ar_free && !read_record_full;
+  assign issue_atomic_write = ((atomic_q == ATOMIC_WRITE) ||
+      (atomic_q == ATOMIC_READ && atomic_read_done && atomic_read_ok)) && aw_free &&
       !write_record_full && !wjob_full;
 
-  assign command_pop = issue_read || issue_write || issue_atomic || issue_error;
+  assign issue_read = !command_empty && command.command == CMD_READ && !word_blocked &&
+      ar_free && !read_record_full && !issue_atomic_read;
+  assign issue_write = !command_empty && command.command == CMD_WRITE && !word_blocked &&
+      aw_free && !write_record_full && !wjob_full && !issue_atomic_write;
+  assign take_atomic = !command_empty && command.command == CMD_ATOMIC && !waiting_valid_q;
+  assign promote = waiting_valid_q && (atomic_q == ATOMIC_IDLE);
+  assign issue_error = !command_empty && command.command == CMD_ERROR && !error_full;
+
+  assign command_pop = issue_read || issue_write || take_atomic || issue_error;
   assign error_push_command = issue_error;
 
-  assign read_record_push = issue_read || issue_atomic;
-  assign read_record_in = '{head: command.head, atomic: issue_atomic};
+  assign read_record_push = issue_read || issue_atomic_read;
+  assign read_record_in = issue_atomic_read ?
+      '{head: read_head, atomic: 1'b1} :
+      '{head: command.head, atomic: 1'b0};
   assign write_record_push = issue_write || issue_atomic_write;
   assign write_record_in = issue_atomic_write ?
       '{head: atomic_head_q, atomic: 1'b1} :
@@ -432,13 +466,18 @@ module lny_ni_mgr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      issue_q          <= ISSUE_NEXT;
-      ar_valid_q       <= 1'b0;
-      ar_q             <= '0;
-      aw_valid_q       <= 1'b0;
-      aw_q             <= '0;
-      atomic_head_q    <= '0;
-      atomic_operand_q <= '0;
+      atomic_q         <= ATOMIC_IDLE;
+      earlier_writes_q  <= '0;
+      waiting_valid_q   <= 1'b0;
+      waiting_head_q    <= '0;
+      waiting_operand_q <= '0;
+      waiting_writes_q  <= '0;
+      ar_valid_q        <= 1'b0;
+      ar_q              <= '0;
+      aw_valid_q        <= 1'b0;
+      aw_q              <= '0;
+      atomic_head_q     <= '0;
+      atomic_operand_q  <= '0;
     end else begin
       if (mem_ar_ready_i) ar_valid_q <= 1'b0;
       if (mem_aw_ready_i) aw_valid_q <= 1'b0;
@@ -466,22 +505,44 @@ module lny_ni_mgr
         };
       end
 
-      if (issue_atomic) begin
+      // An atomic waits aside until the one in progress has finished.
+      // Writes in flight when it is taken are its earlier ones, and their
+      // B responses come back ahead of any later write's.
+      if (take_atomic) begin
+        waiting_valid_q   <= 1'b1;
+        waiting_head_q    <= command.head;
+        waiting_operand_q <= command.operand;
+        waiting_writes_q  <= write_record_count - 3'(write_record_pop);
+      end else if (write_record_pop && waiting_writes_q != '0) begin
+        waiting_writes_q <= waiting_writes_q - 1'b1;
+      end
+
+      if (promote) begin
+        waiting_valid_q  <= 1'b0;
+        waiting_writes_q <= '0;
+        atomic_head_q    <= waiting_head_q;
+        atomic_operand_q <= waiting_operand_q;
+        earlier_writes_q <= waiting_writes_q -
+            3'(write_record_pop && waiting_writes_q != '0);
+        atomic_q         <= ATOMIC_DRAIN;
+      end else if (write_record_pop && earlier_writes_q != '0) begin
+        earlier_writes_q <= earlier_writes_q - 1'b1;
+      end
+
+      if (issue_atomic_read) begin
         ar_valid_q <= 1'b1;
         ar_q <= '{
             id: '0,
-            addr: sram_address(command.head.addr[OffsetBits-1:0]) & BeatMask,
+            addr: sram_address(read_head.addr[OffsetBits-1:0]) & BeatMask,
             len: '0,
             size: SizeFull,
             burst: BurstIncr
         };
-        atomic_head_q <= command.head;
-        atomic_operand_q <= command.operand;
-        issue_q <= ISSUE_ATOMIC_READ;
+        atomic_q <= ATOMIC_READ;
       end
 
       if (atomic_read_done) begin
-        issue_q <= atomic_read_ok ? ISSUE_ATOMIC_WRITE : ISSUE_NEXT;
+        atomic_q <= atomic_read_ok ? ATOMIC_WRITE : ATOMIC_IDLE;
       end
 
       if (issue_atomic_write) begin
@@ -494,10 +555,10 @@ module lny_ni_mgr
             burst: BurstIncr,
             user: ATOMIC_NONE
         };
-        issue_q <= ISSUE_ATOMIC_WAIT;
+        atomic_q <= ATOMIC_WAIT;
       end
 
-      if (atomic_write_done) issue_q <= ISSUE_NEXT;
+      if (atomic_write_done) atomic_q <= ATOMIC_IDLE;
     end
   end
 
@@ -638,14 +699,13 @@ module lny_ni_mgr
       .mem_b_ready_o        (mem_b_ready_o),
       .mem_r_valid_i        (mem_r_valid_i),
       .mem_r_ready_o        (mem_r_ready_o),
-      .atomic_read_wait_i   (issue_q == ISSUE_ATOMIC_READ),
-      .atomic_write_wait_i  (issue_q == ISSUE_ATOMIC_WAIT),
+      .atomic_read_wait_i   (atomic_q == ATOMIC_READ),
+      .atomic_write_wait_i  (atomic_q == ATOMIC_WAIT),
       .atomic_head_i        (atomic_head_q),
       .atomic_operand_i     (atomic_operand_q),
       .atomic_read_done_o   (atomic_read_done),
       .atomic_read_ok_o     (atomic_read_ok),
       .atomic_write_done_o  (atomic_write_done),
-      .atomic_busy_o        (atomic_busy),
       .atomic_data_o        (atomic_data),
       .atomic_strobe_o      (atomic_strobe),
       .error_push_i         (error_push_command),
@@ -668,6 +728,18 @@ module lny_ni_mgr
   // A W job leaves before its write's B, so every job has a record
   assert property (@(posedge clk_i) disable iff (!rst_ni) int'(wjob_count) <= int'(write_record_count))
   else $error("lny_ni_mgr: W job without a write in flight");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      int'(earlier_writes_q) <= int'(write_record_count))
+  else $error("lny_ni_mgr: atomic waits for more writes than are in flight");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      atomic_q == ATOMIC_IDLE |-> earlier_writes_q == '0)
+  else $error("lny_ni_mgr: earlier-write count left over");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      int'(waiting_writes_q) <= int'(write_record_count) && (!waiting_valid_q -> waiting_writes_q == '0))
+  else $error("lny_ni_mgr: waiting atomic counts writes that are not in flight");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(pop_o))
   else $error("lny_ni_mgr: more than one VC popped");

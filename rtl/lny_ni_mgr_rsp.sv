@@ -2,9 +2,8 @@
 //
 // Turns SRAM responses and error requests into response packets, one
 // packet at a time, in a staging queue for the injection arbiter. It also
-// runs the arithmetic of the atomic in progress: the read beat is merged
-// with the new word, and the old word is returned once the write's B is
-// back.
+// runs the arithmetic of the atomic in progress a cycle after its read
+// beat, and returns the old word once the write's B is back.
 
 module lny_ni_mgr_rsp
   import lny_pkg::*;
@@ -40,7 +39,6 @@ module lny_ni_mgr_rsp
     output logic             atomic_read_done_o,
     output logic             atomic_read_ok_o,
     output logic             atomic_write_done_o,
-    output logic             atomic_busy_o,
     output data_t            atomic_data_o,
     output strb_t            atomic_strobe_o,
     // Error responses
@@ -92,8 +90,11 @@ module lny_ni_mgr_rsp
   word_t                       atomic_old_q;
   data_t                       atomic_data_q;
   strb_t                       atomic_strobe_q;
-  logic                        atomic_reply_q;
-  axi_resp_e                   atomic_resp_q;
+  logic                        reply_valid_q;
+  axi_resp_e                   reply_resp_q;
+  word_t                       reply_old_q;
+  head_t                       reply_head_q;
+  logic                        beat_done;
   logic                        atomic_read_done;
   logic                        atomic_write_done;
   logic                        atomic_reply_sent;
@@ -104,21 +105,39 @@ module lny_ni_mgr_rsp
   assign atomic_head_q    = atomic_head_i;
   assign atomic_operand_q = atomic_operand_i;
 
-  // Atomic arithmetic
+  // Atomic arithmetic, a cycle after the read beat because the beat
+  // arrives late from SRAM and the add takes most of a cycle. The new word
+  // is copied to every lane, and the strobes pick its own.
   logic   [LaneBits-1:0] lane;
   word_t                 old_word;
   word_t                 new_word;
   data_t                 new_data;
   lanes_t                read_lanes;
-  lanes_t                write_lanes;
+  logic                  beat_valid_q;
+  logic                  beat_ok_q;
+  word_t                 beat_word_q;
 
   assign read_lanes = lanes_t'(mem_r_i.data);
-
-
   assign lane = LaneBits'(atomic_head_q.addr[BeatOffsetBits-1:3]);
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_valid_q <= 1'b0;
+      beat_ok_q    <= 1'b0;
+      beat_word_q  <= '0;
+    end else begin
+      // A failed read's reply waits here while the last atomic's reply
+      // is still queued
+      beat_valid_q <= atomic_read_done || (beat_valid_q && !beat_done);
+      if (atomic_read_done) begin
+        beat_ok_q   <= mem_r_i.resp == RESP_OKAY;
+        beat_word_q <= read_lanes[lane];
+      end
+    end
+  end
+
   always_comb begin
-    old_word = read_lanes[lane];
+    old_word = beat_word_q;
     if (atomic_head_q.atomic_op == ATOMIC_FETCH_ADD) begin
       new_word = old_word + atomic_operand_q[WordBits64-1:0];
     end else if (old_word == atomic_operand_q[WordBits64-1:0]) begin
@@ -126,33 +145,41 @@ module lny_ni_mgr_rsp
     end else begin
       new_word = old_word;
     end
-    write_lanes       = read_lanes;
-    write_lanes[lane] = new_word;
-    new_data          = data_t'(write_lanes);
+    new_data = data_t'({LaneCount{new_word}});
   end
+
+  // The reply has registers of its own, so the next atomic can start
+  // while it waits for the response queue
+  assign beat_done = beat_valid_q && (beat_ok_q || !reply_valid_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       atomic_old_q    <= '0;
       atomic_data_q   <= '0;
       atomic_strobe_q <= '0;
-      atomic_reply_q  <= 1'b0;
-      atomic_resp_q   <= RESP_OKAY;
+      reply_valid_q   <= 1'b0;
+      reply_resp_q    <= RESP_OKAY;
+      reply_old_q     <= '0;
+      reply_head_q    <= '0;
     end else begin
-      if (atomic_read_done) begin
-        atomic_old_q    <= (mem_r_i.resp == RESP_OKAY) ? old_word : '0;
+      if (atomic_reply_sent) reply_valid_q <= 1'b0;
+      if (beat_done) begin
+        atomic_old_q    <= old_word;
         atomic_data_q   <= new_data;
         atomic_strobe_q <= strb_t'(8'hFF) << {lane, 3'b000};
-        if (mem_r_i.resp != RESP_OKAY) begin
-          atomic_reply_q <= 1'b1;
-          atomic_resp_q  <= RESP_SLVERR;
+        if (!beat_ok_q) begin
+          reply_valid_q <= 1'b1;
+          reply_resp_q  <= RESP_SLVERR;
+          reply_old_q   <= '0;
+          reply_head_q  <= atomic_head_q;
         end
       end
       if (atomic_write_done) begin
-        atomic_reply_q <= 1'b1;
-        atomic_resp_q  <= (mem_b_i.resp == RESP_OKAY) ? RESP_OKAY : RESP_SLVERR;
+        reply_valid_q <= 1'b1;
+        reply_resp_q  <= (mem_b_i.resp == RESP_OKAY) ? RESP_OKAY : RESP_SLVERR;
+        reply_old_q   <= atomic_old_q;
+        reply_head_q  <= atomic_head_q;
       end
-      if (atomic_reply_sent) atomic_reply_q <= 1'b0;
     end
   end
 
@@ -209,12 +236,12 @@ module lny_ni_mgr_rsp
   assign atomic_read_done = atomic_read_wait_i && read_record_valid_i &&
       read_record_atomic_i && mem_r_valid_i;
   assign atomic_write_done = atomic_write_wait_i && write_record_valid_i &&
-      write_record_atomic_i && mem_b_valid_i;
+      write_record_atomic_i && mem_b_valid_i && !reply_valid_q;
 
   assign source_request[SourceRead] = read_record_valid_i && !read_record_atomic_i && mem_r_valid_i;
   assign source_request[SourceWrite] = write_record_valid_i && !write_record_atomic_i && mem_b_valid_i;
   assign source_request[SourceError] = !error_empty;
-  assign source_request[SourceAtomic] = atomic_reply_q;
+  assign source_request[SourceAtomic] = reply_valid_q;
 
   assign start = (send_q == SEND_IDLE) && source_granted && !rsp_full;
 
@@ -275,7 +302,7 @@ module lny_ni_mgr_rsp
             error_pop = 1'b1;
           end else begin
             rsp_flit.data =
-                pack_head(response_head(KIND_READ_RSP, atomic_head_q, atomic_resp_q, tile_xy_i));
+                pack_head(response_head(KIND_READ_RSP, reply_head_q, reply_resp_q, tile_xy_i));
           end
         end
       end
@@ -302,7 +329,7 @@ module lny_ni_mgr_rsp
         if (!rsp_full) begin
           rsp_push          = 1'b1;
           rsp_flit.tail     = 1'b1;
-          rsp_flit.data     = data_t'(atomic_old_q);
+          rsp_flit.data     = data_t'(reply_old_q);
           atomic_reply_sent = 1'b1;
         end
       end
@@ -354,10 +381,9 @@ module lny_ni_mgr_rsp
   assign rsp_valid_o         = !rsp_empty;
 
   assign error_full_o        = error_full;
-  assign atomic_read_done_o  = atomic_read_done;
-  assign atomic_read_ok_o    = mem_r_i.resp == RESP_OKAY;
+  assign atomic_read_done_o  = beat_done;
+  assign atomic_read_ok_o    = beat_ok_q;
   assign atomic_write_done_o = atomic_write_done;
-  assign atomic_busy_o       = atomic_reply_q;
   assign atomic_data_o       = atomic_data_q;
   assign atomic_strobe_o     = atomic_strobe_q;
 
