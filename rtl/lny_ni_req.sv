@@ -178,32 +178,24 @@ module lny_ni_req
   typedef logic [WriteCountBits:0] write_claims_t;
 
   localparam read_claims_t ReadLimit = read_claims_t'(ReadTags);
-  localparam read_claims_t ReadLimitTwo = read_claims_t'(ReadTags - 1);
   localparam write_claims_t WriteLimit = write_claims_t'(WriteTags);
 
-  logic          ar_fire;
-  logic          aw_offer_atomic;
   read_claims_t  read_claims;
   write_claims_t write_claims;
   logic          read_tag_left;
-  logic          read_tags_left_two;
   logic          write_tag_left;
 
   assign read_claims = read_claims_t'(read_in_use_i) + read_claims_t'(ar_valid_q) +
       read_claims_t'(aw_valid_q && aw_atomic);
   assign write_claims = write_claims_t'(write_in_use_i) + write_claims_t'(aw_valid_q);
   assign read_tag_left = read_claims < ReadLimit;
-  assign read_tags_left_two = read_claims < ReadLimitTwo;
   assign write_tag_left = write_claims < WriteLimit;
 
+  // Neither ready looks at a valid. An atomic taken while no read tag is
+  // left waits in the AW stage for one, and ARs wait behind it.
   assign ar_ready_o = active_i && (!ar_valid_q || ar_go) && read_tag_left &&
       !(aw_valid_q && aw_atomic && !aw_go);
-  assign ar_fire = ar_valid_i && ar_ready_o;
-
-  // An atomic offered with an AR in the same cycle comes after it
-  assign aw_offer_atomic = aw_valid_i && (aw_i.user != ATOMIC_NONE);
-  assign aw_ready_o = active_i && (!aw_valid_q || aw_go) && write_tag_left &&
-      (!aw_offer_atomic || (ar_fire ? read_tags_left_two : read_tag_left));
+  assign aw_ready_o = active_i && (!aw_valid_q || aw_go) && write_tag_left;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
