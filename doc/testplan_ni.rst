@@ -115,27 +115,24 @@ the failure, and the cases are kept with the known issues.
        every channel, and with network faults, DECERR and malformed
        requests
      - Ordering, Atomics, Errors from the network
-     - fails on the atomic R length (case 1). Without atomics
-       (``+no_atomics``) all four variants pass on both builds with the
-       seeds of the runs file.
+     - passes
    * - ``order``
      - two IDs per core and 400 cycles of jitter, so responses arrive in
        any order
      - Ordering
-     - fails on the atomic R length (case 1). Passes with
-       ``+no_atomics``.
+     - passes
    * - ``tags``
      - 72 reads and 72 writes with every response held: exactly 64 ARs
        and 64 AWs taken, 64 distinct tags of each kind, TAGS register,
        then responses in reverse order
      - Tags and reorder buffer
-     - fails: 65 ARs and 65 AWs taken (case 2)
+     - passes
    * - ``rob_full``
      - 68 reads of 16 beats with RREADY low: 1,024 ROB beats filled,
        responses in reverse order, nothing leaves R, then all drain in
        order
      - Tags and reorder buffer
-     - fails: 65 ARs taken (case 2)
+     - passes
    * - ``dr2``
      - 16-beat write to X..X+15 and a fetch-add or compare-swap on a
        word of beat X+15, same ID, SRAM write response 300 to 400
@@ -147,8 +144,7 @@ the failure, and the cases are kept with the known issues.
        fetch-add with the same ID to tile A, issued in the same cycle
        and three cycles apart, then a read after it
      - DR-4, Ordering
-     - fails on the same-cycle round (case 1). Passes with
-       ``+apart_atomics``.
+     - passes
    * - ``dr8``
      - a 16-beat read whose response stalls after two beats past its
        timeout while 63 other reads hold every other tag: SLVERR with zero
@@ -163,27 +159,34 @@ the failure, and the cases are kept with the known issues.
        tag waits under its next generation
      - Timeout and generations
      - passes
+   * - ``late_wrap``
+     - every read tag times out 16 times in a row while one response of
+       the first round is held back. Then all tags are in flight again
+       and the held response arrives while its tag waits: the tag's
+       generation differs from the held one and the new read is not
+       completed by it
+     - Timeout and generations
+     - passes. With a 4-bit generation it fails (tag 0 has generation 0
+       again after 16 timeouts).
    * - ``local_errors``
      - DECERR for each kind of address outside the mesh, SLVERR for AxLEN
        above 15, AxSIZE, FIXED and WRAP bursts, atomics with AWLEN above
        0 or AWUSER 3, DECERR winning over SLVERR, no packet injected,
        then normal traffic
      - Supported transactions
-     - fails on case 1, where a DECERR read and a DECERR atomic are taken
-       in one cycle. With ``+apart_atomics`` it fails on case 3.
+     - passes
    * - ``net_errors``
      - read responses cut by a poisoned tail after every beat position,
        SLVERR from the remote SRAM on a B and on a read beat, dropped
        read, write and atomic requests timing out, TIMEOUTS and ERRORS_IN
      - Errors from the network, Manager port
-     - fails on the atomic R length (case 1). Passes with
-       ``+apart_atomics``.
+     - passes
    * - ``guard``
      - reads, writes and atomics dropped by the guard and answered by
        either NI, ERRORS_OUT, and a guard head of a response kind taken
        and not answered
      - Packets, Errors from the network
-     - as ``net_errors``
+     - passes
    * - ``poison``
      - write, atomic and read requests with the poison bit or a poisoned
        tail: SLVERR at the core, no SRAM write, ``EVENT_POISONED_REQ``
@@ -194,14 +197,13 @@ the failure, and the cases are kept with the known issues.
        on the scheduled VC, a read request on a response VC, and a copy
        of a completed response: all dropped
      - Packets
-     - as ``net_errors``
+     - passes
    * - ``reset``
      - reset of both NIs in mid-traffic, three times, with AR, AW and W
        presented in the first cycle after release: no ready in that cycle,
        both transactions complete with correct data
      - Reset
-     - fails on the atomic R length (case 1). Passes with
-       ``+no_atomics``.
+     - passes
    * - ``epoch``
      - writes of epoch 0 held in the network across an epoch change: a
        newer write is not sent until they complete while reads go on, HOLD
@@ -217,27 +219,14 @@ the failure, and the cases are kept with the known issues.
        percent of 16/17 at round trips up to 1,048 cycles.
      - DR-12, Tags and reorder buffer
      - passes, figures below
-
-Open failures
--------------
-
-1. Atomic R length. In ``dr4`` an AR (ID 3, AxLEN 7, tile B) and a
-   fetch-add AW (ID 3, tile A) are taken in the same cycle. The read's
-   eight beats should be followed by one R beat for the atomic, with RLAST
-   and the old value. The atomic's R comes as an eight-beat burst, and
-   more ID 3 bursts follow with nothing outstanding. In ``local_errors``
-   a DECERR read (ID 1, AxLEN 5) and a DECERR fetch-add (ID 0) taken in
-   one cycle give the read's six beats and then endless six-beat DECERR
-   bursts with ID 1 instead of one beat with ID 0. In ``random`` (seed
-   1, large) an AR of ID 0 with AxLEN 6 is taken five cycles before a
-   fetch-add of ID 0 to the same tile, and the atomic's R comes as seven
-   beats.
-2. Tag limit. With every response held, 72 ARs and 72 AWs are offered.
-   Exactly 64 of each should be taken. 65 of each are taken, although
-   the 65th read is not sent until a tag frees.
-3. Atomics answered locally. A fetch-add to x = 6 (outside the mesh) and
-   a fetch-add with AWUSER 3 each return their B (DECERR, SLVERR) but
-   never an R beat.
+   * - ``mixed``
+     - core A streams to tile B in groups of five: two 4-beat reads, two
+       4-beat writes and one fetch-add on one of 16 words, with SRAM read
+       and write latency 2. The same stream with each fetch-add sent as a
+       one-beat write is measured first. Requests completed per cycle
+       with atomics must be at least 90 percent of the figure without
+     - Manager port
+     - passes, figures below
 
 Read throughput
 ---------------
@@ -280,6 +269,33 @@ The specification gives 1,088 and the requirement about 1,080. The
 round trip is measured on an unloaded read, from its request head
 leaving NI A to its last beat on R.
 
+Manager-side throughput
+-----------------------
+
+Measured by the ``mixed`` run of the large build (seed 41), over 8,000
+cycles after a warm-up of 1,500.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stream
+     - requests per cycle
+     - SRAM accesses per cycle
+   * - no atomics (one-beat writes instead)
+     - 0.2906
+     - 0.2908
+   * - one request in five a fetch-add
+     - 0.2816
+     - 0.3377
+
+With atomics the manager side keeps 96.9 percent of its request rate.
+The small build's run (seed 43) gave 0.2915 and 0.2686 requests per
+cycle, 92.2 percent. An atomic counts as one request and as two SRAM accesses. One
+atomic is in progress at a time because each needs the last one's
+write to have its B, so the rate with atomics falls as SRAM latency
+grows. The stream is not limited by the manager side alone, since the
+requester's W path and the network carry it too.
+
 Decisions where the specification is silent
 -------------------------------------------
 
@@ -290,7 +306,8 @@ Decisions where the specification is silent
 - A W beat may be taken in the same cycle as its AW. One taken before
   its AW fails.
 - The epoch in a head may be that of the cycle the flit is on the port or
-  of the cycle before, since the port is driven from flops.
+  of one of the two cycles before, since the NI registers the epoch and
+  the port is driven from flops.
 - The router model delivers a response on any response VC, including the
   escape VC, and a read request on any request VC.
 - The SETTLE check is a lower bound: the newer write must not appear
@@ -301,7 +318,7 @@ Decisions where the specification is silent
 Not covered
 -----------
 
-The exact timeout window (TIMEOUT to TIMEOUT + 128 cycles) is not
+The exact timeout window (TIMEOUT to TIMEOUT + 130 cycles) is not
 checked, only that timeouts happen and are counted. Gaps inside a write
 packet, the fields of ``event_o`` other than the reason, INJECT_SHARED
 and register reset values are not checked. A reset of one NI alone, an

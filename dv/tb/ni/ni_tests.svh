@@ -511,6 +511,138 @@ task automatic test_late();
   drain(5000);
 endtask
 
+// A response held back while its tag times out sixteen times in all, so
+// that a four-bit generation would have come round to it again
+
+task automatic test_late_wrap();
+  ni_txn    txns[$];
+  ni_txn    target;
+  ni_packet late;
+  ni_packet current;
+  int       timeout = 300;
+  int       timeouts = 16;
+
+  set_timeout(timeout);
+  net.intercept_responses = 1'b1;
+  net.keep_log = 1'b1;
+
+  // Every round puts all read tags in flight and lets them time out
+  for (int round = 0; round < timeouts; round++) begin
+    txns.delete();
+    for (int i = 0; i < ReadTags; i++) begin
+      ni_txn txn = make_read(axi_id_t'(i % 4), TileB, 512 * i, 0);
+      txn.expect_error(RESP_SLVERR);
+      txns.push_back(txn);
+      core[0].push(txn);
+    end
+    foreach (txns[i]) wait_complete(txns[i], 64 + timeout + 400, "late_wrap: timed-out read");
+    if (round == 0) begin
+      late = take_intercepted(KIND_READ_RSP, -1);
+      check(late != null, "late_wrap: no response to hold back");
+    end
+    net.intercepted.delete();
+  end
+
+  // The tags are in flight once more, and the held response arrives
+  // while its tag waits for the new request's answer
+  set_timeout(20000);
+  txns.delete();
+  for (int i = 0; i < ReadTags; i++) begin
+    ni_txn txn = make_read(axi_id_t'(i % 4), TileB, 256 * 1024 + 512 * i, 0);
+    txns.push_back(txn);
+    core[0].push(txn);
+  end
+  wait_intercepted(ReadTags, 2000);
+  if (late == null) return;
+  current = take_intercepted(KIND_READ_RSP, late.head.tag);
+  check(current != null, $sformatf("late_wrap: no new response on tag %0d", late.head.tag));
+  if (current == null) return;
+  check(current.head.gen != late.head.gen,
+        $sformatf("late_wrap: tag %0d has generation %0d again after %0d timeouts",
+                  late.head.tag, late.head.gen, timeouts));
+  target = null;
+  foreach (txns[i]) if (find_request(txns[i]) != null &&
+                        find_request(txns[i]).head.tag == late.head.tag) target = txns[i];
+  release_intercepted();
+  net.deliver(0, late, 0);
+  wait_cycles(200);
+  check(target != null && !target.complete,
+        "late_wrap: the held response completed the tag's new read");
+  net.intercept_responses = 1'b0;
+  net.route(current);
+  drain(10000);
+endtask
+
+// Manager-side throughput with one request in five an atomic, against the
+// same stream with each atomic sent as a one-beat write instead
+
+task automatic test_mixed();
+  real    rate[2];
+  real    sram_rate[2];
+  int     window = 8000;
+  for (int t = 0; t < 2; t++) begin
+    sram[t].read_latency_min  = 2;
+    sram[t].read_latency_max  = 2;
+    sram[t].write_latency_min = 2;
+    sram[t].write_latency_max = 2;
+  end
+  net.keep_log = 1'b0;
+  $display("stream            requests/cycle  SRAM accesses/cycle");
+  for (int phase = 0; phase < 2; phase++) begin
+    ni_txn  sent[$];
+    bit     stop = 1'b0;
+    int     done;
+    int     sram_before;
+    longint start_cycle;
+    fork
+      begin
+        int issued = 0;
+        while (!stop) begin
+          if (core[0].ar_queue.size() < 8 && core[0].aw_queue.size() < 8) begin
+            ni_txn txn;
+            int    word = $urandom_range(0, 15);
+            case (issued % 5)
+              0, 2: txn = make_read(axi_id_t'($urandom_range(0, 3)), TileB,
+                                    32'h2_0000 + 128 * $urandom_range(0, 255), 3);
+              1, 3: txn = make_write(axi_id_t'(5), TileB, 32'h4_0000 + 128 * $urandom_range(0, 255),
+                                     3, $urandom_range(0, 1));
+              default:
+              if (phase == 1)
+                txn = make_atomic(axi_id_t'(5), TileB, 32'h6_0000 + 8 * word, ATOMIC_FETCH_ADD,
+                                  64'(issued), '0);
+              else txn = make_write(axi_id_t'(5), TileB, 32'h6_0000 + 32 * (word / 4), 0, 1'b1);
+            endcase
+            sent.push_back(txn);
+            core[0].push(txn);
+            issued++;
+          end else @(posedge clk);
+        end
+      end
+      begin
+        wait_cycles(1500);
+        start_cycle = cycle;
+        sram_before = sram[1].reads_done + sram[1].writes_done;
+        wait_cycles(window);
+        done = 0;
+        foreach (sent[i])
+        if (sent[i].complete && sent[i].done_cycle >= start_cycle) done++;
+        rate[phase] = real'(done) / real'(cycle - start_cycle);
+        sram_rate[phase] = real'(sram[1].reads_done + sram[1].writes_done - sram_before) /
+            real'(cycle - start_cycle);
+        stop = 1'b1;
+      end
+    join
+    $display("%-16s  %14.4f  %19.4f", phase ? "1 in 5 atomic" : "no atomics", rate[phase],
+             sram_rate[phase]);
+    drain(20000);
+  end
+  $display("manager side with one request in five an atomic: %.4f requests per cycle, %.1f%% of %.4f without atomics",
+           rate[1], 100.0 * rate[1] / rate[0], rate[0]);
+  check(rate[1] >= 0.9 * rate[0],
+        $sformatf("atomics cut the manager side to %.1f%% of its rate without them (at least 90%% required)",
+                  100.0 * rate[1] / rate[0]));
+endtask
+
 // Requests the NI answers itself
 
 task automatic test_local_errors();
@@ -1052,6 +1184,8 @@ initial begin
     "dr4":          test_dr4();
     "dr8":          test_dr8();
     "late":         test_late();
+    "late_wrap":    test_late_wrap();
+    "mixed":        test_mixed();
     "local_errors": test_local_errors();
     "net_errors":   test_net_errors();
     "guard":        test_guard();
