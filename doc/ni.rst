@@ -183,11 +183,13 @@ An atomic takes one of each. Tags come from two free lists in FIFO
 order (after reset tags 0 to 63 are handed out in order first). The AR
 and AW channels each have a one-entry input register, and a request
 waiting there counts as holding its tags. AR handshakes stop while no
-read tag is free. AW handshakes stop while no write tag is free, and
-for an atomic also while no read tag is free. When an AR and an atomic
-AW are offered together and only one read tag is free, the AR is taken
-and the AW waits. With every response held, a core can therefore have
-exactly 64 ARs and 64 AWs taken. A request whose response has been
+read tag is free. AW handshakes stop while no write tag is free. Neither
+ready depends on a valid. An atomic taken while no read tag is free
+waits in the AW register until one frees, and AR handshakes stop while
+it waits there. When an AR and an atomic AW are taken together, the AR
+gets its read tag first. With every response held, a core can therefore
+have exactly 64 ARs and 64 AWs taken, and the last atomic among the AWs
+may still be waiting for its read tag. A request whose response has been
 handed to the core gives its tag back a cycle or two later.
 
 Read tag t owns ROB beats 16t to 16t + 15, so a response always has
@@ -281,27 +283,38 @@ Timeout and generations
 A request has a deadline once its head flit is injected. The deadline
 is TIMEOUT cycles later (see :doc:`regs_ni`, 0 disables it). A sweep
 visits one tag per cycle, alternating between read tags and write
-tags, so each tag is checked every 128 cycles. A request times out no
-earlier than TIMEOUT cycles after its head was injected, and normally
-within TIMEOUT + 128 cycles. The sweep pauses while a timeout event
+tags, so each tag is checked every 128 cycles. The check is pipelined
+over three cycles (start time read, compare, time-out). A request times
+out no earlier than TIMEOUT cycles after its head was injected, and
+normally within TIMEOUT + 130 cycles. The sweep pauses while a timeout event
 waits to be reported, which can add a cycle per earlier timeout. A request that times out completes with SLVERR
 (all beats of a read, data zero) and the NI reports ``EVENT_TIMEOUT``
 on ``event_o``. An atomic is timed by its read tag, and its B completes
 with its R.
 
-Each tag has a 4-bit generation, zero after reset, that is sent in the
-request head and returned in the response. It advances by one when the
-tag times out. A response whose tag is not waiting for a response, or
+Each tag has an 8-bit generation (``GenBits``), zero after reset, that
+is sent in the request head and returned in the response. It advances by
+one when the tag times out. A response whose tag is not waiting for a response, or
 whose generation differs from the tag's, is dropped whole. Every beat of
 a read response is checked against the generation again before it is
 written to the ROB, so a response that is arriving when its tag times
 out writes nothing after the timeout. Such a tag is not reused until
 that packet's tail, or a poisoned tail, has been received.
 
-A generation repeats after 16 timeouts of one tag. A response held in
-the network longer than that can be taken for a newer request. The
-drain interval of the time unit bounds how long a packet can stay in
-the network.
+A generation repeats only after 256 timeouts of one tag. Each of those
+timeouts comes at least TIMEOUT cycles after the head it times out was
+injected, and two timeouts of one tag are at least 128 cycles apart,
+so a repeat takes at least 256 x max(TIMEOUT, 128) cycles. This is the
+bound: a response that reaches the NI less than 256 x max(TIMEOUT, 128)
+cycles after its request head was injected is matched to its own
+request or dropped, and never completes another one. TIMEOUT here is the
+smallest value programmed in that time. With TIMEOUT at 128 or below
+the bound is 32,768 cycles, and with 2,000 it is 512,000 cycles. The drain interval of the time unit, which bounds how long a
+packet can stay in the network, must be shorter than this bound. For
+example, a 16-beat read whose response is stuck behind a dead link
+while TIMEOUT is 1,000 can be answered up to 256,000 cycles later and
+is still dropped, because its tag has moved on to a different
+generation.
 
 Errors from the network
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -325,9 +338,11 @@ atomic's R beat.
 Epoch hold
 ~~~~~~~~~~
 
-Every injected packet carries ``epoch_i`` of the cycle in which its
-head flit is chosen, which is the cycle before the flit appears on
-``inject_flit_o`` because that port is driven from flops. Because the primary path can change with the epoch, an
+The NI registers ``epoch_i`` on entry. Every injected packet carries
+``epoch_i`` of the cycle before the one in which its head flit is
+chosen, which is two cycles before the flit appears on
+``inject_flit_o``, because that port is driven from flops too. The
+epoch hold below works on the same registered value. Because the primary path can change with the epoch, an
 ordered request (write or atomic) of one epoch could overtake an
 earlier one of the other epoch. To avoid this the NI counts its
 outstanding ordered requests per epoch, and holds the next ordered
@@ -350,8 +365,9 @@ to perform its queued requests.
 Manager port
 ------------
 
-Requests from the network are performed in the order they are taken
-from the ejection buffer, one packet at a time. A read request becomes
+Requests from the network are taken from the ejection buffer one packet
+at a time and issued to SRAM in that order, except for atomics, which
+are described below. A read request becomes
 one AR. A write request is buffered whole (two write packets can be
 buffered) and becomes one AW and its W beats, with the strobes from its
 strobe flits or all ones. Several reads and writes are in flight on
@@ -359,17 +375,28 @@ the manager port at once. The NI uses ID 0 and AxSIZE ``SizeFull``,
 INCR bursts with the request's length, and expects responses in order.
 
 Write bursts, once buffered, are written to SRAM without waiting for
-earlier B responses. An atomic waits until every earlier write has
-received its B. It then
-reads the beat holding its word (AR at the offset with its low
-``$clog2(StrbBits)`` bits cleared, one beat), computes the new value,
-writes that beat with WSTRB set on the word's 8 bytes only, and waits
-for the write's B before any later request is issued. No other request
-is issued while an atomic is in progress, which covers the rule that
-later requests to the same word wait for the atomic's write. Atomicity
-therefore holds against every network access to the tile. The local
-core's own accesses to tile SRAM do not pass through the NI and are
-not atomic against it.
+earlier B responses. An atomic is taken out of the request order into
+its own register, and later requests go on around it. The atomic waits
+until every write issued before it has received its B. It then reads the
+beat holding its word (AR at the offset with its low
+``$clog2(StrbBits)`` bits cleared, one beat), computes the new value in
+the cycle after the R beat, writes that beat with WSTRB set on the
+word's 8 bytes only, and waits for the write's B. The atomic's AR and
+AW go ahead of later requests on their channels.
+
+Until that B has arrived, a later request whose beats include the beat
+of the atomic's word waits, and so does every request behind it. A
+later atomic waits as well, because it would in any case need the
+earlier atomic's write to have its B. So one atomic is in progress at a
+time, while reads and writes to other beats keep several transactions
+in flight. For example, with the stream fetch-add on X, read of Y,
+write of Z, the read and the write are issued while the fetch-add waits
+for earlier writes, and a following read of X waits until the
+fetch-add's B.
+
+Atomicity therefore holds against every network access to the tile. The
+local core's own accesses to tile SRAM do not pass through the NI and
+are not atomic against it.
 
 A request with ``poison`` set in its head, or closed by a poisoned
 tail, is dropped without touching SRAM. The NI answers it with an

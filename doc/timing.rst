@@ -128,3 +128,80 @@ Synthesis also estimates the layout (wires, clock tree and port buffers).
 By that estimate the clock was missed by 21 ps before the changes and is met
 with 109 ps to spare after them. This is the tool's estimate, not a placed
 result, and it is not the figure used above.
+
+Network interface timing
+========================
+
+The NI is synthesized on its own for the large build with
+``make synth SYNTH_TOP=lny_ni BUILD=large``, under the same clock, corner
+and port constraints as the switch above. The slacks are those of that
+run's ``timing.rpt``, before placement and repair.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - worst path
+     - worst slack (ps)
+     - total negative slack (ps)
+   * - before
+     - ``u_rx.stage_grant_q`` to ``u_timeout_events``: VC-state select
+       (fan-out 45), 64-way tag lookup, generation compare, tag-table
+       completion, sweep check
+     - -1,164
+     - -581,843
+   * - after
+     - ``u_read_tags.live_q`` to ``u_read_tags.next_q``: response-stream
+       pick, then the link of a newly allocated tag behind its ID's last
+       tag
+     - +53
+     - 0
+
+Most of the old depth came from single nets that drive many loads. The
+synthesis report sizes them but does not buffer them, so a register that
+fans out to 40 loads costs more than a nanosecond on its own. The fixes
+below therefore move such nets off the long paths as well as cutting
+logic depth.
+
+What was changed
+----------------
+
+* The response receiver picks a VC and works out which tag the flit
+  names in its first stage. The VC's state travels with the staged flit,
+  and a flit of the VC being processed sees that stage's update. The
+  second stage reads the tag's waiting flag and generation from the
+  registered tag number, so the 64-way lookup starts from flops. The
+  beat rate stays one flit per cycle.
+* The response streamer keeps its hold mask and its last-beat flag in
+  flops of their own. Its tag and beat counters drive every ROB macro,
+  and the tag tables' free-list pick and stream pick used to wait on
+  those nets.
+* The tag tables pick the next response with a round robin built in two
+  levels of eight, like the free-list pick, instead of a carry chain
+  over 64 tags.
+* The timeout sweep compares the elapsed time in a cycle of its own,
+  before the tag is timed out. A tag whose head is injected in either of
+  the two cycles before the decision is skipped until the next pass.
+* The fields of the tag picked for the response stream (ID, response,
+  info and the ID list link) are selected by the one-hot grant rather
+  than by its encoded number.
+* An atomic's B completion at the requester is registered.
+* The manager side registers the atomic's read word before the add, and
+  writes the new word to every lane with the strobes picking its own.
+* ``epoch_i`` and ``mesh_max_i`` are registered on entry, because both
+  came straight from ports into the injection choice and the address
+  check.
+
+Open
+----
+
+The NI meets the clock with 53 ps to spare, and 120,912 cells, before
+placement. The margin is small and moves from run to run as synthesis
+trades time for area. In runs made while the changes above were under
+way, the credit update of the injection unit (``u_inject.shared_used_q``
+back to itself through the VC choice and the injection arbiter) came out
+between -131 ps and -274 ps. In the final run it is not among the 20
+worst endpoints. That path lies in ``lny_ni_inject``, where the shared
+pool count is updated by a chain of one step per VC after the grant.
+Because one flit is sent and one credit returns per cycle, the count can
+be updated from two flags instead, which takes the chain out.
