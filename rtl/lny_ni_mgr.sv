@@ -6,8 +6,8 @@
 // order with several reads and writes in flight. An atomic is taken aside:
 // it waits for every earlier write's B, reads, and writes its word, while
 // later commands go on unless they touch that word. One more atomic can
-// wait aside behind it. Responses are built
-// into one staging queue, one packet at a time.
+// wait aside behind it. Responses are built into one staging queue, one
+// packet at a time.
 
 
 module lny_ni_mgr
@@ -466,7 +466,7 @@ module lny_ni_mgr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      atomic_q         <= ATOMIC_IDLE;
+      atomic_q          <= ATOMIC_IDLE;
       earlier_writes_q  <= '0;
       waiting_valid_q   <= 1'b0;
       waiting_head_q    <= '0;
