@@ -280,41 +280,41 @@ has been queued, but either can reach the core first.
 Timeout and generations
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-A request has a deadline once its head flit is injected. The deadline
-is TIMEOUT cycles later (see :doc:`regs_ni`, 0 disables it). A sweep
-visits one tag per cycle, alternating between read tags and write
-tags, so each tag is checked every 128 cycles. The check is pipelined
-over three cycles (start time read, compare, time-out). A request times
-out no earlier than TIMEOUT cycles after its head was injected, and
-normally within TIMEOUT + 130 cycles. The sweep pauses while a timeout event
-waits to be reported, which can add a cycle per earlier timeout. A request that times out completes with SLVERR
-(all beats of a read, data zero) and the NI reports ``EVENT_TIMEOUT``
-on ``event_o``. An atomic is timed by its read tag, and its B completes
-with its R.
+A request has a deadline once its head flit is injected. The deadline is
+TIMEOUT cycles later (see :doc:`regs_ni`, 0 disables it). A sweep visits
+one tag per cycle, alternating between read tags and write tags, so each
+tag is checked every 128 cycles. The check is pipelined over three
+cycles (start time read, compare, time-out). A request times out no
+earlier than TIMEOUT cycles after its head was injected, and normally
+within TIMEOUT + 130 cycles. The sweep pauses while a timeout event
+waits to be reported, which can add a cycle per earlier timeout. A
+request that times out completes with SLVERR (all beats of a read, data
+zero) and the NI reports ``EVENT_TIMEOUT`` on ``event_o``. An atomic is
+timed by its read tag, and its B completes with its R.
 
 Each tag has an 8-bit generation (``GenBits``), zero after reset, that
 is sent in the request head and returned in the response. It advances by
-one when the tag times out. A response whose tag is not waiting for a response, or
-whose generation differs from the tag's, is dropped whole. Every beat of
-a read response is checked against the generation again before it is
-written to the ROB, so a response that is arriving when its tag times
-out writes nothing after the timeout. Such a tag is not reused until
-that packet's tail, or a poisoned tail, has been received.
+one when the tag times out. A response whose tag is not waiting for a
+response, or whose generation differs from the tag's, is dropped whole.
+Every beat of a read response is checked against the generation again
+before it is written to the ROB, so a response that is arriving when its
+tag times out writes nothing after the timeout. Such a tag is not reused
+until that packet's tail, or a poisoned tail, has been received.
 
 A generation repeats only after 256 timeouts of one tag. Each of those
 timeouts comes at least TIMEOUT cycles after the head it times out was
-injected, and two timeouts of one tag are at least 128 cycles apart,
-so a repeat takes at least 256 x max(TIMEOUT, 128) cycles. This is the
+injected, and two timeouts of one tag are at least 128 cycles apart, so
+a repeat takes at least 256 x max(TIMEOUT, 128) cycles. This is the
 bound: a response that reaches the NI less than 256 x max(TIMEOUT, 128)
-cycles after its request head was injected is matched to its own
-request or dropped, and never completes another one. TIMEOUT here is the
-smallest value programmed in that time. With TIMEOUT at 128 or below
-the bound is 32,768 cycles, and with 2,000 it is 512,000 cycles. The drain interval of the time unit, which bounds how long a
-packet can stay in the network, must be shorter than this bound. For
-example, a 16-beat read whose response is stuck behind a dead link
-while TIMEOUT is 1,000 can be answered up to 256,000 cycles later and
-is still dropped, because its tag has moved on to a different
-generation.
+cycles after its request head was injected is matched to its own request
+or dropped, and never completes another one. TIMEOUT here is the
+smallest value programmed in that time. With TIMEOUT at 128 or below the
+bound is 32,768 cycles, and with 2,000 it is 512,000 cycles. The drain
+interval of the time unit, which bounds how long a packet can stay in
+the network, must be shorter than this bound. For example, a 16-beat
+read whose response is stuck behind a dead link while TIMEOUT is 1,000
+can be answered up to 256,000 cycles later and is still dropped, because
+its tag has moved on to a different generation.
 
 Errors from the network
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -341,14 +341,14 @@ Epoch hold
 The NI registers ``epoch_i`` on entry. Every injected packet carries
 ``epoch_i`` of the cycle before the one in which its head flit is
 chosen, which is two cycles before the flit appears on
-``inject_flit_o``, because that port is driven from flops too. The
-epoch hold below works on the same registered value. Because the primary path can change with the epoch, an
-ordered request (write or atomic) of one epoch could overtake an
-earlier one of the other epoch. To avoid this the NI counts its
-outstanding ordered requests per epoch, and holds the next ordered
-request, without stopping reads, while any ordered request of epoch
-``!epoch_i`` is outstanding. A completion reaches these counts one
-cycle after it happens, so the hold can last a cycle longer than the
+``inject_flit_o``, because that port is driven from flops too. The epoch
+hold below works on the same registered value. Because the primary path
+can change with the epoch, an ordered request (write or atomic) of one
+epoch could overtake an earlier one of the other epoch. To avoid this
+the NI counts its outstanding ordered requests per epoch, and holds the
+next ordered request, without stopping reads, while any ordered request
+of epoch ``!epoch_i`` is outstanding. A completion reaches these counts
+one cycle after it happens, so the hold can last a cycle longer than the
 last request it waits for.
 
 A timed-out ordered request may still be in the network or being
@@ -367,12 +367,12 @@ Manager port
 
 Requests from the network are taken from the ejection buffer one packet
 at a time and issued to SRAM in that order, except for atomics, which
-are described below. A read request becomes
-one AR. A write request is buffered whole (two write packets can be
-buffered) and becomes one AW and its W beats, with the strobes from its
-strobe flits or all ones. Several reads and writes are in flight on
-the manager port at once. The NI uses ID 0 and AxSIZE ``SizeFull``,
-INCR bursts with the request's length, and expects responses in order.
+are described below. A read request becomes one AR. A write request is
+buffered whole (two write packets can be buffered) and becomes one AW
+and its W beats, with the strobes from its strobe flits or all ones.
+Several reads and writes are in flight on the manager port at once. The
+NI uses ID 0 and AxSIZE ``SizeFull``, INCR bursts with the request's
+length, and expects responses in order.
 
 Write bursts, once buffered, are written to SRAM without waiting for
 earlier B responses. An atomic is taken out of the request order into
@@ -385,11 +385,13 @@ word's 8 bytes only, and waits for the write's B. The atomic's AR and
 AW go ahead of later requests on their channels.
 
 Until that B has arrived, a later request whose beats include the beat
-of the atomic's word waits, and so does every request behind it. A
-later atomic waits as well, because it would in any case need the
-earlier atomic's write to have its B. So one atomic is in progress at a
-time, while reads and writes to other beats keep several transactions
-in flight. For example, with the stream fetch-add on X, read of Y,
+of the atomic's word waits, and so does every request behind it. The
+next atomic is taken aside into a second register, where it counts the
+writes issued before it, and starts once the one in progress has its
+write's B, which it would need in any case. A third atomic waits in the
+request order and holds up the requests behind it. So one atomic is in
+progress at a time, while reads and writes to other beats keep several
+transactions in flight. For example, with the stream fetch-add on X, read of Y,
 write of Z, the read and the write are issued while the fetch-add waits
 for earlier writes, and a following read of X waits until the
 fetch-add's B.
