@@ -44,7 +44,10 @@ README's known-issues list carries it.
      - high
      - The scheduled reservation is the peak number of scheduled flits in
        any window one credit loop long, checked by the slot-table loader.
-     - slot logic not built, so no test yet
+     - switch testbench, test ``bypass_credit`` (the bypass stops at its
+       credit limit and resumes once the credits are repaid). The mesh
+       test at L = 16 under full best-effort load needs the time base and
+       is not run yet, and no test exercises SLOT_CHECK yet.
    * - DR-4
      - A read with ID 3 to a far tile, then a fetch-add with AWID 3 to a
        near tile. The atomic's old value returns first with nowhere to
@@ -76,7 +79,10 @@ README's known-issues list carries it.
      - high
      - Scheduled flits carry their epoch, and the slot logic uses that
        epoch's bank. On a clash the old flit wins.
-     - slot logic not built, so no test yet
+     - switch testbench, tests ``demote`` (old-epoch flit wins a clash)
+       and ``slot_wrap`` (old- and new-epoch flits each on their own bank
+       across a commit). A schedule change committed under mesh traffic
+       needs the time base and is not run yet.
    * - DR-8
      - A read tag expires while its response body is stalled. The tag is
        reused, and the old beats are written into the new read's ROB
@@ -126,8 +132,10 @@ README's known-issues list carries it.
        flits that one VC can hold gives about 89 percent of line rate.
      - medium
      - The shorter link path brings the loop to about L + 7. The
-       specification states the small build's per-VC rate at each L.
-     - link testbench, test ``throughput`` at L = 4 and L = 16
+       specification states the small build's per-VC rate at each L, and
+       the scheduled densities each build sustains (:doc:`slots`).
+     - link testbench, test ``throughput`` at L = 4 and L = 16. The
+       scheduled densities are derived, not measured.
    * - DR-14
      - The allocate stage does the credit-based choice, a 28-requester
        arbitration with age and speculation cancel, about 2.6 to 2.9 ns
@@ -146,7 +154,11 @@ README's known-issues list carries it.
      - A bit-serial remainder unit computes the start value over several
        cycles, and the specification says what the slot logic does
        meanwhile.
-     - slot logic not built, so no test yet
+     - remainder-unit testbench ``tdm_rem`` (random values, lengths 1 and
+       the largest), switch testbench tests ``demote`` (demoted until the
+       counter restarts after a time load) and ``slot_wrap`` (time just
+       below the 64-bit wrap with length 100, then a length change
+       committed at the counter's wrap)
    * - R2-1
      - A drift retrain under load. The sender has used all 52 places open
        to A0, 46 are in the receiver's buffer and 6 are unaccepted in

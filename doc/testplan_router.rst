@@ -201,5 +201,47 @@ The age flag and ``AGE_LIMIT`` are only read back, and no test checks that
 an aged request is served first. The round-robin order of error heads
 between inputs is not checked, only the order within an input VC. The
 exact adaptive choice is checked only in the directed ``adaptive`` test,
-and random runs accept any allowed port. The scheduled bypass and the slot
-masks are not part of the switch and are not tested here.
+and random runs accept any allowed port.
+
+Scheduled bypass
+----------------
+
+The scheduled tests were added by the designer of the slot logic, from
+:doc:`slots`, so unlike the rest of the testbench they are not independent
+of the RTL. A slot model in the testbench (``switch_slots.svh``) keeps the
+time, the tables, lengths and offsets, the counter starts, the bypass
+counts per output and the expected demotion events, and decides for every
+scheduled arrival whether it takes the bypass. The scoreboard then requires
+a bypassed flit to leave exactly two cycles after it arrived, with its
+late mark clear and the next router's route, and a demoted flit to leave
+later with its late mark set. Every source now chooses its flit one cycle
+ahead and drives it on the early-arrival inputs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - checks
+   * - ``bypass``
+     - Random lengths and offsets, and for every input and output pair a
+       flit on its slot (bypass, credit in the next cycle) and one off its
+       slot (demoted, event)
+   * - ``bypass_load``
+     - The same pairs with best-effort traffic from the other inputs to
+       every output, so allocation competes for the bypass cycle
+   * - ``demote``
+     - Late mark (no event), off slot, no bypass credit, output not ready,
+       a time load (demoted until the counter restarts), an old and a new
+       epoch claiming one slot (the old one wins), a released bank and a
+       dead output (guard drops)
+   * - ``bypass_credit``
+     - Credits withheld downstream: the bypass stops at ``R - 2`` (4 on L),
+       the rest go through the allocator, and the bypass resumes once the
+       credits are repaid
+   * - ``slot_wrap``
+     - Time just below the 64-bit wrap with length 100 (29 small), then a
+       commit to a new bank of length 64 (16 small) in the cycle where the
+       old counter wraps
+
+The reservation check (SLOT_CHECK) and the register block's error cases are
+not tested yet.

@@ -190,28 +190,35 @@ module lny_ni_inject
   assign inject_valid_o = inject_valid_q;
   assign inject_flit_o  = inject_flit_q;
 
-  // Credit counters for the local input buffer
+  // Credit counters for the local input buffer. One flit is sent and one
+  // credit returns per cycle at most, so the shared count moves by one and
+  // is found from two flags rather than a walk over the VCs.
+  logic shared_grow;
+  logic shared_shrink;
+
+  assign shared_grow = send && (occupancy_q[chosen.vc] >= ReservedFlits) &&
+      !(inject_credit_i.valid && inject_credit_i.vc == chosen.vc);
+  assign shared_shrink = inject_credit_i.valid &&
+      (occupancy_q[inject_credit_i.vc] > ReservedFlits) && !(send && inject_credit_i.vc == chosen.vc);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       occupancy_q   <= '0;
       shared_used_q <= '0;
     end else begin
-      logic [OccBits-1:0] shared_next;
-      shared_next = shared_used_q;
       for (int vc = 0; vc < VcCount; vc++) begin
         logic sent;
         logic returned;
         sent = send && chosen.vc == vc_t'(vc);
         returned = inject_credit_i.valid && inject_credit_i.vc == vc_t'(vc);
         if (sent && !returned) begin
-          if (occupancy_q[vc] >= ReservedFlits) shared_next = shared_next + 1'b1;
           occupancy_q[vc] <= occupancy_q[vc] + 1'b1;
         end else if (returned && !sent) begin
-          if (occupancy_q[vc] > ReservedFlits) shared_next = shared_next - 1'b1;
           occupancy_q[vc] <= occupancy_q[vc] - 1'b1;
         end
       end
-      shared_used_q <= shared_next;
+      if (shared_grow && !shared_shrink) shared_used_q <= shared_used_q + 1'b1;
+      else if (shared_shrink && !shared_grow) shared_used_q <= shared_used_q - 1'b1;
     end
   end
 

@@ -60,7 +60,9 @@ module lny_tdm
   // The counter shows the index of two cycles ahead, and the start value is
   // taken for the cycle in which the counter becomes ready plus those two.
   // The remainder unit starts one cycle after the request, from registered
-  // time, so the 64-bit add never follows the time input.
+  // time, so the 64-bit add never follows the time input. The units reduce
+  // the shared time plus lead, and the offset comes off the remainder, which
+  // is the same modulo the length because the offset is below it.
   localparam logic [TimeBits-1:0] StartLead = 69;
   localparam logic [EntryBits-1:0] EntryNone = '1;
   localparam occupancy_t EjectLimit = occupancy_t'(NiEjectDepth);
@@ -99,6 +101,7 @@ module lny_tdm
   entry_t                                                    tables_q        [Banks][PortCount][SlotEntries];
   logic                                                      time_valid_q;
   logic       [ TimeBits-1:0]                                time_q;
+  logic       [ TimeBits-1:0]                                start_value;
   logic                                                      time_start;
   logic       [    Banks-1:0][PortCount-1:0]                 start;
   logic       [    Banks-1:0][PortCount-1:0]                 start_q;
@@ -193,20 +196,22 @@ module lny_tdm
   end
 
   assign time_start = time_valid_i && (time_load_i || !time_valid_q);
+  assign start_value = time_q + StartLead;
 
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
     for (genvar port = 0; port < PortCount; port++) begin : g_port
-      logic [TimeBits-1:0] start_value;
       logic                done;
-      // The remainder is below the length, so its top bit is always clear
-      /* verilator lint_off UNUSEDSIGNAL */
       logic [LengthBits-1:0] remainder;
-      /* verilator lint_on UNUSEDSIGNAL */
       logic [SlotBits-1:0] last_index;
+      // The index is below the length, so its top bit is always clear
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic [LengthBits-1:0] first_index;
+      /* verilator lint_on UNUSEDSIGNAL */
 
       assign start[bank][port] = time_start || (time_valid_i && length_write[bank][port]);
-      assign start_value = time_q + StartLead - TimeBits'(offset[bank][port]);
       assign last_index = SlotBits'(length[bank][port] - 1'b1);
+      assign first_index = (remainder >= offset[bank][port]) ?
+          remainder - offset[bank][port] : remainder + length[bank][port] - offset[bank][port];
 
       lny_tdm_rem #(
           .ValueBits(TimeBits),
@@ -239,7 +244,7 @@ module lny_tdm
           end
 
           if (done && !start[bank][port] && !start_q[bank][port]) begin
-            counter_q[bank][port] <= remainder[SlotBits-1:0];
+            counter_q[bank][port] <= first_index[SlotBits-1:0];
           end else if (counter_q[bank][port] >= last_index) begin
             counter_q[bank][port] <= '0;
           end else begin

@@ -278,3 +278,72 @@ task automatic test_bypass_credit();
   wait_quiet(5000);
   foreach (flits[index]) check(flits[index].bypass, "bypass refused with credits back");
 endtask
+
+// Time loaded just below the 64-bit wrap with length 100, then a commit that
+// changes the length to 64 in the cycle where the old counter wraps
+task automatic test_slot_wrap();
+  int           output_port;
+  int           port;
+  int           other;
+  int           length;
+  int           new_length;
+  longint       cycle;
+  longint       wrap;
+  switch_packet flits[$];
+  switch_packet clashed[$];
+
+  set_sinks(100, 0);
+  set_reserve(VcSched, SchedReserve);
+  output_port = $urandom_range(MeshPorts - 1);
+  port = (output_port + 1 + $urandom_range(2)) % MeshPorts;
+  other = PORT_L;
+  length = SlotEntries < 100 ? SlotEntries - 3 : 100;
+  new_length = SlotEntries < 64 ? SlotEntries / 2 : 64;
+  env.slots.start_time_at('1 - 64'(env.slots.StartCycles + 40));
+  cycles(3);
+  slot_length(0, output_port, length, $urandom_range(length - 1));
+  slot_length(1, output_port, new_length, 0);
+  for (int slot = 0; slot < length; slot += 3) slot_entry(0, output_port, slot, port);
+  for (int slot = 0; slot < new_length; slot += 2) slot_entry(1, output_port, slot, other);
+  cycles(env.slots.StartCycles + 2);
+
+  // Flits on their slots on both sides of the time wrap
+  cycle = owned_cycle(port, output_port, 0, env.cycle + 6);
+  while (cycle > 0 && cycle < env.cycle + 120) begin
+    flits.push_back(plan_sched(port, output_port, cycle));
+    cycle = owned_cycle(port, output_port, 0, cycle + 1);
+  end
+  wait_quiet(5000);
+  check(env.slots.time_value < 64'(1000), "time did not wrap");
+  foreach (flits[index]) check(flits[index].bypass, $sformatf("%s missed its slot near the wrap",
+                                                              flits[index].describe()));
+
+  // Commit in the cycle where bank 0 wraps: new-epoch flits use bank 1 from
+  // that cycle on, old-epoch flits keep bank 0
+  wrap = env.cycle + 10;
+  while (env.slots.index_at(0, output_port, wrap) != 0) wrap++;
+  wait_cycle(wrap - 3);
+  @(posedge clk);
+  #1 bus.epoch = 1'b1;
+  // Where both banks own the slot, the old-epoch flit wins and the other
+  // is demoted.
+  flits.delete();
+  clashed.delete();
+  for (longint at = wrap; at < wrap + 8; at++) begin
+    bit new_owned;
+    bit old_owned;
+    new_owned = env.slots.entry[1][output_port][env.slots.index_at(1, output_port, at)] == other;
+    old_owned = env.slots.entry[0][output_port][env.slots.index_at(0, output_port, at)] == port;
+    if (new_owned && old_owned) clashed.push_back(plan_sched(other, output_port, at, 1'b1));
+    else if (new_owned) flits.push_back(plan_sched(other, output_port, at, 1'b1));
+    if (old_owned) flits.push_back(plan_sched(port, output_port, at, 1'b0));
+  end
+  wait_quiet(5000);
+  check(flits.size() != 0, "no flit planned across the commit");
+  foreach (flits[index]) check(flits[index].bypass, $sformatf("%s missed its slot at the commit",
+                                                              flits[index].describe()));
+  foreach (clashed[index]) check(!clashed[index].bypass, $sformatf("%s won a clash with an old flit",
+                                                                   clashed[index].describe()));
+  @(posedge clk);
+  #1 bus.epoch = 1'b0;
+endtask

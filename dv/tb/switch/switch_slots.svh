@@ -125,9 +125,9 @@ class switch_slots;
   endfunction
 
   // Arrival at the input boundary in this cycle
-  function switch_packet arrival(int port, longint cycle);
+  function switch_packet arrival(int port);
     if (port == PORT_L) return local_now;
-    return sources[port].planned.exists(cycle) ? sources[port].planned[cycle] : null;
+    return sources[port].chosen_sched();
   endfunction
 
   // The head as the input stage sees it: injected heads carry the own route
@@ -151,7 +151,6 @@ class switch_slots;
 
     foreach (bypass_now[o]) bypass_now[o] = 1'b0;
     local_now = local_next;
-    local_next = sources[PORT_L].planned.exists(cycle) ? sources[PORT_L].planned[cycle] : null;
     foreach (old_claim[o]) begin
       old_claim[o] = 1'b0;
       winner[o] = -1;
@@ -164,7 +163,7 @@ class switch_slots;
       int           output_port;
       bit           bank;
       want[port] = 1'b0;
-      pkt = arrival(port, cycle);
+      pkt = arrival(port);
       if (pkt == null) continue;
       head = arriving_head(pkt);
       output_port = int'(head.route.primary);
@@ -193,7 +192,7 @@ class switch_slots;
       switch_packet pkt;
       int           output_port;
       bit           ready;
-      pkt = arrival(port, cycle);
+      pkt = arrival(port);
       if (pkt == null) continue;
       output_port = target[port];
       ready = output_port == PORT_L ? 1'b1 : vif.out_ready[output_port];
@@ -216,6 +215,7 @@ class switch_slots;
   // Bypass counts after this cycle's bypasses, credits and reloads, and the
   // demotion events of this cycle
   function void finish(longint cycle);
+    local_next = sources[PORT_L].driven_sched;
     for (int output_port = 0; output_port < PortCount; output_port++) begin
       credit_t credit;
       int      count_before;

@@ -11,8 +11,12 @@ class switch_source;
   bit                  enable;
   int                  next_arrival[VcCount];
 
-  // Scheduled flits that must arrive in a given cycle
+  // Scheduled flits that must arrive in a given cycle, and the flit chosen
+  // for the next cycle
   switch_packet        planned[longint];
+  switch_packet        next_pkt;
+  longint              chosen_for;
+  switch_packet        driven_sched;
 
   // Credit state of the buffer behind this input
   int                  outstanding[VcCount];
@@ -40,6 +44,9 @@ class switch_source;
     foreach (outstanding[v]) outstanding[v] = 0;
     foreach (next_arrival[v]) next_arrival[v] = 0;
     planned.delete();
+    next_pkt = null;
+    chosen_for = -1;
+    driven_sched = null;
     foreach (arrived_before[v]) arrived_before[v] = 0;
     shared = 0;
     total = 0;
@@ -60,7 +67,7 @@ class switch_source;
   endfunction
 
   function int queued();
-    int count = planned.size();
+    int count = planned.size() + (next_pkt != null);
     foreach (queue[v]) count += queue[v].size();
     return count;
   endfunction
@@ -90,59 +97,57 @@ class switch_source;
     end
   endfunction
 
-  function void drive_early(longint cycle);
-    if (port == PORT_L) return;
-    vif.early_valid[port] = planned.exists(cycle + 1);
-    vif.early_flit[port] = planned.exists(cycle + 1) ? planned[cycle + 1].flits[0] : '0;
-  endfunction
-
-  function void step(longint cycle);
-    int           choices[$];
-    int           vc;
-    switch_packet pkt;
-    flit_t        flit;
-
-    // A planned flit goes first, and the early-arrival signal shows the
-    // planned flit of the next cycle
-    foreach (queue[v]) arrived_now[v] = 0;
+  // The flit for the next cycle is chosen one cycle ahead, so the early-
+  // arrival signal can show it. A planned flit goes first.
+  function void choose(longint cycle);
+    int choices[$];
+    next_pkt = null;
+    chosen_for = cycle;
     if (planned.exists(cycle)) begin
-      pkt = planned[cycle];
+      next_pkt = planned[cycle];
       planned.delete(cycle);
-      vc = int'(pkt.vc);
-      if (!has_credit(vc)) fail($sformatf("input %s: planned flit without a credit", port_name(port)));
-      sb.head_sent(pkt);
-      pkt.sent_cycle.push_back(cycle);
-      pkt.sent++;
-      if (outstanding[vc] >= model.reserve[vc]) shared++;
-      outstanding[vc]++;
-      total++;
-      arrived_now[vc] = 1;
-      if (port == PORT_L) begin
-        vif.inject_valid = 1'b1;
-        vif.inject_flit = pkt.flits[0];
-      end else begin
-        vif.in_valid[port] = 1'b1;
-        vif.in_flit[port] = pkt.flits[0];
-      end
-      drive_early(cycle);
-      return;
-    end
-    if (enable && $urandom_range(99) < rate) begin
+      if (!has_credit(int'(next_pkt.vc)))
+        fail($sformatf("input %s: planned flit without a credit", port_name(port)));
+    end else if (enable && $urandom_range(99) < rate) begin
       foreach (queue[v]) begin
         if (queue[v].size() != 0 && queue[v][0].sent != hold_at[v] && has_credit(v))
           choices.push_back(v);
       end
+      if (choices.size() != 0) next_pkt = queue[choices[$urandom_range(choices.size() - 1)]][0];
     end
-    if (choices.size() == 0) begin
+    if (port != PORT_L) begin
+      vif.early_valid[port] = next_pkt != null;
+      vif.early_flit[port] = next_pkt != null ? next_pkt.flits[next_pkt.sent] : '0;
+    end
+  endfunction
+
+  // The sched flit that the switch sees at its input boundary in the cycle
+  // after this step's choice (mesh ports) or after this step's drive (L)
+  function switch_packet chosen_sched();
+    if (next_pkt == null || !next_pkt.sched) return null;
+    return next_pkt;
+  endfunction
+
+  function void step(longint cycle);
+    int           vc;
+    switch_packet pkt;
+    flit_t        flit;
+
+    // After a reset no choice was made ahead, so it is made now
+    foreach (queue[v]) arrived_now[v] = 0;
+    if (chosen_for != cycle) choose(cycle);
+    driven_sched = (next_pkt != null && next_pkt.sched) ? next_pkt : null;
+    if (next_pkt == null) begin
       drive_idle();
     end else begin
-      vc = choices[$urandom_range(choices.size() - 1)];
-      pkt = queue[vc][0];
+      pkt = next_pkt;
+      vc = int'(pkt.vc);
       flit = pkt.flits[pkt.sent];
       if (pkt.sent == 0) sb.head_sent(pkt);
       pkt.sent_cycle.push_back(cycle);
       pkt.sent++;
-      if (pkt.sent == pkt.length()) void'(queue[vc].pop_front());
+      if (pkt.sent == pkt.length() && queue[vc].size() != 0 && queue[vc][0] == pkt)
+        void'(queue[vc].pop_front());
       if (outstanding[vc] >= model.reserve[vc]) shared++;
       outstanding[vc]++;
       total++;
@@ -155,7 +160,7 @@ class switch_source;
         vif.in_flit[port] = flit;
       end
     end
-    drive_early(cycle);
+    choose(cycle + 1);
   endfunction
 
   // Credits and occupancy seen in this cycle, after the send decision

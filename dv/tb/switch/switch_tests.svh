@@ -999,6 +999,7 @@ initial begin
     "bypass_load":  test_bypass(1'b1);
     "demote":       test_demote();
     "bypass_credit": test_bypass_credit();
+    "slot_wrap":    test_slot_wrap();
     default:        fail($sformatf("unknown test %s", test_name));
   endcase
   finish_test();
