@@ -52,13 +52,15 @@ Starting a counter
 
 A counter is started by a bit-serial remainder unit (``lny_tdm_rem``),
 one per bank and output. A start in cycle ``c`` takes the time of cycle
-``c``, adds a fixed lead and subtracts the offset, and then reduces the
-64-bit value modulo ``n``, one bit per cycle from the top:
+``c`` plus a fixed lead, and the unit reduces this 64-bit value modulo
+``n`` from cycle ``c + 1`` on, one bit per cycle from the top:
 
    r = 2r + bit, and if r >= n then r = r - n
 
-The remainder is ready after 64 steps, and the counter is loaded so that
-it shows the right index from cycle ``c + 68`` on. A counter is started
+After 64 steps the offset is taken off the remainder (adding ``n`` when
+it would go below zero), which gives the same index because the offset is
+below ``n``. The counter is loaded so that flits arriving from cycle
+``c + 69`` on use the new index. A counter is started
 
 * for both banks and every output, in a cycle in which ``time_load_i``
   is high (a sync or a step of the time). ``time_load_i`` is high in the
@@ -69,14 +71,16 @@ it shows the right index from cycle ``c + 68`` on. A counter is started
   SLOT_LENGTH register takes effect.
 
 A start during a computation restarts it. While ``time_valid_i`` is low,
-or from ``c`` to ``c + 67`` after a start, the counter is not ready, and a
-scheduled flit that names that bank and output is demoted. The SLOT_READY
-register shows the ready bits.
+and for flits arriving in cycles ``c + 1`` to ``c + 68`` after a start,
+the counter is not ready, and a scheduled flit that names that bank and
+output is demoted. A flit arriving in cycle ``c`` itself was decided a
+cycle earlier on the previous counter. The SLOT_READY register shows the
+ready bits, which rise in cycle ``c + 67``.
 
 A commit starts nothing. The bank that a commit makes live was written
 while it was not live, and its counters were started by those writes and
 have been running since. Software must therefore write a bank's lengths
-and offsets at least 68 cycles before its commit time T. A new-epoch flit
+and offsets at least 69 cycles before its commit time T. A new-epoch flit
 arriving in cycle T or later then uses index ``(time - f_new) mod n_new``
 from its first slot on.
 

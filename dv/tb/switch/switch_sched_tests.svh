@@ -347,3 +347,72 @@ task automatic test_slot_wrap();
   @(posedge clk);
   #1 bus.epoch = 1'b0;
 endtask
+
+task automatic slot_read(reg_addr_t addr, reg_data_t expected, bit expect_error = 1'b0);
+  @(posedge clk);
+  #1 bus.slot_reg_req = '{valid: 1'b1, write: 1'b0, addr: addr, wdata: '0};
+  do begin
+    @(negedge clk);
+    #1;
+  end while (!bus.slot_reg_rsp.ready);
+  check(bus.slot_reg_rsp.error == expect_error,
+        $sformatf("slot register read %h: error %b, expected %b", addr, bus.slot_reg_rsp.error,
+                  expect_error));
+  if (!expect_error) begin
+    check(bus.slot_reg_rsp.rdata == expected,
+          $sformatf("slot register %h reads %h, expected %h", addr, bus.slot_reg_rsp.rdata,
+                    expected));
+  end
+  bus.slot_reg_req.valid = 1'b0;
+endtask
+
+// Slot register block: reset values, refused writes, live banks, read back
+task automatic test_slot_regs();
+  longint    answer;
+  reg_addr_t length_addr;
+  reg_addr_t entry_addr;
+  int        output_port;
+  int        bank;
+
+  output_port = $urandom_range(PortCount - 1);
+  bank = $urandom_range(1);
+  length_addr = RegSlotCtrlBase + reg_addr_t'(8 * bank + output_port);
+  entry_addr = RegSlotBase + reg_addr_t'(bank * 'h1000 + output_port * 'h100 +
+                                         $urandom_range(SlotEntries - 1));
+
+  // Reset values
+  slot_read(length_addr, 32'(SlotEntries));
+  slot_read(entry_addr, 32'd7);
+  slot_read(RegSlotCtrlBase + 14'h10, '0);
+  slot_read(RegSlotCtrlBase + 14'h11, '0);
+  slot_read(RegSlotCtrlBase + 14'h13, '0);
+
+  // Refused values leave the register as it was
+  slot_access(length_addr, 32'd0, 1'b1, answer);
+  slot_access(length_addr, 32'(SlotEntries + 1), 1'b1, answer);
+  slot_access(length_addr, 32'd10 | (32'd10 << 16), 1'b1, answer);
+  slot_read(length_addr, 32'(SlotEntries));
+  slot_access(entry_addr, 32'd5, 1'b1, answer);
+  slot_access(entry_addr, 32'd6, 1'b1, answer);
+  slot_read(entry_addr, 32'd7);
+  slot_access(RegSlotCtrlBase + 14'h13, 32'd1, 1'b1, answer);
+  slot_access(RegSlotCtrlBase + 14'h11, 32'd0, 1'b1, answer);
+  slot_read(RegSlotCtrlBase + 14'h1F, '0, 1'b1);
+  slot_read(RegSlotBase + reg_addr_t'(bank * 'h1000 + 5 * 'h100), '0, 1'b1);
+
+  // Accepted values read back, lengths 1 and the largest
+  slot_access(length_addr, 32'd1, 1'b0, answer);
+  slot_read(length_addr, 32'd1);
+  slot_access(length_addr, 32'(SlotEntries) | (32'(SlotEntries - 1) << 16), 1'b0, answer);
+  slot_read(length_addr, 32'(SlotEntries) | (32'(SlotEntries - 1) << 16));
+  slot_access(entry_addr, 32'd4, 1'b0, answer);
+  slot_read(entry_addr, 32'd4);
+
+  // A live bank refuses writes and keeps its values
+  set_banks(2'b01 << bank, 2'b00);
+  slot_access(length_addr, 32'd3, 1'b1, answer);
+  slot_access(entry_addr, 32'd2, 1'b1, answer);
+  slot_read(length_addr, 32'(SlotEntries) | (32'(SlotEntries - 1) << 16));
+  slot_read(entry_addr, 32'd4);
+  set_banks(2'b00, 2'b00);
+endtask

@@ -1000,6 +1000,7 @@ initial begin
     "demote":       test_demote();
     "bypass_credit": test_bypass_credit();
     "slot_wrap":    test_slot_wrap();
+    "slot_regs":    test_slot_regs();
     default:        fail($sformatf("unknown test %s", test_name));
   endcase
   finish_test();
