@@ -15,6 +15,59 @@ slot register block. The switch owns the bypass datapath and the credit
 merge. The network interface (``lny_ni_sched``) injects scheduled flits
 on their planned cycle and delivers arriving ones to the tile core.
 
+Ports
+-----
+
+The slot logic adds these ports to ``lny_switch``. The time base ports
+follow ``lny_time``. Until the time base is part of ``lny_router``, the
+router ties ``time_valid_i`` low, so every scheduled flit is demoted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - type
+     - meaning
+   * - ``in_early_valid_i``, ``in_early_flit_i``
+     - in ``[4]``
+     - ``logic``, ``flit_t``
+     - link ``rx_early_valid_o``, ``rx_early_flit_o``: the values that
+       ``in_valid_i`` and ``in_flit_i`` take in the next cycle
+   * - ``time_i``
+     - in
+     - ``logic [63:0]``
+     - the time, advancing by one every cycle
+   * - ``time_valid_i``
+     - in
+     - ``logic``
+     - the time has been set by a sync
+   * - ``time_load_i``
+     - in
+     - ``logic``
+     - one-cycle pulse in the first cycle in which ``time_i`` shows a
+       loaded or stepped value
+   * - ``epoch_i``
+     - in
+     - ``logic``
+     - the current epoch. A flit with the other epoch is old.
+   * - ``slot_reg_req_i``, ``slot_reg_rsp_o``
+     - in, out
+     - ``reg_req_t``, ``reg_rsp_t``
+     - register target ``RegTargetSlot`` (see :doc:`regs_slot`)
+   * - ``sched_injected_i``, ``sched_late_i``, ``sched_delivered_i``
+     - in
+     - ``logic``
+     - one-cycle pulses from the NI, counted in the slot registers
+   * - ``sched_event_o``
+     - out ``[5]``
+     - ``log_event_t``
+     - ``EVENT_DEMOTION`` per input, valid for one cycle per demotion
+
+The NI adds the scheduled stream ports of ``lny_router`` (see
+:doc:`interface`), the time inputs ``time_i``, ``time_valid_i`` and
+``time_load_i``, and the three count pulses.
+
 Slot tables
 -----------
 
