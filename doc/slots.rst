@@ -106,14 +106,14 @@ Starting a counter
 A counter is started by a bit-serial remainder unit (``lny_tdm_rem``),
 one per bank and output. A start in cycle ``c`` takes the time of cycle
 ``c`` plus a fixed lead, and the unit reduces this 64-bit value modulo
-``n`` from cycle ``c + 1`` on, one bit per cycle from the top:
+``n`` from cycle ``c + 2`` on, one bit per cycle from the top:
 
    r = 2r + bit, and if r >= n then r = r - n
 
 After 64 steps the offset is taken off the remainder (adding ``n`` when
 it would go below zero), which gives the same index because the offset is
 below ``n``. The counter is loaded so that flits arriving from cycle
-``c + 69`` on use the new index. A counter is started
+``c + 70`` on use the new index. A counter is started
 
 * for both banks and every output, in a cycle in which ``time_load_i``
   is high (a sync or a step of the time). ``time_load_i`` is high in the
@@ -124,16 +124,16 @@ below ``n``. The counter is loaded so that flits arriving from cycle
   SLOT_LENGTH register takes effect.
 
 A start during a computation restarts it. While ``time_valid_i`` is low,
-and for flits arriving in cycles ``c + 1`` to ``c + 68`` after a start,
+and for flits arriving in cycles ``c + 1`` to ``c + 69`` after a start,
 the counter is not ready, and a scheduled flit that names that bank and
 output is demoted. A flit arriving in cycle ``c`` itself was decided a
 cycle earlier on the previous counter. The SLOT_READY register shows the
-ready bits, which rise in cycle ``c + 67``.
+ready bits, which rise in cycle ``c + 68``.
 
 A commit starts nothing. The bank that a commit makes live was written
 while it was not live, and its counters were started by those writes and
 have been running since. Software must therefore write a bank's lengths
-and offsets at least 69 cycles before its commit time T. A new-epoch flit
+and offsets at least 70 cycles before its commit time T. A new-epoch flit
 arriving in cycle T or later then uses index ``(time - f_new) mod n_new``
 from its first slot on.
 
@@ -172,7 +172,9 @@ claim. The flit takes the bypass when all of the following hold:
 #. ``o`` is not dead (software mask, link down or off the mesh);
 #. the bypass count of ``o`` is below its limit (see `Credits`_) in
    cycle t;
-#. ``out_ready_i`` of ``o`` is high in cycle t (always true for L).
+#. ``out_ready_i`` of ``o`` is high in cycle t (always true for L);
+#. the flit is really there in cycle t (``in_valid_i``). The link's
+   early signal can announce a word that then fails its CRC.
 
 A flit that takes the bypass is kept away from ``lny_in`` and held in a
 register per output. In cycle t+1 it passes the output register of the
@@ -185,7 +187,11 @@ In cycle t the switch drives ``sched_in_mask`` bit ``i`` and
 ``sched_out_mask`` bit ``o`` of ``lny_alloc``, so no best-effort flit is
 granted from that input or to that output in that cycle. The flit that
 such a grant would have moved is the one that would traverse in cycle
-t+1.
+t+1. The masks follow from conditions 1 to 7 alone, from registers, so
+they are also set in a cycle in which the TX is not ready (the allocator
+gives that output nothing then anyway) or in which the early-arrival
+signal was not followed by a flit. In both cases no flit takes the
+bypass and best effort loses that one cycle.
 
 Two flits can claim one output in one slot only when they name
 different banks. The flit whose epoch differs from ``epoch_i`` (the old

@@ -166,6 +166,8 @@ module lny_switch
   credit_t       [ PortCount-1:0]                               alloc_credit;
   logic          [ PortCount-1:0]                               early_valid;
   flit_t         [ PortCount-1:0]                               early_flit;
+  logic          [ PortCount-1:0]                               sched_in_mask;
+  logic          [ PortCount-1:0]                               sched_out_mask;
   logic          [ PortCount-1:0]                               bypass_in;
   logic          [ PortCount-1:0]                               bypass_out;
   port_e         [ PortCount-1:0]                               bypass_from;
@@ -346,11 +348,14 @@ module lny_switch
       .bank_released_i  (bank_released_i),
       .early_valid_i    (early_valid),
       .early_flit_i     (early_flit),
+      .arrive_valid_i   (port_valid),
       .out_ready_i      (out_ready),
       .dead_i           (dead),
       .reservation_i    (reservation[VcSched]),
       .credit_in_i      (credit_in),
       .reload_i         (reload_i),
+      .mask_in_o        (sched_in_mask),
+      .mask_out_o       (sched_out_mask),
       .bypass_in_o      (bypass_in),
       .bypass_out_o     (bypass_out),
       .bypass_from_o    (bypass_from),
@@ -460,8 +465,8 @@ module lny_switch
       .req_last_i        (req_last),
       .req_drop_i        (req_drop),
       .req_aged_i        (req_aged),
-      .sched_in_mask_i   (bypass_in),
-      .sched_out_mask_i  (bypass_out),
+      .sched_in_mask_i   (sched_in_mask),
+      .sched_out_mask_i  (sched_out_mask),
       .pick_valid_o      (pick_valid),
       .pick_vc_o         (pick_vc),
       .grant_o           (grant),

@@ -33,14 +33,17 @@ module lny_tdm
     input logic  [PortCount-1:0] early_valid_i,
     input flit_t [PortCount-1:0] early_flit_i,
 
-    // Output state
+    // Arrivals at the input boundary and output state
+    input logic    [PortCount-1:0] arrive_valid_i,
     input logic    [PortCount-1:0] out_ready_i,
     input logic    [MeshPorts-1:0] dead_i,
     input occupancy_t              reservation_i,
     input credit_t [PortCount-1:0] credit_in_i,
     input logic    [MeshPorts-1:0] reload_i,
 
-    // Bypass in the arrival cycle
+    // Allocator masks and the bypass in the arrival cycle
+    output logic  [PortCount-1:0] mask_in_o,
+    output logic  [PortCount-1:0] mask_out_o,
     output logic  [PortCount-1:0] bypass_in_o,
     output logic  [PortCount-1:0] bypass_out_o,
     output port_e [PortCount-1:0] bypass_from_o,
@@ -59,11 +62,12 @@ module lny_tdm
 
   // The counter shows the index of two cycles ahead, and the start value is
   // taken for the cycle in which the counter becomes ready plus those two.
-  // The remainder unit starts one cycle after the request, from registered
-  // time, so the 64-bit add never follows the time input. The units reduce
-  // the shared time plus lead, and the offset comes off the remainder, which
-  // is the same modulo the length because the offset is below it.
-  localparam logic [TimeBits-1:0] StartLead = 69;
+  // The remainder units start two cycles after the request, because the
+  // lead is added to the registered time in two halves. They reduce the
+  // shared time plus lead, and the offset comes off the remainder, which is
+  // the same modulo the length because the offset is below it.
+  localparam int HalfBits = TimeBits / 2;
+  localparam logic [HalfBits-1:0] StartLead = 70;
   localparam logic [EntryBits-1:0] EntryNone = '1;
   localparam occupancy_t EjectLimit = occupancy_t'(NiEjectDepth);
   localparam occupancy_t AllocReserve = occupancy_t'(CFG.reserved_flits);
@@ -101,10 +105,13 @@ module lny_tdm
   entry_t                                                    tables_q        [Banks][PortCount][SlotEntries];
   logic                                                      time_valid_q;
   logic       [ TimeBits-1:0]                                time_q;
+  logic       [   HalfBits:0]                                lead_low_q;
+  logic       [ HalfBits-1:0]                                lead_high_q;
   logic       [ TimeBits-1:0]                                start_value;
   logic                                                      time_start;
   logic       [    Banks-1:0][PortCount-1:0]                 start;
   logic       [    Banks-1:0][PortCount-1:0]                 start_q;
+  logic       [    Banks-1:0][PortCount-1:0]                 begin_q;
   logic       [    Banks-1:0][PortCount-1:0]                 ready_q;
   logic       [    Banks-1:0][PortCount-1:0][ SlotBits-1:0]  counter_q;
   entry_t     [    Banks-1:0][PortCount-1:0]                 owner_q;
@@ -126,7 +133,9 @@ module lny_tdm
   // Bypass credits
   occupancy_t                                                bypass_limit;
   occupancy_t [PortCount-1:0]                                count_q;
-  logic       [PortCount-1:0]                                credit_ok;
+  occupancy_t [PortCount-1:0]                                count_next;
+  logic       [PortCount-1:0]                                credit_ok_q;
+  logic       [PortCount-1:0]                                claimed;
   logic       [PortCount-1:0]                                go;
   logic       [PortCount-1:0]                                hold;
   logic       [PortCount-1:0]                                demote;
@@ -189,14 +198,18 @@ module lny_tdm
     if (!rst_ni) begin
       time_valid_q <= 1'b0;
       time_q       <= '0;
+      lead_low_q   <= '0;
+      lead_high_q  <= '0;
     end else begin
       time_valid_q <= time_valid_i;
       time_q       <= time_i;
+      lead_low_q   <= {1'b0, time_q[HalfBits-1:0]} + {1'b0, StartLead};
+      lead_high_q  <= time_q[TimeBits-1:HalfBits];
     end
   end
 
   assign time_start = time_valid_i && (time_load_i || !time_valid_q);
-  assign start_value = time_q + StartLead;
+  assign start_value = {lead_high_q + HalfBits'(lead_low_q[HalfBits]), lead_low_q[HalfBits-1:0]};
 
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
     for (genvar port = 0; port < PortCount; port++) begin : g_port
@@ -219,7 +232,7 @@ module lny_tdm
       ) u_rem (
           .clk_i      (clk_i),
           .rst_ni     (rst_ni),
-          .start_i    (start_q[bank][port]),
+          .start_i    (begin_q[bank][port]),
           .value_i    (start_value),
           .divisor_i  (length[bank][port]),
           .busy_o     (),
@@ -230,20 +243,22 @@ module lny_tdm
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           start_q[bank][port]       <= 1'b0;
+          begin_q[bank][port]       <= 1'b0;
           ready_q[bank][port]       <= 1'b0;
           counter_q[bank][port]     <= '0;
           owner_q[bank][port]       <= EntryNone;
           owner_ready_q[bank][port] <= 1'b0;
         end else begin
           start_q[bank][port] <= start[bank][port];
+          begin_q[bank][port] <= start_q[bank][port];
 
-          if (!time_valid_i || start[bank][port] || start_q[bank][port]) begin
+          if (!time_valid_i || start[bank][port] || start_q[bank][port] || begin_q[bank][port]) begin
             ready_q[bank][port] <= 1'b0;
           end else if (done) begin
             ready_q[bank][port] <= 1'b1;
           end
 
-          if (done && !start[bank][port] && !start_q[bank][port]) begin
+          if (done && !start[bank][port] && !start_q[bank][port] && !begin_q[bank][port]) begin
             counter_q[bank][port] <= first_index[SlotBits-1:0];
           end else if (counter_q[bank][port] >= last_index) begin
             counter_q[bank][port] <= '0;
@@ -324,50 +339,60 @@ module lny_tdm
     end
   end
 
-  // Bypass in the arrival cycle
+  // Allocator masks come from flops, so the output mask also holds a cycle
+  // in which the TX turns out not ready. The allocator gives that output no
+  // grant then anyway. The bypass itself also needs the TX and the flit.
   assign bypass_limit = (reservation_i > AllocReserve) ? reservation_i - AllocReserve : '0;
 
   for (genvar port = 0; port < PortCount; port++) begin : g_go
-    if (port == int'(PORT_L)) begin : g_local
-      assign credit_ok[port] = count_q[port] < EjectLimit;
-    end else begin : g_mesh
-      assign credit_ok[port] = count_q[port] < bypass_limit;
-    end
-    assign go[port] = claim_q[port] && credit_ok[port] && out_ready_i[port];
+    assign claimed[port] = claim_q[port] && credit_ok_q[port];
+    assign go[port] = claimed[port] && out_ready_i[port] && arrive_valid_i[claim_from_q[port]];
     assign hold[port] = credit_in_i[port].valid && vc_is_sched(credit_in_i[port].vc) &&
         (count_q[port] != '0);
   end
 
   always_comb begin
+    mask_in_o   = '0;
     bypass_in_o = '0;
     for (int out_port = 0; out_port < PortCount; out_port++) begin
+      if (claimed[out_port]) mask_in_o[claim_from_q[out_port]] = 1'b1;
       if (go[out_port]) bypass_in_o[claim_from_q[out_port]] = 1'b1;
     end
   end
 
+  assign mask_out_o    = claimed;
   assign bypass_out_o  = go;
   assign bypass_from_o = claim_from_q;
   assign credit_hold_o = hold;
 
-  // Bypass flits outstanding per output
+  // Bypass flits outstanding per output, and whether one more may go
+  always_comb begin
+    for (int port = 0; port < PortCount; port++) begin
+      count_next[port] = count_q[port];
+      if (port < MeshPorts && reload_i[port[1:0]]) begin
+        count_next[port] = occupancy_t'(go[port]);
+      end else if (go[port] && !hold[port]) begin
+        count_next[port] = count_q[port] + 1'b1;
+      end else if (hold[port] && !go[port]) begin
+        count_next[port] = count_q[port] - 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_q <= '0;
+      count_q     <= '0;
+      credit_ok_q <= '0;
     end else begin
+      count_q <= count_next;
       for (int port = 0; port < PortCount; port++) begin
-        if (port < MeshPorts && reload_i[port[1:0]]) begin
-          count_q[port] <= occupancy_t'(go[port]);
-        end else if (go[port] && !hold[port]) begin
-          count_q[port] <= count_q[port] + 1'b1;
-        end else if (hold[port] && !go[port]) begin
-          count_q[port] <= count_q[port] - 1'b1;
-        end
+        credit_ok_q[port] <= count_next[port] < ((port == int'(PORT_L)) ? EjectLimit : bypass_limit);
       end
     end
   end
 
   // Demotions
-  assign demote = arrived_q & ~late_q & ~released_q & ~bypass_in_o;
+  assign demote = arrived_q & arrive_valid_i & ~late_q & ~released_q & ~bypass_in_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -421,7 +446,7 @@ module lny_tdm
     else $error("lny_tdm: input %0d bypassed to two outputs", port);
 
     assert property (@(posedge clk_i) disable iff (!rst_ni) go[port] |-> arrived_q[claim_from_q[port]])
-    else $error("lny_tdm: bypass on output %0d without an arrival", port);
+    else $error("lny_tdm: bypass on output %0d without an early arrival", port);
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q[PORT_L] <= EjectLimit)

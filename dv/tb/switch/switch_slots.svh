@@ -2,7 +2,7 @@
 // bypass decision, bypass credits and demotion events
 
 class switch_slots;
-  localparam int StartCycles = 69;
+  localparam int StartCycles = 70;
   localparam int EntryNone = 7;
 
   virtual tb_switch_if vif;
