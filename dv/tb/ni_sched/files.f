@@ -1,0 +1,1 @@
+dv/tb/ni_sched/tb_ni_sched.sv
