@@ -47,7 +47,7 @@ README's known-issues list carries it.
      - switch testbench, test ``bypass_credit`` (the bypass stops at its
        credit limit and resumes once the credits are repaid). The mesh
        test at L = 16 under full best-effort load needs the time base and
-       is not run yet, and no test exercises SLOT_CHECK yet.
+       is not run yet. Test ``slot_check`` covers the loader's check.
    * - DR-4
      - A read with ID 3 to a far tile, then a fetch-add with AWID 3 to a
        near tile. The atomic's old value returns first with nowhere to

@@ -242,6 +242,14 @@ ahead and drives it on the early-arrival inputs.
      - Time just below the 64-bit wrap with length 100 (29 small), then a
        commit to a new bank of length 64 (16 small) in the cycle where the
        old counter wraps
+   * - ``slot_regs``
+     - Reset values, refused lengths, offsets and entries, read-only and
+       unmapped addresses, lengths 1 and the largest, and writes refused
+       by a live bank
+   * - ``slot_check``
+     - SLOT_CHECK on random tables, lengths 1 and the largest, windows 1
+       to 63: every peak and fail bit against a brute-force count over all
+       windows
 
-The reservation check (SLOT_CHECK) and the register block's error cases are
-not tested yet.
+The schedule counts SCHED_INJECTED, SCHED_LATE and SCHED_DELIVERED are only
+read at their reset value here, because their pulses come from the NI.

@@ -366,6 +366,18 @@ task automatic slot_read(reg_addr_t addr, reg_data_t expected, bit expect_error 
   bus.slot_reg_req.valid = 1'b0;
 endtask
 
+task automatic slot_read_value(reg_addr_t addr, output reg_data_t value);
+  @(posedge clk);
+  #1 bus.slot_reg_req = '{valid: 1'b1, write: 1'b0, addr: addr, wdata: '0};
+  do begin
+    @(negedge clk);
+    #1;
+  end while (!bus.slot_reg_rsp.ready);
+  check(!bus.slot_reg_rsp.error, $sformatf("slot register read %h answered with an error", addr));
+  value = bus.slot_reg_rsp.rdata;
+  bus.slot_reg_req.valid = 1'b0;
+endtask
+
 // Slot register block: reset values, refused writes, live banks, read back
 task automatic test_slot_regs();
   longint    answer;
@@ -415,4 +427,58 @@ task automatic test_slot_regs();
   slot_read(length_addr, 32'(SlotEntries) | (32'(SlotEntries - 1) << 16));
   slot_read(entry_addr, 32'd4);
   set_banks(2'b00, 2'b00);
+endtask
+
+// Reservation check: peaks over every window of the periodic tables,
+// counted here by brute force
+task automatic test_slot_check();
+  int        bank;
+  int        window;
+  int        peak[MeshPorts];
+  longint    answer;
+  reg_data_t status;
+  reg_data_t peaks;
+  int        waited;
+
+  set_reserve(VcSched, $urandom_range(12, 4));
+  for (int round = 0; round < 4; round++) begin
+    bank = $urandom_range(1);
+    window = round == 0 ? 1 : $urandom_range(63, 1);
+    for (int output_port = 0; output_port < MeshPorts; output_port++) begin
+      int length;
+      length = round == 1 ? SlotEntries : (round == 2 ? 1 : $urandom_range(SlotEntries, 1));
+      slot_length(bank, output_port, length, 0);
+      for (int slot = 0; slot < length; slot++) begin
+        int owner;
+        owner = $urandom_range(2) == 0 ? env.slots.EntryNone : $urandom_range(PortCount - 1);
+        if (owner != env.slots.entry[bank][output_port][slot]) slot_entry(bank, output_port, slot, owner);
+      end
+      peak[output_port] = 0;
+      for (int first = 0; first < length; first++) begin
+        int count = 0;
+        for (int step = 0; step < window; step++) begin
+          count += env.slots.entry[bank][output_port][(first + step) % length] != env.slots.EntryNone;
+        end
+        if (count > peak[output_port]) peak[output_port] = count;
+      end
+    end
+
+    slot_access(RegSlotCtrlBase + 14'h11, 32'(bank) | (32'(window) << 8), 1'b0, answer);
+    waited = 0;
+    do begin
+      slot_read_value(RegSlotCtrlBase + 14'h11, status);
+      waited++;
+    end while (!status[17] && waited < 400);
+    check(status[17] && !status[16], $sformatf("check not done: status %h", status));
+    slot_read_value(RegSlotCtrlBase + 14'h12, peaks);
+    for (int output_port = 0; output_port < MeshPorts; output_port++) begin
+      check(int'(peaks[8*output_port+:8]) == peak[output_port],
+            $sformatf("round %0d bank %0d window %0d: peak of %s reads %0d, expected %0d", round,
+                      bank, window, port_name(output_port), peaks[8*output_port+:8],
+                      peak[output_port]));
+      check(status[20+output_port] == (peak[output_port] > env.slots.limit(output_port)),
+            $sformatf("fail bit of %s is %b with peak %0d and limit %0d", port_name(output_port),
+                      status[20+output_port], peak[output_port], env.slots.limit(output_port)));
+    end
+  end
 endtask

@@ -1001,6 +1001,7 @@ initial begin
     "bypass_credit": test_bypass_credit();
     "slot_wrap":    test_slot_wrap();
     "slot_regs":    test_slot_regs();
+    "slot_check":   test_slot_check();
     default:        fail($sformatf("unknown test %s", test_name));
   endcase
   finish_test();
