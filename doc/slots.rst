@@ -197,7 +197,7 @@ Two flits can claim one output in one slot only when they name
 different banks. The flit whose epoch differs from ``epoch_i`` (the old
 one) wins, and the other is demoted. The compiler leaves a guard window
 as long as its longest scheduled path around a commit, so this only
-happens when a schedule is wrong or a flit is late.
+happens when a schedule breaks that rule.
 
 Credits
 -------
