@@ -15,6 +15,59 @@ slot register block. The switch owns the bypass datapath and the credit
 merge. The network interface (``lny_ni_sched``) injects scheduled flits
 on their planned cycle and delivers arriving ones to the tile core.
 
+Ports
+-----
+
+The slot logic adds these ports to ``lny_switch``. The time base ports
+follow ``lny_time``. Until the time base is part of ``lny_router``, the
+router ties ``time_valid_i`` low, so every scheduled flit is demoted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - type
+     - meaning
+   * - ``in_early_valid_i``, ``in_early_flit_i``
+     - in ``[4]``
+     - ``logic``, ``flit_t``
+     - link ``rx_early_valid_o``, ``rx_early_flit_o``: the values that
+       ``in_valid_i`` and ``in_flit_i`` take in the next cycle
+   * - ``time_i``
+     - in
+     - ``logic [63:0]``
+     - the time, advancing by one every cycle
+   * - ``time_valid_i``
+     - in
+     - ``logic``
+     - the time has been set by a sync
+   * - ``time_load_i``
+     - in
+     - ``logic``
+     - one-cycle pulse in the first cycle in which ``time_i`` shows a
+       loaded or stepped value
+   * - ``epoch_i``
+     - in
+     - ``logic``
+     - the current epoch. A flit with the other epoch is old.
+   * - ``slot_reg_req_i``, ``slot_reg_rsp_o``
+     - in, out
+     - ``reg_req_t``, ``reg_rsp_t``
+     - register target ``RegTargetSlot`` (see :doc:`regs_slot`)
+   * - ``sched_injected_i``, ``sched_late_i``, ``sched_delivered_i``
+     - in
+     - ``logic``
+     - one-cycle pulses from the NI, counted in the slot registers
+   * - ``sched_event_o``
+     - out ``[5]``
+     - ``log_event_t``
+     - ``EVENT_DEMOTION`` per input, valid for one cycle per demotion
+
+The NI adds the scheduled stream ports of ``lny_router`` (see
+:doc:`interface`), the time inputs ``time_i``, ``time_valid_i`` and
+``time_load_i``, and the three count pulses.
+
 Slot tables
 -----------
 
@@ -52,13 +105,15 @@ Starting a counter
 
 A counter is started by a bit-serial remainder unit (``lny_tdm_rem``),
 one per bank and output. A start in cycle ``c`` takes the time of cycle
-``c``, adds a fixed lead and subtracts the offset, and then reduces the
-64-bit value modulo ``n``, one bit per cycle from the top:
+``c`` plus a fixed lead, and the unit reduces this 64-bit value modulo
+``n`` from cycle ``c + 2`` on, one bit per cycle from the top:
 
    r = 2r + bit, and if r >= n then r = r - n
 
-The remainder is ready after 64 steps, and the counter is loaded so that
-it shows the right index from cycle ``c + 68`` on. A counter is started
+After 64 steps the offset is taken off the remainder (adding ``n`` when
+it would go below zero), which gives the same index because the offset is
+below ``n``. The counter is loaded so that flits arriving from cycle
+``c + 70`` on use the new index. A counter is started
 
 * for both banks and every output, in a cycle in which ``time_load_i``
   is high (a sync or a step of the time). ``time_load_i`` is high in the
@@ -69,14 +124,16 @@ it shows the right index from cycle ``c + 68`` on. A counter is started
   SLOT_LENGTH register takes effect.
 
 A start during a computation restarts it. While ``time_valid_i`` is low,
-or from ``c`` to ``c + 67`` after a start, the counter is not ready, and a
-scheduled flit that names that bank and output is demoted. The SLOT_READY
-register shows the ready bits.
+and for flits arriving in cycles ``c + 1`` to ``c + 69`` after a start,
+the counter is not ready, and a scheduled flit that names that bank and
+output is demoted. A flit arriving in cycle ``c`` itself was decided a
+cycle earlier on the previous counter. The SLOT_READY register shows the
+ready bits, which rise in cycle ``c + 68``.
 
 A commit starts nothing. The bank that a commit makes live was written
 while it was not live, and its counters were started by those writes and
 have been running since. Software must therefore write a bank's lengths
-and offsets at least 68 cycles before its commit time T. A new-epoch flit
+and offsets at least 70 cycles before its commit time T. A new-epoch flit
 arriving in cycle T or later then uses index ``(time - f_new) mod n_new``
 from its first slot on.
 
@@ -115,7 +172,9 @@ claim. The flit takes the bypass when all of the following hold:
 #. ``o`` is not dead (software mask, link down or off the mesh);
 #. the bypass count of ``o`` is below its limit (see `Credits`_) in
    cycle t;
-#. ``out_ready_i`` of ``o`` is high in cycle t (always true for L).
+#. ``out_ready_i`` of ``o`` is high in cycle t (always true for L);
+#. the flit is really there in cycle t (``in_valid_i``). The link's
+   early signal can announce a word that then fails its CRC.
 
 A flit that takes the bypass is kept away from ``lny_in`` and held in a
 register per output. In cycle t+1 it passes the output register of the
@@ -128,13 +187,17 @@ In cycle t the switch drives ``sched_in_mask`` bit ``i`` and
 ``sched_out_mask`` bit ``o`` of ``lny_alloc``, so no best-effort flit is
 granted from that input or to that output in that cycle. The flit that
 such a grant would have moved is the one that would traverse in cycle
-t+1.
+t+1. The masks follow from conditions 1 to 7 alone, from registers, so
+they are also set in a cycle in which the TX is not ready (the allocator
+gives that output nothing then anyway) or in which the early-arrival
+signal was not followed by a flit. In both cases no flit takes the
+bypass and best effort loses that one cycle.
 
 Two flits can claim one output in one slot only when they name
 different banks. The flit whose epoch differs from ``epoch_i`` (the old
 one) wins, and the other is demoted. The compiler leaves a guard window
 as long as its longest scheduled path around a commit, so this only
-happens when a schedule is wrong or a flit is late.
+happens when a schedule breaks that rule.
 
 Credits
 -------

@@ -278,3 +278,207 @@ task automatic test_bypass_credit();
   wait_quiet(5000);
   foreach (flits[index]) check(flits[index].bypass, "bypass refused with credits back");
 endtask
+
+// Time loaded just below the 64-bit wrap with length 100, then a commit that
+// changes the length to 64 in the cycle where the old counter wraps
+task automatic test_slot_wrap();
+  int           output_port;
+  int           port;
+  int           other;
+  int           length;
+  int           new_length;
+  longint       cycle;
+  longint       wrap;
+  switch_packet flits[$];
+  switch_packet clashed[$];
+
+  set_sinks(100, 0);
+  set_reserve(VcSched, SchedReserve);
+  output_port = $urandom_range(MeshPorts - 1);
+  port = (output_port + 1 + $urandom_range(2)) % MeshPorts;
+  other = PORT_L;
+  length = SlotEntries < 100 ? SlotEntries - 3 : 100;
+  new_length = SlotEntries < 64 ? SlotEntries / 2 : 64;
+  env.slots.start_time_at('1 - 64'(env.slots.StartCycles + 40));
+  cycles(3);
+  slot_length(0, output_port, length, $urandom_range(length - 1));
+  slot_length(1, output_port, new_length, 0);
+  for (int slot = 0; slot < length; slot += 3) slot_entry(0, output_port, slot, port);
+  for (int slot = 0; slot < new_length; slot += 2) slot_entry(1, output_port, slot, other);
+  cycles(env.slots.StartCycles + 2);
+
+  // Flits on their slots on both sides of the time wrap
+  cycle = owned_cycle(port, output_port, 0, env.cycle + 6);
+  while (cycle > 0 && cycle < env.cycle + 120) begin
+    flits.push_back(plan_sched(port, output_port, cycle));
+    cycle = owned_cycle(port, output_port, 0, cycle + 1);
+  end
+  wait_quiet(5000);
+  check(env.slots.time_value < 64'(1000), "time did not wrap");
+  foreach (flits[index]) check(flits[index].bypass, $sformatf("%s missed its slot near the wrap",
+                                                              flits[index].describe()));
+
+  // Commit in the cycle where bank 0 wraps: new-epoch flits use bank 1 from
+  // that cycle on, old-epoch flits keep bank 0
+  wrap = env.cycle + 10;
+  while (env.slots.index_at(0, output_port, wrap) != 0) wrap++;
+  wait_cycle(wrap - 3);
+  @(posedge clk);
+  #1 bus.epoch = 1'b1;
+  // Where both banks own the slot, the old-epoch flit wins and the other
+  // is demoted.
+  flits.delete();
+  clashed.delete();
+  for (longint at = wrap; at < wrap + 8; at++) begin
+    bit new_owned;
+    bit old_owned;
+    new_owned = env.slots.entry[1][output_port][env.slots.index_at(1, output_port, at)] == other;
+    old_owned = env.slots.entry[0][output_port][env.slots.index_at(0, output_port, at)] == port;
+    if (new_owned && old_owned) clashed.push_back(plan_sched(other, output_port, at, 1'b1));
+    else if (new_owned) flits.push_back(plan_sched(other, output_port, at, 1'b1));
+    if (old_owned) flits.push_back(plan_sched(port, output_port, at, 1'b0));
+  end
+  wait_quiet(5000);
+  check(flits.size() != 0, "no flit planned across the commit");
+  foreach (flits[index]) check(flits[index].bypass, $sformatf("%s missed its slot at the commit",
+                                                              flits[index].describe()));
+  foreach (clashed[index]) check(!clashed[index].bypass, $sformatf("%s won a clash with an old flit",
+                                                                   clashed[index].describe()));
+  @(posedge clk);
+  #1 bus.epoch = 1'b0;
+endtask
+
+task automatic slot_read(reg_addr_t addr, reg_data_t expected, bit expect_error = 1'b0);
+  @(posedge clk);
+  #1 bus.slot_reg_req = '{valid: 1'b1, write: 1'b0, addr: addr, wdata: '0};
+  do begin
+    @(negedge clk);
+    #1;
+  end while (!bus.slot_reg_rsp.ready);
+  check(bus.slot_reg_rsp.error == expect_error,
+        $sformatf("slot register read %h: error %b, expected %b", addr, bus.slot_reg_rsp.error,
+                  expect_error));
+  if (!expect_error) begin
+    check(bus.slot_reg_rsp.rdata == expected,
+          $sformatf("slot register %h reads %h, expected %h", addr, bus.slot_reg_rsp.rdata,
+                    expected));
+  end
+  bus.slot_reg_req.valid = 1'b0;
+endtask
+
+task automatic slot_read_value(reg_addr_t addr, output reg_data_t value);
+  @(posedge clk);
+  #1 bus.slot_reg_req = '{valid: 1'b1, write: 1'b0, addr: addr, wdata: '0};
+  do begin
+    @(negedge clk);
+    #1;
+  end while (!bus.slot_reg_rsp.ready);
+  check(!bus.slot_reg_rsp.error, $sformatf("slot register read %h answered with an error", addr));
+  value = bus.slot_reg_rsp.rdata;
+  bus.slot_reg_req.valid = 1'b0;
+endtask
+
+// Slot register block: reset values, refused writes, live banks, read back
+task automatic test_slot_regs();
+  longint    answer;
+  reg_addr_t length_addr;
+  reg_addr_t entry_addr;
+  int        output_port;
+  int        bank;
+
+  output_port = $urandom_range(PortCount - 1);
+  bank = $urandom_range(1);
+  length_addr = RegSlotCtrlBase + reg_addr_t'(8 * bank + output_port);
+  entry_addr = RegSlotBase + reg_addr_t'(bank * 'h1000 + output_port * 'h100 +
+                                         $urandom_range(SlotEntries - 1));
+
+  // Reset values
+  slot_read(length_addr, 32'(SlotEntries));
+  slot_read(entry_addr, 32'd7);
+  slot_read(RegSlotCtrlBase + 14'h10, '0);
+  slot_read(RegSlotCtrlBase + 14'h11, '0);
+  slot_read(RegSlotCtrlBase + 14'h13, '0);
+
+  // Refused values leave the register as it was
+  slot_access(length_addr, 32'd0, 1'b1, answer);
+  slot_access(length_addr, 32'(SlotEntries + 1), 1'b1, answer);
+  slot_access(length_addr, 32'd10 | (32'd10 << 16), 1'b1, answer);
+  slot_read(length_addr, 32'(SlotEntries));
+  slot_access(entry_addr, 32'd5, 1'b1, answer);
+  slot_access(entry_addr, 32'd6, 1'b1, answer);
+  slot_read(entry_addr, 32'd7);
+  slot_access(RegSlotCtrlBase + 14'h13, 32'd1, 1'b1, answer);
+  slot_access(RegSlotCtrlBase + 14'h11, 32'd0, 1'b1, answer);
+  slot_read(RegSlotCtrlBase + 14'h1F, '0, 1'b1);
+  slot_read(RegSlotBase + reg_addr_t'(bank * 'h1000 + 5 * 'h100), '0, 1'b1);
+
+  // Accepted values read back, lengths 1 and the largest
+  slot_access(length_addr, 32'd1, 1'b0, answer);
+  slot_read(length_addr, 32'd1);
+  slot_access(length_addr, 32'(SlotEntries) | (32'(SlotEntries - 1) << 16), 1'b0, answer);
+  slot_read(length_addr, 32'(SlotEntries) | (32'(SlotEntries - 1) << 16));
+  slot_access(entry_addr, 32'd4, 1'b0, answer);
+  slot_read(entry_addr, 32'd4);
+
+  // A live bank refuses writes and keeps its values
+  set_banks(2'b01 << bank, 2'b00);
+  slot_access(length_addr, 32'd3, 1'b1, answer);
+  slot_access(entry_addr, 32'd2, 1'b1, answer);
+  slot_read(length_addr, 32'(SlotEntries) | (32'(SlotEntries - 1) << 16));
+  slot_read(entry_addr, 32'd4);
+  set_banks(2'b00, 2'b00);
+endtask
+
+// Reservation check: peaks over every window of the periodic tables,
+// counted here by brute force
+task automatic test_slot_check();
+  int        bank;
+  int        window;
+  int        peak[MeshPorts];
+  longint    answer;
+  reg_data_t status;
+  reg_data_t peaks;
+  int        waited;
+
+  set_reserve(VcSched, $urandom_range(12, 4));
+  for (int round = 0; round < 4; round++) begin
+    bank = $urandom_range(1);
+    window = round == 0 ? 1 : $urandom_range(63, 1);
+    for (int output_port = 0; output_port < MeshPorts; output_port++) begin
+      int length;
+      length = round == 1 ? SlotEntries : (round == 2 ? 1 : $urandom_range(SlotEntries, 1));
+      slot_length(bank, output_port, length, 0);
+      for (int slot = 0; slot < length; slot++) begin
+        int owner;
+        owner = $urandom_range(2) == 0 ? env.slots.EntryNone : $urandom_range(PortCount - 1);
+        if (owner != env.slots.entry[bank][output_port][slot]) slot_entry(bank, output_port, slot, owner);
+      end
+      peak[output_port] = 0;
+      for (int first = 0; first < length; first++) begin
+        int count = 0;
+        for (int step = 0; step < window; step++) begin
+          count += env.slots.entry[bank][output_port][(first + step) % length] != env.slots.EntryNone;
+        end
+        if (count > peak[output_port]) peak[output_port] = count;
+      end
+    end
+
+    slot_access(RegSlotCtrlBase + 14'h11, 32'(bank) | (32'(window) << 8), 1'b0, answer);
+    waited = 0;
+    do begin
+      slot_read_value(RegSlotCtrlBase + 14'h11, status);
+      waited++;
+    end while (!status[17] && waited < 400);
+    check(status[17] && !status[16], $sformatf("check not done: status %h", status));
+    slot_read_value(RegSlotCtrlBase + 14'h12, peaks);
+    for (int output_port = 0; output_port < MeshPorts; output_port++) begin
+      check(int'(peaks[8*output_port+:8]) == peak[output_port],
+            $sformatf("round %0d bank %0d window %0d: peak of %s reads %0d, expected %0d", round,
+                      bank, window, port_name(output_port), peaks[8*output_port+:8],
+                      peak[output_port]));
+      check(status[20+output_port] == (peak[output_port] > env.slots.limit(output_port)),
+            $sformatf("fail bit of %s is %b with peak %0d and limit %0d", port_name(output_port),
+                      status[20+output_port], peak[output_port], env.slots.limit(output_port)));
+    end
+  end
+endtask

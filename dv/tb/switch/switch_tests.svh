@@ -999,6 +999,9 @@ initial begin
     "bypass_load":  test_bypass(1'b1);
     "demote":       test_demote();
     "bypass_credit": test_bypass_credit();
+    "slot_wrap":    test_slot_wrap();
+    "slot_regs":    test_slot_regs();
+    "slot_check":   test_slot_check();
     default:        fail($sformatf("unknown test %s", test_name));
   endcase
   finish_test();
