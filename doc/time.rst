@@ -272,9 +272,9 @@ Retrain
 After a link finishes any training (``link_trained_i``), a router whose
 time is valid sends a fresh sync on it. Software can force this on one
 link by writing CONTROL.retrain of that link on either side (see
-:doc:`regs_link`), which starts a keep retrain of both ends. If that sync reaches the other
-side on its parent link, and is of its current generation, the receiver
-recomputes its time from it as if it were new. When the result differs
+:doc:`regs_link`), which starts a keep retrain of both ends. If that
+sync reaches the other side on its parent link, and is of its current
+generation, the receiver recomputes its time from it as if it were new. When the result differs
 from its time it loads it, takes the next generation and floods every
 link again. The new generation reaches every router, and a router whose
 time does not change keeps it. A sync that the retrain cut off is lost
