@@ -343,7 +343,9 @@ Drain and release
 
 The router counts the head flits of each epoch that are in it: a head
 is counted from its router input boundary (or its injection) until its
-output boundary (or its ejection), or until the guard drops it.
+output boundary (or its ejection), or until the guard drops it. A
+poisoned tail is not counted, and is told from a one-flit packet by its
+all-zero header.
 
 The old bank is released in the first cycle c at or after T + DRAIN in
 which the count of old-epoch heads was zero in cycle c - 1 and no

@@ -87,6 +87,8 @@ module lny_router
   logic          [           1:0]                  bank_live;
   logic          [           1:0]                  bank_released;
   logic                                            old_bank_released;
+  head_base_t    [ PortCount-1:0]                  arrive_base;
+  head_base_t    [ PortCount-1:0]                  leave_base;
   logic          [ PortCount-1:0]                  head_arrive;
   logic          [ PortCount-1:0]                  head_arrive_epoch;
   logic          [ PortCount-1:0]                  head_leave;
@@ -226,18 +228,33 @@ module lny_router
       .event_o            (unit_event[MeshPorts+PortCount])
   );
 
-  // Head flits at the router boundaries, for the time unit's drain count
+  // Head flits at the router boundaries, for the time unit's drain count.
+  // A poisoned tail also has head set, but it is dropped with its packet
+  // without an event, so it is left out here by its empty header.
+  function automatic logic counted_head(logic head, logic tail, head_base_t base);
+    return head && !(tail && base == '0);
+  endfunction
+
   for (genvar port = 0; port < MeshPorts; port++) begin : g_heads
-    assign head_arrive[port]       = rx_valid[port] && rx_flit[port].head;
-    assign head_arrive_epoch[port] = unpack_head(rx_flit[port].data).base.epoch;
-    assign head_leave[port]        = tx_valid[port] && tx_flit[port].head;
-    assign head_leave_epoch[port]  = unpack_head(tx_flit[port].data).base.epoch;
+    assign arrive_base[port] = unpack_head(rx_flit[port].data).base;
+    assign leave_base[port]  = unpack_head(tx_flit[port].data).base;
+    assign head_arrive[port] = rx_valid[port] &&
+        counted_head(rx_flit[port].head, rx_flit[port].tail, arrive_base[port]);
+    assign head_leave[port] = tx_valid[port] &&
+        counted_head(tx_flit[port].head, tx_flit[port].tail, leave_base[port]);
   end
 
-  assign head_arrive[PORT_L]       = inject_valid && inject_flit.head;
-  assign head_arrive_epoch[PORT_L] = unpack_head(inject_flit.data).base.epoch;
-  assign head_leave[PORT_L]        = eject_valid && eject_flit.head;
-  assign head_leave_epoch[PORT_L]  = unpack_head(eject_flit.data).base.epoch;
+  assign arrive_base[PORT_L] = unpack_head(inject_flit.data).base;
+  assign leave_base[PORT_L]  = unpack_head(eject_flit.data).base;
+  assign head_arrive[PORT_L] = inject_valid &&
+      counted_head(inject_flit.head, inject_flit.tail, arrive_base[PORT_L]);
+  assign head_leave[PORT_L] = eject_valid &&
+      counted_head(eject_flit.head, eject_flit.tail, leave_base[PORT_L]);
+
+  for (genvar port = 0; port < PortCount; port++) begin : g_epochs
+    assign head_arrive_epoch[port] = arrive_base[port].epoch;
+    assign head_leave_epoch[port]  = leave_base[port].epoch;
+  end
 
   for (genvar port = 0; port < PortCount; port++) begin : g_drops
     assign head_drop[port] = switch_event[port].valid &&
