@@ -73,7 +73,7 @@ sampling cycle.
      - 1
      - write 1
      - 0
-     - load. ``time_o`` shows LOAD_HI:LOAD_LO in the cycle of the
+     - load. ``time_o`` shows LOAD_HI:LOAD_LO in the cycle after the
        answer, and ``time_load_o`` is high in that cycle. The time
        becomes valid.
    * -

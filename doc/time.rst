@@ -259,10 +259,11 @@ A sync that is not new only moves the pad. The root never loads from a
 sync, but it adopts a newer generation, so that its next flood is newer
 than any generation seen.
 
-Syncs from the four links are held one per link and taken round robin,
-at most one a cycle, into two compute stages. No sync is taken in a
-cycle in which the time is loaded, because its distance to our time
-would be stale. A sync that arrives while its link's holding register is
+Syncs from the four links are held one per link and taken round robin
+into two compute stages, at most one every two cycles. No sync is taken
+while the second stage holds one or a software load is due, because a
+load at the end of that cycle would make its distance to our time
+stale. A sync that arrives while its link's holding register is
 full is lost and counted. The sender's eight idle words keep this from
 happening on one link.
 

@@ -86,8 +86,12 @@ module lny_time_regs
   logic      [ PhaseFineBits-1:0] cut_q;
   logic      [   RegDataBits-1:0] time_high_q;
   logic      [      TimeBits-1:0] load_value_q;
+  logic                           load_q;
   logic      [      TimeBits-1:0] commit_time_q;
-  logic      [      TimeBits-1:0] commit_last_q;
+  logic      [   RegDataBits-1:0] last_low_q;
+  logic                           low_zero_q;
+  logic      [   RegDataBits-1:0] high_q;
+  logic      [   RegDataBits-1:0] high_less_q;
   logic      [   RegDataBits-1:0] drain_q;
   logic      [              23:0] ni_timeout_q;
   logic      [              15:0] received_q;
@@ -207,6 +211,7 @@ module lny_time_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       root_q        <= 1'b0;
+      load_q        <= 1'b0;
       cut_q         <= CutReset;
       time_high_q   <= '0;
       load_value_q  <= '0;
@@ -219,6 +224,7 @@ module lny_time_regs
       if (access && !reg_req_i.write && offset == ADDR_TIME_LO) begin
         time_high_q <= time_i[TimeBits-1:RegDataBits];
       end
+      load_q <= write && offset == ADDR_COMMAND && reg_req_i.wdata[1];
       if (write && offset == ADDR_LOAD_LO) load_value_q[RegDataBits-1:0] <= reg_req_i.wdata;
       if (write && offset == ADDR_LOAD_HI) load_value_q[TimeBits-1:RegDataBits] <= reg_req_i.wdata;
       if (write && offset == ADDR_COMMIT_LO) commit_time_q[RegDataBits-1:0] <= reg_req_i.wdata;
@@ -228,11 +234,21 @@ module lny_time_regs
     end
   end
 
-  // T - 1 follows COMMIT_LO and COMMIT_HI a cycle later. The arm is a
-  // later access, so it always sees the settled value.
+  // T - 1 follows COMMIT_LO and COMMIT_HI a cycle later, in two halves with
+  // the borrow chosen at the output. The arm is a later access, so it always
+  // sees the settled value.
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) commit_last_q <= '1;
-    else commit_last_q <= commit_time_q - 1'b1;
+    if (!rst_ni) begin
+      last_low_q  <= '1;
+      low_zero_q  <= 1'b1;
+      high_q      <= '0;
+      high_less_q <= '1;
+    end else begin
+      last_low_q  <= commit_time_q[RegDataBits-1:0] - 1'b1;
+      low_zero_q  <= commit_time_q[RegDataBits-1:0] == '0;
+      high_q      <= commit_time_q[TimeBits-1:RegDataBits];
+      high_less_q <= commit_time_q[TimeBits-1:RegDataBits] - 1'b1;
+    end
   end
 
   // Counters, wrapping
@@ -264,13 +280,15 @@ module lny_time_regs
   assign cut_o = cut_q;
   assign flood_o       = write && ((offset == ADDR_ROOT && reg_req_i.wdata[0]) ||
       (offset == ADDR_COMMAND && reg_req_i.wdata[0]));
-  assign load_o = write && offset == ADDR_COMMAND && reg_req_i.wdata[1];
+  // The load is taken a cycle late, which keeps the register decode off the
+  // sync pipeline's stall
+  assign load_o = load_q;
   assign load_value_o = load_value_q;
   assign disarm_o = write && offset == ADDR_COMMAND && reg_req_i.wdata[2];
   assign epoch_write_o = write && offset == ADDR_EPOCH;
   assign epoch_value_o = reg_req_i.wdata[0];
   assign arm_o = write && offset == ADDR_COMMIT_ARM;
-  assign commit_last_o = commit_last_q;
+  assign commit_last_o = {low_zero_q ? high_less_q : high_q, last_low_q};
   assign drain_o = drain_q;
 
   // Assertions

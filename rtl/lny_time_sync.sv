@@ -63,8 +63,6 @@ module lny_time_sync
     logic [PortBits-1:0]             port;
     logic [LowBits-1:0]              time_low;
     logic [HighBits-1:0]             time_high;
-    logic [HighBits-1:0]             time_high_next;
-    logic [HighBits-1:0]             time_high_prev;
     logic signed [ExpectBits-1:0]    load_offset;
     logic [TimeBits-1:0]             distance;
     logic [AgeBits:0]                arrival;
@@ -157,13 +155,15 @@ module lny_time_sync
   assign lost_o     = |(sync_rx_valid_i & held_valid_q & ~grant);
 
   // Pick one. A load at the end of this cycle would make the distance stale,
-  // so nothing is taken in that cycle.
+  // so nothing is taken while stage two decides or a register load is due.
+  // Waiting on the stage itself rather than on its decision keeps the 64-bit
+  // compare out of the pick, at the cost of one sync every two cycles.
   lny_rr_arb #(
       .Count(MeshPorts)
   ) u_arb (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .request_i (held_valid_q & {MeshPorts{!load_o && !other_load_i}}),
+      .request_i (held_valid_q & {MeshPorts{!stage_valid_q && !other_load_i}}),
       .priority_i('0),
       .advance_i (granted),
       .grant_o   (grant),
@@ -198,8 +198,6 @@ module lny_time_sync
       stage_q.port <= pick_port;
       stage_q.time_low <= pick.message.time_value[LowBits-1:0];
       stage_q.time_high <= pick.message.time_value[TimeBits-1:LowBits];
-      stage_q.time_high_next <= pick.message.time_value[TimeBits-1:LowBits] + 1'b1;
-      stage_q.time_high_prev <= pick.message.time_value[TimeBits-1:LowBits] - 1'b1;
       stage_q.load_offset <= signed'(ExpectBits'(pick.latency)) + signed'(ExpectBits'(pick.age)) +
           signed'(ExpectBits'(wrap)) + ExpectBits'(signed'(pick.step)) + ExpectBits'(3'sd2);
       stage_q.distance <= time_i - pick.message.time_value;
@@ -246,14 +244,15 @@ module lny_time_sync
   end
 
   assign load_o   = load;
-  // Load value, with the carry into the high part chosen from precomputed
-  // neighbours so that no 64-bit adder sits in front of the time register
+  // Load value, with the carry into the high part chosen between the high
+  // part and its neighbours, so that no 64-bit adder sits in front of the
+  // time register
   assign load_low = signed'({2'b00, stage_q.time_low}) + (LowBits + 2)'(stage_q.load_offset);
 
   always_comb begin
     load_high = stage_q.time_high;
-    if (load_low[LowBits+1]) load_high = stage_q.time_high_prev;
-    else if (load_low[LowBits]) load_high = stage_q.time_high_next;
+    if (load_low[LowBits+1]) load_high = stage_q.time_high - 1'b1;
+    else if (load_low[LowBits]) load_high = stage_q.time_high + 1'b1;
   end
 
   assign load_value_o = {load_high, load_low[LowBits-1:0]};

@@ -641,8 +641,10 @@ module tb_time;
     reg_req = '{valid: 1'b1, write: 1'b1, addr: AddrCommand, wdata: 32'h2};
     do @(negedge clk); while (!reg_rsp.ready);
     reg_req = '0;
+    if (time_load) fail("load: time_load in the cycle of the answer");
+    @(negedge clk);
     if (!time_load || time_value !== 64'h1234_5678_FFFF_FF00) begin
-      fail($sformatf("load: time %h load %b in the cycle of the answer", time_value, time_load));
+      fail($sformatf("load: time %h load %b in the cycle after the answer", time_value, time_load));
     end
     wait_cycles(300);
     earlier = time_value;
