@@ -97,7 +97,10 @@ the type parameters ``reg_req_t`` and ``reg_rsp_t``.
      - out
      - ``logic``, ``flit_t``
      - the values that ``rx_valid_o`` and ``rx_flit_o`` take in the
-       next cycle
+       next cycle. With the pad at 0 cycles the early valid comes from
+       the crossing read before the CRC check, so it is also high for a
+       word whose CRC then fails, and ``rx_valid_o`` stays low in the
+       next cycle. At every other pad length it is exact.
    * - ``occupancy_i``
      - in
      - ``vc_occupancy_t``
@@ -482,10 +485,12 @@ training, and until then it shows only as CRC errors and replays, which
 cut the rate. The link counts CRC errors over windows of CRC_WINDOW
 cycles while it is up and not training, and when a window reaches
 CRC_LIMIT errors it starts a keep retrain in the next cycle, which finds
-the wire and moves it to a spare without losing a word. With the reset
-values (32 errors in 1,024 cycles) occasional bit errors never reach the
-limit, while a stuck data wire under traffic reaches it within one or
-two windows.
+the wire and moves it to a spare without losing a word. A window in
+which no word passed its CRC after the first error does not start it,
+because a dead direction cannot finish a keep retrain, and is left to
+the link-down rule below. With the reset values (32 errors in 1,024 cycles) occasional
+bit errors never reach the limit, while a stuck data wire under traffic
+reaches it within one or two windows.
 
 An up link notices that the neighbour has started training when four
 valid training messages arrive in a row. With the keep flag it starts a

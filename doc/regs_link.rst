@@ -210,7 +210,9 @@ cycle after ``valid``.
      - read-write
      - 32
      - CRC errors within one window that start a keep retrain, as a
-       write to CONTROL.retrain would. 0 turns the limit off.
+       write to CONTROL.retrain would, provided a word with a good CRC
+       arrived in the window after its first error. 0 turns the limit
+       off.
 
 A write to a counter clears it whatever the data. An increment in the
 same cycle as the clearing write is lost. Like every register, the

@@ -14,41 +14,41 @@ module lny_link
     parameter type reg_req_t = lny_pkg::reg_req_t,
     parameter type reg_rsp_t = lny_pkg::reg_rsp_t
 ) (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
-    input  logic                          present_i,
-    output link_wires_t                   tx_wires_o,
-    output logic                          tx_clk_o,
-    input  link_wires_t                   rx_wires_i,
-    input  logic                          rx_clk_i,
-    input  logic          [PhaseBits-1:0] phase_i,
-    input  logic                          tx_valid_i,
-    input  flit_t                         tx_flit_i,
-    output logic                          tx_ready_o,
-    input  credit_t                       credit_i,
-    output credit_t                       credit_o,
-    output logic                          rx_valid_o,
-    output flit_t                         rx_flit_o,
-    output logic                          rx_early_valid_o,
-    output flit_t                         rx_early_flit_o,
-    input  vc_occupancy_t                 occupancy_i,
-    output logic                          reload_o,
-    output vc_occupancy_t                 reload_occupancy_o,
-    output logic                          link_up_o,
-    input  logic                          sync_tx_valid_i,
-    input  sync_msg_t                     sync_tx_msg_i,
-    output logic                          sync_tx_ready_o,
-    output logic                          sync_rx_valid_o,
-    output sync_msg_t                     sync_rx_msg_o,
-    input  logic          [          1:0] pad_adjust_i,
-    output logic signed   [         15:0] clock_offset_o,
-    output logic          [          7:0] round_trip_o,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            present_i,
+    output link_wires_t                     tx_wires_o,
+    output logic                            tx_clk_o,
+    input  link_wires_t                     rx_wires_i,
+    input  logic                            rx_clk_i,
+    input  logic          [  PhaseBits-1:0] phase_i,
+    input  logic                            tx_valid_i,
+    input  flit_t                           tx_flit_i,
+    output logic                            tx_ready_o,
+    input  credit_t                         credit_i,
+    output credit_t                         credit_o,
+    output logic                            rx_valid_o,
+    output flit_t                           rx_flit_o,
+    output logic                            rx_early_valid_o,
+    output flit_t                           rx_early_flit_o,
+    input  vc_occupancy_t                   occupancy_i,
+    output logic                            reload_o,
+    output vc_occupancy_t                   reload_occupancy_o,
+    output logic                            link_up_o,
+    input  logic                            sync_tx_valid_i,
+    input  sync_msg_t                       sync_tx_msg_i,
+    output logic                            sync_tx_ready_o,
+    output logic                            sync_rx_valid_o,
+    output sync_msg_t                       sync_rx_msg_o,
+    input  logic          [            1:0] pad_adjust_i,
+    output logic signed   [           15:0] clock_offset_o,
+    output logic          [            7:0] round_trip_o,
     output logic signed   [PadStepBits-1:0] pad_step_o,
-    output logic          [          4:0] latency_o,
-    output logic                          trained_o,
-    input  reg_req_t                      reg_req_i,
-    output reg_rsp_t                      reg_rsp_o,
-    output log_event_t                    event_o
+    output logic          [            4:0] latency_o,
+    output logic                            trained_o,
+    input  reg_req_t                        reg_req_i,
+    output reg_rsp_t                        reg_rsp_o,
+    output log_event_t                      event_o
 );
 
   localparam int SyncBits = $bits(sync_msg_t);
@@ -95,6 +95,7 @@ module lny_link
   logic                             crossing_running;
   link_wires_t                      read_wires;
   pad_word_t                        pad_word;
+  logic                             pad_hint;
   logic          [     PadBits-1:0] pad_length;
   logic          [     PadBits-1:0] pad_out_length;
   logic          [     PadBits-1:0] pad_trained_q;
@@ -125,6 +126,7 @@ module lny_link
   logic                             rewind;
   logic                             retry_exceeded;
   logic                             crc_error;
+  logic                             crc_good;
 
   assign tx_clk_o = clk_i;
 
@@ -159,6 +161,7 @@ module lny_link
       .rx_map_i         (rx_map),
       .tx_map_i         (tx_map),
       .crc_error_i      (crc_error),
+      .crc_good_i       (crc_good),
       .rewind_i         (rewind),
       .retrain_event_i  (event_retrain)
   );
@@ -219,63 +222,64 @@ module lny_link
   );
 
   lny_link_tx u_tx (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .tx_valid_i        (tx_valid_i),
-      .tx_flit_i         (tx_flit_i),
-      .tx_ready_o        (tx_ready_o),
-      .credit_i          (credit_i),
-      .credit_o          (credit_o),
-      .rx_credit_i       (rx_credit),
-      .ack_i             (rx_ack),
-      .peer_good_i       (peer_good),
-      .peer_ack_i        (peer_ack),
-      .peer_train_i      (rx_train_valid),
-      .mode_i            (tx_mode),
-      .train_msg_i       (tx_train_msg),
-      .train_invert_i    (tx_train_invert),
-      .occupancy_i       (occupancy_i),
-      .reload_launch_i   (tx_reload_launch),
-      .map_i             (tx_map),
-      .round_trip_i      (round_trip_o[SlotIndexBits-1:0]),
-      .discard_i         (discard),
-      .clear_i           (clear),
-      .pause_i           (pause),
-      .resume_i          (resume),
-      .credit_enable_i   (credit_enable),
-      .ready_gate_i      (ready_gate),
-      .retry_limit_i     (retry_limit),
-      .sync_tx_valid_i   (sync_tx_valid_i),
-      .sync_tx_msg_i     (sync_tx_msg_i),
-      .sync_tx_ready_o   (sync_tx_ready_o),
-      .tx_wires_o        (tx_wires_o),
-      .queue_empty_o     (tx_queue_empty),
-      .rewind_o          (rewind),
-      .retry_exceeded_o  (retry_exceeded)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .tx_valid_i      (tx_valid_i),
+      .tx_flit_i       (tx_flit_i),
+      .tx_ready_o      (tx_ready_o),
+      .credit_i        (credit_i),
+      .credit_o        (credit_o),
+      .rx_credit_i     (rx_credit),
+      .ack_i           (rx_ack),
+      .peer_good_i     (peer_good),
+      .peer_ack_i      (peer_ack),
+      .peer_train_i    (rx_train_valid),
+      .mode_i          (tx_mode),
+      .train_msg_i     (tx_train_msg),
+      .train_invert_i  (tx_train_invert),
+      .occupancy_i     (occupancy_i),
+      .reload_launch_i (tx_reload_launch),
+      .map_i           (tx_map),
+      .round_trip_i    (round_trip_o[SlotIndexBits-1:0]),
+      .discard_i       (discard),
+      .clear_i         (clear),
+      .pause_i         (pause),
+      .resume_i        (resume),
+      .credit_enable_i (credit_enable),
+      .ready_gate_i    (ready_gate),
+      .retry_limit_i   (retry_limit),
+      .sync_tx_valid_i (sync_tx_valid_i),
+      .sync_tx_msg_i   (sync_tx_msg_i),
+      .sync_tx_ready_o (sync_tx_ready_o),
+      .tx_wires_o      (tx_wires_o),
+      .queue_empty_o   (tx_queue_empty),
+      .rewind_o        (rewind),
+      .retry_exceeded_o(retry_exceeded)
   );
 
   lny_meso u_meso (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .rx_clk_i       (rx_clk_i),
-      .rx_wires_i     (rx_wires_i),
-      .phase_i        (phase_i),
-      .align_i        (align),
-      .track_i        (track),
-      .trained_phase_o(trained_phase),
-      .read_distance_o(read_point_distance),
-      .drift_o        (drift),
-      .running_o      (crossing_running),
-      .read_wires_o   (read_wires),
-      .pad_word_i     (pad_word),
-      .pad_load_i     (pad_load),
-      .pad_length_i   (pad_length_trained),
-      .pad_adjust_i   (pad_adjust_i),
-      .pad_length_o   (pad_length),
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .rx_clk_i        (rx_clk_i),
+      .rx_wires_i      (rx_wires_i),
+      .phase_i         (phase_i),
+      .align_i         (align),
+      .track_i         (track),
+      .trained_phase_o (trained_phase),
+      .read_distance_o (read_point_distance),
+      .drift_o         (drift),
+      .running_o       (crossing_running),
+      .read_wires_o    (read_wires),
+      .pad_word_i      (pad_word),
+      .pad_hint_i      (pad_hint),
+      .pad_load_i      (pad_load),
+      .pad_length_i    (pad_length_trained),
+      .pad_adjust_i    (pad_adjust_i),
+      .pad_length_o    (pad_length),
       .pad_out_length_o(pad_out_length),
-      .pad_empty_o    (pad_empty),
-      .early_o        (pad_early),
-      .out_o          (pad_out)
+      .pad_empty_o     (pad_empty),
+      .early_o         (pad_early),
+      .out_o           (pad_out)
   );
 
   lny_link_rx u_rx (
@@ -286,6 +290,7 @@ module lny_link
       .run_i             (rx_run),
       .clear_i           (clear),
       .pad_word_o        (pad_word),
+      .pad_hint_o        (pad_hint),
       .pad_empty_i       (pad_empty),
       .pad_out_i         (pad_out),
       .occupancy_i       (occupancy_i),
@@ -329,7 +334,8 @@ module lny_link
 
   // Events, most severe first. Training messages from a neighbour that has
   // started a retrain are not CRC errors.
-  assign crc_error        = rx_bad && !rx_train_valid && rx_run;
+  assign crc_error  = rx_bad && !rx_train_valid && rx_run;
+  assign crc_good   = peer_good && rx_run;
 
   always_comb begin
     event_o = '0;

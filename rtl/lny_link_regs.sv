@@ -34,6 +34,7 @@ module lny_link_regs
     input  wire_map_t                       rx_map_i,
     input  wire_map_t                       tx_map_i,
     input  logic                            crc_error_i,
+    input  logic                            crc_good_i,
     input  logic                            rewind_i,
     input  logic                            retrain_event_i
 );
@@ -52,7 +53,9 @@ module lny_link_regs
     ADDR_REMAP        = 6'h07,
     ADDR_CRC_ERRORS   = 6'h10,
     ADDR_REWINDS      = 6'h11,
-    ADDR_RETRAINS     = 6'h12
+    ADDR_RETRAINS     = 6'h12,
+    ADDR_CRC_WINDOW   = 6'h13,
+    ADDR_CRC_LIMIT    = 6'h14
   } register_e;
 
   localparam logic [4:0] LatencyReset = 5'd8;
@@ -60,26 +63,37 @@ module lny_link_regs
   localparam logic [4:0] LatencyHigh = 5'(LatencyMax);
   localparam int RemapGroupBits = $clog2(WireGroups);
   localparam logic [7:0] RetryLimitReset = 8'd8;
+  localparam logic [15:0] CrcWindowReset = 16'd1024;
+  localparam logic [7:0] CrcLimitReset = 8'd32;
 
-  padded_map_t                    rx_map;
-  padded_map_t                    tx_map;
-  logic                           in_block;
-  logic                           remap_register;
-  logic      [RemapGroupBits-1:0] remap_group;
-  logic                           access;
-  logic      [WordOffsetBits-1:0] offset;
-  reg_data_t                      read_data;
-  logic                           error;
-  logic                           write_ok;
-  logic                           enable_q;
-  logic                           retrain_q;
-  logic      [               4:0] latency_q;
-  logic      [               7:0] retry_limit_q;
-  logic                           mask_q;
-  logic      [   RegDataBits-1:0] crc_errors_q;
-  logic      [   RegDataBits-1:0] rewinds_q;
-  logic      [   RegDataBits-1:0] retrains_q;
-  reg_rsp_t                       rsp_q;
+  padded_map_t                      rx_map;
+  padded_map_t                      tx_map;
+  logic                             in_block;
+  logic                             remap_register;
+  logic        [RemapGroupBits-1:0] remap_group;
+  logic                             access;
+  logic        [WordOffsetBits-1:0] offset;
+  reg_data_t                        read_data;
+  logic                             error;
+  logic                             write_ok;
+  logic                             enable_q;
+  logic                             retrain_q;
+  logic        [               4:0] latency_q;
+  logic        [               7:0] retry_limit_q;
+  logic                             mask_q;
+  logic        [   RegDataBits-1:0] crc_errors_q;
+  logic        [   RegDataBits-1:0] rewinds_q;
+  logic        [   RegDataBits-1:0] retrains_q;
+  logic        [              15:0] crc_window_q;
+  logic        [               7:0] crc_limit_q;
+  logic        [              15:0] window_cycles_q;
+  logic        [               7:0] window_errors_q;
+  logic        [               7:0] window_errors;
+  logic                             window_good_q;
+  logic                             window_end;
+  logic                             crc_retrain;
+  logic                             crc_retrain_q;
+  reg_rsp_t                         rsp_q;
 
   assign in_block = (reg_req_i.addr[RegAddrBits-1:WordOffsetBits] == BlockBase[RegAddrBits-1:WordOffsetBits]);
   assign access = reg_req_i.valid && in_block && !rsp_q.ready;
@@ -157,6 +171,15 @@ module lny_link_regs
           read_data = retrains_q;
           write_ok  = reg_req_i.write;
         end
+        ADDR_CRC_WINDOW: begin
+          read_data[15:0] = crc_window_q;
+          write_ok        = reg_req_i.write && reg_req_i.wdata[15:0] != '0;
+          error           = reg_req_i.write && !write_ok;
+        end
+        ADDR_CRC_LIMIT: begin
+          read_data[7:0] = crc_limit_q;
+          write_ok       = reg_req_i.write;
+        end
         default: error = 1'b1;
       endcase
     end
@@ -182,6 +205,41 @@ module lny_link_regs
         mask_q <= 1'b1;
       end else if (access && write_ok && offset == ADDR_CONTROL && reg_req_i.wdata[2]) begin
         mask_q <= 1'b0;
+      end
+    end
+  end
+
+  // CRC errors per window. A stuck wire on a running link shows only as CRC
+  // errors, so past the limit we ask for a keep retrain, which finds the
+  // wire and moves it to a spare without losing a word. A window with no
+  // good word after its first error is a dead direction, which a keep
+  // retrain could not finish, so that case is left to the link-down rule.
+  assign window_errors = (crc_error_i && window_errors_q != '1) ? window_errors_q + 1'b1 :
+      window_errors_q;
+  assign window_end = (window_cycles_q >= crc_window_q - 1'b1);
+  assign crc_retrain = up_i && !training_i && (crc_limit_q != '0) &&
+      (window_errors >= crc_limit_q) && (window_good_q || crc_good_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      crc_window_q    <= CrcWindowReset;
+      crc_limit_q     <= CrcLimitReset;
+      window_cycles_q <= '0;
+      window_errors_q <= '0;
+      window_good_q   <= 1'b0;
+      crc_retrain_q   <= 1'b0;
+    end else begin
+      if (access && write_ok && offset == ADDR_CRC_WINDOW) crc_window_q <= reg_req_i.wdata[15:0];
+      if (access && write_ok && offset == ADDR_CRC_LIMIT) crc_limit_q <= reg_req_i.wdata[7:0];
+      crc_retrain_q <= crc_retrain;
+      if (!up_i || training_i || crc_retrain || window_end) begin
+        window_cycles_q <= '0;
+        window_errors_q <= '0;
+        window_good_q   <= 1'b0;
+      end else begin
+        window_cycles_q <= window_cycles_q + 1'b1;
+        window_errors_q <= window_errors;
+        window_good_q   <= (window_good_q || crc_good_i) && (window_errors != '0);
       end
     end
   end
@@ -222,7 +280,7 @@ module lny_link_regs
 
   assign reg_rsp_o     = rsp_q;
   assign enable_o      = enable_q;
-  assign retrain_o     = retrain_q;
+  assign retrain_o     = retrain_q || crc_retrain_q;
   assign latency_o     = latency_q;
   assign retry_limit_o = retry_limit_q;
 

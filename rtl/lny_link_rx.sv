@@ -17,6 +17,7 @@ module lny_link_rx
     input  logic          run_i,
     input  logic          clear_i,
     output pad_word_t     pad_word_o,
+    output logic          pad_hint_o,
     input  logic          pad_empty_i,
     // Only the flit half of the pad output is tracked
     /* verilator lint_off UNUSEDSIGNAL */
@@ -85,32 +86,32 @@ module lny_link_rx
   );
 
   // The reload is the one sequenced control word
-  assign crc_ok            = (crc == word.sideband.crc);
-  assign kind              = ctrl_kind_e'(word.data[3:0]);
-  assign sync_kind         = word.sideband.ctrl && (kind == CTRL_SYNC);
-  assign reload_kind       = word.sideband.ctrl && (kind == CTRL_RELOAD);
-  assign sequenced         = !word.sideband.ctrl || reload_kind;
-  assign seq_difference    = word.sideband.seq - expected_q;
-  assign in_order          = (seq_difference == '0);
-  assign behind            = seq_difference[SeqBits-1];
-  assign accept            = run_i && crc_ok && sequenced && in_order;
-  assign is_sync           = run_i && crc_ok && sync_kind;
-  assign is_reload         = accept && reload_kind;
-  assign reload_occupancy  = vc_occupancy_t'(word.data[ReloadBits-1:4]);
+  assign crc_ok = (crc == word.sideband.crc);
+  assign kind = ctrl_kind_e'(word.data[3:0]);
+  assign sync_kind = word.sideband.ctrl && (kind == CTRL_SYNC);
+  assign reload_kind = word.sideband.ctrl && (kind == CTRL_RELOAD);
+  assign sequenced = !word.sideband.ctrl || reload_kind;
+  assign seq_difference = word.sideband.seq - expected_q;
+  assign in_order = (seq_difference == '0);
+  assign behind = seq_difference[SeqBits-1];
+  assign accept = run_i && crc_ok && sequenced && in_order;
+  assign is_sync = run_i && crc_ok && sync_kind;
+  assign is_reload = accept && reload_kind;
+  assign reload_occupancy = vc_occupancy_t'(word.data[ReloadBits-1:4]);
 
   // Read cycle: training vote
-  assign voted             = vote_train(read_wires_i);
-  assign voted_ok          = train_ok(voted);
+  assign voted = vote_train(read_wires_i);
+  assign voted_ok = train_ok(voted);
   assign voted_inverted_ok = train_ok(~voted);
-  assign train_inverted    = !voted_ok;
-  assign train_msg         = voted_ok ? voted : ~voted;
+  assign train_inverted = !voted_ok;
+  assign train_msg = voted_ok ? voted : ~voted;
 
   // Word for the pad. Only the valid and sync bits wait for the CRC, so the
   // check does not fan out over the data. A sync keeps its message in the
   // low data bits, and the rest of its word is zero.
-  assign checked.valid     = accept && !word.sideband.ctrl && (word.sideband.vc != VcNone);
-  assign checked.sync      = is_sync;
-  assign checked.flit.vc   = word.sideband.vc;
+  assign checked.valid = accept && !word.sideband.ctrl && (word.sideband.vc != VcNone);
+  assign checked.sync = is_sync;
+  assign checked.flit.vc = word.sideband.vc;
   assign checked.flit.head = word.sideband.head;
   assign checked.flit.tail = word.sideband.tail;
   assign checked.flit.data = word.data;
@@ -121,6 +122,10 @@ module lny_link_rx
           flit: '{vc: issue_vc, head: 1'b1, tail: 1'b1, data: '0}
       };
   assign pad_word_o = issue ? poison_word : checked;
+
+  // The same valid without the CRC, for the early output of an empty pad
+  assign pad_hint_o = issue || (run_i && sequenced && in_order && !word.sideband.ctrl &&
+      (word.sideband.vc != VcNone));
 
   // Sequence state
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -5,6 +5,9 @@
 // output register takes tap P - 1, so the word is presented P cycles after
 // the read edge. P = 0 bypasses the output register. A length change skips
 // or repeats one word, and we only make it while that word is idle.
+// With P = 0 the early valid comes from the read cycle itself, where the CRC
+// does not fit, so it is the CRC-free hint: high for every word that would be
+// valid, and for a few that then fail their CRC.
 
 module lny_meso_pad
   import lny_pkg::*;
@@ -13,6 +16,7 @@ module lny_meso_pad
     input  logic                    clk_i,
     input  logic                    rst_ni,
     input  pad_word_t               word_i,
+    input  logic                    hint_i,
     input  logic                    load_i,
     input  logic      [PadBits-1:0] length_i,
     input  logic      [        1:0] adjust_i,
@@ -31,21 +35,21 @@ module lny_meso_pad
   localparam logic [1:0] AdjustLonger = 2'b01;
   localparam logic [1:0] AdjustShorter = 2'b10;
 
-  logic      [   Taps-1:0] tap_valid_q;
-  logic      [   Taps-1:0] tap_sync_q;
-  flit_t                   tap_flit_q   [Taps];
-  logic                    out_valid_q;
-  logic                    out_sync_q;
-  flit_t                   out_flit_q;
-  logic      [PadBits-1:0] length_q;
-  logic      [PadBits-1:0] out_length_q;
-  logic      [        1:0] adjust_q;
-  pad_word_t               tap_word     [TapSlots];
+  logic      [    Taps-1:0] tap_valid_q;
+  logic      [    Taps-1:0] tap_sync_q;
+  flit_t                    tap_flit_q   [    Taps];
+  logic                     out_valid_q;
+  logic                     out_sync_q;
+  flit_t                    out_flit_q;
+  logic      [ PadBits-1:0] length_q;
+  logic      [ PadBits-1:0] out_length_q;
+  logic      [         1:0] adjust_q;
+  pad_word_t                tap_word     [TapSlots];
   logic      [TapSlots-1:0] tap_idle;
-  pad_word_t               early;
-  logic                    skipped_idle;
-  logic                    lengthen;
-  logic                    shorten;
+  pad_word_t                early;
+  logic                     skipped_idle;
+  logic                     lengthen;
+  logic                     shorten;
 
   // Every index of the length reads a defined word. The slots past the
   // delay line are never selected, because the length stays within PadMax.
@@ -82,7 +86,7 @@ module lny_meso_pad
 
   // Output tap
   always_comb begin
-    early = word_i;
+    early = '{valid: hint_i, sync: word_i.sync, flit: word_i.flit};
     if (length_q != '0) early = tap_word[length_q-LengthOne];
   end
 

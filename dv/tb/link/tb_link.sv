@@ -380,8 +380,13 @@ module tb_link;
       last_sync_rx[s] = rises[s];
     end
 
-    // Early outputs lead the presented ones by one cycle
-    if (rst_n[s] && prev_early_valid[s] != port.rx_valid) begin
+    // Early outputs lead the presented ones by one cycle. With the pad at
+    // zero the early valid does not wait for the CRC, so while a wire fault
+    // is on it may be high for a word that is then dropped.
+    if (rst_n[s] && prev_early_valid[s] && !port.rx_valid &&
+        (wire_into[0].faulty() || wire_into[1].faulty())) begin
+      board.saw("early valid for a word that failed its CRC");
+    end else if (rst_n[s] && prev_early_valid[s] != port.rx_valid) begin
       board.fail($sformatf("side %0d: rx_valid_o %0d after rx_early_valid_o %0d", s, port.rx_valid,
                            prev_early_valid[s]));
     end else if (port.rx_valid && prev_early_flit[s] != port.rx_flit) begin

@@ -415,6 +415,61 @@
     drain_and_check(20000);
   endtask
 
+  // A wire dies on a running link and nobody asks for a retrain. The CRC
+  // error limit must start a keep retrain that moves the wire to a spare,
+  // and the link must then run without errors.
+  task automatic test_crc_limit();
+    int          group;
+    int          retrains_before;
+    int          reloads_before;
+    int          waited;
+    logic [31:0] errors_before;
+    logic [31:0] errors_after;
+    logic [31:0] rewinds_before;
+    logic [31:0] rewinds_after;
+
+    random_clocks(0.3);
+    bring_up("after reset");
+    check_training_results("after reset");
+    set_traffic(70, 75);
+    cycles(1000);
+
+    for (int s = 0; s < 2; s++) up_fell_once[s] = 1'b0;
+    retrains_before = event_count[1][EVENT_RETRAIN];
+    reloads_before = board.seen("credit reload");
+    group = $urandom_range(WireGroups - 1);
+    wire_into[1].stick_in_group(group, 1);
+    $display("tb_link: a wire of group %0d into B died on the running link at %0t", group, $time);
+
+    waited = 0;
+    while (event_count[1][EVENT_RETRAIN] == retrains_before && waited < 4000) begin
+      cycles(1);
+      waited++;
+    end
+    if (event_count[1][EVENT_RETRAIN] == retrains_before) begin
+      board.fail("no retrain from the CRC error limit within 4000 cycles");
+    end else begin
+      $display("tb_link: B retrained %0d cycles after the wire died", waited);
+    end
+    wait_settled(8000, "CRC limit retrain");
+    if (up_fell_once[0] || up_fell_once[1]) board.fail("link_up_o fell during the CRC limit retrain");
+    if (board.seen("credit reload") != reloads_before) board.fail("credits reloaded after a keep retrain");
+    check_remap("after the CRC limit retrain");
+
+    // Back at full rate: no CRC errors and no rewinds from here on
+    reg_read(1, RegCrcErrors, errors_before);
+    reg_read(0, RegRewinds, rewinds_before);
+    cycles(2000);
+    reg_read(1, RegCrcErrors, errors_after);
+    reg_read(0, RegRewinds, rewinds_after);
+    if (errors_after != errors_before || rewinds_after != rewinds_before) begin
+      board.fail($sformatf("after the retrain B saw %0d more CRC errors and A %0d more rewinds",
+                           errors_after - errors_before, rewinds_after - rewinds_before));
+    end
+    board.saw("CRC limit retrain onto a spare");
+    drain_and_check(20000);
+  endtask
+
   // REMAP registers against the wires the testbench stuck
   task automatic check_remap(string what);
     for (int s = 0; s < 2; s++) begin
@@ -648,6 +703,7 @@
       "link_down":    test_link_down();
       "tail":         test_tail();
       "spares":       test_spares();
+      "crc_limit":    test_crc_limit();
       "pad":          test_pad();
       "reset":        test_reset();
       "throughput":   test_throughput();
