@@ -230,7 +230,9 @@ module lny_router
 
   // Head flits at the router boundaries, for the time unit's drain count.
   // A poisoned tail also has head set, but it is dropped with its packet
-  // without an event, so it is left out here by its empty header.
+  // without an event, so it is left out here by its empty header. The NI
+  // never injects one, and its own requests to this tile may carry an
+  // empty header until the own-table lookup, so injection counts every head.
   function automatic logic counted_head(logic head, logic tail, head_base_t base);
     return head && !(tail && base == '0);
   endfunction
@@ -246,8 +248,7 @@ module lny_router
 
   assign arrive_base[PORT_L] = unpack_head(inject_flit.data).base;
   assign leave_base[PORT_L]  = unpack_head(eject_flit.data).base;
-  assign head_arrive[PORT_L] = inject_valid &&
-      counted_head(inject_flit.head, inject_flit.tail, arrive_base[PORT_L]);
+  assign head_arrive[PORT_L] = inject_valid && inject_flit.head;
   assign head_leave[PORT_L] = eject_valid &&
       counted_head(eject_flit.head, eject_flit.tail, leave_base[PORT_L]);
 

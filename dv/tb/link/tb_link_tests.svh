@@ -420,6 +420,8 @@
   // and the link must then run without errors.
   task automatic test_crc_limit();
     int          group;
+    int          position;
+    int          value;
     int          retrains_before;
     int          reloads_before;
     int          waited;
@@ -437,9 +439,13 @@
     for (int s = 0; s < 2; s++) up_fell_once[s] = 1'b0;
     retrains_before = event_count[1][EVENT_RETRAIN];
     reloads_before = board.seen("credit reload");
+    // A spare carries nothing before a remap, so the wire is one in use
     group = $urandom_range(WireGroups - 1);
-    wire_into[1].stick_in_group(group, 1);
-    $display("tb_link: a wire of group %0d into B died on the running link at %0t", group, $time);
+    position = $urandom_range(tb_link_wire::group_size(group) - SparesPerGrp - 1);
+    value = $urandom_range(1);
+    wire_into[1].stick(tb_link_wire::group_base(group) + position, 1'(value));
+    $display("tb_link: wire %0d of group %0d into B stuck at %0d on the running link at %0t",
+             position, group, value, $time);
 
     waited = 0;
     while (event_count[1][EVENT_RETRAIN] == retrains_before && waited < 4000) begin
