@@ -19,6 +19,7 @@ module tb_link;
   localparam int RegCrcErrors   = 'h10;
   localparam int RegRewinds     = 'h11;
   localparam int RegRetrains    = 'h12;
+  localparam int RegCrcLimit    = 'h14;
   localparam int ControlEnable    = 0;
   localparam int ControlRetrain   = 1;
   localparam int ControlClearMask = 2;

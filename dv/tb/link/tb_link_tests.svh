@@ -433,15 +433,24 @@
     random_clocks(0.3);
     bring_up("after reset");
     check_training_results("after reset");
+
+    // Below RETRY_LIMIT (8), so that a wire stuck under a word that every
+    // replay repeats is caught before the retry count takes the link down
+    reg_write(0, RegCrcLimit, 32'd4);
+    reg_write(1, RegCrcLimit, 32'd4);
     set_traffic(70, 75);
     cycles(1000);
 
     for (int s = 0; s < 2; s++) up_fell_once[s] = 1'b0;
     retrains_before = event_count[1][EVENT_RETRAIN];
     reloads_before = board.seen("credit reload");
-    // A spare carries nothing before a remap, so the wire is one in use
-    group = $urandom_range(WireGroups - 1);
-    position = $urandom_range(tb_link_wire::group_size(group) - SparesPerGrp - 1);
+    // The wire is one of the CRC wires of the sideband group, which change
+    // in every word whatever the payload, so about half the words fail and
+    // the rest pass. A payload bit that the traffic never sets would give
+    // no error at all, or, stuck the other way, fail every word like a dead
+    // direction.
+    group = WireGroups - 1;
+    position = 16 + $urandom_range(15);
     value = $urandom_range(1);
     wire_into[1].stick(tb_link_wire::group_base(group) + position, 1'(value));
     $display("tb_link: wire %0d of group %0d into B stuck at %0d on the running link at %0t",
