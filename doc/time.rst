@@ -259,10 +259,11 @@ A sync that is not new only moves the pad. The root never loads from a
 sync, but it adopts a newer generation, so that its next flood is newer
 than any generation seen.
 
-Syncs from the four links are held one per link and taken round robin,
-at most one a cycle, into two compute stages. No sync is taken in a
-cycle in which the time is loaded, because its distance to our time
-would be stale. A sync that arrives while its link's holding register is
+Syncs from the four links are held one per link and taken round robin
+into two compute stages, at most one every two cycles. No sync is taken
+while the second stage holds one or a software load is due, because a
+load at the end of that cycle would make its distance to our time
+stale. A sync that arrives while its link's holding register is
 full is lost and counted. The sender's eight idle words keep this from
 happening on one link.
 
@@ -272,9 +273,9 @@ Retrain
 After a link finishes any training (``link_trained_i``), a router whose
 time is valid sends a fresh sync on it. Software can force this on one
 link by writing CONTROL.retrain of that link on either side (see
-:doc:`regs_link`), which starts a keep retrain of both ends. If that sync reaches the other
-side on its parent link, and is of its current generation, the receiver
-recomputes its time from it as if it were new. When the result differs
+:doc:`regs_link`), which starts a keep retrain of both ends. If that
+sync reaches the other side on its parent link, and is of its current
+generation, the receiver recomputes its time from it as if it were new. When the result differs
 from its time it loads it, takes the next generation and floods every
 link again. The new generation reaches every router, and a router whose
 time does not change keeps it. A sync that the retrain cut off is lost
@@ -343,7 +344,9 @@ Drain and release
 
 The router counts the head flits of each epoch that are in it: a head
 is counted from its router input boundary (or its injection) until its
-output boundary (or its ejection), or until the guard drops it.
+output boundary (or its ejection), or until the guard drops it. A
+poisoned tail is not counted, and is told from a one-flit packet by its
+all-zero header.
 
 The old bank is released in the first cycle c at or after T + DRAIN in
 which the count of old-epoch heads was zero in cycle c - 1 and no
