@@ -1,4 +1,5 @@
-// Global register block: identification, interrupts, scratch and the log
+// Global register block: identification, interrupts, scratch, TAP status
+// and the log
 //
 // The block answers every access one cycle after valid. Interrupt status
 // bits are set by link-down events, by any logged event and by register-bus
@@ -19,6 +20,7 @@ module lny_cfg_global #(
     input  lny_pkg::tile_xy_t                    mesh_max_i,
     input  lny_pkg::log_event_t [EventCount-1:0] event_i,
     input  logic                                 timeout_i,
+    input  logic                                 tap_fault_i,
     output logic                                 irq_o
 );
 
@@ -34,6 +36,7 @@ module lny_cfg_global #(
   localparam logic [7:0] AddrBusTimeouts = 8'h06;
   localparam logic [7:0] AddrLogStatus = 8'h08;
   localparam logic [7:0] AddrLogClear = 8'h09;
+  localparam logic [7:0] AddrTapStatus = 8'h0A;
   localparam logic [1:0] AddrLogWindow = 2'b01;
 
   // Interrupt bits
@@ -90,9 +93,9 @@ module lny_cfg_global #(
       read_data = log_data;
     end else begin
       case (offset)
-        AddrIdCode: read_data = IdCode;
-        AddrTileXy: read_data = coordinates(tile_xy_i);
-        AddrMeshMax: read_data = coordinates(mesh_max_i);
+        AddrIdCode:      read_data = IdCode;
+        AddrTileXy:      read_data = coordinates(tile_xy_i);
+        AddrMeshMax:     read_data = coordinates(mesh_max_i);
         AddrScratch: begin
           read_data = scratch_q;
           writable  = 1'b1;
@@ -111,8 +114,13 @@ module lny_cfg_global #(
           read_data[11:8]  = log_next_slot;
           read_data[31:16] = log_lost;
         end
-        AddrLogClear: writable = 1'b1;
-        default: readable = 1'b0;
+        AddrLogClear:    writable = 1'b1;
+        // Only a TAP write clears FAULT, and the TAP's core side sees it
+        AddrTapStatus: begin
+          read_data[0] = tap_fault_i;
+          writable     = 1'b1;
+        end
+        default:         readable = 1'b0;
       endcase
     end
   end

@@ -35,6 +35,9 @@ rtl/lny_ni.sv
 rtl/lny_cfg_apb.sv
 rtl/lny_cfg_bus.sv
 rtl/lny_cfg_global.sv
+rtl/lny_cfg_tap.sv
+rtl/lny_cfg_tap_core.sv
+rtl/lny_cfg_count.sv
 rtl/lny_cfg_log.sv
 rtl/lny_cfg.sv
 rtl/lny_router.sv

@@ -2,8 +2,8 @@
 //
 // One router per compute tile: four mesh links with their clock crossings,
 // the five-port switch, the network interface between the tile's AXI4 ports
-// and the mesh, and the configuration unit on APB. The time base, the slot
-// logic and the TAP are not part of this version; their inputs to the other
+// and the mesh, and the configuration unit on APB and the TAP. The time base
+// and the slot logic are not part of this version; their inputs to the other
 // units are tied to the reset-state values listed in the README.
 
 module lny_router
@@ -73,6 +73,8 @@ module lny_router
   reg_rsp_t      [RegTargets-1:0] target_rsp;
   log_event_t    [EventCount-1:0] unit_event;
   log_event_t    [ PortCount-1:0] switch_event;
+  logic          [ PortCount-1:0] flit_valid;
+  vc_t           [ PortCount-1:0] flit_vc;
 
   lny_rst_sync u_rst_sync (
       .clk_i (clk_i),
@@ -203,6 +205,14 @@ module lny_router
     assign target_rsp[target] = '{ready: target_req[target].valid, error: 1'b1, rdata: '0};
   end
 
+  // Flits leaving each output port, for the counters
+  for (genvar port = 0; port < MeshPorts; port++) begin : g_flit_count
+    assign flit_valid[port] = tx_valid[port] && tx_ready[port];
+    assign flit_vc[port]    = tx_flit[port].vc;
+  end
+  assign flit_valid[PORT_L] = eject_valid;
+  assign flit_vc[PORT_L]    = eject_flit.vc;
+
   // Configuration
   lny_cfg #(
       .apb_req_t (apb_req_t),
@@ -220,18 +230,14 @@ module lny_router
       .target_req_o(target_req),
       .target_rsp_i(target_rsp),
       .event_i     (unit_event),
+      .flit_valid_i(flit_valid),
+      .flit_vc_i   (flit_vc),
+      .tck_i       (tck_i),
+      .tms_i       (tms_i),
+      .tdi_i       (tdi_i),
+      .trst_ni     (trst_ni),
+      .tdo_o       (tdo_o),
       .irq_o       (irq_o)
   );
-
-  // The TAP is not built yet. TDO is held low, and the other TAP pins are
-  // collected into one unused net.
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-net"
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire tap_unused = ^{tck_i, tms_i, tdi_i, trst_ni};
-  /* verilator lint_on UNUSEDSIGNAL */
-`pragma diagnostic pop
-
-  assign tdo_o = 1'b0;
 
 endmodule

@@ -6,6 +6,7 @@ package cfg_apb_pkg;
 
   localparam int TargetGlobal = 100;
   localparam int TargetNone = 101;
+  localparam int TargetCount = 102;
 
   // Block decode from the register map table
   function automatic int expected_target(int addr);
@@ -15,10 +16,18 @@ package cfg_apb_pkg;
     if (addr < 'h0400) return RegTargetNi;
     if (addr < 'h0600) return RegTargetTime;
     if (addr < 'h0800) return RegTargetSlot;
-    if (addr < 'h1000) return TargetNone;
+    if (addr < 'h1000) return TargetCount;
     if (addr < 'h2000) return RegTargetSwitch;
     if (addr < 'h4000) return RegTargetSlot;
     return TargetNone;
+  endfunction
+
+  // Counter words: flits per port and class, link counters, drops,
+  // timeouts, demotions and COUNT_CLEAR
+  function automatic logic counter_mapped(int addr);
+    int offset = addr - 'h0800;
+    if (offset < 'h14) return (offset % 4) != 3;
+    return offset >= 'h20 && (offset <= 'h2E || offset == 'h30);
   endfunction
 
   // Target models: word offsets that select a behaviour

@@ -22,6 +22,7 @@ module tb_cfg_apb;
   localparam int AddrBusTimeouts = 'h06;
   localparam int AddrLogStatus = 'h08;
   localparam int AddrLogClear = 'h09;
+  localparam int AddrTapStatus = 'h0A;
   localparam int AddrLogWindow = 'h40;
 
   typedef struct {
@@ -91,6 +92,13 @@ module tb_cfg_apb;
       .target_req_o(target_req),
       .target_rsp_i(target_rsp),
       .event_i     (events),
+      .flit_valid_i('0),
+      .flit_vc_i   ('0),
+      .tck_i       (1'b0),
+      .tms_i       (1'b1),
+      .tdi_i       (1'b0),
+      .trst_ni     (1'b0),
+      .tdo_o       (),
       .irq_o       (irq)
   );
 
@@ -267,6 +275,11 @@ module tb_cfg_apb;
       expect_error = 1'b1;
     end else if (target == TargetGlobal) begin
       global_expect(write, addr, wdata, expect_error, expect_data, check_data);
+    end else if (target == TargetCount) begin
+      // Counter values follow the random events and are checked by the
+      // cfg_count testbench. Here only the decode is checked.
+      expect_error = !counter_mapped(addr);
+      check_data   = 1'b0;
     end else if (expect_timeout(addr)) begin
       expect_error   = 1'b1;
       expect_abandon = target;
@@ -370,6 +383,10 @@ module tb_cfg_apb;
         expect_error = write;
         expect_data  = {16'(log_lost), 4'h0, 4'(log_next_slot), 3'h0, 5'(log_entries)};
         check_data   = strict;
+      end
+      AddrTapStatus: begin
+        // The TAP is held in reset and never faults here
+        expect_data = '0;
       end
       AddrLogClear: begin
         expect_data = '0;

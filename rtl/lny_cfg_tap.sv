@@ -1,0 +1,232 @@
+// TAP controller with IDCODE, BYPASS and CFGACC, on TCK
+//
+// A CFGACC scan becomes one register-bus access. Update-DR toggles the
+// request flop and loads the held fields, and the core side answers by
+// toggling its acknowledge, which we read back through a synchronizer.
+// TAP resets never touch the request side, so they cannot make an edge;
+// only the core reset, synchronized to TCK, clears it.
+
+module lny_cfg_tap #(
+    parameter lny_pkg::reg_data_t IdCode = 32'h1000_1001
+) (
+    input  logic               tck_i,
+    input  logic               trst_ni,
+    input  logic               tms_i,
+    input  logic               tdi_i,
+    output logic               tdo_o,
+    input  logic               core_rst_ni,
+    output logic               request_o,
+    output logic               write_o,
+    output lny_pkg::reg_addr_t addr_o,
+    output lny_pkg::reg_data_t wdata_o,
+    output logic               parity_ok_o,
+    input  logic               acknowledge_i,
+    input  lny_pkg::reg_data_t read_data_i,
+    input  logic               fault_i
+);
+
+  import lny_pkg::*;
+
+  localparam int IrBits = 5;
+  localparam int DrBits = 48;
+  localparam int IdCodeBits = 32;
+  localparam int AddrLsb = RegDataBits;
+  localparam int ReadBit = AddrLsb + RegAddrBits;
+  localparam int AckBits = 3;
+
+  localparam logic [IrBits-1:0] IrIdCode = 5'b00001;
+  localparam logic [IrBits-1:0] IrCfgAcc = 5'b01000;
+  localparam logic [IrBits-1:0] IrCapture = 5'b00001;
+
+  localparam logic [AckBits-1:0] AckOk = 3'b001;
+  localparam logic [AckBits-1:0] AckWait = 3'b010;
+  localparam logic [AckBits-1:0] AckFault = 3'b100;
+
+  typedef enum logic [3:0] {
+    StateReset,
+    StateIdle,
+    StateSelectDr,
+    StateCaptureDr,
+    StateShiftDr,
+    StateExit1Dr,
+    StatePauseDr,
+    StateExit2Dr,
+    StateUpdateDr,
+    StateSelectIr,
+    StateCaptureIr,
+    StateShiftIr,
+    StateExit1Ir,
+    StatePauseIr,
+    StateExit2Ir,
+    StateUpdateIr
+  } state_e;
+
+  state_e              state_q;
+  state_e              state_next;
+  logic   [IrBits-1:0] ir_shift_q;
+  logic   [IrBits-1:0] ir_q;
+  logic   [DrBits-1:0] dr_q;
+  logic   [DrBits-1:0] dr_shifted;
+  logic   [DrBits-1:0] dr_capture;
+  logic                select_idcode;
+  logic                select_cfgacc;
+  logic                capture_wait_q;
+  logic                tdo_q;
+  logic                handshake_rst_n;
+  logic                acknowledge_sync;
+  logic                request_q;
+  logic                busy;
+  logic                wait_answer;
+  logic                accept;
+
+  // Controller
+  always_comb begin
+    state_next = state_q;
+    case (state_q)
+      StateReset:     state_next = tms_i ? StateReset : StateIdle;
+      StateIdle:      state_next = tms_i ? StateSelectDr : StateIdle;
+      StateSelectDr:  state_next = tms_i ? StateSelectIr : StateCaptureDr;
+      StateCaptureDr: state_next = tms_i ? StateExit1Dr : StateShiftDr;
+      StateShiftDr:   state_next = tms_i ? StateExit1Dr : StateShiftDr;
+      StateExit1Dr:   state_next = tms_i ? StateUpdateDr : StatePauseDr;
+      StatePauseDr:   state_next = tms_i ? StateExit2Dr : StatePauseDr;
+      StateExit2Dr:   state_next = tms_i ? StateUpdateDr : StateShiftDr;
+      StateUpdateDr:  state_next = tms_i ? StateSelectDr : StateIdle;
+      StateSelectIr:  state_next = tms_i ? StateReset : StateCaptureIr;
+      StateCaptureIr: state_next = tms_i ? StateExit1Ir : StateShiftIr;
+      StateShiftIr:   state_next = tms_i ? StateExit1Ir : StateShiftIr;
+      StateExit1Ir:   state_next = tms_i ? StateUpdateIr : StatePauseIr;
+      StatePauseIr:   state_next = tms_i ? StateExit2Ir : StatePauseIr;
+      StateExit2Ir:   state_next = tms_i ? StateUpdateIr : StateShiftIr;
+      StateUpdateIr:  state_next = tms_i ? StateSelectDr : StateIdle;
+      default:        state_next = StateReset;
+    endcase
+  end
+
+  always_ff @(posedge tck_i or negedge trst_ni) begin
+    if (!trst_ni) begin
+      state_q <= StateReset;
+    end else begin
+      state_q <= state_next;
+    end
+  end
+
+  // Instruction register
+  always_ff @(posedge tck_i or negedge trst_ni) begin
+    if (!trst_ni) begin
+      ir_shift_q <= '0;
+    end else if (state_q == StateCaptureIr) begin
+      ir_shift_q <= IrCapture;
+    end else if (state_q == StateShiftIr) begin
+      ir_shift_q <= {tdi_i, ir_shift_q[IrBits-1:1]};
+    end
+  end
+
+  always_ff @(negedge tck_i or negedge trst_ni) begin
+    if (!trst_ni) begin
+      ir_q <= IrIdCode;
+    end else if (state_q == StateReset) begin
+      ir_q <= IrIdCode;
+    end else if (state_q == StateUpdateIr) begin
+      ir_q <= ir_shift_q;
+    end
+  end
+
+  assign select_idcode = (ir_q == IrIdCode);
+  assign select_cfgacc = (ir_q == IrCfgAcc);
+
+  // Handshake, TCK side
+  lny_rst_sync u_handshake_rst (
+      .clk_i (tck_i),
+      .rst_ni(core_rst_ni),
+      .rst_no(handshake_rst_n)
+  );
+
+  lny_sync u_acknowledge_sync (
+      .clk_i (tck_i),
+      .rst_ni(handshake_rst_n),
+      .data_i(acknowledge_i),
+      .data_o(acknowledge_sync)
+  );
+
+  assign busy        = (request_q != acknowledge_sync);
+  assign wait_answer = busy || !handshake_rst_n;
+
+  // Data registers share one shift register. TDI enters at the top bit of
+  // the selected register.
+  always_comb begin
+    dr_capture = '0;
+    if (select_idcode) begin
+      dr_capture[IdCodeBits-1:0] = IdCode;
+    end else if (select_cfgacc) begin
+      dr_capture[AckBits-1:0] = wait_answer ? AckWait : (fault_i ? AckFault : AckOk);
+      dr_capture[AckBits+:RegDataBits] = wait_answer ? '0 : read_data_i;
+    end
+  end
+
+  always_comb begin
+    dr_shifted = dr_q >> 1;
+    if (select_idcode) begin
+      dr_shifted[IdCodeBits-1] = tdi_i;
+    end else if (select_cfgacc) begin
+      dr_shifted[DrBits-1] = tdi_i;
+    end else begin
+      dr_shifted[0] = tdi_i;
+    end
+  end
+
+  always_ff @(posedge tck_i or negedge trst_ni) begin
+    if (!trst_ni) begin
+      dr_q           <= '0;
+      capture_wait_q <= 1'b1;
+    end else if (state_q == StateCaptureDr) begin
+      dr_q           <= dr_capture;
+      capture_wait_q <= wait_answer;
+    end else if (state_q == StateShiftDr) begin
+      dr_q <= dr_shifted;
+    end
+  end
+
+  // TDO changes on the falling edge and is low outside the shift states
+  always_ff @(negedge tck_i or negedge trst_ni) begin
+    if (!trst_ni) begin
+      tdo_q <= 1'b0;
+    end else if (state_q == StateShiftDr) begin
+      tdo_q <= dr_q[0];
+    end else if (state_q == StateShiftIr) begin
+      tdo_q <= ir_shift_q[0];
+    end else begin
+      tdo_q <= 1'b0;
+    end
+  end
+
+  assign tdo_o = tdo_q;
+
+  // Update-DR starts an access unless this scan's capture answered WAIT.
+  // The request and held fields are left alone by TRST_N on purpose.
+  assign accept = (state_q == StateUpdateDr) && select_cfgacc && !capture_wait_q && handshake_rst_n;
+
+  always_ff @(negedge tck_i or negedge handshake_rst_n) begin
+    if (!handshake_rst_n) begin
+      request_q <= 1'b0;
+    end else if (accept) begin
+      request_q <= !request_q;
+    end
+  end
+
+  always_ff @(negedge tck_i) begin
+    if (accept) begin
+      wdata_o     <= dr_q[RegDataBits-1:0];
+      addr_o      <= dr_q[AddrLsb+:RegAddrBits];
+      write_o     <= !dr_q[ReadBit];
+      parity_ok_o <= ^dr_q;
+    end
+  end
+
+  assign request_o = request_q;
+
+  // Assertions
+  assert property (@(negedge tck_i) disable iff (!handshake_rst_n) accept |-> !busy)
+  else $error("lny_cfg_tap: access accepted while the previous one is in flight");
+
+endmodule

@@ -1,0 +1,89 @@
+// Core side of the TAP handshake: one register-bus access per request edge
+//
+// The request toggle arrives through a synchronizer, and the held fields are
+// read directly because the TAP keeps them still until our acknowledge
+// matches. The result and the sticky FAULT flag change only in the cycle
+// the acknowledge toggles, so the TCK side may sample them once it has seen
+// that toggle.
+
+module lny_cfg_tap_core #(
+    parameter type reg_req_t = lny_pkg::reg_req_t,
+    parameter type reg_rsp_t = lny_pkg::reg_rsp_t
+) (
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    input  logic               request_i,
+    input  logic               write_i,
+    input  lny_pkg::reg_addr_t addr_i,
+    input  lny_pkg::reg_data_t wdata_i,
+    input  logic               parity_ok_i,
+    output logic               acknowledge_o,
+    output lny_pkg::reg_data_t read_data_o,
+    output logic               fault_o,
+    output reg_req_t           bus_req_o,
+    input  reg_rsp_t           bus_rsp_i
+);
+
+  import lny_pkg::*;
+
+  // TAP_STATUS in the global block; bit 0 written as 1 clears FAULT
+  localparam reg_addr_t AddrTapStatus = RegGlobalBase + 14'h000A;
+
+  logic      request_sync;
+  logic      pending;
+  logic      done;
+  logic      failed;
+  logic      clear;
+  logic      acknowledge_q;
+  reg_data_t read_data_q;
+  logic      fault_q;
+
+  lny_sync u_request_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(request_i),
+      .data_o(request_sync)
+  );
+
+  assign pending = (request_sync != acknowledge_q);
+
+  // A parity error completes at once and never reaches the bus
+  assign done    = pending && (!parity_ok_i || bus_rsp_i.ready);
+  assign failed  = !parity_ok_i || bus_rsp_i.error;
+  assign clear   = !failed && write_i && (addr_i == AddrTapStatus) && wdata_i[0];
+
+  always_comb begin
+    bus_req_o       = '0;
+    bus_req_o.valid = pending && parity_ok_i;
+    bus_req_o.write = write_i;
+    bus_req_o.addr  = addr_i;
+    bus_req_o.wdata = wdata_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acknowledge_q <= 1'b0;
+      read_data_q   <= '0;
+      fault_q       <= 1'b0;
+    end else if (done) begin
+      acknowledge_q <= !acknowledge_q;
+      read_data_q   <= (failed || write_i) ? '0 : bus_rsp_i.rdata;
+      fault_q       <= clear ? 1'b0 : (fault_q || failed);
+    end
+  end
+
+  assign acknowledge_o = acknowledge_q;
+  assign read_data_o   = read_data_q;
+  assign fault_o       = fault_q;
+
+  // Assertions
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bus_rsp_i.ready |-> bus_req_o.valid)
+  else $error("lny_cfg_tap_core: bus answer without a request");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bus_req_o.valid && !bus_rsp_i.ready |=> $stable(
+      bus_req_o
+  ))
+  else $error("lny_cfg_tap_core: held fields changed during an access");
+
+endmodule
