@@ -1,19 +1,33 @@
 Test access port
 ================
 
-The TAP is not built in this version. This section fixes its behaviour so
-that the register map, the test plan and bring-up software can rely on
-it. The background is the reference document "JTAG and SWD: how
-microcontroller debug works", sections "The TAP state machine",
-"Instructions and registers", "Chip chains" and "OK, WAIT and FAULT
-answers".
+Every router has an IEEE 1149.1 TAP on TCK (50 MHz) that reaches the same
+register map as APB. A private instruction, CFGACC, turns one DR scan into
+one access on the register bus, and the access crosses into the core clock
+through a toggle handshake. The background is the reference document "JTAG
+and SWD: how microcontroller debug works", sections "The TAP state
+machine", "Instructions and registers", "Chip chains" and "OK, WAIT and
+FAULT answers".
+
+The TAP is part of ``lny_cfg``. Its pins are ``tck_i``, ``tms_i``,
+``tdi_i``, ``trst_ni`` and ``tdo_o`` (see :doc:`cfg`).
 
 Controller and instructions
 ---------------------------
 
-Each router has the 16-state IEEE 1149.1 controller on TCK (50 MHz) with
-a 5-bit instruction register. Test-Logic-Reset selects IDCODE, and
-Capture-IR loads ``00001`` so that the last two bits are ``01``.
+The controller is the 16-state machine of the standard, moved by TMS at the
+rising edge of TCK. TRST_N is asynchronous and active low. It puts the
+controller in Test-Logic-Reset and selects IDCODE, as do five TCK cycles
+with TMS high.
+
+The instruction register is 5 bits long. Capture-IR loads ``00001``, so the
+two bits nearest TDO are ``01``. Shift-IR and Shift-DR shift at the rising
+edge of TCK, TDI entering the most significant bit and the least
+significant bit leaving on TDO. TDO changes at the falling edge of TCK. It
+carries the bit being shifted in Shift-IR and Shift-DR and is low in every
+other state, because the chain is wired inside the die and has no tristate
+TDO. The new instruction takes effect at the falling edge of TCK in
+Update-IR, and Test-Logic-Reset loads IDCODE at the falling edge as well.
 
 .. list-table::
    :header-rows: 1
@@ -23,7 +37,7 @@ Capture-IR loads ``00001`` so that the last two bits are ``01``.
      - data register
    * - IDCODE
      - ``00001``
-     - 32-bit identification (the value of the global IDCODE register)
+     - 32-bit identification, captured from the parameters below
    * - CFGACC
      - ``01000``
      - 48-bit configuration access register
@@ -31,60 +45,193 @@ Capture-IR loads ``00001`` so that the last two bits are ``01``.
      - ``11111`` and every other code
      - 1-bit bypass register, captured as 0
 
-The routers of one mesh row form one chain, TDI entering the west tile.
-Addressing one router out of four takes a 20-bit IR scan and three bypass
-bits on every data scan.
+The IDCODE value is set by three parameters of ``lny_cfg``. The global
+IDCODE register (0x0000) reads the same value.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+     - parameter
+     - default
+   * - 31:28
+     - version
+     - ``IdVersion``
+     - 0x1
+   * - 27:12
+     - part number
+     - ``IdPart``
+     - 0x0001 in the large build, 0x0002 in the small build
+   * - 11:1
+     - manufacturer identity
+     - ``IdManufacturer``
+     - 0x000, a placeholder for an assigned JEDEC code
+   * - 0
+     - always 1
+     -
+     -
+
+So a router of the large build answers 0x10001001 and one of the small
+build 0x10002001.
+
+Chains
+------
+
+The routers of one mesh row form one chain, TDI entering the west tile and
+TDO leaving the east tile. Addressing one router out of four takes a 20-bit
+IR scan with BYPASS for the other three, and every data scan carries three
+bypass bits besides the router's own register. In bring-up software the
+routers of a row are numbered by column, 0 at the west (TDI) end.
 
 CFGACC
 ------
 
-The 48-bit register holds, from bit 0: 32 data bits, a 14-bit word
-address, RnW and an odd parity bit over the other 47 bits. Nothing
-shifted acts before Update-DR. Update-DR with good parity starts one
-register access. Capture-DR loads a 3-bit acknowledgment into bits 2:0
-and the data of the previous read into bits 34:3.
+The 48-bit register holds, from bit 0:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field when shifted in
+     - field when captured
+   * - 31:0
+     - write data
+     - 2:0 acknowledgment, 34:3 read data
+   * - 45:32
+     - word address
+     - 34:32 read data, 45:35 zero
+   * - 46
+     - RnW, 1 for a read
+     - zero
+   * - 47
+     - parity
+     - zero
+
+Parity is odd, so the 48 shifted bits together hold an odd number of ones.
+An all-zero scan therefore fails the check. Nothing shifted acts before
+Update-DR.
+
+Capture-DR loads the acknowledgment into bits 2:0. Bits 34:3 hold the read
+data of the previous access if it was a read that completed without an
+error, and zero otherwise. Reads are therefore posted. A read is started by
+one scan, and its data comes back in the capture of the next scan, which
+can be a second read or any other access.
 
 .. list-table::
    :header-rows: 1
 
    * - ack
+     - name
      - meaning
-   * - ``001`` OK
-     - the previous access completed. Its read data, if any, is returned.
-   * - ``010`` WAIT
-     - the previous access has not completed. An Update-DR in this state
-       is ignored.
-   * - ``100`` FAULT
-     - a parity error, an error answer from the register bus (unmapped
-       address, read-only state, a live table bank). FAULT is sticky
-       until a register write clears it. An all-zero scan has even
-       parity, so it answers FAULT.
+   * - ``001``
+     - OK
+     - the previous access has completed and FAULT is clear
+   * - ``010``
+     - WAIT
+     - the previous access has not completed, or the core domain is in
+       reset. The read data bits are zero.
+   * - ``100``
+     - FAULT
+     - the previous access has completed and FAULT is set
+
+WAIT takes precedence over FAULT. An Update-DR in CFGACC starts an access
+only when the Capture-DR of the same scan answered OK or FAULT. After a
+WAIT capture the Update-DR is ignored, so the debugger repeats the whole
+scan.
+
+FAULT is a sticky flag on the core side. It is set by a parity error, by
+an access that ends with an error on the register bus (unmapped address,
+write to read-only state, write to a live table bank, a time-out) and by
+nothing else. An access with bad parity is not performed, but it still
+passes through the handshake, so the capture after it answers WAIT for a
+few cycles and then FAULT. Accesses are performed while FAULT is set.
+FAULT is cleared by a CFGACC write of 1 to bit 0 of TAP_STATUS (0x000A)
+that completes without an error, and by the core reset. The same write
+from APB is accepted and has no effect. APB can read the flag in
+TAP_STATUS.
+
+For example, to read SCRATCH (0x0003) a debugger shifts
+``{parity, 1, 0x0003, 0x00000000}``, whose parity bit is 0 because the
+other 47 bits already hold three ones. The capture of the next scan
+answers OK with the register's value in bits 34:3.
 
 Handshake with the core clock
 -----------------------------
 
-Update-DR toggles a request flop on TCK and holds the access fields. The
-core side sees the toggle through ``lny_sync``, performs the access on the
-register bus and toggles an acknowledge, which returns to TCK through
-``lny_sync``. The TAP answers WAIT until the synchronized acknowledge
-equals the request.
+At the falling edge of TCK in an accepted Update-DR, the TAP toggles its
+request flop and loads the held fields (address, write data, write and
+parity result) from the shift register. The core side sees the toggle
+through ``lny_sync``, so the request reaches the register-bus arbiter two
+core clock edges after the first edge that samples the new toggle. The
+core side performs the access, stores the result and toggles its
+acknowledge in the cycle in which the bus answers. The acknowledge returns
+to TCK through ``lny_sync``. The TAP answers WAIT until the synchronized
+acknowledge equals the request, and the held fields do not change in that
+time, so the core reads them without a synchronizer.
 
-A TAP reset (TRST_N or Test-Logic-Reset) leaves the request toggle and
-the held access fields alone, so it can never create a request edge. An
-access that was in flight completes normally, and the TAP answers WAIT
-until it has. Both ends of the handshake are cleared only by the core
-reset, which reaches the TCK side through ``lny_rst_sync`` on TCK.
+A TAP reset (TRST_N or Test-Logic-Reset) leaves the request toggle and the
+held fields alone, so it can never create a request edge. An access that
+was in flight completes normally, and the TAP answers WAIT until it has.
+Both ends of the handshake, the read data and FAULT are cleared only by
+the core reset. It reaches the TCK side through ``lny_rst_sync`` on TCK,
+so the TCK side leaves reset at the second rising edge of TCK after the
+core reset is released. While the TCK side is in reset the TAP answers
+WAIT and ignores Update-DR, and a core reset during an access loses that
+access.
 
 For example, with request and acknowledge both 0, Update-DR sets the
 request to 1 and TCK stops. The core performs the write and sets its
 acknowledge to 1. TRST_N is asserted before the TAP has seen the
 acknowledge. The request stays 1, so the core sees no new edge, and the
-write happens exactly once.
+write happens exactly once. The first capture after TCK restarts answers
+OK.
 
 Meeting an APB access
 ---------------------
 
-The TAP and APB share one register bus. When both present an access in
-the same core cycle, the APB access is performed first and the TAP access
-in the next bus slot, so two writes to one register leave the TAP's
-value, and a read sees every write performed before it.
+The TAP and APB share one register bus through an arbiter ahead of the
+decoder, which serves one access at a time. An access is performed in the
+order in which the requests reach the arbiter. When both arrive in the same
+core cycle, the APB access goes first and the TAP access takes the next bus
+slot. The access that waits is never dropped.
+
+An APB request reaches the arbiter in the cycle after the first cycle with
+PSEL and PENABLE high. A TAP request reaches it two cycles after the first
+core clock edge that samples the new request toggle. The table below
+counts core cycles from cycle 0, the cycle in which the first of two writes
+to SCRATCH reaches the arbiter. APB and TAP write different values, and
+the register is read back afterwards from either master.
+
+.. list-table::
+   :header-rows: 1
+
+   * - arrival at the arbiter
+     - first write performed
+     - second write performed
+     - APB PREADY
+     - TAP acknowledge toggles
+     - SCRATCH afterwards
+   * - both in cycle 0
+     - APB, end of cycle 1
+     - TAP, end of cycle 5
+     - cycle 4
+     - end of cycle 7
+     - TAP value
+   * - APB in cycle 0, TAP in cycle 1
+     - APB, end of cycle 1
+     - TAP, end of cycle 5
+     - cycle 4
+     - end of cycle 7
+     - TAP value
+   * - TAP in cycle 0, APB in cycle 1
+     - TAP, end of cycle 1
+     - APB, end of cycle 5
+     - cycle 8
+     - end of cycle 3
+     - APB value
+
+Without the other master, an APB write to a global register is performed
+at the end of the cycle after it reaches the arbiter, and PREADY is high
+three cycles later. A read from either master sees every write performed
+before it.
