@@ -114,7 +114,8 @@ Update-DR.
 
 Capture-DR loads the acknowledgment into bits 2:0. Bits 34:3 hold the read
 data of the previous access if it was a read that completed without an
-error, and zero otherwise. Reads are therefore posted. A read is started by
+error, and zero otherwise (after a write, a failed read, a parity error and
+before the first access). Reads are therefore posted. A read is started by
 one scan, and its data comes back in the capture of the next scan, which
 can be a second read or any other access.
 
@@ -136,9 +137,10 @@ can be a second read or any other access.
      - the previous access has completed and FAULT is set
 
 WAIT takes precedence over FAULT. An Update-DR in CFGACC starts an access
-only when the Capture-DR of the same scan answered OK or FAULT. After a
-WAIT capture the Update-DR is ignored, so the debugger repeats the whole
-scan.
+only when the Capture-DR of the same scan answered OK or FAULT, even if the
+previous access completes during the scan. After a WAIT capture the
+Update-DR is ignored whatever was shifted, bad parity included, so the
+debugger repeats the whole scan and an access never runs twice.
 
 FAULT is a sticky flag on the core side. It is set by a parity error, by
 an access that ends with an error on the register bus (unmapped address,
@@ -170,6 +172,12 @@ to TCK through ``lny_sync``. The TAP answers WAIT until the synchronized
 acknowledge equals the request, and the held fields do not change in that
 time, so the core reads them without a synchronizer.
 
+The acknowledge toggles at the end of the cycle after the owning unit
+answers on the register bus. The synchronizer output follows at the second
+rising edge of TCK that samples the new acknowledge, and a Capture-DR that
+acts at any later rising edge answers OK or FAULT. At 384 MHz and 50 MHz
+this is at most four TCK cycles after the unit's answer.
+
 A TAP reset (TRST_N or Test-Logic-Reset) leaves the request toggle and the
 held fields alone, so it can never create a request edge. An access that
 was in flight completes normally, and the TAP answers WAIT until it has.
@@ -178,7 +186,8 @@ the core reset. It reaches the TCK side through ``lny_rst_sync`` on TCK,
 so the TCK side leaves reset at the second rising edge of TCK after the
 core reset is released. While the TCK side is in reset the TAP answers
 WAIT and ignores Update-DR, and a core reset during an access loses that
-access.
+access. The first Capture-DR that acts at a later rising edge answers OK
+with zero data, and the Update-DR of that scan starts an access.
 
 For example, with request and acknowledge both 0, Update-DR sets the
 request to 1 and TCK stops. The core performs the write and sets its
