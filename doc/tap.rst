@@ -87,20 +87,27 @@ routers of a row are numbered by column, 0 at the west (TDI) end.
 CFGACC
 ------
 
-The 48-bit register holds, from bit 0:
+The 48-bit register is shifted in with the access and captured with the
+answer to the previous one.
 
 .. list-table::
    :header-rows: 1
 
    * - bits
-     - field when shifted in
-     - field when captured
-   * - 31:0
-     - write data
-     - 2:0 acknowledgment, 34:3 read data
-   * - 45:32
-     - word address
-     - 34:32 read data, 45:35 zero
+     - shifted in
+     - captured
+   * - 2:0
+     - write data 2:0
+     - acknowledgment
+   * - 31:3
+     - write data 31:3
+     - read data 28:0
+   * - 34:32
+     - word address 2:0
+     - read data 31:29
+   * - 45:35
+     - word address 13:3
+     - zero
    * - 46
      - RnW, 1 for a read
      - zero
