@@ -9,7 +9,8 @@
 module lny_cfg_count #(
     parameter type reg_req_t  = lny_pkg::reg_req_t,
     parameter type reg_rsp_t  = lny_pkg::reg_rsp_t,
-    parameter int  EventCount = 1
+    parameter int  EventCount = 1,
+    parameter int  CountBits  = lny_pkg::RegDataBits
 ) (
     input  logic                                         clk_i,
     input  logic                                         rst_ni,
@@ -31,7 +32,6 @@ module lny_cfg_count #(
   localparam int Counters = FirstRouter + 3;
   localparam int IndexBits = $clog2(Counters);
   localparam int StepBits = $clog2(EventCount + 1);
-  localparam int CountBits = RegDataBits;
 
   // Word offsets in the block
   // Link counters from 0x020 (CRC, rewind, retrain, four ports each), then
@@ -159,7 +159,7 @@ module lny_cfg_count #(
       if (access) begin
         reg_rsp_q.error <= !target.mapped;
         reg_rsp_q.rdata <= (reg_req_i.write || !target.mapped || target.clear_all) ?
-            '0 : count_q[target.index];
+            '0 : RegDataBits'(count_q[target.index]);
       end
     end
   end

@@ -1,0 +1,1 @@
+dv/tb/cfg_count/tb_cfg_count.sv
