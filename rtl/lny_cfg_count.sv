@@ -77,14 +77,15 @@ module lny_cfg_count #(
                           EVENT_RELEASED_BANK};
   endfunction
 
-  logic                     access;
-  decode_t                  target;
-  logic                     clear_one;
-  logic                     clear_all;
-  step_t    [ Counters-1:0] step;
-  step_t    [ Counters-1:0] step_q;
-  logic     [CountBits-1:0] count_q   [Counters];
-  reg_rsp_t                 reg_rsp_q;
+  logic                      access;
+  decode_t                   target;
+  logic                      clear_one;
+  logic                      clear_all;
+  step_t     [ Counters-1:0] step;
+  step_t     [ Counters-1:0] step_q;
+  logic      [CountBits-1:0] count_q    [Counters];
+  reg_data_t                 count_read;
+  reg_rsp_t                  reg_rsp_q;
 
   assign access    = reg_req_i.valid && !reg_rsp_q.ready;
   assign target    = decode(reg_req_i.addr[10:0]);
@@ -151,6 +152,11 @@ module lny_cfg_count #(
   end
 
   // Answer, one cycle after valid
+  always_comb begin
+    count_read = '0;
+    count_read[CountBits-1:0] = count_q[target.index];
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reg_rsp_q <= '0;
@@ -159,7 +165,7 @@ module lny_cfg_count #(
       if (access) begin
         reg_rsp_q.error <= !target.mapped;
         reg_rsp_q.rdata <= (reg_req_i.write || !target.mapped || target.clear_all) ?
-            '0 : RegDataBits'(count_q[target.index]);
+            '0 : count_read;
       end
     end
   end
