@@ -2,24 +2,28 @@ Configuration unit
 ==================
 
 ``lny_cfg`` makes the registers of a tile reachable from the local core's
-APB4 port. It turns each APB transfer into one access on the register bus,
-hands that access to the unit that owns the address, and returns the
-answer on PREADY, PRDATA and PSLVERR. It also holds the global registers,
-the error log and the interrupt output (see :doc:`regs_global`).
+APB4 port and from the TAP. It turns each APB transfer or CFGACC scan into
+one access on the register bus, hands that access to the unit that owns
+the address, and returns the answer on PREADY, PRDATA and PSLVERR or in
+the next CFGACC capture. It also holds the global registers, the error
+log, the counters and the interrupt output (see :doc:`regs_global` and
+:doc:`regs_count`).
 
-The unit is built from ``lny_cfg_apb`` (the APB front end), ``lny_cfg_bus``
-(decode, fan-out and time-out) and ``lny_cfg_global`` (the global block),
-which contains ``lny_cfg_log``. The TAP is not built in this version, so
-APB is the only master on the register bus. The counters block is not
-built either.
+The unit is built from ``lny_cfg_apb`` (the APB front end), ``lny_cfg_tap``
+(the TAP on TCK, see :doc:`tap`), ``lny_cfg_tap_core`` (the core side of
+the TAP's handshake), ``lny_cfg_bus`` (arbitration, decode, fan-out and
+time-out), ``lny_cfg_global`` (the global block), which contains
+``lny_cfg_log``, and ``lny_cfg_count`` (the counters).
 
 Ports
 -----
 
-All signals run on ``clk_i`` with the active-low asynchronous reset
-``rst_ni``. Types come from ``lny_pkg``. The type parameters
-``apb_req_t``, ``apb_rsp_t``, ``reg_req_t`` and ``reg_rsp_t`` default to
-the package types, and ``EventCount`` sets the number of event inputs.
+All signals except the TAP pins run on ``clk_i`` with the active-low
+asynchronous reset ``rst_ni``. Types come from ``lny_pkg``. The type
+parameters ``apb_req_t``, ``apb_rsp_t``, ``reg_req_t`` and ``reg_rsp_t``
+default to the package types, ``EventCount`` sets the number of event
+inputs, and ``IdVersion``, ``IdPart`` and ``IdManufacturer`` set the
+IDCODE (see :doc:`tap`).
 
 .. list-table::
    :header-rows: 1
@@ -47,7 +51,27 @@ the package types, and ``EventCount`` sets the number of event inputs.
    * - ``event_i``
      - in
      - ``log_event_t [EventCount]``
-     - events for the error log and interrupts
+     - events for the error log, interrupts and counters
+   * - ``flit_valid_i``
+     - in
+     - ``logic [PortCount]``
+     - a flit leaves output port p in this cycle, for the counters
+   * - ``flit_vc_i``
+     - in
+     - ``vc_t [PortCount]``
+     - the VC of that flit
+   * - ``tck_i``, ``tms_i``, ``tdi_i``
+     - in
+     - ``logic``
+     - TAP clock (50 MHz), mode select and data in
+   * - ``trst_ni``
+     - in
+     - ``logic``
+     - active-low asynchronous TAP reset
+   * - ``tdo_o``
+     - out
+     - ``logic``
+     - TAP data out, launched on the falling edge of TCK
    * - ``irq_o``
      - out
      - ``logic``
@@ -97,7 +121,7 @@ cycle. A target can answer in the first cycle of ``valid``.
    * - 0x0400 to 0x07FF, 0x2000 to 0x3FFF
      - time unit (``RegTargetTime``)
    * - 0x0800 to 0x0FFF
-     - counters, not built. The decoder answers with an error.
+     - counters, inside the unit
 
 Each unit checks the addresses inside its own block and answers an
 unknown one with an error.
@@ -141,19 +165,23 @@ port p sets LINK_DOWN bit p, every logged event sets LOG, and a
 time-out sets BUS_TIMEOUT. A bit set in the same cycle as a write that
 clears it stays set.
 
-Two requests meeting
---------------------
+Two masters
+-----------
 
-Only APB masters the register bus in this version, so two accesses never
-meet on it. The TAP will join as a second master ahead of the decoder,
-and the order of an APB and a TAP access in the same cycle is given
-under Requests that meet in :doc:`interface`.
+APB and the TAP master the bus through an arbiter ahead of the decoder.
+When the bus is idle the arbiter takes the APB request if there is one and
+the TAP request otherwise, and the owner keeps the bus until its answer has
+been passed back. An access that waits is never dropped, and its time-out
+starts only when it owns the bus. The cycles of an APB and a TAP access
+meeting are given under Meeting an APB access in :doc:`tap`.
 
 Reset
 -----
 
 While ``rst_ni`` is low, PREADY and every target ``valid`` are low and no
-transfer is accepted, so nothing in the unit or behind it acts. A
+transfer is accepted, so nothing in the unit or behind it acts. The TAP
+answers WAIT until the reset has reached TCK and been released there (see
+:doc:`tap`). A
 transfer that is in progress when reset is asserted is lost, and the APB
 manager must start it again. A transfer can start in the first cycle
 after reset. The global registers and the log return to their reset
@@ -169,7 +197,13 @@ with an error or not at all on fixed address patterns. A reference model
 in the testbench predicts every answer, the target that sees each access
 and the log and interrupt state. The runs cover reads and writes across
 the map and its block boundaries, partial strobes, unmapped addresses,
-the counters block, time-outs at 63 and 64 cycles of latency, log fill,
+the decode of the counters block, time-outs at 63 and 64 cycles of latency, log fill,
 wrap and clear, interrupt enables and clears (including a set meeting a
 clear in one cycle), reset during accesses and during an attempted
 transfer, and an access in the first cycle after reset.
+
+The testbench ``dv/tb/cfg_count`` drives ``lny_cfg_count`` alone with
+random flits and events on every input and random reads and clears, and
+checks every answer against a model of :doc:`regs_count`. Two of its runs
+use 6-bit counters, so that wrap and saturation are reached. The TAP is
+checked at the chain level by ``dv/tb/tap_mesh`` (see :doc:`tap`).

@@ -100,9 +100,11 @@ README's known-issues list carries it.
        before the acknowledge returned. The core sees a second edge and
        repeats the write.
      - medium
-     - See R2-5, which replaces this fix.
-     - TAP not built, so no test yet. The rule is in the TAP
-       specification.
+     - See R2-5, which replaces this fix. Parity is odd, so an all-zero
+       scan answers FAULT.
+     - TAP testbench ``dv/tb/tap``, tests ``tap_trst_handshake`` (TRST_N
+       at each TCK offset after Update-DR, the write performed once) and
+       ``fault`` (parity errors)
    * - DR-11
      - Per-hop phase errors add up along the sync flood, and with 64
        random phases some pair of counters straddles the window edge and
@@ -199,8 +201,8 @@ README's known-issues list carries it.
        answer WAIT until the acknowledge matches. Both ends of the
        handshake are cleared only by the core reset, released on TCK
        through a reset synchronizer.
-     - TAP not built, so no test yet. The rule is in the TAP
-       specification, and the case is in the test plan.
+     - TAP testbench ``dv/tb/tap``, tests ``tap_trst_handshake`` and
+       ``core_reset``
    * - R2-6
      - An old-epoch write times out behind a retraining link. The NI then
        releases a new-epoch write to the same address, which completes

@@ -173,8 +173,8 @@ into blocks, each decoded by the unit that owns it.
      - slot control, lengths and offsets (not built, answers with an error)
      -
    * - 0x0800 to 0x0FFF
-     - counters (not built, answers with an error)
-     -
+     - counters of flits, link events, drops, timeouts and demotions
+     - :doc:`regs_count`
    * - 0x1000 to 0x1FFF
      - routing tables, both banks
      - :doc:`regs_router`
@@ -216,8 +216,11 @@ fixed as follows, or stated to be free.
    * - APB and TAP accesses to one register in the same cycle
      - both are performed, the APB access first and the TAP access in the
        next bus slot. After two writes the register holds the TAP's value,
-       and a read sees every write performed before it. The TAP is not
-       built in this version, so APB is at present the only master.
+       and a read sees every write performed before it.
+   * - APB and TAP accesses to one register on adjacent cycles
+     - performed in the order in which they reach the register-bus
+       arbiter, the later one waiting for the earlier one's answer. The
+       cycles are given under Meeting an APB access in :doc:`tap`.
    * - a table write and a packet using the same bank
      - cannot happen. A write to a live bank is refused.
 
@@ -225,3 +228,4 @@ fixed as follows, or stated to be free.
 .. include:: regs_link.rst
 .. include:: regs_router.rst
 .. include:: regs_ni.rst
+.. include:: regs_count.rst

@@ -113,6 +113,14 @@ block answers one cycle after ``valid``.
      - 0
      - writing 1 empties the log and zeroes the lost count. The next
        slot does not move.
+   * - 0x000A
+     - TAP_STATUS
+     - 0
+     - read, write one to clear from the TAP
+     - 0
+     - FAULT of the TAP's CFGACC answers (see :doc:`tap`). Only a CFGACC
+       write of 1 clears it. The same write from APB is accepted and has
+       no effect.
    * - 0x0040 + 4 x s
      - LOG_STAMP[s]
      - 31:0

@@ -251,3 +251,88 @@ Without the other master, an APB write to a global register is performed
 at the end of the cycle after it reaches the arbiter, and PREADY is high
 three cycles later. A read from either master sees every write performed
 before it.
+
+Bring-up with OpenOCD
+---------------------
+
+``tests/openocd/chain4.cfg`` declares the four routers of one row on a
+remote_bitbang adapter at 127.0.0.1, port 44853 unless the environment
+variable ``LNY_BITBANG_PORT`` names another, and defines these procs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - proc
+     - action
+   * - ``lny_idcode``
+     - reads the IDCODE of every router with the IDCODE instruction and
+       prints it
+   * - ``lny_load_table ROUTER FILE``
+     - writes a table file into the shadow bank of one router through
+       CFGACC. Every entry of the bank is written, so entries that the
+       file leaves out become invalid. WAIT repeats a scan, and FAULT
+       stops the proc with an error.
+   * - ``lny_commit T``
+     - writes COMMIT_LO, COMMIT_HI and COMMIT_ARM (see the time registers)
+       of every router with T, then checks each router's FAULT and fails
+       if any refused
+
+``lny_load_table`` takes the number of rectangles from the IDCODE part
+number (32 for part 1, 8 for part 2) and the shadow bank from
+PORT_STATUS. Bank 0 is written when only bank 1 is live, bank 1 when
+only bank 0 or neither is live, and the proc fails while both are live.
+
+With ``make tap`` running, the bring-up sequence is::
+
+  openocd -f tests/openocd/chain4.cfg -c "lny_idcode; lny_load_table 2 tests/maps/dead3.tbl; lny_commit 0x9C40; shutdown"
+
+Table files
+-----------
+
+A table file holds the exceptions of one router, one rectangle a line.
+``#`` starts a comment, and blank lines are ignored. Each line has eight
+fields separated by spaces:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - meaning
+   * - table
+     - ``N``, ``E``, ``S`` or ``W`` for the neighbour's table on that side,
+       ``L`` for the router's own
+   * - entry
+     - entry number, below the rectangle count of the build
+   * - x_lo, x_hi, y_lo, y_hi
+     - the destination rectangle, decimal
+   * - ports
+     - the port set as port letters (``N``, ``E``, ``S``, ``W``, ``L``),
+       for example ``ES``
+   * - primary
+     - the primary port, one letter
+
+Every line becomes a valid entry with the word layout of the routing
+tables (see :doc:`regs_router`). For example ``L 0 2 2 3 3 E E`` writes
+0x03030202 and 0x80000102 to entry 0 of table 4. ``tests/maps/dead3.tbl``
+is written by hand for the router at column 2 of row 0 of a 4x4 mesh
+with the dead tiles (1,1), (2,2) and (0,3).
+
+Simulation with OpenOCD
+-----------------------
+
+``make tap`` builds ``dv/tb/tap_mesh``, a 4x4 mesh of the small build
+with idle AXI and APB ports, and serves row 0's chain as a remote_bitbang
+server on 127.0.0.1:44853. Each bitbang write holds the pins for four core
+cycles, so TCK runs near 48 MHz. The server stops when OpenOCD quits, when
+no client connects within 300 s, when a connected client is silent for
+60 s, and at a cycle limit.
+
+The test ``tap_mesh`` in ``make test`` starts the bring-up command above
+itself against a free port, passed in ``LNY_BITBANG_PORT``. It follows the
+chain from the pins with its own model of the controller and checks that
+``lny_idcode`` read the IDCODE of each router alone, reads every word of
+the shadow bank of each router of the row over APB and compares router 2
+with the table file and the others with zero, and checks that COMMIT_LO,
+COMMIT_HI and COMMIT_ARM with 0x9C40 reached the time block of every
+router. The run with ``+commit`` also requires OpenOCD to exit without an
+error, which needs the time base.
