@@ -25,6 +25,8 @@
 #define LNY_BUS_TIMEOUTS   LNY_REG(0x0006)
 #define LNY_LOG_STATUS     LNY_REG(0x0008)
 #define LNY_LOG_CLEAR      LNY_REG(0x0009)
+#define LNY_TAP_STATUS     LNY_REG(0x000A)
+#define LNY_TAP_STATUS_FAULT 0x1u
 #define LNY_LOG_STAMP(s)     LNY_REG(0x0040 + 4u * (s))
 #define LNY_LOG_INFO(s)      LNY_REG(0x0041 + 4u * (s))
 #define LNY_LOG_HEAD_LOW(s)  LNY_REG(0x0042 + 4u * (s))
@@ -72,5 +74,34 @@
 #define LNY_NI_TIMEOUTS       LNY_REG(0x0305)
 #define LNY_NI_ERRORS_IN      LNY_REG(0x0306)
 #define LNY_NI_ERRORS_OUT     LNY_REG(0x0307)
+
+/* Counter block. Flit counters wrap, event counters saturate. */
+#define LNY_CLASS_REQ   0u
+#define LNY_CLASS_RSP   1u
+#define LNY_CLASS_SCHED 2u
+#define LNY_COUNT_FLITS(port, cls)  LNY_REG(0x0800 + 4u * (port) + (cls))
+#define LNY_COUNT_CRC_ERRORS(p)     LNY_REG(0x0820 + (p))
+#define LNY_COUNT_REWINDS(p)        LNY_REG(0x0824 + (p))
+#define LNY_COUNT_RETRAINS(p)       LNY_REG(0x0828 + (p))
+#define LNY_COUNT_DROPS             LNY_REG(0x082C)
+#define LNY_COUNT_TIMEOUTS          LNY_REG(0x082D)
+#define LNY_COUNT_DEMOTIONS         LNY_REG(0x082E)
+#define LNY_COUNT_CLEAR             LNY_REG(0x0830)
+
+/* TAP instructions and the CFGACC register, for JTAG bring-up software.
+ * The 48 shifted bits carry odd parity. */
+#define LNY_IR_BITS        5u
+#define LNY_IR_IDCODE      0x01u
+#define LNY_IR_CFGACC      0x08u
+#define LNY_IR_BYPASS      0x1Fu
+#define LNY_CFGACC_BITS    48u
+#define LNY_CFGACC_WORD(read, word, data) \
+  ((uint64_t)(uint32_t)(data) | ((uint64_t)((word) & 0x3FFFu) << 32) | ((uint64_t)((read) & 1u) << 46))
+#define LNY_CFGACC_PARITY_BIT 47u
+#define LNY_CFGACC_ACK(captured)  ((uint32_t)((captured) & 0x7u))
+#define LNY_CFGACC_DATA(captured) ((uint32_t)((captured) >> 3))
+#define LNY_CFGACC_ACK_OK    0x1u
+#define LNY_CFGACC_ACK_WAIT  0x2u
+#define LNY_CFGACC_ACK_FAULT 0x4u
 
 #endif
