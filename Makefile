@@ -117,8 +117,13 @@ model:
 sim:
 	@echo "sim: the mesh simulation is not built yet"; exit 1
 
+# The 4x4 mesh of the small build, serving row 0's TAP chain to OpenOCD on
+# 127.0.0.1:44853 for up to 300 s (see doc/tap.rst)
 tap:
-	@echo "tap: the TAP chain simulation is not built yet"; exit 1
+	@echo "tap: building the mesh, then serving remote_bitbang on 127.0.0.1:44853;" \
+	  "run log in build/test/small/tap_mesh/run0.log"
+	@python3 dv/scripts/run_tests --jobs $(NPROC) --macros "$(MACRO_MODELS)" --test tap_mesh \
+	  --build small --plusargs "+connect_wait=300"
 
 pnr:
 	@echo "pnr: the layout flow is not built yet"; exit 1

@@ -75,26 +75,32 @@ module lny_cfg_bus #(
     return result;
   endfunction
 
-  state_e                   state_q;
-  logic                     owner_tap_q;
-  logic                     take_tap;
-  reg_req_t                 bus_req;
-  decode_t                  target;
-  logic     [    Sinks-1:0] sink_valid_q;
-  reg_rsp_t [    Sinks-1:0] sink_rsp;
-  logic     [    Sinks-1:0] sink_ready;
-  logic                     answered;
-  logic                     expired;
-  logic     [TimerBits-1:0] timer_q;
-  reg_rsp_t                 answer;
-  reg_rsp_t                 bus_rsp_q;
-  logic                     timeout_q;
+  state_e                    state_q;
+  logic                      owner_tap_q;
+  logic                      take_tap;
+  logic                      pick_valid;
+  reg_addr_t                 pick_addr;
+  reg_req_t                  bus_req;
+  decode_t                   target;
+  logic      [    Sinks-1:0] sink_valid_q;
+  reg_rsp_t  [    Sinks-1:0] sink_rsp;
+  logic      [    Sinks-1:0] sink_ready;
+  logic                      answered;
+  logic                      expired;
+  logic      [TimerBits-1:0] timer_q;
+  reg_rsp_t                  answer;
+  reg_rsp_t                  bus_rsp_q;
+  logic                      timeout_q;
 
   // Arbiter. APB wins a tie, and the owner holds the bus until its answer
   // has been passed back.
-  assign take_tap = !apb_req_i.valid;
-  assign bus_req  = ((state_q == StateIdle) ? take_tap : owner_tap_q) ? tap_req_i : apb_req_i;
-  assign target   = decode(bus_req.addr);
+  assign take_tap   = !apb_req_i.valid;
+  assign pick_valid = apb_req_i.valid || tap_req_i.valid;
+  assign pick_addr  = take_tap ? tap_req_i.addr : apb_req_i.addr;
+  assign target     = decode(pick_addr);
+
+  // Targets see the owner's fields, selected by a flop
+  assign bus_req    = owner_tap_q ? tap_req_i : apb_req_i;
 
   // Answers from the sinks
   always_comb begin
@@ -133,12 +139,12 @@ module lny_cfg_bus #(
       timeout_q <= 1'b0;
       case (state_q)
         StateIdle: begin
-          if (bus_req.valid) owner_tap_q <= take_tap;
-          if (bus_req.valid && !target.mapped) begin
+          if (pick_valid) owner_tap_q <= take_tap;
+          if (pick_valid && !target.mapped) begin
             bus_rsp_q.ready <= 1'b1;
             bus_rsp_q.error <= 1'b1;
             state_q         <= StateAnswer;
-          end else if (bus_req.valid) begin
+          end else if (pick_valid) begin
             sink_valid_q <= FirstSink << target.sink;
             timer_q      <= '0;
             state_q      <= StateAccess;

@@ -132,17 +132,20 @@ module lny_cfg_count #(
     end
   end
 
-  // Counters
+  // Counters. A clear loads the registered increment, so the address
+  // decode stays off the adder.
   for (genvar index = 0; index < Counters; index++) begin : g_counter
-    logic [  CountBits:0] sum;
-    logic [CountBits-1:0] base;
+    logic [CountBits:0] sum;
+    logic               clear;
 
-    assign base = (clear_all || (clear_one && int'(target.index) == index)) ? '0 : count_q[index];
-    assign sum  = {1'b0, base} + (CountBits + 1)'(step_q[index]);
+    assign sum   = {1'b0, count_q[index]} + (CountBits + 1)'(step_q[index]);
+    assign clear = clear_all || (clear_one && int'(target.index) == index);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         count_q[index] <= '0;
+      end else if (clear) begin
+        count_q[index] <= CountBits'(step_q[index]);
       end else if (index < FlitCounters || !sum[CountBits]) begin
         count_q[index] <= sum[CountBits-1:0];
       end else begin
