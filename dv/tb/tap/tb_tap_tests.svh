@@ -1,0 +1,658 @@
+// TAP tests, included in tb_tap
+
+int selected_tap = -1;
+
+// CFGACC helpers
+
+task automatic ensure_selected(int tap);
+  if (selected_tap == tap) return;
+  driver.select_one(tap, IrCfgacc);
+  selected_tap = tap;
+endtask
+
+// One scan with any word. The update is recorded as its edge passes,
+// because the core side can answer before the scan returns to Run-Test/Idle.
+task automatic tap_scan(int tap, logic [CfgaccBits-1:0] word, output logic [2:0] ack);
+  logic [CfgaccBits-1:0] captured;
+  ensure_selected(tap);
+  driver.cfgacc_scan(tap, word, captured, 1'b0);
+  ack = scoreboard.capture(tap, captured, driver.capture_time);
+  driver.step(1'b1);
+  scoreboard.update(tap, ack, word, driver.update_time);
+  driver.step(1'b0);
+endtask
+
+task automatic tap_access(int tap, logic read, int addr, logic [31:0] data,
+                          output logic [2:0] ack);
+  tap_scan(tap, cfgacc_word(read, 14'(addr), data), ack);
+endtask
+
+// Repeats a scan answered with WAIT, as a debugger does
+task automatic tap_transfer_word(int tap, logic [CfgaccBits-1:0] word, output logic [2:0] ack);
+  int tries = 0;
+  do begin
+    tap_scan(tap, word, ack);
+    tries++;
+    if (tries > 40) begin
+      fail($sformatf("tile %0d: WAIT on 40 scans in a row", tap));
+      break;
+    end
+  end while (ack == AckWait);
+endtask
+
+task automatic tap_transfer(int tap, logic read, int addr, logic [31:0] data,
+                            output logic [2:0] ack);
+  tap_transfer_word(tap, cfgacc_word(read, 14'(addr), data), ack);
+endtask
+
+// Posted read: a read of IDCODE brings back the previous read's data
+task automatic tap_read(int tap, int addr);
+  logic [2:0] ack;
+  tap_transfer(tap, 1'b1, addr, '0, ack);
+  driver.idle($urandom_range(6));
+  tap_transfer(tap, 1'b1, AddrIdcode, '0, ack);
+endtask
+
+task automatic tap_write(int tap, int addr, logic [31:0] data);
+  logic [2:0] ack;
+  tap_transfer(tap, 1'b0, addr, data, ack);
+endtask
+
+// Clears a sticky FAULT, then checks that it is gone
+task automatic clear_fault(int tap);
+  logic [2:0] ack;
+  tap_write(tap, AddrTapStatus, 32'h1);
+  driver.idle(10);
+  tap_transfer(tap, 1'b1, AddrScratch, '0, ack);
+  if (ack != AckOk) fail($sformatf("tile %0d: FAULT not cleared by a write", tap));
+endtask
+
+// Register addresses the TAP may use: the link block belongs to APB traffic
+function automatic int tap_address();
+  int addr;
+  case ($urandom_range(8))
+    0:       addr = AddrScratch;
+    8:       addr = AddrTapStatus;
+    1:       addr = $urandom_range(AddrMeshMax);
+    2:       addr = 'h0200 + $urandom_range('hFF);
+    3:       addr = 'h0300 + $urandom_range('hFF);
+    4:       addr = 'h0400 + $urandom_range('h3FF);
+    default: addr = 'h1000 + $urandom_range('hFFF);
+  endcase
+  if (expect_timeout(addr) && $urandom_range(5) != 0) addr ^= 1;
+  return addr;
+endfunction
+
+function automatic int quiet_address(int base);
+  int addr;
+  do addr = base + $urandom_range('hFFF); while (target_errors(addr) || expect_timeout(addr));
+  return addr;
+endfunction
+
+// Core reset of one tile, released on a clock edge
+task automatic core_reset(int tile, int cycles);
+  rst_n[tile] = 1'b0;
+  apb_req[tile] = '0;
+  scoreboard.core_reset(tile);
+  repeat (cycles) tile_edge(tile);
+  #($urandom_range(CorePeriodPs - 2) + 1);
+  rst_n[tile] = 1'b1;
+  scoreboard.core_release(tile);
+endtask
+
+// Controller states and transitions
+
+task automatic probe_chain();
+  logic [ScanBits-1:0] out;
+  driver.scan(1'b0, random_bits(), $urandom_range(40, 140), out, 1'b0);
+  driver.goto(SHIFT_IR);
+  driver.shift(random_bits(), $urandom_range(4, 26), out);
+  driver.goto(RUN_TEST_IDLE);
+endtask
+
+task automatic test_states();
+  scoreboard.strict_log = 1'b0;
+
+  // Every arc, each followed by scans that show where the controller went
+  for (int state = 0; state < TapStates; state++) begin
+    for (int tms = 0; tms < 2; tms++) begin
+      driver.goto(tap_state_e'(state));
+      driver.step(1'(tms));
+      probe_chain();
+    end
+  end
+
+  // Five TMS ones from every state
+  for (int state = 0; state < TapStates; state++) begin
+    logic [ScanBits-1:0] out;
+    driver.goto(tap_state_e'(state));
+    repeat (5) driver.step(1'b1);
+    driver.scan(1'b0, random_bits(), 4 * IdcodeBits + 8, out, 1'b0);
+    driver.goto(RUN_TEST_IDLE);
+  end
+
+  // Random walk with TRST_N now and then
+  for (int count = 0; count < 6000; count++) begin
+    if ($urandom_range(699) == 0) begin
+      #($urandom_range(TckHalfPs));
+      driver.trst($urandom_range(1000, 3 * TckHalfPs));
+    end
+    driver.step($urandom_range(99) < 35);
+  end
+  driver.reset_by_tms();
+  probe_chain();
+
+  if (driver.arcs_missed() != 0) fail($sformatf("%0d transitions never taken", driver.arcs_missed()));
+endtask
+
+// IDCODE, BYPASS and IR capture through the chain
+
+task automatic test_chain();
+  logic [ScanBits-1:0] out;
+  logic [ScanBits-1:0] bits;
+  logic [IrBits-1:0] instructions[Taps];
+
+  // Four IDCODEs straight out of Test-Logic-Reset, TAP 0 with the defaults
+  bits = random_bits();
+  driver.scan(1'b0, bits, 4 * IdcodeBits + 32, out);
+  for (int t = 0; t < Taps; t++) begin
+    logic [31:0] idcode;
+    idcode = out[(Taps-1-t)*IdcodeBits+:IdcodeBits];
+    if (idcode !== tile_idcode(t)) fail($sformatf("TAP %0d IDCODE %h", t, idcode));
+  end
+  if (out[4*IdcodeBits+:32] !== bits[0+:32]) fail("TDI does not come through four IDCODEs");
+
+  // Capture-IR gives 00001 in every TAP, and a 20-bit scan reaches all
+  bits = random_bits();
+  driver.scan(1'b1, bits, ChainIrBits + 12, out, 1'b0);
+  for (int t = 0; t < Taps; t++) begin
+    if (out[t*IrBits+:IrBits] !== IrCaptureValue) begin
+      fail($sformatf("IR capture %b at position %0d", out[t*IrBits+:IrBits], t));
+    end
+  end
+  if (out[ChainIrBits+:12] !== bits[0+:12]) fail("TDI does not come through the 20-bit IR");
+  driver.goto(RUN_TEST_IDLE);
+
+  // All BYPASS: four zeros, then TDI
+  foreach (instructions[t]) instructions[t] = IrBypass;
+  driver.select(instructions);
+  bits = random_bits();
+  driver.scan(1'b0, bits, Taps + 40, out);
+  if (out[Taps-1:0] !== '0 || out[Taps+:40] !== bits[0+:40]) fail("BYPASS chain");
+
+  // One TAP in IDCODE, three bypass bits around it
+  for (int t = 0; t < Taps; t++) begin
+    driver.select_one(t, IrIdcode);
+    bits = random_bits();
+    driver.scan(1'b0, bits, IdcodeBits + Taps - 1 + 16, out);
+    if (out[model.dr_offset(t)+:IdcodeBits] !== tile_idcode(t)) begin
+      fail($sformatf("TAP %0d IDCODE among bypass bits", t));
+    end
+  end
+
+  // Every other code selects BYPASS, whatever the other TAPs hold
+  for (int t = 0; t < Taps; t++) begin
+    for (int code = 0; code < 32; code++) begin
+      if (IrBits'(code) == IrCfgacc) continue;
+      foreach (instructions[other]) begin
+        instructions[other] = ($urandom_range(1) != 0) ? IrBypass : IrIdcode;
+      end
+      instructions[t] = IrBits'(code);
+      driver.select(instructions);
+      if (model.taps[t].data_length() != (IrBits'(code) == IrIdcode ? IdcodeBits : 1)) begin
+        fail("model length");
+      end
+      bits = random_bits();
+      if ($urandom_range(3) == 0) begin
+        driver.goto(SHIFT_DR);
+        driver.shift_paused(bits, model.dr_length() + 8, $urandom_range(model.dr_length()), 2, out);
+        driver.finish_update();
+      end else begin
+        driver.scan(1'b0, bits, model.dr_length() + 8, out);
+      end
+    end
+  end
+endtask
+
+// CFGACC reads and writes, posted data, four TAPs at once, under APB traffic
+
+task automatic test_cfgacc();
+  logic [2:0] ack;
+  start_traffic();
+
+  for (int t = 0; t < Taps; t++) begin
+    int addr;
+    tap_read(t, AddrIdcode);
+    tap_read(t, AddrTileXy);
+    tap_read(t, AddrMeshMax);
+    tap_write(t, AddrScratch, $urandom());
+    tap_read(t, AddrScratch);
+    for (int base = 'h0200; base < 'h2000; base += 'h100) begin
+      if (base >= 'h0800 && base < 'h1000) continue;
+      addr = base + $urandom_range('hFF);
+      if (target_errors(addr) || expect_timeout(addr)) addr = base;
+      tap_write(t, addr, $urandom());
+      tap_read(t, addr);
+    end
+  end
+
+  // Random accesses, idle gaps and TAP changes
+  for (int count = 0; count < 300; count++) begin
+    int tap;
+    tap = (count % 7 == 0) ? $urandom_range(Taps - 1) : (selected_tap < 0 ? 0 : selected_tap);
+    tap_transfer(tap, 1'($urandom()), tap_address(), $urandom(), ack);
+    if ($urandom_range(2) == 0) driver.idle($urandom_range(10));
+    if (scoreboard.fault[tap] === 1'b1 && $urandom_range(3) == 0) clear_fault(tap);
+  end
+
+  // One scan, four accesses
+  begin
+    logic [IrBits-1:0] instructions[Taps];
+    foreach (instructions[t]) instructions[t] = IrCfgacc;
+    driver.select(instructions);
+    selected_tap = -1;
+    for (int round = 0; round < 12; round++) begin
+      logic [CfgaccBits-1:0] words[Taps];
+      logic [CfgaccBits-1:0] captured[Taps];
+      logic [2:0] acks[Taps];
+      foreach (words[t]) begin
+        words[t] = cfgacc_word(1'($urandom()), 14'(tap_address()), $urandom());
+      end
+      driver.cfgacc_scan_all(words, captured);
+      foreach (words[t]) acks[t] = scoreboard.capture(t, captured[t], driver.capture_time);
+      driver.step(1'b1);
+      foreach (words[t]) scoreboard.update(t, acks[t], words[t], driver.update_time);
+      driver.step(1'b0);
+      driver.idle($urandom_range(12));
+    end
+  end
+
+  for (int t = 0; t < Taps; t++) begin
+    clear_fault(t);
+    tap_read(t, AddrScratch);
+  end
+  stop_traffic();
+endtask
+
+// WAIT: a slow target, an ignored Update-DR and a time-out
+
+task automatic test_wait();
+  logic [2:0] ack;
+  for (int round = 0; round < 16; round++) begin
+    int tap;
+    int addr;
+    int other;
+    tap = round % Taps;
+    addr = quiet_address('h1000);
+    other = quiet_address('h0300);
+    forced_latency[tap] = $urandom_range(40, 60);
+    tap_write(tap, addr, $urandom());
+
+    // The next capture comes long before the answer. The word shifted
+    // with it must be dropped, even with bad parity.
+    case (round % 4)
+      0: tap_access(tap, 1'b0, other, $urandom(), ack);
+      1: tap_access(tap, 1'b1, other, '0, ack);
+      2: tap_scan(tap, cfgacc_word(1'b0, 14'(other), $urandom()) ^ 48'h1, ack);
+      default: tap_scan(tap, '0, ack);
+    endcase
+    if (ack != AckWait) fail($sformatf("tile %0d: ack %b, WAIT expected", tap, ack));
+
+    driver.idle($urandom_range(30));
+    tap_read(tap, addr);
+    forced_latency[tap] = -1;
+  end
+
+  // A target that never answers: WAIT until the time-out, then FAULT
+  for (int tap = 0; tap < Taps; tap++) begin
+    int addr;
+    addr = 'h0300 + 'h3F;
+    tap_write(tap, addr, $urandom());
+    tap_access(tap, 1'b1, AddrScratch, '0, ack);
+    if (ack != AckWait) fail($sformatf("tile %0d: ack %b, WAIT expected", tap, ack));
+    driver.idle(10);
+    tap_access(tap, 1'b1, AddrScratch, '0, ack);
+    if (ack != AckFault) fail($sformatf("tile %0d: ack %b after a time-out", tap, ack));
+    clear_fault(tap);
+  end
+endtask
+
+// FAULT: parity, bus errors, and sticky until a write
+
+task automatic test_fault();
+  logic [2:0] ack;
+  int positions[$] = '{0, 1, 17, 31, 32, 40, 45, 46, 47};
+  start_traffic();
+  for (int tap = 0; tap < Taps; tap++) begin
+    int addr;
+    addr = quiet_address('h1000);
+
+    // A single wrong bit anywhere: no access, then FAULT
+    foreach (positions[i]) begin
+      logic [CfgaccBits-1:0] word;
+      word = cfgacc_word(1'b0, 14'(addr), $urandom());
+      word[positions[i]] = ~word[positions[i]];
+      tap_transfer_word(tap, word, ack);
+      driver.idle($urandom_range(4));
+      tap_transfer(tap, 1'b1, addr, '0, ack);
+      if (ack != AckFault) fail($sformatf("tile %0d: ack %b after a parity error", tap, ack));
+      tap_read(tap, addr);
+      clear_fault(tap);
+    end
+
+    // The all-zero scan
+    tap_transfer_word(tap, '0, ack);
+    tap_transfer(tap, 1'b1, AddrTapStatus, '0, ack);
+    if (ack != AckFault) fail($sformatf("tile %0d: ack %b after an all-zero scan", tap, ack));
+
+    // FAULT shows in TAP_STATUS, and neither APB nor a write of 0 clears it
+    driver.idle(12);
+    apb_check(tap, 1'b0, AddrTapStatus, '0);
+    apb_check(tap, 1'b1, AddrTapStatus, 32'h1);
+    tap_write(tap, AddrTapStatus, 32'h0);
+    tap_read(tap, AddrTapStatus);
+    if (scoreboard.fault[tap] !== 1'b1) fail($sformatf("tile %0d: FAULT cleared by APB or a zero", tap));
+    clear_fault(tap);
+    apb_check(tap, 1'b0, AddrTapStatus, '0);
+
+    // Errors from the register bus, each sticky across reads
+    for (int kind = 0; kind < 5; kind++) begin
+      int bad;
+      logic read;
+      read = 1'b0;
+      case (kind)
+        0: bad = AddrIdcode;
+        1: bad = AddrGlobalUnused;
+        2: bad = 'h0200 + 'h0E;
+        3: begin
+          bad  = 'h1000 + 'h1E;
+          read = 1'b1;
+        end
+        default: bad = 'h0400 + 'h3C;
+      endcase
+      tap_transfer(tap, read, bad, $urandom(), ack);
+      driver.idle(12);
+      tap_transfer(tap, 1'b1, AddrScratch, '0, ack);
+      if (ack != AckFault) fail($sformatf("tile %0d: ack %b after error %0d", tap, ack, kind));
+      tap_read(tap, AddrScratch);
+      clear_fault(tap);
+    end
+  end
+  stop_traffic();
+endtask
+
+// TRST_N while a CFGACC access is in flight, under APB traffic
+
+task automatic test_trst_access();
+  logic [ScanBits-1:0] out;
+  start_traffic();
+  for (int round = 0; round < 24; round++) begin
+    int tap;
+    int addr;
+    logic [31:0] value;
+    logic [2:0] ack;
+    tap = $urandom_range(Taps - 1);
+    addr = quiet_address('h1000);
+    value = $urandom();
+    forced_latency[tap] = ($urandom_range(1) != 0) ? $urandom_range(60) : -1;
+    tap_access(tap, 1'b0, addr, value, ack);
+    if (ack == AckWait) tap_write(tap, addr, value);
+
+    repeat ($urandom_range(4)) driver.step(1'b0);
+    #($urandom_range(2 * TckHalfPs));
+    driver.trst($urandom_range(1000, 6 * TckHalfPs));
+    selected_tap = -1;
+
+    // First TCK cycle after the release: the IDCODEs
+    driver.scan(1'b0, random_bits(), 4 * IdcodeBits + 8, out);
+    tap_read(tap, addr);
+    forced_latency[tap] = -1;
+  end
+  stop_traffic();
+endtask
+
+// Core reset in mid-scan under traffic, then accesses in the first cycle after it
+
+task automatic test_core_reset();
+  logic [2:0] ack;
+  start_traffic();
+  for (int round = 0; round < 16; round++) begin
+    int tile;
+    int addr;
+    logic [31:0] value;
+    logic [CfgaccBits-1:0] word;
+    logic [CfgaccBits-1:0] captured;
+    tile = $urandom_range(Taps - 1);
+
+    // Reset lands somewhere in a run of scans
+    fork
+      begin
+        for (int count = 0; count < 4; count++) begin
+          tap_access(tile, 1'($urandom()), tap_address(), $urandom(), ack);
+        end
+      end
+      begin
+        #($urandom_range(4 * 60 * 2 * TckHalfPs));
+        core_reset(tile, $urandom_range(4, 40));
+      end
+    join
+    driver.idle(8);
+    clear_fault(tile);
+
+    // Scan shifted and held in Exit1-DR across a reset, Update-DR in the
+    // first TCK cycle after it, APB in the first core cycle after it
+    addr = quiet_address('h1000);
+    value = $urandom();
+    word = cfgacc_word(1'b0, 14'(addr), value);
+    ensure_selected(tile);
+    driver.cfgacc_scan(tile, word, captured, 1'b0);
+    ack = scoreboard.capture(tile, captured, driver.capture_time);
+    apb_hold[tile] = 1'b1;
+    #(2 * CorePeriodPs);
+    rst_n[tile] = 1'b0;
+    apb_req[tile] = '0;
+    scoreboard.core_reset(tile);
+    repeat ($urandom_range(3, 20)) tile_edge(tile);
+    #1;
+    rst_n[tile] = 1'b1;
+    scoreboard.core_release(tile);
+    scoreboard.update(tile, ack, word, $realtime, 1'b1);
+    fork
+      apb_check(tile, 1'b1, 'h0100 + $urandom_range(3), $urandom());
+      begin
+        repeat (round % 4) tile_edge(tile);
+        #($urandom_range(CorePeriodPs));
+        driver.step(1'b1);
+        scoreboard.settle_update(tile, driver.update_time);
+        driver.step(1'b0);
+      end
+    join
+    apb_check(tile, 1'b0, AddrScratch, '0);
+    apb_hold[tile] = 1'b0;
+    driver.idle(4);
+    tap_transfer(tile, 1'b1, addr, '0, ack);
+    tap_read(tile, addr);
+    clear_fault(tile);
+  end
+  stop_traffic();
+endtask
+
+// TRST_N at each TCK offset after the Update-DR of a write, with TCK then
+// stopped: the write must land exactly once
+
+task automatic test_trst_handshake();
+  logic [ScanBits-1:0] out;
+  for (int latency = 0; latency < 3; latency++) begin
+    for (int round = 0; round < 32; round++) begin
+      int offset;
+      int tap;
+      int addr;
+      logic [31:0] value;
+      logic [2:0] ack;
+      logic [CfgaccBits-1:0] word;
+      logic [CfgaccBits-1:0] captured;
+      offset = round / 2;
+      tap = (round + latency) % Taps;
+      addr = quiet_address('h1000);
+      value = $urandom();
+      forced_latency[tap] = (latency == 0) ? 0 : (latency == 1) ? 20 : 60;
+      ensure_selected(tap);
+
+      // One or two reads first, so the write finds the request toggle at
+      // either value
+      repeat (1 + round % 2) tap_transfer(tap, 1'b1, AddrScratch, '0, ack);
+      driver.idle(12);
+
+      // Shift the write and stop after the falling edge in Update-DR
+      word = cfgacc_word(1'b0, 14'(addr), value);
+      driver.cfgacc_scan(tap, word, captured, 1'b0);
+      ack = scoreboard.capture(tap, captured, driver.capture_time);
+      if (ack == AckWait) fail("WAIT before the write under test");
+      scoreboard.update(tap, ack, word, $realtime);
+      driver.step(1'b1);
+
+      // Whole and half TCK cycles after the update, then TCK stops
+      repeat (offset / 2) driver.step(1'b0);
+      if (offset % 2 == 1) begin
+        driver.bus.tms = 1'b0;
+        #(TckHalfPs);
+        driver.bus.tck = 1'b1;
+        begin
+          bit known;
+          void'(driver.model.clock(1'b0, 1'b0, known));
+        end
+        #($urandom_range(TckHalfPs - 1) + 1);
+      end else begin
+        #($urandom_range(2 * TckHalfPs));
+      end
+      driver.trst($urandom_range(1000, 4 * TckHalfPs));
+      driver.bus.tck = 1'b0;
+      selected_tap = -1;
+      #($urandom_range(40 * CorePeriodPs));
+
+      driver.scan(1'b0, random_bits(), 4 * IdcodeBits + 8, out);
+      tap_read(tap, addr);
+      forced_latency[tap] = -1;
+
+      // Parity is odd, so the all-zero scan is refused
+      tap_transfer_word(tap, '0, ack);
+      tap_transfer(tap, 1'b1, addr, '0, ack);
+      if (ack != AckFault) fail($sformatf("tile %0d: ack %b after an all-zero scan", tap, ack));
+      clear_fault(tap);
+    end
+  end
+endtask
+
+// A TAP write and an APB write to one register, same and adjacent cycles
+
+int same_cycle_seen = 0;
+
+task automatic aligned_update(int tile, int edges, int offset_ps);
+  repeat (edges) tile_edge(tile);
+  #(offset_ps);
+  driver.finish_update();
+endtask
+
+task automatic aligned_apb(int tile, int edges, int addr, logic [31:0] value);
+  logic [31:0] rdata;
+  logic error;
+  logic aborted;
+  repeat (edges) tile_edge(tile);
+  #1;
+  apb_transfer(tile, 1'b1, addr, value, rdata, error, aborted);
+  if (error || aborted) fail($sformatf("tile %0d: APB write failed", tile));
+endtask
+
+// Core cycles from the reference edge to the first valid of the last
+// logged write of this data
+function automatic int start_cycle_of(int tile, int addr, logic [31:0] value, realtime reference);
+  for (int i = bus_log.size() - 1; i >= 0; i--) begin
+    if (bus_log[i].tile == tile && bus_log[i].addr == 14'(addr) && bus_log[i].write &&
+        bus_log[i].wdata == value) begin
+      return int'($floor((bus_log[i].start_time - reference) / CorePeriodPs + 0.5));
+    end
+  end
+  return -1000;
+endfunction
+
+task automatic test_same_cycle();
+  logic [2:0] ack;
+  for (int round = 0; round < 6; round++) begin
+    int tile;
+    int addr;
+    int offset_ps;
+    int tap_delay;
+    int apb_delay;
+    logic [CfgaccBits-1:0] captured;
+    tile = round % Taps;
+    addr = quiet_address('h1000);
+    offset_ps = $urandom_range(CorePeriodPs - 1);
+    forced_latency[tile] = round % 3;
+
+    // Alone, each master reaches the target a fixed number of cycles
+    // after the reference edge
+    begin
+      realtime reference;
+      logic [31:0] value;
+      value = $urandom();
+      ensure_selected(tile);
+      driver.cfgacc_scan(tile, cfgacc_word(1'b0, 14'(addr), value), captured, 1'b0);
+      ack = scoreboard.capture(tile, captured, driver.capture_time);
+      scoreboard.update(tile, ack, cfgacc_word(1'b0, 14'(addr), value), $realtime);
+      tile_edge(tile);
+      reference = $realtime;
+      aligned_update(tile, 0, offset_ps);
+      driver.idle(12);
+      scoreboard.process_log();
+      tap_delay = start_cycle_of(tile, addr, value, reference);
+
+      value = $urandom();
+      tile_edge(tile);
+      reference = $realtime;
+      aligned_apb(tile, 0, addr, value);
+      apb_delay = start_cycle_of(tile, addr, value, reference);
+      if (tap_delay < 0 || apb_delay < 0) fail("calibration access not seen");
+    end
+
+    // Arrival of APB minus arrival of the TAP, in core cycles
+    for (int delta = -3; delta <= 3; delta++) begin
+      int start;
+      int tap_start;
+      int apb_start;
+      realtime reference;
+      logic [31:0] tap_value;
+      logic [31:0] apb_value;
+      tap_value = $urandom();
+      apb_value = ~tap_value;
+      start = tap_delay - apb_delay + delta;
+      ensure_selected(tile);
+      driver.cfgacc_scan(tile, cfgacc_word(1'b0, 14'(addr), tap_value), captured, 1'b0);
+      ack = scoreboard.capture(tile, captured, driver.capture_time);
+      if (ack == AckWait) fail("WAIT before the same-cycle write");
+      scoreboard.update(tile, ack, cfgacc_word(1'b0, 14'(addr), tap_value), $realtime);
+      tile_edge(tile);
+      reference = $realtime;
+      fork
+        aligned_update(tile, (start < 0) ? -start : 0, offset_ps);
+        aligned_apb(tile, (start < 0) ? 0 : start, addr, apb_value);
+      join
+      driver.idle(12);
+      scoreboard.process_log();
+
+      tap_start = start_cycle_of(tile, addr, tap_value, reference);
+      apb_start = start_cycle_of(tile, addr, apb_value, reference);
+      if (delta == 0) same_cycle_seen++;
+      if ((delta <= 0) != (apb_start < tap_start)) begin
+        fail($sformatf("tile %0d delta %0d: APB reached the target at cycle %0d, TAP at %0d",
+                       tile, delta, apb_start, tap_start));
+      end
+
+      // The register holds the write the specification puts last
+      scoreboard.memory[tile][addr] = (delta <= 0) ? tap_value : apb_value;
+      apb_check(tile, 1'b0, addr, '0);
+      tap_read(tile, addr);
+    end
+    forced_latency[tile] = -1;
+  end
+  if (same_cycle_seen == 0) fail("no same-cycle case was run");
+endtask
