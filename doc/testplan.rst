@@ -329,9 +329,9 @@ The covergroups of the mesh testbench are collected when it is built with
 Not covered yet
 ~~~~~~~~~~~~~~~
 
-The time base, table commits, scheduled traffic, the TAP and the counters
-are not built, so their tests (DR-3, DR-6, DR-7, DR-10, DR-11, DR-15 and
-the commit and scheduled-latency targets) are not written. The mesh test
+The time base, table commits and scheduled traffic are not built, so
+their tests (DR-3, DR-6, DR-7, DR-11, DR-15 and the commit and
+scheduled-latency targets) are not written. The mesh test
 does not measure latency, throughput or the saturation target, and does
 not yet force the adaptive-to-escape fall-back at a turning hop (DR-1)
 with a directed pattern. Phase drift is not modelled, and the wire
@@ -351,17 +351,6 @@ they need.
    * - test
      - checks
      - source
-   * - ``tap_trst_handshake``
-     - TRST_N asserted at each TCK offset after a CFGACC write's
-       Update-DR, with TCK stopped before the acknowledge is seen: the
-       write takes effect exactly once, and the TAP answers WAIT until the
-       acknowledge matches. An all-zero scan answers FAULT.
-     - R2-5, DR-10, :doc:`tap`
-   * - ``tap_apb_same_cycle``
-     - a TAP write and an APB write to one register in the same core
-       cycle: both are performed, APB first, and the register keeps the
-       TAP's value
-     - :doc:`tap`
    * - ``commit_straddle``
      - a commit at T while packets' heads and tails straddle it, with
        tables whose primary paths differ, and same-ID writes to one
@@ -387,3 +376,70 @@ they need.
      - a sync to a time just below the 64-bit wrap with slot length 100,
        and a length change at the wrap: the slot index matches the model
      - DR-15
+
+TAP testbench
+-------------
+
+``dv/tb/tap`` drives a chain of four ``lny_cfg`` TAPs over JTAG and APB,
+with a bit-level model of the controllers and a CFGACC checker (see
+:doc:`testplan_tap`). Each test is one run per build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 58 24
+
+   * - test
+     - what it checks
+     - rule or finding
+   * - ``states``
+     - every one of the 32 transitions of the controller, each followed
+       by scans that show the state reached, five TMS ones from every
+       state, and a 6,000-cycle random walk with TRST_N now and then
+     - Controller (:doc:`tap`)
+   * - ``chain``
+     - the four IDCODEs straight out of Test-Logic-Reset, Capture-IR
+       ``00001`` on every TAP through a 20-bit IR scan, four bypass bits,
+       one TAP in IDCODE among three bypass bits, and every unused code
+       on every TAP selecting BYPASS
+     - Controller, Chains (:doc:`tap`)
+   * - ``cfgacc``
+     - reads and writes of the global block and of every unit's block,
+       posted read data, 300 random accesses with idle gaps, Pause-DR and
+       TAP changes, and four accesses in one scan, under APB traffic
+     - CFGACC (:doc:`tap`)
+   * - ``wait``
+     - a slow unit gives WAIT, and the Update-DR of that scan is dropped
+       (a write, a read, bad parity, all zeros). A unit that never answers
+       gives WAIT, then FAULT after the time-out.
+     - CFGACC (:doc:`tap`)
+   * - ``fault``
+     - a single wrong bit at nine positions, the all-zero scan, a
+       read-only write, an unmapped word, a unit error and a time-out all
+       give FAULT, which stays across reads, shows in TAP_STATUS, survives
+       an APB write and a CFGACC write of 0, and clears with a CFGACC
+       write of 1
+     - CFGACC (:doc:`tap`), DR-10
+   * - ``trst_access``
+     - TRST_N while a write is in flight under APB traffic, the IDCODE
+       scan in the first TCK cycle after TRST_N rises, then the write read
+       back: performed exactly once
+     - Handshake (:doc:`tap`)
+   * - ``core_reset``
+     - a core reset in the middle of TAP scans under APB traffic, then a
+       scan held in Exit1-DR across a core reset with its Update-DR in the
+       first to fourth TCK cycle after the release, and an APB write in
+       the first core cycle after it
+     - Handshake (:doc:`tap`), Reset (:doc:`cfg`)
+   * - ``tap_trst_handshake``
+     - TRST_N at each whole and half TCK cycle up to eight after a
+       write's Update-DR, with TCK then stopped, at three unit latencies
+       and both values of the request toggle: the write takes effect
+       exactly once. An all-zero scan then answers FAULT.
+     - R2-5, DR-10
+   * - ``tap_apb_same_cycle``
+     - a TAP write and an APB write to a unit's register and to SCRATCH,
+       arriving from three cycles apart to the same cycle in both orders:
+       the order and the value read back from both masters match the
+       specification
+     - Meeting an APB access (:doc:`tap`), Requests that meet
+       (:doc:`interface`)

@@ -575,25 +575,54 @@ function automatic int start_cycle_of(int tile, int addr, logic [31:0] value, re
   return -1000;
 endfunction
 
-task automatic test_same_cycle();
+// One TAP write and one APB write to a register, the APB write launched
+// start cycles after the reference edge. Returns the cycles in which the
+// unit saw each, if the register belongs to one.
+task automatic meet_once(int tile, int addr, int start, int offset_ps, logic [31:0] tap_value,
+                         logic [31:0] apb_value, output int tap_start, output int apb_start);
   logic [2:0] ack;
+  logic [CfgaccBits-1:0] captured;
+  realtime reference;
+  ensure_selected(tile);
+  driver.cfgacc_scan(tile, cfgacc_word(1'b0, 14'(addr), tap_value), captured, 1'b0);
+  ack = scoreboard.capture(tile, captured, driver.capture_time);
+  if (ack == AckWait) fail("WAIT before the same-cycle write");
+  scoreboard.update(tile, ack, cfgacc_word(1'b0, 14'(addr), tap_value), $realtime);
+  tile_edge(tile);
+  reference = $realtime;
+  fork
+    aligned_update(tile, (start < 0) ? -start : 0, offset_ps);
+    aligned_apb(tile, (start < 0) ? 0 : start, addr, apb_value);
+  join
+  driver.idle(12);
+  scoreboard.process_log();
+  tap_start = start_cycle_of(tile, addr, tap_value, reference);
+  apb_start = start_cycle_of(tile, addr, apb_value, reference);
+endtask
+
+task automatic test_same_cycle();
   for (int round = 0; round < 6; round++) begin
     int tile;
     int addr;
     int offset_ps;
     int tap_delay;
     int apb_delay;
-    logic [CfgaccBits-1:0] captured;
+    int sampling_edge;
     tile = round % Taps;
     addr = quiet_address('h1000);
     offset_ps = $urandom_range(CorePeriodPs - 1);
     forced_latency[tile] = round % 3;
 
-    // Alone, each master reaches the target a fixed number of cycles
-    // after the reference edge
+    // Alone, each master reaches the unit a fixed number of cycles after
+    // the reference edge. The arrival rules (APB in the cycle after the
+    // first PSEL and PENABLE cycle, the TAP two cycles after the first
+    // edge that samples the toggle) can be read with the TAP one cycle
+    // earlier or later, so both readings are accepted.
     begin
       realtime reference;
       logic [31:0] value;
+      logic [2:0] ack;
+      logic [CfgaccBits-1:0] captured;
       value = $urandom();
       ensure_selected(tile);
       driver.cfgacc_scan(tile, cfgacc_word(1'b0, 14'(addr), value), captured, 1'b0);
@@ -612,38 +641,28 @@ task automatic test_same_cycle();
       aligned_apb(tile, 0, addr, value);
       apb_delay = start_cycle_of(tile, addr, value, reference);
       if (tap_delay < 0 || apb_delay < 0) fail("calibration access not seen");
+
+      sampling_edge = int'($floor((real'(offset_ps) + 2.0 * TckHalfPs) / CorePeriodPs)) + 1;
+      if (tap_delay - apb_delay != sampling_edge && tap_delay - apb_delay != sampling_edge - 1) begin
+        fail($sformatf("tile %0d: TAP arrives %0d cycles after APB, the arrival rules give %0d",
+                       tile, tap_delay - apb_delay, sampling_edge));
+      end
     end
 
-    // Arrival of APB minus arrival of the TAP, in core cycles
+    // Arrival of APB minus arrival of the TAP, in core cycles, on a unit's
+    // register and on SCRATCH
     for (int delta = -3; delta <= 3; delta++) begin
-      int start;
       int tap_start;
       int apb_start;
-      realtime reference;
       logic [31:0] tap_value;
       logic [31:0] apb_value;
       tap_value = $urandom();
       apb_value = ~tap_value;
-      start = tap_delay - apb_delay + delta;
-      ensure_selected(tile);
-      driver.cfgacc_scan(tile, cfgacc_word(1'b0, 14'(addr), tap_value), captured, 1'b0);
-      ack = scoreboard.capture(tile, captured, driver.capture_time);
-      if (ack == AckWait) fail("WAIT before the same-cycle write");
-      scoreboard.update(tile, ack, cfgacc_word(1'b0, 14'(addr), tap_value), $realtime);
-      tile_edge(tile);
-      reference = $realtime;
-      fork
-        aligned_update(tile, (start < 0) ? -start : 0, offset_ps);
-        aligned_apb(tile, (start < 0) ? 0 : start, addr, apb_value);
-      join
-      driver.idle(12);
-      scoreboard.process_log();
-
-      tap_start = start_cycle_of(tile, addr, tap_value, reference);
-      apb_start = start_cycle_of(tile, addr, apb_value, reference);
+      meet_once(tile, addr, tap_delay - apb_delay + delta, offset_ps, tap_value, apb_value,
+                tap_start, apb_start);
       if (delta == 0) same_cycle_seen++;
       if ((delta <= 0) != (apb_start < tap_start)) begin
-        fail($sformatf("tile %0d delta %0d: APB reached the target at cycle %0d, TAP at %0d",
+        fail($sformatf("tile %0d delta %0d: APB reached the unit at cycle %0d, TAP at %0d",
                        tile, delta, apb_start, tap_start));
       end
 
@@ -651,6 +670,14 @@ task automatic test_same_cycle();
       scoreboard.memory[tile][addr] = (delta <= 0) ? tap_value : apb_value;
       apb_check(tile, 1'b0, addr, '0);
       tap_read(tile, addr);
+
+      tap_value = $urandom();
+      apb_value = ~tap_value;
+      meet_once(tile, AddrScratch, tap_delay - apb_delay + delta, offset_ps, tap_value,
+                apb_value, tap_start, apb_start);
+      scoreboard.scratch[tile] = (delta <= 0) ? tap_value : apb_value;
+      apb_check(tile, 1'b0, AddrScratch, '0);
+      tap_read(tile, AddrScratch);
     end
     forced_latency[tile] = -1;
   end

@@ -1,0 +1,110 @@
+TAP test plan
+=============
+
+The TAP testbench (``dv/tb/tap``) places four ``lny_cfg`` instances in one
+row chain, TDI entering tile 0 and TDO leaving tile 3, as ``lny_mesh``
+wires a row. Every tile runs its own 384 MHz core clock with a random
+phase, and the testbench drives TCK at 50 MHz from its JTAG driver, so TCK
+has no fixed relation to any core clock. Each of the seven register-bus
+ports of every tile has a target model, and each tile has an APB manager.
+The testbench was written from the TAP, configuration unit and interface
+specifications and the port list of ``lny_cfg`` only.
+
+Tile 0 keeps the default IDCODE parameters. Tiles 1 to 3 set
+``IdVersion`` to 2, 3 and 4, so a chain with TAPs out of order or an
+IDCODE taken from the wrong tile shows up.
+
+Components
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - contents
+   * - ``tap_pkg.sv``
+     - the controller's transitions from the standard, the CFGACC word
+       layout, the bit-level model of one TAP and of the chain, and the
+       log of register-bus accesses
+   * - ``tap_env_pkg.sv``
+     - the JTAG driver (TCK cycles, state navigation, IR and DR scans,
+       scans with a stay in Pause-DR) and the CFGACC checker
+   * - ``tap_target.sv``
+     - register-bus target with the behaviour of the ``cfg_apb`` models
+       (error on word offset 0xE of every 16, no answer on offset 0x3F of
+       every 64, an answer one cycle too late on 0x3C), a random or forced
+       latency fixed when an access starts, and a log entry for every
+       access it answers or loses
+   * - ``tb_tap.sv``, ``tb_tap_apb.svh``, ``tb_tap_tests.svh``
+     - the chain, clocks and resets, the APB manager with its checks, and
+       the tests
+
+The reference model
+-------------------
+
+The chain model steps every TAP's controller, instruction register and
+data register on each TCK cycle and predicts TDO before each rising edge.
+The driver compares every bit of TDO with it, in every state, so a wrong
+transition, a wrong register length or a wrong capture shows up at the
+next scan. TDO must be low outside Shift-IR and Shift-DR. The simulator
+has no unknown value, so the model marks the bits of a CFGACC capture
+with a mask and never compares them. The CFGACC checker judges those
+bits at transaction level.
+
+The CFGACC checker keeps, for every TAP, the access in flight, FAULT, the
+read data of the last access and the register contents (SCRATCH,
+TAP_STATUS and every word the target models hold). It takes each
+capture and each Update-DR as the edge passes, and matches every logged
+bus access to the TAP access or the APB transfer it belongs to. An access
+that nobody started, or one started once and seen twice, fails the test.
+
+A capture must answer WAIT while the unit has not answered, may answer
+WAIT for four TCK cycles after the answer (the bound of the TAP
+specification), and must answer OK or FAULT after that. For the global
+block and for a parity error the answer cannot be seen at a port, so WAIT
+is allowed for 120 core cycles plus four TCK cycles after the update,
+which covers an APB access that holds the bus for its full 64-cycle
+time-out. OK or FAULT and the read data then follow from the model. After
+a core reset the TAP side is taken to leave reset at the second rising
+edge of TCK after the release, as specified. A capture before that must
+answer WAIT with zero data, and an Update-DR before it must be ignored.
+
+Background APB traffic goes to the link block (0x0100 to 0x01FF), which
+the TAP tests leave alone, and every APB answer is checked against the
+same register contents.
+
+Timing of the same-cycle test
+-----------------------------
+
+The test ``tap_apb_same_cycle`` first measures, with each master alone,
+the core cycle in which the unit sees the write, counted from a reference
+edge. The Update-DR falling edge sits at a random offset in the core
+period. It then launches both writes so that the APB write arrives three
+cycles before to three cycles after the TAP write, to a unit's register
+and to SCRATCH, and reads each register back over APB and over the TAP.
+The expected order and value come from the specification (APB first on a
+tie), and the measured arrival difference is checked against the arrival
+rules of the TAP specification. The text of those rules allows the TAP
+one cycle either way, and both readings are accepted until it is fixed.
+
+Plusargs
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - plusarg
+     - meaning
+   * - ``+test=NAME``
+     - one of the tests in :doc:`testplan` (default ``cfgacc``)
+   * - ``+seed=N``
+     - seed of the phases, addresses, data and timing
+
+What is not checked
+-------------------
+
+The model samples TDO just before each rising edge of TCK, so the exact
+moment TDO changes after the falling edge is not checked. The value of
+TAP_STATUS read over APB while a TAP access is in flight is not checked.
+The testbench collects no coverage yet, and the transitions of the
+controller are counted by the driver only.
