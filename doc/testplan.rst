@@ -404,7 +404,7 @@ with a bit-level model of the controllers and a CFGACC checker (see
      - Controller, Chains (:doc:`tap`)
    * - ``cfgacc``
      - reads and writes of the global block and of every unit's block,
-       posted read data, 300 random accesses with idle gaps, Pause-DR and
+       posted read data, 160 random accesses with idle gaps, Pause-DR and
        TAP changes, and four accesses in one scan, under APB traffic
      - CFGACC (:doc:`tap`)
    * - ``wait``
@@ -413,7 +413,7 @@ with a bit-level model of the controllers and a CFGACC checker (see
        gives WAIT, then FAULT after the time-out.
      - CFGACC (:doc:`tap`)
    * - ``fault``
-     - a single wrong bit at nine positions, the all-zero scan, a
+     - a single wrong bit at six positions, the all-zero scan, a
        read-only write, an unmapped word, a unit error and a time-out all
        give FAULT, which stays across reads, shows in TAP_STATUS, survives
        an APB write and a CFGACC write of 0, and clears with a CFGACC
@@ -426,15 +426,16 @@ with a bit-level model of the controllers and a CFGACC checker (see
      - Handshake (:doc:`tap`)
    * - ``core_reset``
      - a core reset in the middle of TAP scans under APB traffic, then a
-       scan held in Exit1-DR across a core reset with its Update-DR in the
-       first to fourth TCK cycle after the release, and an APB write in
-       the first core cycle after it
+       scan held across a core reset with its Update-DR after the first
+       (ignored), second or third TCK rising edge after the release, and
+       an APB write in the first core cycle after it
      - Handshake (:doc:`tap`), Reset (:doc:`cfg`)
    * - ``tap_trst_handshake``
      - TRST_N at each whole and half TCK cycle up to eight after a
-       write's Update-DR, with TCK then stopped, at three unit latencies
-       and both values of the request toggle: the write takes effect
-       exactly once. An all-zero scan then answers FAULT.
+       write's Update-DR, with TCK then stopped, with a unit answering at
+       once and after 60 cycles, and both values of the request toggle:
+       the write takes effect exactly once. An all-zero scan answers
+       FAULT.
      - R2-5, DR-10
    * - ``tap_apb_same_cycle``
      - a TAP write and an APB write to a unit's register and to SCRATCH,

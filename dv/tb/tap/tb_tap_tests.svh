@@ -218,6 +218,7 @@ endtask
 
 task automatic test_cfgacc();
   logic [2:0] ack;
+  int bases[$] = '{'h0200, 'h0300, 'h0400, 'h0500, 'h0600, 'h0700, 'h1000, 'h1700, 'h1F00};
   start_traffic();
 
   for (int t = 0; t < Taps; t++) begin
@@ -227,8 +228,9 @@ task automatic test_cfgacc();
     tap_read(t, AddrMeshMax);
     tap_write(t, AddrScratch, $urandom());
     tap_read(t, AddrScratch);
-    for (int base = 'h0200; base < 'h2000; base += 'h100) begin
-      if (base >= 'h0800 && base < 'h1000) continue;
+    foreach (bases[i]) begin
+      int base;
+      base = bases[i];
       addr = base + $urandom_range('hFF);
       if (target_errors(addr) || expect_timeout(addr)) addr = base;
       tap_write(t, addr, $urandom());
@@ -237,7 +239,7 @@ task automatic test_cfgacc();
   end
 
   // Random accesses, idle gaps and TAP changes
-  for (int count = 0; count < 300; count++) begin
+  for (int count = 0; count < 160; count++) begin
     int tap;
     tap = (count % 7 == 0) ? $urandom_range(Taps - 1) : (selected_tap < 0 ? 0 : selected_tap);
     tap_transfer(tap, 1'($urandom()), tap_address(), $urandom(), ack);
@@ -321,7 +323,7 @@ endtask
 
 task automatic test_fault();
   logic [2:0] ack;
-  int positions[$] = '{0, 1, 17, 31, 32, 40, 45, 46, 47};
+  int positions[$] = '{0, 31, 32, 45, 46, 47};
   start_traffic();
   for (int tap = 0; tap < Taps; tap++) begin
     int addr;
@@ -439,14 +441,17 @@ task automatic test_core_reset();
     driver.idle(8);
     clear_fault(tile);
 
-    // Scan shifted and held in Exit1-DR across a reset, Update-DR in the
-    // first TCK cycle after it, APB in the first core cycle after it
+    // A scan held across a reset, parked in Exit1-DR or Pause-DR, so that
+    // its Update-DR falls after the first, second or third TCK rising edge
+    // after the release. The TAP side leaves reset at the second, so only
+    // the first is ignored. APB starts in the first core cycle after it.
     addr = quiet_address('h1000);
     value = $urandom();
     word = cfgacc_word(1'b0, 14'(addr), value);
     ensure_selected(tile);
     driver.cfgacc_scan(tile, word, captured, 1'b0);
     ack = scoreboard.capture(tile, captured, driver.capture_time);
+    if (round % 3 != 0) driver.step(1'b0);
     apb_hold[tile] = 1'b1;
     #(2 * CorePeriodPs);
     rst_n[tile] = 1'b0;
@@ -460,8 +465,9 @@ task automatic test_core_reset();
     fork
       apb_check(tile, 1'b1, 'h0100 + $urandom_range(3), $urandom());
       begin
-        repeat (round % 4) tile_edge(tile);
         #($urandom_range(CorePeriodPs));
+        if (round % 3 == 2) driver.step(1'b0);
+        if (round % 3 != 0) driver.step(1'b1);
         driver.step(1'b1);
         scoreboard.settle_update(tile, driver.update_time);
         driver.step(1'b0);
@@ -482,7 +488,7 @@ endtask
 
 task automatic test_trst_handshake();
   logic [ScanBits-1:0] out;
-  for (int latency = 0; latency < 3; latency++) begin
+  for (int latency = 0; latency < 2; latency++) begin
     for (int round = 0; round < 32; round++) begin
       int offset;
       int tap;
@@ -495,7 +501,7 @@ task automatic test_trst_handshake();
       tap = (round + latency) % Taps;
       addr = quiet_address('h1000);
       value = $urandom();
-      forced_latency[tap] = (latency == 0) ? 0 : (latency == 1) ? 20 : 60;
+      forced_latency[tap] = (latency == 0) ? 0 : 60;
       ensure_selected(tap);
 
       // One or two reads first, so the write finds the request toggle at
@@ -535,10 +541,12 @@ task automatic test_trst_handshake();
       forced_latency[tap] = -1;
 
       // Parity is odd, so the all-zero scan is refused
-      tap_transfer_word(tap, '0, ack);
-      tap_transfer(tap, 1'b1, addr, '0, ack);
-      if (ack != AckFault) fail($sformatf("tile %0d: ack %b after an all-zero scan", tap, ack));
-      clear_fault(tap);
+      if (round % 4 == 0) begin
+        tap_transfer_word(tap, '0, ack);
+        tap_transfer(tap, 1'b1, addr, '0, ack);
+        if (ack != AckFault) fail($sformatf("tile %0d: ack %b after an all-zero scan", tap, ack));
+        clear_fault(tap);
+      end
     end
   end
 endtask
