@@ -201,8 +201,9 @@ module tb_tap;
     if (driver.checked_bits == 0) fail("no TDO bit was checked");
     $display("test %s: %0d TDO bits checked, %0d TAP accesses, %0d APB transfers", test_name,
              driver.checked_bits, scoreboard.tap_accesses, apb_transfers);
-    $display("acks: %0d OK, %0d WAIT, %0d FAULT", scoreboard.acks[0], scoreboard.acks[1],
-             scoreboard.acks[2]);
+    $display("acks: %0d OK, %0d WAIT, %0d FAULT, %0d updates ignored in a core reset",
+             scoreboard.acks[0], scoreboard.acks[1], scoreboard.acks[2],
+             scoreboard.ignored_in_reset);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
