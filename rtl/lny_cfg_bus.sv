@@ -202,9 +202,11 @@ module lny_cfg_bus #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(|sink_valid_q && !bus_req.valid))
   else $error("lny_cfg_bus: request dropped during an access");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(state_q == StateAccess && !$stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == StateAccess && $past(
+      state_q
+  ) == StateAccess |-> $stable(
       bus_req
-  )))
+  ))
   else $error("lny_cfg_bus: request changed during an access");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(bus_rsp_q.ready && !bus_req.valid))
