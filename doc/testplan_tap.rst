@@ -84,8 +84,7 @@ cycles before to three cycles after the TAP write, to a unit's register
 and to SCRATCH, and reads each register back over APB and over the TAP.
 The expected order and value come from the specification (APB first on a
 tie), and the measured arrival difference is checked against the arrival
-rules of the TAP specification. The text of those rules allows the TAP
-one cycle either way, and both readings are accepted until it is fixed.
+rules of the TAP specification.
 
 Plusargs
 --------

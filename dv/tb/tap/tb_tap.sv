@@ -43,7 +43,7 @@ module tb_tap;
   realtime                     time_limit;
   bit                          traffic_on;
   int                          apb_transfers;
-  realtime                     last_reset_time[Taps];
+  bit                          phases_drawn = 1'b0;
 
   assign events = '0;
 
@@ -51,6 +51,7 @@ module tb_tap;
   for (genvar tile = 0; tile < Taps; tile++) begin : g_tile
     initial begin
       clk[tile] = 1'b0;
+      wait (phases_drawn);
       #(phase_ps[tile]);
       forever #(CoreHalfPs) clk[tile] = ~clk[tile];
     end
@@ -154,11 +155,13 @@ module tb_tap;
     for (int t = 0; t < Taps; t++) begin
       phase_ps[t] = $urandom_range(CorePeriodPs - 1);
       forced_latency[t] = -1;
-      last_reset_time[t] = 0;
       scoreboard.idcode[t] = idcodes[t];
       scoreboard.tile_xy[t] = {8'(1), 8'(t)};
       scoreboard.mesh_max[t] = {8'(3), 8'(Taps - 1)};
     end
+    phases_drawn = 1'b1;
+    $display("core clock phases: %0d %0d %0d %0d ps", phase_ps[0], phase_ps[1], phase_ps[2],
+             phase_ps[3]);
 
     // Power-up: TRST_N and every core reset together, as real edges
     bus.tck = 1'b0;
@@ -192,7 +195,7 @@ module tb_tap;
       default:              fail($sformatf("unknown test %s", test_name));
     endcase
 
-    // Every access still open must complete
+    // Let the last accesses finish and route their log entries
     traffic_on = 1'b0;
     #(200 * CorePeriodPs);
     scoreboard.process_log();

@@ -622,10 +622,9 @@ task automatic test_same_cycle();
     forced_latency[tile] = round % 3;
 
     // Alone, each master reaches the unit a fixed number of cycles after
-    // the reference edge. The arrival rules (APB in the cycle after the
-    // first PSEL and PENABLE cycle, the TAP two cycles after the first
-    // edge that samples the toggle) can be read with the TAP one cycle
-    // earlier or later, so both readings are accepted.
+    // the reference edge. PSEL rises after the reference edge E0, so APB
+    // is at the arbiter from E2. The toggle is first sampled at Ek, so the
+    // TAP is there from E(k+1), and the TAP trails APB by k - 1 cycles.
     begin
       realtime reference;
       logic [31:0] value;
@@ -651,9 +650,9 @@ task automatic test_same_cycle();
       if (tap_delay < 0 || apb_delay < 0) fail("calibration access not seen");
 
       sampling_edge = int'($floor((real'(offset_ps) + 2.0 * TckHalfPs) / CorePeriodPs)) + 1;
-      if (tap_delay - apb_delay != sampling_edge && tap_delay - apb_delay != sampling_edge - 1) begin
+      if (tap_delay - apb_delay != sampling_edge - 1) begin
         fail($sformatf("tile %0d: TAP arrives %0d cycles after APB, the arrival rules give %0d",
-                       tile, tap_delay - apb_delay, sampling_edge));
+                       tile, tap_delay - apb_delay, sampling_edge - 1));
       end
     end
 
