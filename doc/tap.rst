@@ -171,8 +171,8 @@ Handshake with the core clock
 At the falling edge of TCK in an accepted Update-DR, the TAP toggles its
 request flop and loads the held fields (address, write data, write and
 parity result) from the shift register. The core side sees the toggle
-through ``lny_sync``, so the request reaches the register-bus arbiter two
-core clock edges after the first edge that samples the new toggle. The
+through ``lny_sync`` and presents the access to the register-bus arbiter
+from the second core clock edge that samples the new toggle. The
 core side performs the access, stores the result and toggles its
 acknowledge in the cycle in which the bus answers. The acknowledge returns
 to TCK through ``lny_sync``. The TAP answers WAIT until the synchronized
@@ -184,6 +184,12 @@ answers on the register bus. The synchronizer output follows at the second
 rising edge of TCK that samples the new acknowledge, and a Capture-DR that
 acts at any later rising edge answers OK or FAULT. At 384 MHz and 50 MHz
 this is at most four TCK cycles after the unit's answer.
+
+Until the TCK side has left reset, and for the first three cycles after
+the core reset, the core side's acknowledge follows the synchronized
+request. Both are 0 in that time, so this is not visible at the pins, but
+it keeps a simulation that starts with random flop values and TCK stopped
+from seeing a request edge that no scan made.
 
 A TAP reset (TRST_N or Test-Logic-Reset) leaves the request toggle and the
 held fields alone, so it can never create a request edge. An access that
@@ -213,8 +219,11 @@ core cycle, the APB access goes first and the TAP access takes the next bus
 slot. The access that waits is never dropped.
 
 An APB request reaches the arbiter in the cycle after the first cycle with
-PSEL and PENABLE high. A TAP request reaches it two cycles after the first
-core clock edge that samples the new request toggle. The table below
+PSEL and PENABLE high. A TAP request reaches it in the cycle that begins
+with the second core clock edge sampling the new request toggle. For
+example, if PSEL and PENABLE are first sampled high at edge 2, the APB
+request is at the arbiter from edge 2, and a toggle first sampled at edge 1
+puts the TAP request there from edge 2 as well, which is the same cycle. The table below
 counts core cycles from cycle 0, the cycle in which the first of two writes
 to SCRATCH reaches the arbiter. APB and TAP write different values, and
 the register is read back afterwards from either master.

@@ -48,6 +48,7 @@ module lny_cfg #(
   logic               timeout;
 
   // TAP handshake
+  logic               tap_ready;
   logic               tap_request;
   logic               tap_write;
   lny_pkg::reg_addr_t tap_addr;
@@ -80,6 +81,7 @@ module lny_cfg #(
       .tdi_i        (tdi_i),
       .tdo_o        (tdo_o),
       .core_rst_ni  (rst_ni),
+      .ready_o      (tap_ready),
       .request_o    (tap_request),
       .write_o      (tap_write),
       .addr_o       (tap_addr),
@@ -96,6 +98,7 @@ module lny_cfg #(
   ) u_tap_core (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .ready_i      (tap_ready),
       .request_i    (tap_request),
       .write_i      (tap_write),
       .addr_i       (tap_addr),

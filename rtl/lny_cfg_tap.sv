@@ -15,6 +15,7 @@ module lny_cfg_tap #(
     input  logic               tdi_i,
     output logic               tdo_o,
     input  logic               core_rst_ni,
+    output logic               ready_o,
     output logic               request_o,
     output logic               write_o,
     output lny_pkg::reg_addr_t addr_o,
@@ -224,6 +225,7 @@ module lny_cfg_tap #(
   end
 
   assign request_o = request_q;
+  assign ready_o   = handshake_rst_n;
 
   // Assertions
   assert property (@(negedge tck_i) disable iff (!handshake_rst_n) accept |-> !busy)

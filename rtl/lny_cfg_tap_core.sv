@@ -2,7 +2,10 @@
 //
 // The request toggle arrives through a synchronizer, and the held fields are
 // read directly because the TAP keeps them still until our acknowledge
-// matches. The result and the sticky FAULT flag change only in the cycle
+// matches. Until the TCK side has left reset our acknowledge follows the
+// request instead. Both are 0 then in silicon, but with TCK stopped a
+// simulation may never apply the reset to the request flop, and following
+// it keeps such a start from looking like a request edge. The result and the sticky FAULT flag change only in the cycle
 // the acknowledge toggles, so the TCK side may sample them once it has seen
 // that toggle.
 
@@ -12,6 +15,7 @@ module lny_cfg_tap_core #(
 ) (
     input  logic               clk_i,
     input  logic               rst_ni,
+    input  logic               ready_i,
     input  logic               request_i,
     input  logic               write_i,
     input  lny_pkg::reg_addr_t addr_i,
@@ -29,14 +33,17 @@ module lny_cfg_tap_core #(
   // TAP_STATUS in the global block; bit 0 written as 1 clears FAULT
   localparam reg_addr_t AddrTapStatus = RegGlobalBase + 14'h000A;
 
-  logic      request_sync;
-  logic      pending;
-  logic      done;
-  logic      failed;
-  logic      clear;
-  logic      acknowledge_q;
-  reg_data_t read_data_q;
-  logic      fault_q;
+  logic            ready_sync;
+  logic      [1:0] settle_q;
+  logic            follow;
+  logic            request_sync;
+  logic            pending;
+  logic            done;
+  logic            failed;
+  logic            clear;
+  logic            acknowledge_q;
+  reg_data_t       read_data_q;
+  logic            fault_q;
 
   lny_sync u_request_sync (
       .clk_i (clk_i),
@@ -45,7 +52,17 @@ module lny_cfg_tap_core #(
       .data_o(request_sync)
   );
 
-  assign pending = (request_sync != acknowledge_q);
+  lny_sync u_ready_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(ready_i),
+      .data_o(ready_sync)
+  );
+
+  // The request synchronizer needs two cycles after reset to show the TCK
+  // side's value, so we follow it for three
+  assign follow  = !ready_sync || (settle_q != 2'd3);
+  assign pending = !follow && (request_sync != acknowledge_q);
 
   // A parity error completes at once and never reaches the bus
   assign done    = pending && (!parity_ok_i || bus_rsp_i.ready);
@@ -62,9 +79,19 @@ module lny_cfg_tap_core #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      settle_q <= '0;
+    end else if (settle_q != 2'd3) begin
+      settle_q <= settle_q + 2'd1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       acknowledge_q <= 1'b0;
       read_data_q   <= '0;
       fault_q       <= 1'b0;
+    end else if (follow) begin
+      acknowledge_q <= request_sync;
     end else if (done) begin
       acknowledge_q <= !acknowledge_q;
       read_data_q   <= (failed || write_i) ? '0 : bus_rsp_i.rdata;
