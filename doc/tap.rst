@@ -339,9 +339,16 @@ no client connects within 300 s, when a connected client is silent for
 The test ``tap_mesh`` in ``make test`` starts the bring-up command above
 itself against a free port, passed in ``LNY_BITBANG_PORT``. It follows the
 chain from the pins with its own model of the controller and checks that
-``lny_idcode`` read the IDCODE of each router alone, reads every word of
+``lny_idcode`` read the IDCODE of each router alone. It reads every word of
 the shadow bank of each router of the row over APB and compares router 2
 with the table file and the others with zero, and checks that COMMIT_LO,
 COMMIT_HI and COMMIT_ARM with 0x9C40 reached the time block of every
-router. The run with ``+commit`` also requires OpenOCD to exit without an
-error, which needs the time base.
+router. With ``+commit`` it also requires OpenOCD to exit without an error
+and every router of the row to change its epoch exactly once, in the cycle
+whose time is 0x9C40.
+
+The time base counts from reset, so the whole session must end before time
+0x9C40. To keep the CI run short it stops the clocks of the other three
+rows (``+quiet_rows``) and holds each bitbang write for one core cycle
+(``+tck_half=1``). The runs in ``runs.long`` clock every tile with TCK near
+48 MHz, and their sessions outlast 0x9C40, so they do not judge the commit.
