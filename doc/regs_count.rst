@@ -61,7 +61,7 @@ Each link reports one event per cycle, the most severe first, so a CRC
 error in the same cycle as a rewind or retrain of that link is counted only
 as the latter. The link's own CRC_ERRORS, REWINDS and RETRAINS registers
 (see :doc:`regs_link`) count every one, and the two can therefore differ.
-No unit reports DEMOTION in this version, so DEMOTIONS stays zero.
+DEMOTION events come from the slot logic of each output port.
 
 For example, to measure the request flits sent east over a run, software
 reads FLITS[1][0] (0x0804) before and after and subtracts modulo 2^32.
