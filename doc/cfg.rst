@@ -205,5 +205,8 @@ transfer, and an access in the first cycle after reset.
 The testbench ``dv/tb/cfg_count`` drives ``lny_cfg_count`` alone with
 random flits and events on every input and random reads and clears, and
 checks every answer against a model of :doc:`regs_count`. Two of its runs
-use 6-bit counters, so that wrap and saturation are reached. The TAP is
-checked at the chain level by ``dv/tb/tap_mesh`` (see :doc:`tap`).
+use 6-bit counters, so that wrap and saturation are reached. The testbench
+``dv/tb/tap`` chains four configuration units and checks the TAP, CFGACC,
+the handshake and the meeting with APB against a reference model written
+from :doc:`tap`. The bring-up path with OpenOCD is checked by
+``dv/tb/tap_mesh`` (see :doc:`tap`).
