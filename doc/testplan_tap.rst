@@ -44,6 +44,10 @@ The reference model
 
 The chain model steps every TAP's controller, instruction register and
 data register on each TCK cycle and predicts TDO before each rising edge.
+Its transitions, the Capture-IR pattern, the IDCODE layout and bypass
+chaining follow the reference document "JTAG and SWD: how
+microcontroller debug works", sections "The TAP state machine",
+"Instructions and registers" and "Chip chains".
 The driver compares every bit of TDO with it, in every state, so a wrong
 transition, a wrong register length or a wrong capture shows up at the
 next scan. TDO must be low outside Shift-IR and Shift-DR. The simulator
