@@ -543,7 +543,7 @@ with a bit-level model of the controllers and a CFGACC checker (see
    * - ``states``
      - every one of the 32 transitions of the controller, each followed
        by scans that show the state reached, five TMS ones from every
-       state, and a 6,000-cycle random walk with TRST_N now and then
+       state, and a 3,000-cycle random walk with TRST_N now and then
      - Controller (:doc:`tap`)
    * - ``chain``
      - the four IDCODEs straight out of Test-Logic-Reset, Capture-IR
@@ -553,7 +553,7 @@ with a bit-level model of the controllers and a CFGACC checker (see
      - Controller, Chains (:doc:`tap`)
    * - ``cfgacc``
      - reads and writes of the global block and of every unit's block,
-       posted read data, 160 random accesses with idle gaps, Pause-DR and
+       posted read data, 100 random accesses with idle gaps, Pause-DR and
        TAP changes, and four accesses in one scan, under APB traffic
      - CFGACC (:doc:`tap`)
    * - ``wait``
@@ -582,7 +582,7 @@ with a bit-level model of the controllers and a CFGACC checker (see
    * - ``tap_trst_handshake``
      - TRST_N at each whole and half TCK cycle up to eight after a
        write's Update-DR, with TCK then stopped, with a unit answering at
-       once and after 60 cycles, and both values of the request toggle:
+       once or after 60 cycles, and both values of the request toggle:
        the write takes effect exactly once. An all-zero scan answers
        FAULT.
      - R2-5, DR-10

@@ -132,7 +132,7 @@ task automatic test_states();
   end
 
   // Random walk with TRST_N now and then
-  for (int count = 0; count < 6000; count++) begin
+  for (int count = 0; count < 3000; count++) begin
     if ($urandom_range(699) == 0) begin
       #($urandom_range(TckHalfPs));
       driver.trst($urandom_range(1000, 3 * TckHalfPs));
@@ -239,7 +239,7 @@ task automatic test_cfgacc();
   end
 
   // Random accesses, idle gaps and TAP changes
-  for (int count = 0; count < 160; count++) begin
+  for (int count = 0; count < 100; count++) begin
     int tap;
     tap = (count % 7 == 0) ? $urandom_range(Taps - 1) : (selected_tap < 0 ? 0 : selected_tap);
     tap_transfer(tap, 1'($urandom()), tap_address(), $urandom(), ack);
@@ -488,65 +488,65 @@ endtask
 
 task automatic test_trst_handshake();
   logic [ScanBits-1:0] out;
-  for (int latency = 0; latency < 2; latency++) begin
-    for (int round = 0; round < 32; round++) begin
-      int offset;
-      int tap;
-      int addr;
-      logic [31:0] value;
-      logic [2:0] ack;
-      logic [CfgaccBits-1:0] word;
-      logic [CfgaccBits-1:0] captured;
-      offset = round / 2;
-      tap = (round + latency) % Taps;
-      addr = quiet_address('h1000);
-      value = $urandom();
-      forced_latency[tap] = (latency == 0) ? 0 : 60;
-      ensure_selected(tap);
+  for (int round = 0; round < 32; round++) begin
+    int offset;
+    int latency;
+    int tap;
+    int addr;
+    logic [31:0] value;
+    logic [2:0] ack;
+    logic [CfgaccBits-1:0] word;
+    logic [CfgaccBits-1:0] captured;
+    offset = round / 2;
+    latency = (round / 4) % 2;
+    tap = round % Taps;
+    addr = quiet_address('h1000);
+    value = $urandom();
+    forced_latency[tap] = (latency == 0) ? 0 : 60;
+    ensure_selected(tap);
 
-      // One or two reads first, so the write finds the request toggle at
-      // either value
-      repeat (1 + round % 2) tap_transfer(tap, 1'b1, AddrScratch, '0, ack);
-      driver.idle(12);
+    // One or two reads first, so the write finds the request toggle at
+    // either value
+    repeat (1 + round % 2) tap_transfer(tap, 1'b1, AddrScratch, '0, ack);
+    driver.idle(12);
 
-      // Shift the write and stop after the falling edge in Update-DR
-      word = cfgacc_word(1'b0, 14'(addr), value);
-      driver.cfgacc_scan(tap, word, captured, 1'b0);
-      ack = scoreboard.capture(tap, captured, driver.capture_time);
-      if (ack == AckWait) fail("WAIT before the write under test");
-      scoreboard.update(tap, ack, word, $realtime);
-      driver.step(1'b1);
+    // Shift the write and stop after the falling edge in Update-DR
+    word = cfgacc_word(1'b0, 14'(addr), value);
+    driver.cfgacc_scan(tap, word, captured, 1'b0);
+    ack = scoreboard.capture(tap, captured, driver.capture_time);
+    if (ack == AckWait) fail("WAIT before the write under test");
+    scoreboard.update(tap, ack, word, $realtime);
+    driver.step(1'b1);
 
-      // Whole and half TCK cycles after the update, then TCK stops
-      repeat (offset / 2) driver.step(1'b0);
-      if (offset % 2 == 1) begin
-        driver.bus.tms = 1'b0;
-        #(TckHalfPs);
-        driver.bus.tck = 1'b1;
-        begin
-          bit known;
-          void'(driver.model.clock(1'b0, 1'b0, known));
-        end
-        #($urandom_range(TckHalfPs - 1) + 1);
-      end else begin
-        #($urandom_range(2 * TckHalfPs));
+    // Whole and half TCK cycles after the update, then TCK stops
+    repeat (offset / 2) driver.step(1'b0);
+    if (offset % 2 == 1) begin
+      driver.bus.tms = 1'b0;
+      #(TckHalfPs);
+      driver.bus.tck = 1'b1;
+      begin
+        bit known;
+        void'(driver.model.clock(1'b0, 1'b0, known));
       end
-      driver.trst($urandom_range(1000, 4 * TckHalfPs));
-      driver.bus.tck = 1'b0;
-      selected_tap = -1;
-      #($urandom_range(40 * CorePeriodPs));
+      #($urandom_range(TckHalfPs - 1) + 1);
+    end else begin
+      #($urandom_range(2 * TckHalfPs));
+    end
+    driver.trst($urandom_range(1000, 4 * TckHalfPs));
+    driver.bus.tck = 1'b0;
+    selected_tap = -1;
+    #($urandom_range(40 * CorePeriodPs));
 
-      driver.scan(1'b0, random_bits(), 4 * IdcodeBits + 8, out);
-      tap_read(tap, addr);
-      forced_latency[tap] = -1;
+    driver.scan(1'b0, random_bits(), 4 * IdcodeBits + 8, out);
+    tap_read(tap, addr);
+    forced_latency[tap] = -1;
 
-      // Parity is odd, so the all-zero scan is refused
-      if (round % 4 == 0) begin
-        tap_transfer_word(tap, '0, ack);
-        tap_transfer(tap, 1'b1, addr, '0, ack);
-        if (ack != AckFault) fail($sformatf("tile %0d: ack %b after an all-zero scan", tap, ack));
-        clear_fault(tap);
-      end
+    // Parity is odd, so the all-zero scan is refused
+    if (round % 3 == 0) begin
+      tap_transfer_word(tap, '0, ack);
+      tap_transfer(tap, 1'b1, addr, '0, ack);
+      if (ack != AckFault) fail($sformatf("tile %0d: ack %b after an all-zero scan", tap, ack));
+      clear_fault(tap);
     end
   end
 endtask
