@@ -158,6 +158,8 @@ class switch_env;
       if (index == 0 && pkt.sched) data[HeadBaseBits-1:0] = head.base;
       else if (index == 0) data[HeadBits-1:0] = head;
       data[DataBits-1-:TagBits] = {IdTagBits'(pkt.id), 8'(index)};
+      // On the small build the flit tag overlaps the top of the head
+      if (index == 0 && !pkt.sched) pkt.head = unpack_head(data);
       flit.vc = vc_t'(vc);
       flit.data = data;
       flit.head = index == 0 || (pkt.sched) || (poisoned_tail && index == length - 1);
