@@ -112,13 +112,13 @@ module lny_switch
   logic          [ PortCount-1:0][  VcCount-1:0]                req_valid;
   logic          [ PortCount-1:0][  VcCount-1:0]                req_spec;
   logic          [ PortCount-1:0][  VcCount-1:0]                req_escape;
-  port_e         [ PortCount-1:0][  VcCount-1:0]                req_port;
+  port_set_t     [ PortCount-1:0][  VcCount-1:0]                req_port;
   vc_t           [ PortCount-1:0][  VcCount-1:0]                req_out_vc;
   logic          [ PortCount-1:0][  VcCount-1:0]                req_last;
   logic          [ PortCount-1:0][  VcCount-1:0]                req_drop;
   logic          [ PortCount-1:0][  VcCount-1:0]                req_aged;
   logic          [ PortCount-1:0]                               pick_valid;
-  vc_t           [ PortCount-1:0]                               pick_vc;
+  logic          [ PortCount-1:0][  VcCount-1:0]                pick;
   logic          [ PortCount-1:0]                               grant;
   logic          [ PortCount-1:0][  VcCount-1:0]                va_grant;
   vc_t           [ PortCount-1:0][  VcCount-1:0]                va_out_vc;
@@ -270,7 +270,7 @@ module lny_switch
         .req_drop_o          (req_drop[port]),
         .req_aged_o          (req_aged[port]),
         .pick_valid_i        (pick_valid[port]),
-        .pick_vc_i           (pick_vc[port]),
+        .pick_i              (pick[port]),
         .grant_i             (grant[port]),
         .va_grant_i          (va_grant[port]),
         .va_out_vc_i         (va_out_vc[port]),
@@ -313,7 +313,7 @@ module lny_switch
       .req_drop_i        (req_drop),
       .req_aged_i        (req_aged),
       .pick_valid_o      (pick_valid),
-      .pick_vc_o         (pick_vc),
+      .pick_o            (pick),
       .grant_o           (grant),
       .va_grant_o        (va_grant),
       .va_out_vc_o       (va_out_vc),
