@@ -94,7 +94,7 @@ module lny_alloc
   logic       [PortCount-1:0]                pick_last;
   port_set_t  [PortCount-1:0]                pick_port;
   logic       [PortCount-1:0][  VcCount-1:0] pick_out_vc;
-  logic       [PortCount-1:0]                grant_q;
+  logic       [PortCount-1:0]                send_q;
   grid_t      [PortCount-1:0]                target;
   grid_t      [PortCount-1:0]                target_q;
   grid_t      [PortCount-1:0]                ending_q;
@@ -243,9 +243,11 @@ module lny_alloc
     end
   end
 
-  // The grant goes into one flop per input. Beside it we register the output
-  // VC each pick would send on, and whether that send would use the last
-  // reserved slot or a shared one, so the next cycle only ANDs in the grant.
+  // A grant that sends a flit goes into one flop per input. It differs from
+  // the grant flops in lny_in by the drops, so synthesis keeps it apart and
+  // its fan-out stays here. Beside it we register the output VC each pick
+  // would send on, and whether that send would use the last reserved slot or
+  // a shared one, so the next cycle only ANDs in the send.
   always_comb begin
     for (int in_port = 0; in_port < PortCount; in_port++) begin
       for (int port = 0; port < PortCount; port++) begin
@@ -257,13 +259,13 @@ module lny_alloc
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      grant_q  <= '0;
+      send_q   <= '0;
       target_q <= '0;
       ending_q <= '0;
       tight_q  <= '0;
       beyond_q <= '0;
     end else begin
-      grant_q  <= grant_o;
+      send_q   <= grant_o & ~pick_drop;
       target_q <= target;
       for (int in_port = 0; in_port < PortCount; in_port++) begin
         ending_q[in_port] <= pick_last[in_port] ? target[in_port] : grid_t'(0);
@@ -282,10 +284,10 @@ module lny_alloc
     filled = '0;
     grown  = '0;
     for (int in_port = 0; in_port < PortCount; in_port++) begin
-      sent |= grant_q[in_port] ? target_q[in_port] : grid_t'(0);
-      ended |= grant_q[in_port] ? ending_q[in_port] : grid_t'(0);
-      filled |= grant_q[in_port] ? tight_q[in_port] : grid_t'(0);
-      grown |= grant_q[in_port] ? beyond_q[in_port] : '0;
+      sent |= send_q[in_port] ? target_q[in_port] : grid_t'(0);
+      ended |= send_q[in_port] ? ending_q[in_port] : grid_t'(0);
+      filled |= send_q[in_port] ? tight_q[in_port] : grid_t'(0);
+      grown |= send_q[in_port] ? beyond_q[in_port] : '0;
     end
     for (int port = 0; port < PortCount; port++) begin
       for (int vc = 0; vc < VcCount; vc++) begin
