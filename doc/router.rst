@@ -170,8 +170,9 @@ a packet. The second position lets a VC carry one single-flit packet per cycle.
 A head that loses allocation keeps its choice and requests again, and it is
 re-evaluated with fresh credits in any cycle where the input has no new head
 to process. A second head always goes before the re-evaluation of the front
-of the same VC. A choice is always used together with the lookup made for it, so
-the route written into a head always belongs to the output it leaves on.
+of the same VC. A choice is always used together with the lookup made for
+it, so the route written into a head always belongs to the output it leaves
+on.
 
 The budgets are shares of the 2.604 ns clock (384 MHz) and guide where
 work goes. Synthesis checks only the clock. The measured worst path of each
@@ -448,7 +449,7 @@ input arbiter like a non-speculative request.
 
 The round-robin pointers of the switch arbiters move one cycle after a
 grant. A requester can therefore win twice in a row before the pointer
-passes it, and it never wins more often than that while others wait.
+passes it.
 
 The slot logic can hold an input or an output for a scheduled flit in any
 allocate cycle (``sched_in_mask_i`` and ``sched_out_mask_i`` of
