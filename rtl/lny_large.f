@@ -21,6 +21,10 @@ rtl/lny_vc_alloc.sv
 rtl/lny_sw_alloc.sv
 rtl/lny_alloc.sv
 rtl/lny_xbar.sv
+rtl/lny_tdm_rem.sv
+rtl/lny_tdm_regs.sv
+rtl/lny_tdm_check.sv
+rtl/lny_tdm.sv
 rtl/lny_switch_regs.sv
 rtl/lny_switch.sv
 rtl/lny_ni_tags.sv
@@ -29,6 +33,7 @@ rtl/lny_ni_rx.sv
 rtl/lny_ni_resp.sv
 rtl/lny_ni_mgr_rsp.sv
 rtl/lny_ni_mgr.sv
+rtl/lny_ni_sched.sv
 rtl/lny_ni_inject.sv
 rtl/lny_ni_regs.sv
 rtl/lny_ni.sv
@@ -37,5 +42,8 @@ rtl/lny_cfg_bus.sv
 rtl/lny_cfg_global.sv
 rtl/lny_cfg_log.sv
 rtl/lny_cfg.sv
+rtl/lny_time_regs.sv
+rtl/lny_time_sync.sv
+rtl/lny_time.sv
 rtl/lny_router.sv
 rtl/lny_mesh.sv
