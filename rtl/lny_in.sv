@@ -24,6 +24,7 @@ module lny_in
     // Input boundary
     input  logic          in_valid_i,
     input  flit_t         in_flit_i,
+    input  logic          in_cancel_i,
     output credit_t       credit_o,
     output vc_occupancy_t occupancy_o,
 
@@ -126,6 +127,7 @@ module lny_in
   vc_t                                              arrive_vc;
   logic                                             arrive_open;
   logic          [      VcCount-1:0]                arrived;
+  logic          [      VcCount-1:0]                offered;
   logic                                             arrive_first;
   logic                                             arrive_last;
   slot_t                                            arrive_slot;
@@ -252,7 +254,10 @@ module lny_in
 
   // Arrival decode. On a best-effort VC a head inside an open packet is a
   // poisoned tail. Every scheduled flit is a packet of its own.
-  assign arrive = in_valid_i;
+  // A flit that the scheduled bypass takes in this cycle is offered to the
+  // input stage but not stored. The cancel comes late, so it only gates
+  // writes at the end of the cycle.
+  assign arrive = in_valid_i && !in_cancel_i;
   assign arrive_vc = in_flit_i.vc;
   assign arrive_open = (arrive_vc < VcLimit) ? open_q[arrive_vc] : 1'b0;
   assign arrive_first = vc_is_sched(arrive_vc) || (in_flit_i.head && !arrive_open);
@@ -277,7 +282,8 @@ module lny_in
   assign arrive_store = '{head: in_flit_i.head, tail: in_flit_i.tail, data: in_flit_i.data};
 
   for (genvar vc = 0; vc < VcCount; vc++) begin : g_arrived
-    assign arrived[vc] = arrive && (arrive_vc == vc_t'(vc));
+    assign offered[vc] = in_valid_i && (arrive_vc == vc_t'(vc));
+    assign arrived[vc] = offered[vc] && !in_cancel_i;
   end
 
   // Buffer
@@ -425,12 +431,12 @@ module lny_in
     logic front_free;
     logic arrival_first;
 
-    assign front_valid = present[vc][0] || arrived[vc];
+    assign front_valid = present[vc][0] || offered[vc];
     // The arriving flit's head test uses this VC's own open flag, not the
     // one selected by the arrival's VC, to keep the decode off the arbiter
     assign arrival_first = vc_is_sched(vc_t'(vc)) || (in_flit_i.head && !open_q[vc]);
     assign front_is_first = present[vc][0] ? view_front[vc].first : arrival_first;
-    assign second_valid = present[vc][1] || (present[vc][0] && arrived[vc]);
+    assign second_valid = present[vc][1] || (present[vc][0] && offered[vc]);
     assign second_is_first = present[vc][1] ? view_second[vc].first : arrival_first;
     assign front_free = front_valid && front_is_first && !active[vc] && !dropping[vc] &&
         !lookup_front[vc];
@@ -609,7 +615,7 @@ module lny_in
       lookup_second_q <= 1'b0;
       lookup_port_q   <= PORT_N;
     end else begin
-      lookup_valid_q  <= route_any && (route_position || !routed_won);
+      lookup_valid_q  <= route_any && !in_cancel_i && (route_position || !routed_won);
       lookup_vc_q     <= route_vc;
       lookup_second_q <= route_position;
       lookup_port_q   <= port_e'(routed_port);
@@ -828,8 +834,8 @@ module lny_in
       for (int vc = 0; vc < VcCount; vc++) begin
         logic routed_front;
         logic routed_second;
-        routed_front  = route_grant[vc] && route_front[vc];
-        routed_second = route_grant[vc] && !route_front[vc];
+        routed_front  = route_grant[vc] && route_front[vc] && !in_cancel_i;
+        routed_second = route_grant[vc] && !route_front[vc] && !in_cancel_i;
 
         // Packet state: a head that wins a VC holds it until its last flit
         // has been granted, which the view above takes into account

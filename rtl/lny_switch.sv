@@ -176,7 +176,6 @@ module lny_switch
   tile_xy_t      [ MeshPorts-1:0]                               bypass_dst;
   logic          [ MeshPorts-1:0]                               bypass_epoch;
   route_t        [ MeshPorts-1:0]                               bypass_route;
-  logic          [ PortCount-1:0]                               in_accept;
   logic          [ PortCount-1:0]                               pending_sent;
   occupancy_t    [ PortCount-1:0]                               pending_q;
   occupancy_t    [ PortCount-1:0]                               pending_next;
@@ -287,7 +286,8 @@ module lny_switch
     ) u_in (
         .clk_i               (clk_i),
         .rst_ni              (rst_ni),
-        .in_valid_i          (in_accept[port]),
+        .in_valid_i          (port_valid[port]),
+        .in_cancel_i         (bypass_in[port]),
         .in_flit_i           (port_flit[port]),
         .credit_o            (port_credit[port]),
         .occupancy_o         (port_occupancy[port]),
@@ -362,8 +362,6 @@ module lny_switch
       .reg_req_i        (slot_reg_req_i),
       .reg_rsp_o        (slot_reg_rsp_o)
   );
-
-  assign in_accept = port_valid & ~bypass_in;
 
   // Bypass flits wait one cycle here, and heads on a mesh output take the
   // next router's route on the way into the output register
