@@ -19,6 +19,9 @@ because the block is timed against its own constraints.
 Result
 ------
 
+The figures in this section are of the switch before the scheduled bypass
+was merged in. The next section gives those with the bypass.
+
 .. list-table::
    :header-rows: 1
 
@@ -45,8 +48,60 @@ the grant flops of the inputs, moved the worst slack from -18 ps to +16 ps,
 so small RTL changes can still move this figure by a few tens of
 picoseconds either way.
 
-Worst path per stage
---------------------
+With the scheduled bypass
+-------------------------
+
+The figures above are of the switch before the slot unit (``lny_tdm``) and
+its bypass were merged in. With them, the same target gives a different
+picture, because the block grew from 188,000 to 235,000 cells and the bypass
+decision now reaches the input stage.
+
+.. list-table::
+   :header-rows: 1
+
+   * - switch with the bypass
+     - worst slack (ps)
+     - total negative slack (ps)
+     - worst path
+   * - as merged
+     - -127
+     - -2,460
+     - ``out_ready_i`` through the bypass decision into the arrival of
+       ``lny_in`` and the route arbiter, ending in ``lookup_port_q``
+   * - now
+     - -228
+     - -10,770
+     - ``u_tdm.time_q`` to ``u_tdm...u_rem.value_q`` in the slot unit
+
+Both rows come from ``make synth SYNTH_TOP=lny_switch BUILD=large``. To
+take the bypass decision off the input stage, a flit that the bypass takes
+is now still offered to the input stage, and the decision (``in_cancel_i``
+of ``lny_in``) only gates the stores and the choice writes at the end of
+the cycle. The worst paths that remain in the switch's own stages, from the
+same re-timing as below, are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - worst path
+     - slack (ps)
+   * - input
+     - ``in_flit_i`` to ``front_choice_q``
+     - +321
+   * - allocate
+     - ``u_alloc.send_q`` to ``pending_q``
+     - -86
+   * - allocate, from the output-ready port
+     - ``out_ready_i`` through the bypass decision to ``next_q``
+     - +148
+
+The allocate stage did not change between the two builds, yet it lost about
+100 ps in the larger block. It misses the clock again there, and so does the
+slot unit's remainder logic, which is not part of the switch stages.
+
+Worst path per stage without the bypass
+---------------------------------------
 
 The timing report lists only the 20 worst endpoints, and all of them are
 now in the allocate stage. To get the worst path of the other stages we
@@ -123,5 +178,7 @@ Estimate of the layout
 Synthesis also estimates the layout (wires, clock tree and port buffers).
 By that estimate the clock is met with 9 ps to spare, and the latest path is
 the injection lookup from ``inject_flit_i`` to ``inject_flit_q``. Before the
-restructuring the estimate showed 109 ps to spare. This is the tool's
+restructuring the estimate showed 109 ps to spare. With the bypass merged in
+it shows 10 ps to spare, on a path from ``inject_flit_i`` into the slot
+unit. This is the tool's
 estimate, not a placed result, and it is not the figure used above.
