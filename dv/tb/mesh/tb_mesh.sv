@@ -140,11 +140,11 @@ module tb_mesh
 
   initial begin
     string path;
-    read_settings();
-    void'($urandom(seed));
     rows = ROWS;
     cols = COLS;
     tiles = TILES;
+    read_settings();
+    void'($urandom(seed));
     map = new(ROWS, COLS);
     if ($value$plusargs("faults=%s", path) && !map.load(path)) $fatal(1, "%s", map.error_text);
     route = new(map, RectCount);

@@ -63,7 +63,6 @@ package tb_mesh_pkg;
   bit     hop_check = 1;
   int     hotspot_tile = -1;
   int     hotspot_permille;
-  int     hotspot_stall_permille;
   bit     reads_only;
   longint cycle_limit = 400000;
 

@@ -35,7 +35,6 @@ module tb_mesh_sram
   longint       local_cycle;
   longint       last_read_due;
   longint       last_write_due;
-  int           stall_permille;
 
   function automatic bit chance(int permille);
     return ($urandom % 1000) < permille;
@@ -90,7 +89,6 @@ module tb_mesh_sram
       rsp_o <= '0;
     end else begin
       local_cycle++;
-      stall_permille = (tile_i == hotspot_tile) ? hotspot_stall_permille : sram_stall_permille;
 
       // Handshakes
       if (req_i.aw_valid && rsp_o.aw_ready) begin
@@ -120,15 +118,15 @@ module tb_mesh_sram
       end
 
       // Ready with random stalls
-      rsp_o.aw_ready <= !chance(stall_permille);
-      rsp_o.w_ready <= !chance(stall_permille);
-      rsp_o.ar_ready <= !chance(stall_permille);
+      rsp_o.aw_ready <= !chance(sram_stall_permille);
+      rsp_o.w_ready <= !chance(sram_stall_permille);
+      rsp_o.ar_ready <= !chance(sram_stall_permille);
 
       // Responses in order, held until taken
       if (!(rsp_o.b_valid && !req_i.b_ready)) begin
         rsp_o.b_valid <= 1'b0;
         if (write_dones.size() > 0 && write_dones[0].due <= local_cycle &&
-            !chance(stall_permille)) begin
+            !chance(sram_stall_permille)) begin
           rsp_o.b_valid <= 1'b1;
           rsp_o.b.id <= write_dones[0].id;
           rsp_o.b.resp <= RESP_OKAY;
@@ -137,7 +135,7 @@ module tb_mesh_sram
       if (!(rsp_o.r_valid && !req_i.r_ready)) begin
         rsp_o.r_valid <= 1'b0;
         if (read_bursts.size() > 0 && read_bursts[0].due <= local_cycle &&
-            !chance(stall_permille)) begin
+            !chance(sram_stall_permille)) begin
           rsp_o.r_valid <= 1'b1;
           rsp_o.r.id <= read_bursts[0].ar.id;
           rsp_o.r.data <= sram.read(tile_i, beat_of(read_bursts[0].ar.addr) + read_beat);
