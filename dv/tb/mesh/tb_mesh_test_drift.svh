@@ -47,13 +47,20 @@ class mesh_test_drift extends mesh_test;
   task check_retrains(int tile, int port);
     register_op retrains = new();
     register_op phase_word = new();
+    register_op control = new();
+    register_op status = new();
     retrains.addr = link_register(port, 'h12);
     phase_word.addr = link_register(port, 'h05);
+    control.addr = link_register(port, 'h00);
+    status.addr = link_register(port, 'h03);
     register_access(tile, retrains);
     register_access(tile, phase_word);
-    $display("tile %0d port %s: RETRAINS %0d, PHASE trained %0d current %0d", tile,
-             port_name(port), retrains.data, phase_word.data[5:0], phase_word.data[13:8]);
-    if (retrains.error || phase_word.error)
+    register_access(tile, control);
+    register_access(tile, status);
+    $display("tile %0d port %s: RETRAINS %0d, PHASE trained %0d current %0d, CONTROL %h, STATUS %h",
+             tile, port_name(port), retrains.data, phase_word.data[5:0], phase_word.data[13:8],
+             control.data, status.data);
+    if (retrains.error || phase_word.error || control.error || status.error)
       fail($sformatf("tile %0d port %s: link register read refused", tile, port_name(port)));
     if (retrains.data == 0)
       fail($sformatf("tile %0d port %s: no retrain after %0d ps of drift", tile,
