@@ -35,7 +35,8 @@ of their code serves every tile.
 
 Built with the define ``LNY_TB_FLAT_MESH`` (``-DLNY_TB_FLAT_MESH`` in a runs
 line), the testbench instantiates ``lny_mesh`` itself instead, so the mesh top
-is simulated too. This flat build is used for the 2x2 runs.
+is simulated too. This flat build is used for the 2x2 runs, which are in
+``runs.long`` because every build compiles the routers anew.
 
 Each test is a class in ``tb_mesh_test_NAME.svh``, chosen with
 ``+test=NAME`` and listed in ``tb_mesh_tests.svh``. The base class
@@ -71,7 +72,9 @@ under traffic, 1 ps per cycle up to 1,800 ps (``+drift=N``), and updates the
 PHY codes of the two receivers a little after each of their clock edges.
 Past half a cycle (32 codes) each receiver must start a keep retrain. The
 scoreboard must stay clean, and RETRAINS of both receivers must be non-zero
-at the end.
+at the end. At present requests over the drifting link end with SLVERR once
+the drift passes about 1,300 ps, so the run is listed as a known failure. A
+drift of 1,200 ps passes, with one retrain on each side.
 
 With a flight of zero, training measures a flight of -1/128 cycle at
 most phases, because both phase codes are rounded down, and the link
