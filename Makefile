@@ -129,7 +129,7 @@ tap:
 	@echo "tap: building the mesh, then serving remote_bitbang on 127.0.0.1:44853;" \
 	  "run log in build/test/small/tap_mesh/run0.log"
 	@python3 dv/scripts/run_tests --jobs $(NPROC) --macros "$(MACRO_MODELS)" --test tap_mesh \
-	  --build small --plusargs "+connect_wait=300"
+	  --build small --plusargs "+connect_wait=300 +tck_half=1"
 
 pnr:
 	@echo "pnr: the layout flow is not built yet"; exit 1

@@ -331,8 +331,11 @@ Simulation with OpenOCD
 
 ``make tap`` builds ``dv/tb/tap_mesh``, a 4x4 mesh of the small build
 with idle AXI and APB ports, and serves row 0's chain as a remote_bitbang
-server on 127.0.0.1:44853. Each bitbang write holds the pins for four core
-cycles, so TCK runs near 48 MHz. The server stops when OpenOCD quits, when
+server on 127.0.0.1:44853. Each bitbang write holds the pins for one core
+cycle (``+tck_half=1``), so TCK runs at half the core clock. The time base
+counts from reset, and at this speed the bring-up command arms the commit
+well before time 0x9C40. With four core cycles a write (``+tck_half=4``,
+TCK near 48 MHz) the session outlasts 0x9C40 and the arms are refused. The server stops when OpenOCD quits, when
 no client connects within 300 s, when a connected client is silent for
 60 s, and at a cycle limit.
 
