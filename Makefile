@@ -114,8 +114,15 @@ model:
 	  echo "model $$name: no error found"; \
 	done
 
+# Mesh simulation with scheduled and best-effort traffic, ending with the
+# per-class hop-latency histograms
+SIM_PLUSARGS := +test=sim +mesh=$(or $(MESH),8x8) +traffic=$(or $(TRAFFIC),uniform) \
+  +load=$(or $(LOAD),0.9) +sched=$(or $(SCHED),tests/sched/ring64.slt) $(if $(SEED),+seed=$(SEED))
+SIM_LOG := build/test/$(or $(BUILD),small)/mesh_ROWS$(word 1,$(subst x, ,$(or $(MESH),8x8)))_COLS$(word 2,$(subst x, ,$(or $(MESH),8x8)))/run0.log
 sim:
-	@echo "sim: the mesh simulation is not built yet"; exit 1
+	@python3 dv/scripts/run_tests --jobs $(NPROC) --macros "$(MACRO_MODELS)" --test mesh \
+	  --build $(or $(BUILD),small) --timeout 14400 --plusargs "$(SIM_PLUSARGS)"; \
+	  status=$$?; sed -n '/^make sim:/,/^TEST /p' $(SIM_LOG); exit $$status
 
 tap:
 	@echo "tap: the TAP chain simulation is not built yet"; exit 1

@@ -235,6 +235,15 @@ Plusargs
      - overrides of the test's settings
    * - ``+flight=N``
      - wire flight of every link in ps, below 326 (0 turns the model off)
+   * - ``+flight_skew=N``
+     - the two directions of a link get flights that differ by at most N
+       ps, as on wires of one length. Without it they are drawn apart.
+   * - ``+sched=PATH``, ``+sched_flits=N``
+     - schedule file of the scheduled tests, and the scheduled flits to
+       deliver before a scheduled test ends
+   * - ``+window=N``
+     - cycles over which ``time_sync`` samples the counters (at least
+       1,000)
    * - ``+trace=N``
      - print the AXI handshakes and the router ports of tile N
 
@@ -297,6 +306,66 @@ Mesh tests
      - TRST_N pulsed under traffic, nothing else disturbed
      - Clocks and resets
      - see the runs table
+   * - ``time_sync``
+     - sync with the cut placed as bring-up software does, then every
+       counter sampled at every tile edge over a window, again after a
+       keep retrain of an inner link. Prints the largest difference and
+       fails above one.
+     - Time base (:doc:`time`), DR-11, R2-4, time-base target
+     - see the runs table
+   * - ``time_reset``
+     - core reset of a tile two hops from the root as a flood starts,
+       an access in the first cycle after it, then the counters sampled
+       with that tile back
+     - Reset (:doc:`time`)
+     - see the runs table
+   * - ``commit_time``
+     - every router armed with one T under traffic. The epoch flips in
+       the cycle whose time is T on every router, and every injected
+       head carries the epoch of the cycle before it is seen.
+     - Epochs and commit (:doc:`time`), time-base target
+     - see the runs table
+   * - ``commit_straddle``
+     - a commit under traffic to bank 1 tables that route around one
+       more inner link, so primary paths move. Packets straddle T,
+       same-ID writes to one address are issued 40 cycles before and 2
+       cycles after T, and a write times out across T at a stalled SRAM
+       before a same-ID write to its address in the new epoch.
+     - DR-6, R2-6, reconfiguration target
+     - see the runs table
+   * - ``released_bank``
+     - old-epoch heads held in a link's replay buffer (every word lost,
+       retry limit 255) until both routers have released the old bank:
+       dropped, logged as ``EVENT_RELEASED_BANK``, answered by the
+       timeout
+     - Drain and release (:doc:`time`)
+     - see the runs table
+   * - ``sched_exact``
+     - the schedule's flows under best-effort traffic at the full
+       injection rate. Every hop is measured and must take exactly
+       2 + L cycles, every flit must leave each router two cycles after
+       it arrived and be delivered without the late mark.
+     - :doc:`slots`, DR-3, scheduled-traffic target
+     - see the runs table
+   * - ``sched_commit``
+     - bank 1 moves every flow by half a table. Flits launched before T
+       and in flight across it must stay exact on bank 0, and flits
+       launched one longest path after T exact on bank 1.
+     - DR-7, :doc:`slots`
+     - see the runs table
+   * - ``sched_reset``
+     - core reset of the tile on most flows in mid-schedule,
+       ``sched_tx_ready`` low in the first cycle after it. Flows that do
+       not cross the tile stay exact, and the others are exact again
+       once the tile is set up.
+     - Reset (:doc:`slots`)
+     - see the runs table
+   * - ``sim``
+     - ``make sim``: ``sched_exact`` at a chosen load, with the run
+       settings and the hop-latency histograms of the scheduled, request
+       and response classes
+     - scheduled-traffic target
+     - ``make sim``
 
 A fault map can be added to any test with ``+faults``.
 
@@ -326,12 +395,48 @@ The covergroups of the mesh testbench are collected when it is built with
        in the first cycle after reset, TAP reset, same-ID writes to one
        tile in flight together
 
+Time base, commits and scheduled traffic
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests are classes in ``dv/tb/mesh/tests``, chosen by ``+test``. A
+probe interface per tile shows the router's ``time_o``, ``time_valid_o``
+and ``epoch_o``, the router boundaries (link inputs and outputs,
+injection and ejection) and the scheduled stream ports. The testbench
+calls the test 1 ps after every rising edge of every live tile clock,
+which is where the counters are read for the time-base target.
+
+The time model (``lny_ref_sched_pkg``) knows every tile's edges and the
+root's cut. It gives each router the phase that the window rule picks
+in [cut - 1, cut) cycles and so the difference that any two counters
+must show at any instant. A router whose true phase lies within its
+error bound of the cut (h hops times 1/128 cycle plus half the largest
+flight asymmetry) may be a cycle off, and the model skips it. Every
+other counter must match the model exactly at every sample, and its
+PHASE register must be within that bound.
+
+Before a commit or scheduled test the testbench syncs the mesh as
+bring-up software does: ROOT at the centre tile, PHASE read everywhere,
+CUT in the middle of the widest gap and a second flood. Scheduled tests
+then write the slot tables and lengths of both banks and the scheduled
+VC's reservation, before any best-effort traffic.
+
+Schedules are the files of :doc:`slots`. ``tests/sched/ring.py`` writes
+them: a ring through every tile (row by row and back up the first
+column), each tile sending to the tiles 1 and 5 steps ahead, with slots
+free of clashes at L = 4, 8 and 16. ``ring64.slt`` is the 8x8 file
+(128 flows, length 32), ``ring16.slt`` the 4x4 one and ``ring4.slt`` the
+2x2 one. The testbench derives the tables from the flows and the run's
+L, and each core hands its flits over 12 cycles before their launch
+times. A flit carries a serial number in its payload, so each hop is
+measured between two router input boundaries in the two routers' own
+times, and again in ps against the time model.
+
 Not covered yet
 ~~~~~~~~~~~~~~~
 
-The time base, table commits, scheduled traffic, the TAP and the counters
-are not built, so their tests (DR-3, DR-6, DR-7, DR-10, DR-11, DR-15 and
-the commit and scheduled-latency targets) are not written. The mesh test
+The TAP and the counters are not built, so their tests (DR-10) are not
+written, and the slot-counter start after a sync near the 64-bit wrap
+(DR-15) is left to the slot unit's own testbench. The mesh test
 does not measure latency, throughput or the saturation target, and does
 not yet force the adaptive-to-escape fall-back at a turning hop (DR-1)
 with a directed pattern. Phase drift is not modelled, and the wire
@@ -362,27 +467,11 @@ they need.
        cycle: both are performed, APB first, and the register keeps the
        TAP's value
      - :doc:`tap`
-   * - ``commit_straddle``
-     - a commit at T while packets' heads and tails straddle it, with
-       tables whose primary paths differ, and same-ID writes to one
-       address on both sides of T: no loss, duplicate or misdelivery, and
-       memory holds the last write
-     - DR-6, R2-6, reconfiguration target
    * - ``commit_rearm``
      - an old-epoch packet held past the drain interval while its bank is
        released, rewritten and re-armed: the packet is dropped or routed
        with its own tables, never the new ones
      - M-6
-   * - ``sched_exact``
-     - 10,000 scheduled flits on an 8x8 mesh with a bursty schedule at
-       L = 16 under full best-effort load: every hop takes exactly 2 + L
-       cycles and nothing is demoted
-     - DR-3, DR-7, scheduled-traffic target
-   * - ``time_sync``
-     - 8x8, several seeds, after sync and again after a retrain: the
-       largest difference between counters sampled at every tile clock
-       edge over a window is at most one
-     - DR-11, R2-4, time-base target
    * - ``slot_wrap``
      - a sync to a time just below the 64-bit wrap with slot length 100,
        and a length change at the wrap: the slot index matches the model

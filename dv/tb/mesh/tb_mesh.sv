@@ -6,11 +6,15 @@
 `define LNY_MESH_WIRES u_mesh.link_wires
 `endif
 `define LNY_MESH_TILE(t) u_mesh.g_row[(t)/COLS].g_col[(t)%COLS].u_router
+`ifndef LNY_TILE_TIME
+`define LNY_TILE_TIME(t) `LNY_MESH_TILE(t).u_time
+`endif
 
 module tb_mesh
   import lny_pkg::*;
   import lny_ref_pkg::*;
   import tb_mesh_pkg::*;
+  import tb_mesh_test_pkg::*;
 #(
     parameter int ROWS = 4,
     parameter int COLS = 4
@@ -47,30 +51,49 @@ module tb_mesh
   logic     [ ROWS-1:0] tdo;
   logic     [TILES-1:0] irq;
 
+  logic      [TILES-1:0] sched_tx_valid;
+  sched_tx_t [TILES-1:0] sched_tx;
+  logic      [TILES-1:0] sched_tx_ready;
+  logic      [TILES-1:0] sched_rx_valid;
+  sched_rx_t [TILES-1:0] sched_rx;
+  logic      [TILES-1:0] sched_rx_ready;
+
   bit                   kill_now;
   int                   kill_neighbour = -1;
   int                   flight_setting = -1;
+  int                   flight_skew = -1;
   int                   trace_tile = -1;
+
+  // Tests of the time base, commits and scheduled traffic
+  timed_test               test;
+  virtual tb_mesh_probe_if probes    [TILES];
+  int                      probes_set;
 
   lny_mesh #(
       .ROWS(ROWS),
       .COLS(COLS)
   ) u_mesh (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .link_phase_i(link_phase),
-      .core_req_i  (core_req),
-      .core_rsp_o  (core_rsp),
-      .mem_req_o   (mem_req),
-      .mem_rsp_i   (mem_rsp),
-      .apb_req_i   (apb_req),
-      .apb_rsp_o   (apb_rsp),
-      .tck_i       (tck),
-      .tms_i       (tms),
-      .tdi_i       (tdi),
-      .trst_ni     (trst_n),
-      .tdo_o       (tdo),
-      .irq_o       (irq)
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .link_phase_i    (link_phase),
+      .core_req_i      (core_req),
+      .core_rsp_o      (core_rsp),
+      .mem_req_o       (mem_req),
+      .mem_rsp_i       (mem_rsp),
+      .apb_req_i       (apb_req),
+      .apb_rsp_o       (apb_rsp),
+      .tck_i           (tck),
+      .tms_i           (tms),
+      .tdi_i           (tdi),
+      .trst_ni         (trst_n),
+      .tdo_o           (tdo),
+      .irq_o           (irq),
+      .sched_tx_valid_i(sched_tx_valid),
+      .sched_tx_i      (sched_tx),
+      .sched_tx_ready_o(sched_tx_ready),
+      .sched_rx_valid_o(sched_rx_valid),
+      .sched_rx_o      (sched_rx),
+      .sched_rx_ready_i(sched_rx_ready)
   );
 
   // Settings from plusargs and the test name
@@ -115,7 +138,11 @@ module tb_mesh
         sram_latency = 60;
       end
       "ordering": id_count = 1;
-      default: $fatal(1, "unknown +test=%s", test_name);
+      default: begin
+        test = make_test(test_name);
+        if (test == null) $fatal(1, "unknown +test=%s", test_name);
+        test.configure();
+      end
     endcase
 
     if ($value$plusargs("txns=%d", value)) txns_per_tile = value;
@@ -127,6 +154,7 @@ module tb_mesh
     if ($value$plusargs("flip_interval=%d", value)) flip_interval = value;
     if ($value$plusargs("max_cycles=%d", value)) cycle_limit = value;
     if ($value$plusargs("flight=%d", value)) flight_setting = value;
+    if ($value$plusargs("flight_skew=%d", value)) flight_skew = value;
     if ($value$plusargs("trace=%d", value)) trace_tile = value;
     if (flight_setting >= HalfPeriod / 4)
       $fatal(1, "+flight=%0d must stay below %0d ps", flight_setting, HalfPeriod / 4);
@@ -142,7 +170,8 @@ module tb_mesh
 
   // Random phase per tile and flight per inbound link. The PHY code of an
   // inbound link is the delay from a local rising edge to the next
-  // forwarded edge, in 1/64 cycle.
+  // forwarded edge, in 1/64 cycle. With +flight_skew the two directions of
+  // a link differ by at most that many ps, as wires of one length would.
   function automatic void make_clocks();
     for (int t = 0; t < TILES; t++) clock_phase[t] = mix(seed, t) % Period;
     for (int t = 0; t < TILES; t++) begin
@@ -150,6 +179,13 @@ module tb_mesh
         int next = map.neighbour(t, p);
         flight[t][p] = (flight_setting >= 0) ? flight_setting :
             FlightMin + mix(seed + 1, 4 * t + p) % (FlightMax - FlightMin + 1);
+        if (flight_setting < 0 && flight_skew >= 0 && next >= 0 && next < t) begin
+          flight[t][p] = flight[next][p^2] - flight_skew +
+              mix(seed + 2, 4 * t + p) % (2 * flight_skew + 1);
+          if (flight[t][p] < FlightMin) flight[t][p] = FlightMin;
+          if (flight[t][p] > FlightMax) flight[t][p] = FlightMax;
+        end
+        tile_flight[t*MeshPorts+p] = flight[t][p];
         link_phase[t][p] = '0;
         if (next >= 0) begin
           int delay = (clock_phase[next] + flight[t][p] - clock_phase[t] + 2 * Period) % Period;
@@ -189,6 +225,12 @@ module tb_mesh
       kill_neighbour = map.neighbour(kill_tile, kill_port);
     end
     make_clocks();
+    for (int t = 0; t < TILES; t++) tile_phase[t] = clock_phase[t];
+    if (test != null) begin
+      wait (probes_set == TILES);
+      test.probe = probes;
+      test.prepare();
+    end
     $display("tb_mesh: %0dx%0d %s build, test %s, seed %0d, %0d live tiles, L %0d, load %0d/1000",
              ROWS, COLS, (RectCount == 8) ? "small" : "large", test_name, seed, map.live_count(),
              link_latency, load_permille);
@@ -223,6 +265,47 @@ module tb_mesh
     assign clk[t] = tile_clk;
     assign rst_n[t] = tile_rst_n;
 
+    // Router boundary and time base for the tests
+    tb_mesh_probe_if u_probe ();
+
+    assign u_probe.clk          = tile_clk;
+    assign u_probe.rst_n        = tile_rst_n;
+    assign u_probe.time_value   = `LNY_TILE_TIME(t).time_o;
+    assign u_probe.time_valid   = `LNY_TILE_TIME(t).time_valid_o;
+    assign u_probe.epoch        = `LNY_TILE_TIME(t).epoch_o;
+    assign u_probe.rx_valid     = `LNY_MESH_TILE(t).rx_valid;
+    assign u_probe.rx_flit      = `LNY_MESH_TILE(t).rx_flit;
+    assign u_probe.tx_valid     = `LNY_MESH_TILE(t).tx_valid;
+    assign u_probe.tx_flit      = `LNY_MESH_TILE(t).tx_flit;
+    assign u_probe.inject_valid = `LNY_MESH_TILE(t).inject_valid;
+    assign u_probe.inject_flit  = `LNY_MESH_TILE(t).inject_flit;
+    assign u_probe.eject_valid  = `LNY_MESH_TILE(t).eject_valid;
+    assign u_probe.eject_flit   = `LNY_MESH_TILE(t).eject_flit;
+
+    // Scheduled stream ports, driven by the test through the probe
+    assign sched_tx_valid[t]      = u_probe.sched_tx_valid;
+    assign sched_tx[t]            = u_probe.sched_tx;
+    assign u_probe.sched_tx_ready = sched_tx_ready[t];
+    assign u_probe.sched_rx_valid = sched_rx_valid[t];
+    assign u_probe.sched_rx       = sched_rx[t];
+    assign sched_rx_ready[t]      = u_probe.sched_rx_ready;
+
+    initial begin
+      u_probe.sched_tx_valid = 1'b0;
+      u_probe.sched_tx = '0;
+      u_probe.sched_rx_ready = 1'b1;
+      probes[t] = u_probe;
+      probes_set++;
+    end
+
+    // Every edge reaches the test 1 ps later, once the edge's values settled
+    always @(posedge tile_clk) begin
+      if (test != null && phase >= PhaseTrain && map.tile_alive(t)) begin
+        #1;
+        test.tile_edge(t);
+      end
+    end
+
     initial begin
       tile_clk = 1'b0;
       wait (clocks_ready);
@@ -243,7 +326,8 @@ module tb_mesh
         #1 tile_rst_n = 1'b1;
         if (reset_tile == t) begin
           wait (phase == PhaseTraffic);
-          while (scoreboard.issued[t] < txns_per_tile / 2) @(posedge tile_clk);
+          if (reset_by_test) wait (reset_now);
+          else while (scoreboard.issued[t] < txns_per_tile / 2) @(posedge tile_clk);
           $display("cycle %0d: tile %0d reset under traffic", cycle, t);
           scoreboard.disturb(t);
           tile_in_reset[t] = 1;
@@ -405,6 +489,22 @@ module tb_mesh
           end
         end
 
+        // Every word of the link lost while a test asks for it
+        initial begin
+          bit corrupting;
+          wait (map_ready);
+          forever begin
+            @(posedge tile_clk);
+            if (corrupt_link.exists(t * MeshPorts + p) && !corrupting) begin
+              force `LNY_MESH_WIRES[t][p] = '0;
+              corrupting = 1;
+            end else if (!corrupt_link.exists(t * MeshPorts + p) && corrupting) begin
+              release `LNY_MESH_WIRES[t][p];
+              corrupting = 0;
+            end
+          end
+        end
+
         // A link killed under traffic, both directions
         initial begin
           wait (kill_now);
@@ -453,15 +553,22 @@ module tb_mesh
     repeat (12) @(posedge ref_clk);
     phase = PhaseTrain;
     while (configured < map.live_count()) @(posedge ref_clk);
+    if (test != null) test.setup();
     $display("cycle %0d: bring-up done on %0d tiles, traffic starts", cycle, configured);
     phase = PhaseTraffic;
+    if (test != null) begin
+      fork
+        test.run();
+      join_none
+    end
 
     forever begin
       bit done;
       done = 1;
       @(posedge ref_clk);
       for (int t = 0; t < TILES; t++)
-        if (map.tile_alive(t) && scoreboard.issued[t] < txns_per_tile) done = 0;
+        if (map.tile_alive(t) && !stop_traffic && scoreboard.issued[t] < txns_per_tile) done = 0;
+      if (test != null && !test.done) done = 0;
       if (reset_tile >= 0 && tile_in_reset.exists(reset_tile)) done = 0;
       if (done) break;
     end
@@ -478,6 +585,7 @@ module tb_mesh
     phase = PhaseCheck;
     scoreboard.check_memory();
     scoreboard.report();
+    if (test != null) test.check();
     $display("cycles %0d, bit flips %0d, stuck wires %0d", cycle, flips, stuck_wires);
     finish_run();
   end

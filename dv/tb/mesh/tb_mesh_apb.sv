@@ -162,16 +162,21 @@ module tb_mesh_apb
       configured++;
     end
 
-    // Tile reset under traffic
-    if (reset_tile == TILE) begin
-      forever begin
-        @(posedge clk_i);
-        if (probe_armed && probe_tile == TILE && !rst_ni) begin
-          probe_after_reset();
-          bring_up("after the tile reset");
-          tile_in_reset.delete(TILE);
-          break;
-        end
+    // Tile reset under traffic, and register accesses of a test
+    forever begin
+      @(posedge clk_i);
+      if (reset_tile == TILE && probe_armed && probe_tile == TILE && !rst_ni) begin
+        probe_after_reset();
+        bring_up("after the tile reset");
+        tile_in_reset.delete(TILE);
+      end else if (rst_ni && register_queue.exists(TILE) && register_queue[TILE].size() > 0) begin
+        reg_access request = register_queue[TILE].pop_front();
+        reg_data_t rdata;
+        bit        error;
+        access(request.write, request.addr, request.data, rdata, error);
+        if (!request.write) request.data = rdata;
+        request.error = error;
+        request.done = 1;
       end
     end
   end

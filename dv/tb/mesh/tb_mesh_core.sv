@@ -104,8 +104,10 @@ module tb_mesh_core
       if (rsp_i.r_valid && req_o.r_ready) scoreboard.r_beat(TILE, rsp_i.r);
       if (rsp_i.b_valid && req_o.b_ready) scoreboard.b_taken(TILE, rsp_i.b);
 
-      // New requests
-      if (phase == PhaseTraffic && scoreboard.issued[TILE] < txns_per_tile &&
+      // Directed requests of a test, then new random ones
+      if (phase == PhaseTraffic && directed.exists(TILE) && directed[TILE].size() > 0)
+        queue_txn(directed[TILE].pop_front());
+      else if (phase == PhaseTraffic && !stop_traffic && scoreboard.issued[TILE] < txns_per_tile &&
           scoreboard.outstanding[TILE] < max_outstanding && chance(load_permille)) begin
         mesh_txn txn;
         txn = scoreboard.make(TILE);

@@ -69,6 +69,28 @@ package tb_mesh_pkg;
   lny_memory      expected;
   lny_memory      sram;
 
+  // Test hooks: register accesses after bring-up, directed requests,
+  // SRAM ports held not ready, and a test that keeps the run open
+  bit          sram_hold     [int];
+  int          tile_phase    [int];
+  int          tile_flight   [int];
+  bit          quiet         [int];
+  bit          corrupt_link  [int];
+  bit          stop_traffic;
+  bit          reset_by_test;
+  bit          reset_now;
+  bit          test_busy;
+
+  class reg_access;
+    bit        write;
+    reg_addr_t addr;
+    reg_data_t data;
+    bit        error;
+    bit        done;
+  endclass
+
+  reg_access register_queue[int][$];
+
   function automatic void fail(string text);
     errors++;
     if (errors <= 40) $error("t=%0t cycle %0d: %s", $time, cycle, text);
@@ -189,7 +211,7 @@ package tb_mesh_pkg;
 
     function int random_live_tile();
       int tile;
-      do tile = $urandom % tiles; while (!map.tile_alive(tile));
+      do tile = $urandom % tiles; while (!map.tile_alive(tile) || quiet.exists(tile));
       return tile;
     endfunction
 
@@ -317,6 +339,45 @@ package tb_mesh_pkg;
       issued[src] = issued.exists(src) ? issued[src] + 1 : 1;
       open[txn.serial] = txn;
       return txn;
+    endfunction
+
+    // A full-strobe write chosen by a test, in the source's own region
+    function mesh_txn make_write(int src, int dst, axi_id_t id, longint first, int beats);
+      mesh_txn txn = new();
+      txn.kind = TXN_WRITE;
+      txn.src = src;
+      txn.dst = dst;
+      txn.id = id;
+      txn.write = 1;
+      txn.size = SizeFull;
+      txn.burst = BurstIncr;
+      txn.op = ATOMIC_NONE;
+      txn.len = 8'(beats - 1);
+      txn.resp = RESP_OKAY;
+      txn.check_data = 1;
+      txn.addr = address(dst, first << BeatShift);
+      txn.key_is_write = 1;
+      for (int i = 0; i < beats; i++) begin
+        data_t value = '0;
+        for (int w = 0; w < DataBits / 32; w++) value[w*32+:32] = $urandom;
+        txn.wdata.push_back(value);
+        txn.wstrb.push_back('1);
+        expected.write(dst, first + i, value, '1);
+        txn.keys.push_back(beat_key(dst, first + i));
+        pending_write[beat_key(dst, first + i)] = pending_write.exists(beat_key(dst, first + i)) ?
+            pending_write[beat_key(dst, first + i)] + 1 : 1;
+        write_id[beat_key(dst, first + i)] = id;
+      end
+      if (touches_disturbed(src, dst)) txn.may_fail = 1;
+      txn.issue_cycle = cycle;
+      outstanding[src] = outstanding.exists(src) ? outstanding[src] + 1 : 1;
+      issued[src] = issued.exists(src) ? issued[src] + 1 : 1;
+      open[txn.serial] = txn;
+      return txn;
+    endfunction
+
+    function longint own_base(int src);
+      return (PrivateBase + longint'(src) * PrivateBytes) >> BeatShift;
     endfunction
 
     function axi_addr_t address(int dst, longint offset);
@@ -590,5 +651,6 @@ package tb_mesh_pkg;
   endclass
 
   mesh_scoreboard scoreboard;
+  mesh_txn        directed  [int][$];
 
 endpackage

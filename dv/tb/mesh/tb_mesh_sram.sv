@@ -119,9 +119,9 @@ module tb_mesh_sram
       end
 
       // Ready with random stalls
-      rsp_o.aw_ready <= !chance(sram_stall_permille);
-      rsp_o.w_ready <= !chance(sram_stall_permille);
-      rsp_o.ar_ready <= !chance(sram_stall_permille);
+      rsp_o.aw_ready <= !chance(sram_stall_permille) && !sram_hold.exists(TILE);
+      rsp_o.w_ready <= !chance(sram_stall_permille) && !sram_hold.exists(TILE);
+      rsp_o.ar_ready <= !chance(sram_stall_permille) && !sram_hold.exists(TILE);
 
       // Responses in order, held until taken
       if (!(rsp_o.b_valid && !req_i.b_ready)) begin

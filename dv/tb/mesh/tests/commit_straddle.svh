@@ -1,0 +1,172 @@
+// Reconfiguration target: a commit under traffic that moves primary paths
+
+class commit_straddle_test extends time_base_test;
+  lny_fault_map   alternate_map;
+  lny_route_model alternate;
+  int             lead = 4000;
+  int             pairs = 4;
+  int             moved_paths;
+  int             timeout_source;
+  int             timeout_target;
+  mesh_txn        ordered_first [$];
+  mesh_txn        ordered_second[$];
+  mesh_txn        timed_out;
+  mesh_txn        after_timeout;
+
+  virtual function void configure();
+    txns_per_tile = 120;
+    load_permille = 300;
+    timeout_cycles = 1500;
+  endfunction
+
+  // Bank 1 routes around one more inner link, so many primary paths move.
+  // Its turn mask must also hold in bank 0's routes, so both banks run
+  // under the turns that both forbid.
+  virtual function void prepare();
+    int cut_tile = -1;
+    super.prepare();
+    alternate_map = new(rows, cols);
+    foreach (map.dead_tile[t]) alternate_map.dead_tile[t] = 1;
+    foreach (map.dead_link[l]) alternate_map.dead_link[l] = 1;
+    for (int t = 0; t < tiles && cut_tile < 0; t++)
+      if (map.tile_x(t) == cols / 2 - 1 && map.tile_y(t) == rows / 2 &&
+          map.link_alive(t, int'(PORT_E)))
+        cut_tile = t;
+    if (cut_tile < 0) $fatal(1, "commit_straddle: no inner link to route around");
+    alternate_map.kill_link(cut_tile, int'(PORT_E));
+    alternate = new(alternate_map, RectCount);
+    if (!alternate.build(adaptive)) $fatal(1, "bank 1 tables: %s", alternate.error_text);
+    alternate.report();
+    for (int src = 0; src < tiles; src++)
+      for (int dst = 0; dst < tiles; dst++)
+        if (src != dst && map.tile_alive(src) && map.tile_alive(dst) &&
+            primary_path(route, src, dst) != primary_path(alternate, src, dst))
+          moved_paths++;
+    $display("commit_straddle: %0d source and destination pairs change primary path", moved_paths);
+    if (moved_paths == 0) $fatal(1, "commit_straddle: bank 1 moves no primary path");
+
+    // The timed-out write goes to a corner that random traffic then avoids
+    timeout_target = 0;
+    while (!map.tile_alive(timeout_target)) timeout_target++;
+    timeout_source = tiles - 1;
+    while (!map.tile_alive(timeout_source)) timeout_source--;
+  endfunction
+
+  function string primary_path(lny_route_model model, int src, int dst);
+    string text = "";
+    int    here = src;
+    for (int hop = 0; hop < tiles && here != dst; hop++) begin
+      route_t next = model.lookup(here, dst);
+      text = {text, port_name(int'(next.primary))};
+      here = model.map.neighbour(here, int'(next.primary));
+      if (here < 0) break;
+    end
+    return text;
+  endfunction
+
+  // A free 16-beat range in the source's own region at the destination
+  function longint free_range(int src, int dst, axi_id_t id);
+    longint base = scoreboard.own_base(src);
+    longint span = (PrivateBytes >> BeatShift) - 16;
+    for (int attempt = 0; attempt < 64; attempt++) begin
+      longint first = base + (longint'($urandom) % (span / 16)) * 16;
+      if (scoreboard.beats_free(dst, first, 16, 1, id)) return first;
+    end
+    return -1;
+  endfunction
+
+  // Same-ID writes to one address on both sides of the commit, on pairs
+  // whose primary path moves
+  task ordered_pairs(longint unsigned at);
+    int chosen = 0;
+    for (int src = 0; src < tiles && chosen < pairs; src++) begin
+      for (int dst = tiles - 1; dst >= 0 && chosen < pairs; dst--) begin
+        if (src == dst || !map.tile_alive(src) || !map.tile_alive(dst)) continue;
+        if (src == timeout_source || dst == timeout_target || src == timeout_target) continue;
+        if (primary_path(route, src, dst) == primary_path(alternate, src, dst)) continue;
+        begin
+          automatic int     source = src;
+          automatic int     target = dst;
+          automatic longint first = free_range(src, dst, 2);
+          if (first < 0) continue;
+          chosen++;
+          fork
+            begin
+              mesh_txn txn;
+              wait_time(source, at - 40);
+              txn = scoreboard.make_write(source, target, 2, first, 16);
+              ordered_first.push_back(txn);
+              directed[source].push_back(txn);
+              wait_time(source, at + 2);
+              txn = scoreboard.make_write(source, target, 2, first, 16);
+              ordered_second.push_back(txn);
+              directed[source].push_back(txn);
+            end
+          join_none
+          break;
+        end
+      end
+    end
+    $display("commit_straddle: %0d same-ID write pairs across the commit", chosen);
+    if (chosen == 0) fail("no source and destination pair for same-ID writes across the commit");
+  endtask
+
+  // A write held at a stalled SRAM past its timeout, and a same-ID write
+  // to the same address in the new epoch, which must land after it
+  task timeout_across(longint unsigned at);
+    longint first = free_range(timeout_source, timeout_target, 1);
+    if (first < 0) begin
+      fail("no free range for the timed-out write");
+      return;
+    end
+    wait_time(timeout_source, at - longint'(timeout_cycles) - 2000);
+    quiet[timeout_target] = 1;
+    wait_time(timeout_source, at - 900);
+    sram_hold[timeout_target] = 1;
+    wait_time(timeout_source, at - 800);
+    timed_out = scoreboard.make_write(timeout_source, timeout_target, 1, first, 16);
+    timed_out.resp = RESP_SLVERR;
+    directed[timeout_source].push_back(timed_out);
+    wait_time(timeout_source, at + 50);
+    after_timeout = scoreboard.make_write(timeout_source, timeout_target, 1, first, 16);
+    directed[timeout_source].push_back(after_timeout);
+    wait_time(timeout_source, at + longint'(timeout_cycles));
+    sram_hold.delete(timeout_target);
+    $display("cycle %0d: SRAM of tile %0d released after the timeout", cycle, timeout_target);
+  endtask
+
+  virtual task setup();
+    sync_with_cut();
+    for (int t = 0; t < tiles; t++) begin
+      if (!map.tile_alive(t)) continue;
+      write_register(t, RegTurnRequest, reg_data_t'(route.turn_mask[t] & alternate.turn_mask[t]));
+      write_register(t, RegTurnResponse, reg_data_t'(route.turn_mask[t] & alternate.turn_mask[t]));
+    end
+  endtask
+
+  virtual task run();
+    longint unsigned at;
+    write_bank(1, alternate);
+    at = time_of(root) + longint'(lead);
+    start_watch(at, 1'b1);
+    fork
+      ordered_pairs(at);
+      timeout_across(at);
+    join_none
+    arm_commit(at, timeout_cycles + 200);
+    wait_time(root, at + 64);
+    check_flips();
+    wait_time(root, at + longint'(2 * timeout_cycles) + 1000);
+    quiet.delete(timeout_target);
+    done = 1;
+  endtask
+
+  virtual function void check();
+    $display("commit_straddle: %0d packets straddled the commit, %0d same-ID pairs, %0d heads with a wrong epoch",
+             straddles, ordered_second.size(), epoch_errors);
+    if (straddles == 0) fail("no packet had its head and tail on both sides of the commit");
+    if (ordered_second.size() == 0) fail("no same-ID write pair crossed the commit");
+    if (timed_out == null || !timed_out.write_done)
+      fail("the write meant to time out across the commit was not answered");
+  endfunction
+endclass

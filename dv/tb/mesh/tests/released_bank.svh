@@ -1,0 +1,81 @@
+// A packet that reaches a router after its bank was released
+
+class released_bank_test extends time_base_test;
+  int lead = 1500;
+  int drain;
+  int writes = 12;
+  int source;
+  int target;
+  int port;
+  bit trigger_armed;
+
+  // Only this test's writes run, and every one of them may end by timeout
+  virtual function void configure();
+    txns_per_tile = 0;
+    timeout_cycles = 400;
+  endfunction
+
+  virtual function void prepare();
+    super.prepare();
+    source = root;
+    port = int'(PORT_E);
+    if (!map.link_alive(source, port)) port = int'(PORT_W);
+    target = map.neighbour(source, port);
+  endfunction
+
+  // Rewinds must not take the link down while its words are corrupted
+  virtual task setup();
+    sync_with_cut();
+    write_register(source, link_register(port, LinkRetryLimit), 32'd255);
+  endtask
+
+  // The link from source to target loses every word from the first head it
+  // launches, so old-epoch heads wait in the replay buffer, counted by
+  // neither router, until both have released the old bank
+  virtual function void tile_edge(int tile);
+    super.tile_edge(tile);
+    if (trigger_armed && tile == source && probe[source].tx_valid[port] &&
+        probe[source].tx_flit[port].head && !vc_is_sched(probe[source].tx_flit[port].vc)) begin
+      corrupt_link[source*MeshPorts+port] = 1;
+      trigger_armed = 0;
+      $display("cycle %0d: link %0d %s corrupted from time %0d", cycle, source, port_name(port),
+               time_of(source));
+    end
+  endfunction
+
+  virtual task run();
+    longint unsigned at;
+    int              logged;
+    drain = timeout_cycles + 100;
+    write_bank(1, route);
+    at = time_of(root) + longint'(lead);
+    start_watch(at, 1'b1);
+    arm_commit(at, drain);
+
+    wait_time(source, at - 300);
+    for (int i = 0; i < writes; i++) begin
+      mesh_txn txn = scoreboard.make_write(source, target, axi_id_t'(i % 4),
+                                           scoreboard.own_base(source) + longint'(16 * i), 16);
+      txn.may_fail = 1;
+      directed[source].push_back(txn);
+    end
+    wait_time(source, at - 200);
+    trigger_armed = 1;
+    wait_time(source, at - 5);
+    if (trigger_armed) begin
+      trigger_armed = 0;
+      fail("no head left the source before the commit");
+    end
+
+    wait_time(source, at + longint'(drain) + 600);
+    corrupt_link.delete(source * MeshPorts + port);
+    $display("cycle %0d: link %0d %s clean again", cycle, source, port_name(port));
+    check_flips();
+    while (scoreboard.open_count() > 0 && time_of(root) < at + longint'(drain) + 20000)
+      wait_cycles(64);
+    count_logged(EVENT_RELEASED_BANK, logged);
+    $display("released_bank: %0d drops on a released bank logged", logged);
+    if (logged == 0) fail("no packet was dropped on a released bank");
+    done = 1;
+  endtask
+endclass

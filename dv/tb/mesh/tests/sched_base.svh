@@ -1,0 +1,350 @@
+// Scheduled senders, hop tracking and latency histograms
+
+virtual class sched_base_test extends time_base_test;
+  lny_schedule schedule;
+  string       schedule_path = "tests/sched/ring4.slt";
+  int          reservation;
+  int          flit_target = 200;
+  int          lead = 12;
+  bit          sending;
+  int          bank_sent = 0;
+  int          next_serial;
+
+  // Launch and path of every flit in flight, by serial number
+  typedef struct {
+    int              flow;
+    int              bank;
+    int              src;
+    int              dst;
+    longint unsigned launch;
+    int              here;
+    longint unsigned arrival;
+    longint          arrival_ps;
+    int              hops;
+    bit              delivered;
+  } sched_flit_t;
+
+  sched_flit_t flits     [int];
+  int          injected;
+  int          delivered;
+  int          hops_measured;
+  int          deviations;
+  int          demoted;
+  int          late;
+  int          excused;
+  int          model_checked;
+  int          histogram [int][int];
+  int          best_effort_seen;
+  longint      head_arrival[longint];
+
+  localparam int ClassScheduled = 0;
+  localparam int ClassRequest = 1;
+  localparam int ClassResponse = 2;
+
+  virtual function void configure();
+    load_permille = 1000;
+    txns_per_tile = 1 << 30;
+    void'($value$plusargs("sched=%s", schedule_path));
+    void'($value$plusargs("sched_flits=%d", flit_target));
+  endfunction
+
+  virtual function void prepare();
+    int limit = BufferFlits - 2 * (VcCount - 1);
+    super.prepare();
+    schedule = new(rows, cols, link_latency);
+    for (int bank = 0; bank < 2; bank++) begin
+      if (!schedule.load(schedule_path, bank)) $fatal(1, "%s", schedule.error_text);
+      if (!schedule.derive(route, bank)) $fatal(1, "%s", schedule.error_text);
+    end
+    reservation = schedule.reservation(0);
+    if (reservation > limit)
+      $fatal(1, "%s needs a scheduled reservation of %0d at L = %0d, the build gives %0d",
+             schedule_path, reservation, link_latency, limit);
+    $display("schedule %s: %0d flows, length %0d, L %0d, scheduled reservation %0d",
+             schedule_path, schedule.flows[0].size(), schedule.length[0], link_latency,
+             reservation);
+  endfunction
+
+  // Slot tables and lengths of both banks, and the reservation, before
+  // any best-effort traffic
+  task write_slots(int bank);
+    for (int t = 0; t < tiles; t++) begin
+      automatic int tile = t;
+      if (!map.tile_alive(tile)) continue;
+      pending++;
+      fork
+        begin
+          for (int output_port = 0; output_port < OutputCount; output_port++) begin
+            for (int slot = 0; slot < SlotEntries; slot++) begin
+              int owner = schedule.owner_of(bank, tile, output_port, slot);
+              if (owner != Unowned)
+                write_register(tile, slot_entry_register(bank, output_port, slot),
+                               reg_data_t'(owner));
+            end
+            write_register(tile, slot_length_register(bank, output_port),
+                           reg_data_t'(schedule.length[bank]));
+          end
+          pending--;
+        end
+      join_none
+    end
+    wait_pending();
+  endtask
+
+  task check_ready();
+    wait_cycles(80);
+    for (int t = 0; t < tiles; t++) begin
+      reg_data_t ready;
+      if (!map.tile_alive(t)) continue;
+      read_register(t, RegSlotReady, ready);
+      if (ready[4:0] != 5'h1F || ready[12:8] != 5'h1F)
+        fail($sformatf("tile %0d: SLOT_READY %h after the lengths were written", t, ready));
+    end
+  endtask
+
+  virtual task setup();
+    sync_with_cut();
+    write_all(RegRouterBase + reg_addr_t'(VcSched), reg_data_t'(reservation));
+    write_slots(0);
+    write_slots(1);
+    check_ready();
+  endtask
+
+  // Sender of one tile: its flows in slot order, one period after another,
+  // each flit handed over lead cycles before its launch time
+  task send(int tile, int bank, longint unsigned first_period, longint unsigned last_period);
+    sched_flow_t own[$];
+    foreach (schedule.flows[bank][i]) begin
+      int place = 0;
+      if (schedule.flows[bank][i].src != tile) continue;
+      while (place < own.size() && own[place].slot <= schedule.flows[bank][i].slot) place++;
+      own.insert(place, schedule.flows[bank][i]);
+    end
+    for (longint unsigned period = first_period; period < last_period && sending; period++) begin
+      foreach (own[i]) begin
+        longint unsigned launch = period * longint'(schedule.length[bank]) + longint'(own[i].slot);
+        sched_flit_t     flit;
+        int              serial;
+        if (!sending) break;
+        while (time_of(tile) + longint'(lead) < launch) @(posedge probe[tile].clk);
+        serial = next_serial++;
+        flit.flow = own[i].index;
+        flit.bank = bank;
+        flit.src = tile;
+        flit.dst = own[i].dst;
+        flit.launch = launch;
+        flit.here = -1;
+        flits[serial] = flit;
+        probe[tile].sched_tx.launch_time <= launch;
+        probe[tile].sched_tx.dst <= tile_xy_t'({coord_t'(map.tile_y(own[i].dst)),
+                                                coord_t'(map.tile_x(own[i].dst))});
+        probe[tile].sched_tx.payload <= '0;
+        probe[tile].sched_tx.payload[31:0] <= serial;
+        probe[tile].sched_tx_valid <= 1'b1;
+        do @(posedge probe[tile].clk); while (!probe[tile].sched_tx_ready);
+        probe[tile].sched_tx_valid <= 1'b0;
+        if (time_of(tile) + 4 > launch)
+          fail($sformatf("tile %0d: flit %0d taken %0d cycles before its launch time", tile, serial,
+                         launch - time_of(tile)));
+      end
+    end
+  endtask
+
+  task start_senders(int bank, longint unsigned first_period, longint unsigned last_period);
+    sending = 1;
+    for (int t = 0; t < tiles; t++) begin
+      automatic int tile = t;
+      if (!map.tile_alive(tile)) continue;
+      fork
+        send(tile, bank, first_period, last_period);
+      join_none
+    end
+  endtask
+
+  // Flits that a test allows to miss their schedule
+  virtual function bit excused_flit(int serial);
+    return 0;
+  endfunction
+
+  function void deviation(int serial, string text);
+    if (excused_flit(serial)) begin
+      excused++;
+      return;
+    end
+    deviations++;
+    if (deviations <= 10) fail(text);
+  endfunction
+
+  function void count_latency(int class_index, longint value);
+    if (!histogram[class_index].exists(int'(value))) histogram[class_index][int'(value)] = 0;
+    histogram[class_index][int'(value)]++;
+  endfunction
+
+  // A scheduled flit seen at a router input boundary: one hop after its
+  // previous boundary, in the two routers' own times
+  function void arrive(int serial, int tile, longint unsigned now, string where);
+    sched_flit_t flit;
+    if (!flits.exists(serial)) begin
+      fail($sformatf("tile %0d %s: scheduled flit with unknown serial %0d", tile, where, serial));
+      return;
+    end
+    flit = flits[serial];
+    if (flit.here >= 0) begin
+      longint hop = longint'(now - flit.arrival);
+      hops_measured++;
+      count_latency(ClassScheduled, hop);
+      if (hop != schedule.hop_cycles())
+        deviation(serial, $sformatf(
+                  "flit %0d (tile %0d to %0d): hop from %0d to %0d took %0d cycles, expected %0d",
+                  serial, flit.src, flit.dst, flit.here, tile, hop, schedule.hop_cycles()));
+      if (!time_model.near_cut(tile) && !time_model.near_cut(flit.here)) begin
+        longint expected = time_model.hop_time(flit.here, tile, schedule.hop_cycles());
+        model_checked++;
+        if (longint'($time) - flit.arrival_ps != expected)
+          deviation(serial, $sformatf("flit %0d: hop from %0d to %0d took %0d ps, the model says %0d ps",
+                                      serial, flit.here, tile, longint'($time) - flit.arrival_ps,
+                                      expected));
+      end
+    end else if (now != flit.launch) begin
+      late++;
+      deviation(serial, $sformatf("flit %0d entered tile %0d at time %0d, its launch time is %0d",
+                                  serial, tile, now, flit.launch));
+    end
+    flit.here = tile;
+    flit.arrival = now;
+    flit.arrival_ps = longint'($time);
+    flit.hops++;
+    flits[serial] = flit;
+  endfunction
+
+  // A scheduled flit leaving a router must leave two cycles after it came
+  function void leave(int serial, int tile, longint unsigned now, string where);
+    if (!flits.exists(serial) || flits[serial].here != tile) begin
+      deviation(serial, $sformatf("tile %0d %s: scheduled flit %0d leaves without having arrived",
+                                  tile, where, serial));
+      return;
+    end
+    if (now != flits[serial].arrival + BypassCycles) begin
+      demoted++;
+      deviation(serial, $sformatf("flit %0d left tile %0d %s %0d cycles after it arrived", serial,
+                                  tile, where, now - flits[serial].arrival));
+    end
+  endfunction
+
+  function int serial_of(flit_t flit);
+    sched_head_t head = sched_head_t'(flit.data);
+    return int'(head.payload[31:0]);
+  endfunction
+
+  // Best-effort heads, keyed by source, destination, kind, tag and generation
+  function void best_effort(int tile, flit_t flit, longint unsigned now);
+    head_t  head = unpack_head(flit.data);
+    longint key = {head.base.src, head.base.dst, 4'(head.base.kind), head.tag, head.gen};
+    if (head_arrival.exists(key)) begin
+      longint hop = longint'(now) - head_arrival[key];
+      count_latency((head.base.kind < KIND_READ_RSP) ? ClassRequest : ClassResponse, hop);
+      best_effort_seen++;
+    end
+    if (head.base.dst == tile_xy_t'({coord_t'(map.tile_y(tile)), coord_t'(map.tile_x(tile))}))
+      head_arrival.delete(key);
+    else head_arrival[key] = longint'(now);
+  endfunction
+
+  virtual function void tile_edge(int tile);
+    longint unsigned now = probe[tile].time_value;
+    super.tile_edge(tile);
+    if (!probe[tile].rst_n) return;
+
+    // Local input, one cycle after the injection port shows the flit
+    if (probe[tile].inject_valid) begin
+      if (vc_is_sched(probe[tile].inject_flit.vc)) begin
+        injected++;
+        arrive(serial_of(probe[tile].inject_flit), tile, now + 1, "local input");
+      end else if (probe[tile].inject_flit.head) begin
+        best_effort(tile, probe[tile].inject_flit, now + 1);
+      end
+    end
+
+    // Mesh inputs and outputs
+    for (int port = 0; port < MeshPorts; port++) begin
+      if (probe[tile].rx_valid[port]) begin
+        if (vc_is_sched(probe[tile].rx_flit[port].vc))
+          arrive(serial_of(probe[tile].rx_flit[port]), tile, now, port_name(port));
+        else if (probe[tile].rx_flit[port].head)
+          best_effort(tile, probe[tile].rx_flit[port], now);
+      end
+      if (probe[tile].tx_valid[port] && vc_is_sched(probe[tile].tx_flit[port].vc))
+        leave(serial_of(probe[tile].tx_flit[port]), tile, now, port_name(port));
+    end
+
+    // Ejection and delivery to the core
+    if (probe[tile].eject_valid && vc_is_sched(probe[tile].eject_flit.vc))
+      leave(serial_of(probe[tile].eject_flit), tile, now, "to the NI");
+    if (probe[tile].sched_rx_valid && probe[tile].sched_rx_ready) deliver(tile);
+  endfunction
+
+  function void deliver(int tile);
+    int          serial = int'(probe[tile].sched_rx.payload[31:0]);
+    sched_flit_t flit;
+    if (!flits.exists(serial)) begin
+      fail($sformatf("tile %0d received scheduled flit %0d that was never sent", tile, serial));
+      return;
+    end
+    flit = flits[serial];
+    if (flit.dst != tile)
+      fail($sformatf("flit %0d for tile %0d delivered at tile %0d", serial, flit.dst, tile));
+    if (probe[tile].sched_rx.src != tile_xy_t'({coord_t'(map.tile_y(flit.src)),
+                                                 coord_t'(map.tile_x(flit.src))}))
+      fail($sformatf("flit %0d delivered with source %h", serial, probe[tile].sched_rx.src));
+    if (probe[tile].sched_rx.late) begin
+      late++;
+      deviation(serial, $sformatf("flit %0d delivered with the late mark", serial));
+    end
+    if (flit.hops != route.hops(flit.src, flit.dst) + 1 && route.xy_mode)
+      deviation(serial, $sformatf("flit %0d crossed %0d routers, its path has %0d", serial, flit.hops,
+                     route.hops(flit.src, flit.dst) + 1));
+    delivered++;
+    flits.delete(serial);
+  endfunction
+
+  // Flits still in flight, and the figures of the run
+  function void report();
+    int lost = 0;
+    foreach (flits[serial]) if (flits[serial].here >= 0) lost++;
+    $display("scheduled: %0d injected, %0d delivered, %0d hops measured (%0d also in ps), %0d deviations, %0d demoted, %0d late, %0d in flight at the end",
+             injected, delivered, hops_measured, model_checked, deviations, demoted, late, lost);
+  endfunction
+
+  function int min_hop();
+    foreach (histogram[ClassScheduled][value]) return value;
+    return 0;
+  endfunction
+
+  function int max_hop();
+    int high = 0;
+    foreach (histogram[ClassScheduled][value]) high = value;
+    return high;
+  endfunction
+
+  function void print_histograms();
+    int low = 1 << 30;
+    int high = 0;
+    for (int class_index = 0; class_index < 3; class_index++)
+      foreach (histogram[class_index][value]) begin
+        if (value < low) low = value;
+        if (value > high) high = value;
+      end
+    $display("hop latency histogram, router input boundary to the next one, in cycles");
+    $display("%8s %10s %10s %10s", "cycles", "scheduled", "request", "response");
+    for (int value = low; value <= high; value++) begin
+      int counts[3];
+      bit any = 0;
+      for (int class_index = 0; class_index < 3; class_index++) begin
+        counts[class_index] = histogram[class_index].exists(value) ?
+            histogram[class_index][value] : 0;
+        if (counts[class_index] != 0) any = 1;
+      end
+      if (any) $display("%8d %10d %10d %10d", value, counts[0], counts[1], counts[2]);
+    end
+  endfunction
+endclass

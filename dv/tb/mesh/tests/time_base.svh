@@ -1,0 +1,352 @@
+// Sync, counter sampling, commit and retrain steps of the time-base tests
+
+virtual class time_base_test extends timed_test;
+  int          root;
+  int          sync_limit = 20000;
+  int          window = 1000;
+  bit          sampling;
+  longint      largest;
+  longint      samples;
+  int          model_misses;
+  bit          excluded  [int];
+
+  // Epoch flips and injected heads, watched at every tile edge
+  bit          watch_commit;
+  longint unsigned commit_at;
+  bit          new_epoch;
+  logic        last_epoch[int];
+  longint      flip_time [int];
+  int          straddles;
+  int          epoch_errors;
+  longint      head_time [int];
+
+  virtual function void prepare();
+    setup_model();
+  endfunction
+
+  function void setup_model();
+    int skew = 0;
+    time_model = new(tiles, Period);
+    root = centre_tile();
+    if (!map.tile_alive(root)) root = first_live();
+    time_model.root = root;
+    for (int t = 0; t < tiles; t++)
+      time_model.clock_edge[t] = (tile_phase[t] + 1 + Period / 2) % Period;
+    for (int t = 0; t < tiles; t++)
+      for (int port = 0; port < MeshPorts; port++) begin
+        int next = map.neighbour(t, port);
+        int difference;
+        if (next < 0 || !map.link_alive(t, port)) continue;
+        difference = tile_flight[t*MeshPorts+port] - tile_flight[next*MeshPorts+(port^2)];
+        if (difference < 0) difference = -difference;
+        if (difference > skew) skew = difference;
+      end
+    time_model.hop_error = (Period + 127) / 128 + (skew + 1) / 2;
+    measure_distances();
+    $display("time model: root %0d, flight asymmetry up to %0d ps, phase error below %0d ps a hop",
+             root, skew, time_model.hop_error);
+  endfunction
+
+  // Hops from the root over live links
+  function void measure_distances();
+    int queue[$];
+    foreach (time_model.distance[t]) time_model.distance[t] = -1;
+    time_model.distance[root] = 0;
+    queue.push_back(root);
+    while (queue.size() > 0) begin
+      int here = queue.pop_front();
+      for (int port = 0; port < MeshPorts; port++) begin
+        int next = map.neighbour(here, port);
+        if (next < 0 || !map.link_alive(here, port) || time_model.distance[next] >= 0) continue;
+        time_model.distance[next] = time_model.distance[here] + 1;
+        queue.push_back(next);
+      end
+    end
+  endfunction
+
+  // Wait until every live tile has a valid time of the root's generation
+  task wait_generation(string why);
+    reg_data_t status;
+    reg_data_t root_status;
+    int        waited;
+    read_register(root, RegTimeStatus, root_status);
+    for (int t = 0; t < tiles; t++) begin
+      if (!map.tile_alive(t) || excluded.exists(t)) continue;
+      waited = 0;
+      do begin
+        read_register(t, RegTimeStatus, status);
+        waited += 8;
+      end while ((!status[TimeStatusValid] || status[23:16] != root_status[23:16]) &&
+                 waited < sync_limit);
+      if (!status[TimeStatusValid] || status[23:16] != root_status[23:16])
+        fail($sformatf("tile %0d: STATUS %h %s, the root is at generation %0d", t, status, why,
+                       root_status[23:16]));
+    end
+    $display("cycle %0d: generation %0d on every live tile %s", cycle, root_status[23:16], why);
+  endtask
+
+  // Bring-up software: make the root, read every phase, put the cut in the
+  // middle of the widest gap around the circle, and flood again
+  task sync_with_cut();
+    int phases[$];
+    int widest = -1;
+    int cut = 128;
+    write_register(root, RegTimeRoot, 32'h1);
+    wait_generation("after the first flood");
+    for (int t = 0; t < tiles; t++) begin
+      reg_data_t value;
+      if (!map.tile_alive(t) || excluded.exists(t)) continue;
+      read_register(t, RegTimePhase, value);
+      phases.push_back(int'(value[7:0]));
+    end
+    phases.sort();
+    foreach (phases[i]) begin
+      int next = (i + 1 < phases.size()) ? phases[i+1] : phases[0] + 256;
+      if (next - phases[i] > widest) begin
+        widest = next - phases[i];
+        cut = (phases[i] + widest / 2) % 256;
+      end
+    end
+    if (cut == 0) cut = 256;
+    write_register(root, RegTimeCut, reg_data_t'(cut));
+    time_model.cut = cut;
+    write_register(root, RegTimeCommand, TimeCommandFlood);
+    wait_generation("after placing the cut");
+    check_phases();
+    $display("cycle %0d: cut at %0d/256 in a gap of %0d/256, %0d tiles near it", cycle, cut, widest,
+             near_count());
+  endtask
+
+  // PHASE of every router against the window rule, where the model is sure
+  task check_phases();
+    for (int t = 0; t < tiles; t++) begin
+      reg_data_t value;
+      int        wanted;
+      int        seen;
+      int        tolerance;
+      if (!map.tile_alive(t) || excluded.exists(t) || time_model.near_cut(t)) continue;
+      read_register(t, RegTimePhase, value);
+      seen = int'(signed'(value));
+      wanted = (time_model.phase(t) * 256) / Period;
+      tolerance = 2 + (time_model.hop_error * time_model.distance[t] * 256) / Period;
+      if (seen - wanted > tolerance || wanted - seen > tolerance)
+        fail($sformatf("tile %0d: PHASE %0d/256, the model says %0d/256 (%0d hops from the root)",
+                       t, seen, wanted, time_model.distance[t]));
+    end
+  endtask
+
+  function int near_count();
+    int count = 0;
+    for (int t = 0; t < tiles; t++) if (map.tile_alive(t) && time_model.near_cut(t)) count++;
+    return count;
+  endfunction
+
+  // Every live counter 1 ps after an edge of edge_tile
+  function void sample_counters(int edge_tile);
+    logic   [63:0] low = '1;
+    logic   [63:0] high = '0;
+    bit            any = 0;
+    longint        at_time = longint'($time);
+    for (int t = 0; t < tiles; t++) begin
+      logic [63:0] value;
+      if (!map.tile_alive(t) || excluded.exists(t) || tile_in_reset.exists(t)) continue;
+      if (!probe[t].time_valid) begin
+        fail($sformatf("tile %0d has no valid time while the counters are sampled", t));
+        continue;
+      end
+      value = probe[t].time_value;
+      if (value < low) low = value;
+      if (value > high) high = value;
+      any = 1;
+      if (t != root && !time_model.near_cut(t)) begin
+        longint seen = longint'(value - probe[root].time_value);
+        longint wanted = time_model.expected_difference(t, root, at_time);
+        if (seen != wanted) begin
+          model_misses++;
+          if (model_misses <= 10)
+            fail($sformatf("tile %0d counter is %0d from the root's, the model says %0d", t, seen,
+                           wanted));
+        end
+      end
+    end
+    if (!any) return;
+    samples++;
+    if (longint'(high - low) > largest) largest = longint'(high - low);
+  endfunction
+
+  // Sample at every live tile's edges for a window of cycles
+  task sample_window(int cycles, string label, output longint seen_largest);
+    largest = 0;
+    samples = 0;
+    sampling = 1;
+    wait_cycles(cycles);
+    sampling = 0;
+    seen_largest = largest;
+    $display("time sync %s: largest counter difference %0d over %0d samples in %0d cycles", label,
+             largest, samples, cycles);
+    if (largest > 1)
+      fail($sformatf("counters differed by %0d cycles %s, the target is one", largest, label));
+  endtask
+
+  virtual function void tile_edge(int tile);
+    if (sampling) sample_counters(tile);
+    if (watch_commit) watch_tile(tile);
+  endfunction
+
+  // The first cycle with the new epoch must be the one whose time is T.
+  // A head shown on the injection port in cycle t was chosen in cycle
+  // t - 1 and carries the epoch of that cycle.
+  function void watch_tile(int tile);
+    longint unsigned now = probe[tile].time_value;
+    if (last_epoch.exists(tile) && probe[tile].epoch !== last_epoch[tile] &&
+        !flip_time.exists(tile))
+      flip_time[tile] = longint'(now);
+    last_epoch[tile] = probe[tile].epoch;
+
+    if (probe[tile].inject_valid && !vc_is_sched(probe[tile].inject_flit.vc)) begin
+      flit_t flit = probe[tile].inject_flit;
+      int    key = tile * 8 + int'(flit.vc);
+      if (flit.head && !head_time.exists(key)) begin
+        head_t head = unpack_head(flit.data);
+        bit    wanted = (now - 1 >= commit_at) ? new_epoch : !new_epoch;
+        if (head.base.epoch != wanted) begin
+          epoch_errors++;
+          if (epoch_errors <= 10)
+            fail($sformatf("tile %0d injected a head of epoch %0d at time %0d, commit at %0d",
+                           tile, head.base.epoch, now, commit_at));
+        end
+        if (!flit.tail) head_time[key] = longint'(now);
+      end else if (flit.tail && head_time.exists(key)) begin
+        if (head_time[key] < longint'(commit_at) && now >= commit_at) straddles++;
+        head_time.delete(key);
+      end
+    end
+  endfunction
+
+  function void start_watch(longint unsigned at, bit epoch_after);
+    commit_at = at;
+    new_epoch = epoch_after;
+    flip_time.delete();
+    last_epoch.delete();
+    watch_commit = 1;
+  endfunction
+
+  // Every router flips in the cycle whose time is T
+  function void check_flips();
+    int flipped = 0;
+    for (int t = 0; t < tiles; t++) begin
+      if (!map.tile_alive(t) || excluded.exists(t)) continue;
+      if (!flip_time.exists(t)) begin
+        fail($sformatf("tile %0d never flipped its epoch for the commit at %0d", t, commit_at));
+        continue;
+      end
+      flipped++;
+      if (flip_time[t] != longint'(commit_at))
+        fail($sformatf("tile %0d flipped its epoch at time %0d, the commit time is %0d", t,
+                       flip_time[t], commit_at));
+    end
+    $display("commit: %0d routers flipped their epoch at time %0d", flipped, commit_at);
+  endfunction
+
+  // Keep retrain of a link between two inner tiles away from the root
+  task retrain_inner_link(output int tile, output int port);
+    reg_data_t status;
+    int        polls = 0;
+    tile = -1;
+    port = int'(PORT_E);
+    for (int t = 0; t < tiles && tile < 0; t++) begin
+      int x = map.tile_x(t);
+      int y = map.tile_y(t);
+      if (x == 0 || y == 0 || y == rows - 1 || x >= cols - 2) continue;
+      if (t == root || map.neighbour(t, port) == root || !map.link_alive(t, port)) continue;
+      tile = t;
+    end
+    if (tile < 0) begin
+      for (int t = 0; t < tiles && tile < 0; t++)
+        if (map.link_alive(t, port)) tile = t;
+      $display("no inner link away from the root, retraining %0d %s instead", tile,
+               port_name(port));
+    end
+    $display("cycle %0d: retrain of link %0d %s forced", cycle, tile, port_name(port));
+    write_register(tile, link_register(port, 0), 32'h3);
+    do begin
+      wait_cycles(16);
+      read_register(tile, link_register(port, 3), status);
+      polls += 16;
+    end while (!(status[0] && !status[1]) && polls < 40000);
+    if (!(status[0] && !status[1]))
+      fail($sformatf("link %0d %s not up after the forced retrain", tile, port_name(port)));
+  endtask
+
+  // Tables of one bank on every live tile: its own, then its neighbours'
+  task write_bank(int bank, lny_route_model model);
+    for (int t = 0; t < tiles; t++) begin
+      automatic int tile = t;
+      if (!map.tile_alive(tile)) continue;
+      pending++;
+      fork
+        begin
+          for (int table_index = 0; table_index < 5; table_index++) begin
+            int owner = (table_index == 4) ? tile : map.neighbour(tile, table_index);
+            if (owner < 0 || !map.tile_alive(owner)) continue;
+            for (int entry = 0; entry < RectCount; entry++) begin
+              if (entry < model.rect_count[owner]) begin
+                write_register(tile, table_register(bank, table_index, entry, 0),
+                               model.entry_word(owner, entry, 0));
+                write_register(tile, table_register(bank, table_index, entry, 1),
+                               model.entry_word(owner, entry, 1));
+              end else begin
+                write_register(tile, table_register(bank, table_index, entry, 1), 32'h0);
+              end
+            end
+          end
+          pending--;
+        end
+      join_none
+    end
+    wait_pending();
+  endtask
+
+  function reg_addr_t table_register(int bank, int table_index, int entry, int word);
+    return RegTableBase + reg_addr_t'(((bank * 5 + table_index) * RectCount + entry) * 2 + word);
+  endfunction
+
+  // Arm every live router with one commit time and drain interval
+  task arm_commit(longint unsigned at, int drain);
+    for (int t = 0; t < tiles; t++) begin
+      automatic int tile = t;
+      if (!map.tile_alive(tile) || excluded.exists(tile)) continue;
+      pending++;
+      fork
+        begin
+          write_register(tile, RegCommitDrain, reg_data_t'(drain));
+          write_register(tile, RegCommitLow, at[31:0]);
+          write_register(tile, RegCommitHigh, at[63:32]);
+          write_register(tile, RegCommitArm, 32'h1);
+          pending--;
+        end
+      join_none
+    end
+    wait_pending();
+    $display("cycle %0d: every router armed for a commit at time %0d, drain %0d", cycle, at,
+             drain);
+  endtask
+
+  // Wait until a tile's own time reaches a value
+  task wait_time(int tile, longint unsigned value);
+    while (time_of(tile) < value) @(posedge probe[tile].clk);
+  endtask
+
+  // Error log entries of one reason, over every live tile
+  task count_logged(event_reason_e reason, output int count);
+    count = 0;
+    for (int t = 0; t < tiles; t++) begin
+      reg_data_t info;
+      if (!map.tile_alive(t)) continue;
+      for (int slot = 0; slot < 16; slot++) begin
+        read_register(t, RegGlobalBase + reg_addr_t'(16'h41 + 4 * slot), info);
+        if (info[31] && info[3:0] == reason) count++;
+      end
+    end
+  endtask
+endclass
