@@ -44,7 +44,8 @@ README's known-issues list carries it.
      - high
      - The scheduled reservation is the peak number of scheduled flits in
        any window one credit loop long, checked by the slot-table loader.
-     - slot logic not built, so no test yet
+     - mesh test ``sched_exact`` at L = 4 and 16 on 8x8 under full
+       best-effort load (``runs.long``)
    * - DR-4
      - A read with ID 3 to a far tile, then a fetch-add with AWID 3 to a
        near tile. The atomic's old value returns first with nowhere to
@@ -67,8 +68,9 @@ README's known-issues list carries it.
      - high
      - The NI holds new-epoch ordered requests until its old-epoch
        ordered requests have completed.
-     - NI testbench, test ``epoch``, at the NI's ports. The time base is
-       not built, so no mesh test yet.
+     - NI testbench, test ``epoch``, at the NI's ports, and mesh test
+       ``commit_straddle`` (same-ID writes 40 cycles before and 2 cycles
+       after T on pairs whose primary path moves)
    * - DR-7
      - A scheduled flit launched before a commit reaches the next hop
        after it, is looked up in the new slot bank and is misrouted or
@@ -76,7 +78,7 @@ README's known-issues list carries it.
      - high
      - Scheduled flits carry their epoch, and the slot logic uses that
        epoch's bank. On a clash the old flit wins.
-     - slot logic not built, so no test yet
+     - mesh test ``sched_commit`` (``runs.long``)
    * - DR-8
      - A read tag expires while its response body is stalled. The tag is
        reused, and the old beats are written into the new read's ROB
@@ -111,7 +113,8 @@ README's known-issues list carries it.
      - The link offset comes from both ends' codes, phases travel in
        1/256 cycle, the root sits at the centre and software places the
        window's cut in the widest gap.
-     - time base not built, so no test yet
+     - mesh test ``time_sync`` on 8x8 over three seeds, after sync and
+       after a retrain (``runs.long``)
    * - DR-12
      - 64 reads of 16 beats put 1,024 beats in flight against a required
        figure of about 1,080 cycles of round trip, and each response is
@@ -209,8 +212,9 @@ README's known-issues list carries it.
      - After an old-epoch ordered request ends by timeout, new-epoch
        ordered requests wait until the old bank has been released on
        every router and any old write at its destination has finished.
-     - NI testbench, test ``epoch``, at the NI's ports. No mesh test yet,
-       because the time base is not built.
+     - NI testbench, test ``epoch``, at the NI's ports, and mesh test
+       ``commit_straddle`` (a write timed out at a stalled SRAM across T,
+       then a same-ID write to its address in the new epoch)
    * - M-6
      - The far router reaches a commit first, a packet stamped with the
        old epoch is held, every router releases that bank, software

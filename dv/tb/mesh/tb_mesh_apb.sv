@@ -170,9 +170,10 @@ module tb_mesh_apb
         bring_up("after the tile reset");
         tile_in_reset.delete(TILE);
       end else if (rst_ni && register_queue.exists(TILE) && register_queue[TILE].size() > 0) begin
-        reg_access request = register_queue[TILE].pop_front();
+        reg_access request;
         reg_data_t rdata;
         bit        error;
+        request = register_queue[TILE].pop_front();
         access(request.write, request.addr, request.data, rdata, error);
         if (!request.write) request.data = rdata;
         request.error = error;

@@ -71,6 +71,13 @@ class released_bank_test extends time_base_test;
     corrupt_link.delete(source * MeshPorts + port);
     $display("cycle %0d: link %0d %s clean again", cycle, source, port_name(port));
     check_flips();
+    begin
+      reg_data_t sent;
+      reg_data_t received;
+      read_register(source, link_register(port, 3), sent);
+      read_register(target, link_register(port ^ 2, 3), received);
+      $display("released_bank: link STATUS %h at the source, %h at the target", sent, received);
+    end
     while (scoreboard.open_count() > 0 && time_of(root) < at + longint'(drain) + 20000)
       wait_cycles(64);
     count_logged(EVENT_RELEASED_BANK, logged);

@@ -342,11 +342,15 @@ virtual class time_base_test extends timed_test;
     count = 0;
     for (int t = 0; t < tiles; t++) begin
       reg_data_t info;
+      string     reasons = "";
       if (!map.tile_alive(t)) continue;
       for (int slot = 0; slot < 16; slot++) begin
         read_register(t, RegGlobalBase + reg_addr_t'(16'h41 + 4 * slot), info);
-        if (info[31] && info[3:0] == reason) count++;
+        if (!info[31]) continue;
+        reasons = {reasons, $sformatf(" %0d", info[3:0])};
+        if (info[3:0] == reason) count++;
       end
+      $display("tile %0d error log reasons:%s", t, reasons);
     end
   endtask
 endclass
