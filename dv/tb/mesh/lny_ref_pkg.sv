@@ -662,15 +662,16 @@ package lny_ref_pkg;
       return 1;
     endfunction
 
-    // Tiles that a packet from src to dst may cross, adaptive hops included
+    // Tiles that a packet from src to dst may cross, adaptive hops included.
+    // A state is tile * 16 + input port * 2 + escape.
     function void reach(int src, int dst, ref bit seen[int]);
       int queue[$];
       bit visited[int];
-      queue.push_back(src * 8 + int'(PORT_L) * 2);
+      queue.push_back(src * 16 + int'(PORT_L) * 2);
       while (queue.size() > 0) begin
         int state = queue.pop_front();
-        int here = state / 8;
-        int input_port = (state % 8) / 2;
+        int here = state / 16;
+        int input_port = (state % 16) / 2;
         bit escape = state[0];
         route_t route;
         logic [4:0] masked;
@@ -683,10 +684,10 @@ package lny_ref_pkg;
         for (int port = 0; port < 4; port++) if (!map.link_alive(here, port)) masked[port] = 1'b0;
         if (input_port < 4) masked[input_port] = 1'b0;
         if (route.primary < 4 && map.link_alive(here, route.primary))
-          queue.push_back(map.neighbour(here, route.primary) * 8 + (route.primary ^ 2) * 2 + 1);
+          queue.push_back(map.neighbour(here, route.primary) * 16 + (route.primary ^ 2) * 2 + 1);
         if (!escape) begin
           for (int port = 0; port < 4; port++)
-            if (masked[port]) queue.push_back(map.neighbour(here, port) * 8 + (port ^ 2) * 2);
+            if (masked[port]) queue.push_back(map.neighbour(here, port) * 16 + (port ^ 2) * 2);
         end
       end
     endfunction
