@@ -27,6 +27,7 @@ module tb_mesh
   localparam int StuckPosition[StuckWires] = '{5, 64 + 2 + 17, WireCount - 6};
   localparam int FlightMin = 60;
   localparam int FlightMax = 300;
+  localparam int CtrlWire = (DataBits / SpareGroup) * (SpareGroup + SparesPerGrp);
 
   // Tile clocks, resets and PHY phase codes
   wire      [TILES-1:0]                               clk;
@@ -489,18 +490,22 @@ module tb_mesh
           end
         end
 
-        // Every word of the link lost while a test asks for it
+        // Every flit or credit word of the link corrupted while a test asks
+        // for it. Idle words pass, so the link sees no long run of CRC
+        // errors and stays up, replaying.
         initial begin
-          bit corrupting;
+          link_wires_t word;
           wait (map_ready);
           forever begin
             @(posedge tile_clk);
-            if (corrupt_link.exists(t * MeshPorts + p) && !corrupting) begin
-              force `LNY_MESH_WIRES[t][p] = '0;
-              corrupting = 1;
-            end else if (!corrupt_link.exists(t * MeshPorts + p) && corrupting) begin
+            if (!corrupt_link.exists(t * MeshPorts + p)) continue;
+            #(Period / 8);
+            word = `LNY_MESH_WIRES[t][p];
+            if (!word[CtrlWire]) begin
+              word[0] = ~word[0];
+              force `LNY_MESH_WIRES[t][p] = word;
+              #(Period / 2);
               release `LNY_MESH_WIRES[t][p];
-              corrupting = 0;
             end
           end
         end

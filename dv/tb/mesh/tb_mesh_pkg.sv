@@ -139,8 +139,9 @@ package tb_mesh_pkg;
     endfunction
 
     function string describe();
-      return $sformatf("#%0d %s tile %0d to %0d id %0d addr %h len %0d", serial, kind.name(),
-                       src, dst, id, addr, len);
+      return $sformatf("#%0d %s tile %0d to %0d id %0d addr %h len %0d, issued in cycle %0d%s",
+                       serial, kind.name(), src, dst, id, addr, len, issue_cycle,
+                       may_fail ? ", may fail" : "");
     endfunction
   endclass
 

@@ -23,14 +23,17 @@ class released_bank_test extends time_base_test;
     target = map.neighbour(source, port);
   endfunction
 
-  // Rewinds must not take the link down while its words are corrupted
+  // Rewinds must not take the link down while its words are corrupted. The
+  // target rewinds too, because its acknowledgments ride in the corrupted
+  // words.
   virtual task setup();
     sync_with_cut();
     write_register(source, link_register(port, LinkRetryLimit), 32'd255);
+    write_register(target, link_register(port ^ 2, LinkRetryLimit), 32'd255);
   endtask
 
-  // The link from source to target loses every word from the first head it
-  // launches, so old-epoch heads wait in the replay buffer, counted by
+  // The link from source to target loses every flit from the first head
+  // it launches, so old-epoch heads wait in the replay buffer, counted by
   // neither router, until both have released the old bank
   virtual function void tile_edge(int tile);
     super.tile_edge(tile);
