@@ -360,6 +360,13 @@ Mesh tests
        once the tile is set up.
      - Reset (:doc:`slots`)
      - see the runs table
+   * - ``stuck_retrain``
+     - data wire 5 of one live link stuck at 1 under traffic, with no
+       software retrain: the receiver's CRC-error limit starts a keep
+       retrain, REMAP names the wire, the link never goes down, CRC_ERRORS
+       stop growing and every transaction completes with OKAY
+     - Training (:doc:`link`)
+     - see the runs table
    * - ``sim``
      - ``make sim``: ``sched_exact`` at a chosen load, with the run
        settings and the hop-latency histograms of the scheduled, request

@@ -510,6 +510,13 @@ module tb_mesh
           end
         end
 
+        // One wire stuck from the middle of a run
+        initial begin
+          wait (map_ready);
+          while (!stuck_link.exists(t * MeshPorts + p)) @(posedge tile_clk);
+          force `LNY_MESH_WIRES[t][p][StuckPosition[0]] = 1'b1;
+        end
+
         // A link killed under traffic, both directions
         initial begin
           wait (kill_now);

@@ -76,6 +76,7 @@ package tb_mesh_pkg;
   int          tile_flight   [int];
   bit          quiet         [int];
   bit          corrupt_link  [int];
+  bit          stuck_link    [int];
   bit          stop_traffic;
   bit          reset_by_test;
   bit          reset_now;

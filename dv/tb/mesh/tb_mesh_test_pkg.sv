@@ -148,6 +148,7 @@ package tb_mesh_test_pkg;
   `include "tests/sched_commit.svh"
   `include "tests/sched_reset.svh"
   `include "tests/sim.svh"
+  `include "tests/stuck_retrain.svh"
 
   // Tests of this package by name, null for the tests of tb_mesh itself
   function automatic timed_test make_test(string name);
@@ -186,6 +187,10 @@ package tb_mesh_test_pkg;
       end
       "sim": begin
         sim_test test = new();
+        return test;
+      end
+      "stuck_retrain": begin
+        stuck_retrain_test test = new();
         return test;
       end
       default: return null;
