@@ -570,7 +570,7 @@ module tb_mesh
     phase = PhaseTraffic;
     if (test != null) begin
       fork
-        test.run();
+        test.stimulus();
       join_none
     end
 
@@ -597,7 +597,7 @@ module tb_mesh
     phase = PhaseCheck;
     scoreboard.check_memory();
     scoreboard.report();
-    if (test != null) test.check();
+    if (test != null) test.results();
     $display("cycles %0d, bit flips %0d, stuck wires %0d", cycle, flips, stuck_wires);
     finish_run();
   end

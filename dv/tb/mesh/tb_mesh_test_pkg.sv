@@ -53,8 +53,8 @@ package tb_mesh_test_pkg;
     pure virtual function void configure();
     virtual function void prepare();
     endfunction
-    pure virtual task run();
-    virtual function void check();
+    pure virtual task stimulus();
+    virtual function void results();
     endfunction
 
     // Called 1 ps after every rising edge of every live tile clock

@@ -144,7 +144,7 @@ class commit_straddle_test extends time_base_test;
     end
   endtask
 
-  virtual task run();
+  virtual task stimulus();
     longint unsigned at;
     write_bank(1, alternate);
     at = time_of(root) + longint'(lead);
@@ -161,7 +161,7 @@ class commit_straddle_test extends time_base_test;
     done = 1;
   endtask
 
-  virtual function void check();
+  virtual function void results();
     $display("commit_straddle: %0d packets straddled the commit, %0d same-ID pairs, %0d heads with a wrong epoch",
              straddles, ordered_second.size(), epoch_errors);
     if (straddles == 0) fail("no packet had its head and tail on both sides of the commit");

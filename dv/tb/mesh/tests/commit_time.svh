@@ -13,7 +13,7 @@ class commit_time_test extends time_base_test;
     sync_with_cut();
   endtask
 
-  virtual task run();
+  virtual task stimulus();
     longint          seen_largest;
     longint unsigned at;
     write_bank(1, route);

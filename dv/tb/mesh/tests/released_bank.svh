@@ -46,7 +46,7 @@ class released_bank_test extends time_base_test;
     end
   endfunction
 
-  virtual task run();
+  virtual task stimulus();
     longint unsigned at;
     int              logged;
     drain = timeout_cycles + 100;

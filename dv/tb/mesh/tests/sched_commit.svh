@@ -29,7 +29,7 @@ class sched_commit_test extends sched_base_test;
     return (longest + 1) * schedule.hop_cycles();
   endfunction
 
-  virtual task run();
+  virtual task stimulus();
     longint unsigned at;
     longint unsigned length = longint'(schedule.length[0]);
     write_bank(1, route);
@@ -50,7 +50,7 @@ class sched_commit_test extends sched_base_test;
     done = 1;
   endtask
 
-  virtual function void check();
+  virtual function void results();
     int in_flight = 0;
     foreach (flits[serial]) if (flits[serial].here >= 0) in_flight++;
     report();

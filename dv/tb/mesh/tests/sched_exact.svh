@@ -3,7 +3,7 @@
 class sched_exact_test extends sched_base_test;
   int drain_cycles = 400;
 
-  virtual task run();
+  virtual task stimulus();
     longint unsigned first_period = (time_of(root) + 200) / longint'(schedule.length[0]);
     start_senders(0, first_period, '1);
     while (delivered < flit_target && cycle < cycle_limit - 2 * drain_cycles) wait_cycles(32);
@@ -13,7 +13,7 @@ class sched_exact_test extends sched_base_test;
     done = 1;
   endtask
 
-  virtual function void check();
+  virtual function void results();
     int in_flight = 0;
     foreach (flits[serial]) if (flits[serial].here >= 0) in_flight++;
     report();

@@ -84,7 +84,7 @@ class sched_reset_test extends sched_base_test;
       end
   endtask
 
-  virtual task run();
+  virtual task stimulus();
     longint unsigned length = longint'(schedule.length[0]);
     excuse_until = '1;
     start_senders(0, (time_of(root) + 200) / length, '1);
@@ -105,7 +105,7 @@ class sched_reset_test extends sched_base_test;
     done = 1;
   endtask
 
-  virtual function void check();
+  virtual function void results();
     int in_flight = 0;
     foreach (flits[serial]) if (flits[serial].here >= 0 && !excused_flit(serial)) in_flight++;
     report();

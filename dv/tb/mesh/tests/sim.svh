@@ -12,12 +12,12 @@ class sim_test extends sched_exact_test;
     void'($value$plusargs("traffic=%s", traffic));
   endfunction
 
-  virtual function void check();
+  virtual function void results();
     $display("make sim: %0dx%0d mesh, %s build, seed %0d, traffic %s, load %0d.%03d, schedule %s, L = %0d",
              rows, cols, (RectCount == 8) ? "small" : "large", seed, traffic,
              load_permille / 1000, load_permille % 1000, schedule_path, link_latency);
     $display("make sim: %0d best-effort head hops and %0d scheduled hops measured",
              best_effort_seen, hops_measured);
-    super.check();
+    super.results();
   endfunction
 endclass

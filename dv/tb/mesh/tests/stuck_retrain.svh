@@ -3,7 +3,7 @@
 class stuck_retrain_test extends timed_test;
   int tile;
   int port;
-  int wire = 5;  // the testbench's first stuck position, in data group 0
+  int bad_wire = 5;  // the testbench's first stuck position, in data group 0
   int limit = 20000;
 
   virtual function void configure();
@@ -21,7 +21,7 @@ class stuck_retrain_test extends timed_test;
         end
   endfunction
 
-  virtual task run();
+  virtual task stimulus();
     int        receiver = map.neighbour(tile, port);
     int        inbound = port ^ 2;
     reg_data_t retrains;
@@ -32,7 +32,7 @@ class stuck_retrain_test extends timed_test;
     int        waited = 0;
     while (scoreboard.issued[tile] < txns_per_tile / 4) wait_cycles(16);
     stuck_link[tile*MeshPorts+port] = 1;
-    $display("cycle %0d: wire %0d of link %0d %s stuck at 1", cycle, wire, tile,
+    $display("cycle %0d: wire %0d of link %0d %s stuck at 1", cycle, bad_wire, tile,
              port_name(port));
 
     // The receiver finds the wire at its own keep retrain
@@ -41,12 +41,13 @@ class stuck_retrain_test extends timed_test;
       waited += 64;
       read_register(receiver, link_register(inbound, 16'h12), retrains);
       read_register(receiver, link_register(inbound, 16'h07), remap);
-    end while ((retrains == 0 || remap[6:0] != 7'(wire)) && waited < limit);
+    end while ((retrains == 0 || remap[6:0] != 7'(bad_wire)) && waited < limit);
     read_register(receiver, link_register(inbound, 3), status);
     $display("cycle %0d: %0d retrains, REMAP %h, STATUS %h at the receiver", cycle, retrains,
              remap, status);
     if (retrains == 0) fail("the stuck wire never started a retrain");
-    if (remap[6:0] != 7'(wire)) fail($sformatf("REMAP %h does not name wire %0d", remap, wire));
+    if (remap[6:0] != 7'(bad_wire))
+      fail($sformatf("REMAP %h does not name wire %0d", remap, bad_wire));
     if (status[3]) fail("the link went down instead of retraining");
 
     // No more CRC errors once the wire is mapped out

@@ -20,7 +20,7 @@ class time_reset_test extends time_base_test;
     if (reset_tile < 0) $fatal(1, "time_reset: no live tile two hops from the root");
   endfunction
 
-  virtual task run();
+  virtual task stimulus();
     longint    seen_largest;
     reg_data_t status;
     excluded[reset_tile] = 1;

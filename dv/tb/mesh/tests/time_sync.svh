@@ -17,7 +17,7 @@ class time_sync_test extends time_base_test;
 
   // The parent side sends a fresh sync once the retrained link is up, so
   // software starts no flood of its own
-  virtual task run();
+  virtual task stimulus();
     int tile;
     int port;
     sample_window(window, "after sync", after_sync);
