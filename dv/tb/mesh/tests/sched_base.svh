@@ -126,7 +126,7 @@ virtual class sched_base_test extends time_base_test;
         sched_flit_t     flit;
         int              serial;
         if (!sending) break;
-        while (time_of(tile) + longint'(lead) < launch) @(posedge probe[tile].clk);
+        while (time_of(tile) + longint'(lead) < launch) @(posedge probes[tile].clk);
         serial = next_serial++;
         flit.flow = own[i].index;
         flit.bank = bank;
@@ -135,14 +135,14 @@ virtual class sched_base_test extends time_base_test;
         flit.launch = launch;
         flit.here = -1;
         flits[serial] = flit;
-        probe[tile].sched_tx.launch_time <= launch;
-        probe[tile].sched_tx.dst <= tile_xy_t'({coord_t'(map.tile_y(own[i].dst)),
+        probes[tile].sched_tx.launch_time <= launch;
+        probes[tile].sched_tx.dst <= tile_xy_t'({coord_t'(map.tile_y(own[i].dst)),
                                                 coord_t'(map.tile_x(own[i].dst))});
-        probe[tile].sched_tx.payload <= '0;
-        probe[tile].sched_tx.payload[31:0] <= serial;
-        probe[tile].sched_tx_valid <= 1'b1;
-        do @(posedge probe[tile].clk); while (!probe[tile].sched_tx_ready);
-        probe[tile].sched_tx_valid <= 1'b0;
+        probes[tile].sched_tx.payload <= '0;
+        probes[tile].sched_tx.payload[31:0] <= serial;
+        probes[tile].sched_tx_valid <= 1'b1;
+        do @(posedge probes[tile].clk); while (!probes[tile].sched_tx_ready);
+        probes[tile].sched_tx_valid <= 1'b0;
         if (time_of(tile) + 4 > launch)
           fail($sformatf("tile %0d: flit %0d taken %0d cycles before its launch time", tile, serial,
                          launch - time_of(tile)));
@@ -251,40 +251,40 @@ virtual class sched_base_test extends time_base_test;
   endfunction
 
   virtual function void tile_edge(int tile);
-    longint unsigned now = probe[tile].time_value;
+    longint unsigned now = probes[tile].time_value;
     super.tile_edge(tile);
-    if (!probe[tile].rst_n) return;
+    if (!probes[tile].rst_n) return;
 
     // Local input, one cycle after the injection port shows the flit
-    if (probe[tile].inject_valid) begin
-      if (vc_is_sched(probe[tile].inject_flit.vc)) begin
+    if (probes[tile].inject_valid) begin
+      if (vc_is_sched(probes[tile].inject_flit.vc)) begin
         injected++;
-        arrive(serial_of(probe[tile].inject_flit), tile, now + 1, "local input");
-      end else if (probe[tile].inject_flit.head) begin
-        best_effort(tile, probe[tile].inject_flit, now + 1);
+        arrive(serial_of(probes[tile].inject_flit), tile, now + 1, "local input");
+      end else if (probes[tile].inject_flit.head) begin
+        best_effort(tile, probes[tile].inject_flit, now + 1);
       end
     end
 
     // Mesh inputs and outputs
     for (int port = 0; port < MeshPorts; port++) begin
-      if (probe[tile].rx_valid[port]) begin
-        if (vc_is_sched(probe[tile].rx_flit[port].vc))
-          arrive(serial_of(probe[tile].rx_flit[port]), tile, now, port_name(port));
-        else if (probe[tile].rx_flit[port].head)
-          best_effort(tile, probe[tile].rx_flit[port], now);
+      if (probes[tile].rx_valid[port]) begin
+        if (vc_is_sched(probes[tile].rx_flit[port].vc))
+          arrive(serial_of(probes[tile].rx_flit[port]), tile, now, port_name(port));
+        else if (probes[tile].rx_flit[port].head)
+          best_effort(tile, probes[tile].rx_flit[port], now);
       end
-      if (probe[tile].tx_valid[port] && vc_is_sched(probe[tile].tx_flit[port].vc))
-        leave(serial_of(probe[tile].tx_flit[port]), tile, now, port_name(port));
+      if (probes[tile].tx_valid[port] && vc_is_sched(probes[tile].tx_flit[port].vc))
+        leave(serial_of(probes[tile].tx_flit[port]), tile, now, port_name(port));
     end
 
     // Ejection and delivery to the core
-    if (probe[tile].eject_valid && vc_is_sched(probe[tile].eject_flit.vc))
-      leave(serial_of(probe[tile].eject_flit), tile, now, "to the NI");
-    if (probe[tile].sched_rx_valid && probe[tile].sched_rx_ready) deliver(tile);
+    if (probes[tile].eject_valid && vc_is_sched(probes[tile].eject_flit.vc))
+      leave(serial_of(probes[tile].eject_flit), tile, now, "to the NI");
+    if (probes[tile].sched_rx_valid && probes[tile].sched_rx_ready) deliver(tile);
   endfunction
 
   function void deliver(int tile);
-    int          serial = int'(probe[tile].sched_rx.payload[31:0]);
+    int          serial = int'(probes[tile].sched_rx.payload[31:0]);
     sched_flit_t flit;
     if (!flits.exists(serial)) begin
       fail($sformatf("tile %0d received scheduled flit %0d that was never sent", tile, serial));
@@ -293,10 +293,10 @@ virtual class sched_base_test extends time_base_test;
     flit = flits[serial];
     if (flit.dst != tile)
       fail($sformatf("flit %0d for tile %0d delivered at tile %0d", serial, flit.dst, tile));
-    if (probe[tile].sched_rx.src != tile_xy_t'({coord_t'(map.tile_y(flit.src)),
+    if (probes[tile].sched_rx.src != tile_xy_t'({coord_t'(map.tile_y(flit.src)),
                                                  coord_t'(map.tile_x(flit.src))}))
-      fail($sformatf("flit %0d delivered with source %h", serial, probe[tile].sched_rx.src));
-    if (probe[tile].sched_rx.late) begin
+      fail($sformatf("flit %0d delivered with source %h", serial, probes[tile].sched_rx.src));
+    if (probes[tile].sched_rx.late) begin
       late++;
       deviation(serial, $sformatf("flit %0d delivered with the late mark", serial));
     end

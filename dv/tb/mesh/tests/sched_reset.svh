@@ -4,7 +4,6 @@ class sched_reset_test extends sched_base_test;
   int settle = 3000;
   bit touches   [int];
   longint unsigned excuse_until;
-  bit was_in_reset;
   bit first_cycle_checked;
 
   virtual function void configure();
@@ -47,17 +46,13 @@ class sched_reset_test extends sched_base_test;
         flits[serial].launch < excuse_until;
   endfunction
 
+  // Edges reach the test only while the tile is out of reset, so the first
+  // edge of a tile marked in reset is the first cycle after it
   virtual function void tile_edge(int tile);
-    if (tile == reset_tile) begin
-      if (!probe[tile].rst_n) begin
-        was_in_reset = 1;
-        return;
-      end
-      if (was_in_reset && !first_cycle_checked) begin
-        first_cycle_checked = 1;
-        if (probe[tile].sched_tx_ready)
-          fail($sformatf("tile %0d: sched_tx_ready high in the first cycle after reset", tile));
-      end
+    if (tile == reset_tile && tile_in_reset.exists(tile) && !first_cycle_checked) begin
+      first_cycle_checked = 1;
+      if (probes[tile].sched_tx_ready)
+        fail($sformatf("tile %0d: sched_tx_ready high in the first cycle after reset", tile));
     end
     super.tile_edge(tile);
   endfunction
