@@ -135,12 +135,14 @@ class commit_straddle_test extends time_base_test;
     $display("cycle %0d: SRAM of tile %0d released after the timeout", cycle, timeout_target);
   endtask
 
+  // The escape-hop checker then holds the routers to the masks written here
   virtual task setup();
     sync_with_cut();
     for (int t = 0; t < tiles; t++) begin
       if (!map.tile_alive(t)) continue;
-      write_register(t, RegTurnRequest, reg_data_t'(route.turn_mask[t] & alternate.turn_mask[t]));
-      write_register(t, RegTurnResponse, reg_data_t'(route.turn_mask[t] & alternate.turn_mask[t]));
+      route.turn_mask[t] &= alternate.turn_mask[t];
+      write_register(t, RegTurnRequest, reg_data_t'(route.turn_mask[t]));
+      write_register(t, RegTurnResponse, reg_data_t'(route.turn_mask[t]));
     end
   endtask
 
