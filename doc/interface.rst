@@ -198,8 +198,8 @@ into blocks, each decoded by the unit that owns it.
      - network interface
      - :doc:`regs_ni`
    * - 0x0400 to 0x05FF
-     - time base (not built, answers with an error)
-     -
+     - time base, sync and commit
+     - :doc:`regs_time`
    * - 0x0600 to 0x07FF
      - slot control: lengths and offsets per bank and output, counter
        status, reservation check, scheduled-flit counts
@@ -215,8 +215,9 @@ into blocks, each decoded by the unit that owns it.
      - :doc:`regs_slot`
 
 An access to an address that no register decodes, a write to read-only
-state, or a write to a table bank that is live ends with an error
-(PSLVERR on APB). Such a write has no effect.
+state, or a write to a table bank that is live or armed ends with an
+error (PSLVERR on APB). Such a write has no effect. The time base is
+specified in :doc:`time`.
 
 Requests that meet
 ------------------
@@ -252,6 +253,15 @@ fixed as follows, or stated to be free.
        built in this version, so APB is at present the only master.
    * - a table write and a packet using the same bank
      - cannot happen. A write to a live bank is refused.
+   * - a table write in the cycle of a commit, or in the cycle before or
+       after it
+     - refused, because both banks refuse writes from the arm until the
+       old bank is released. No bank becomes live except by an accepted
+       COMMIT_ARM, which is itself a bus access.
+   * - a COMMIT_ARM and the commit it would replace
+     - the arm is refused while a commit is armed or the old bank drains
+   * - COMMAND.disarm in the cycle before the commit
+     - refused, and the commit takes effect
    * - an old-epoch and a new-epoch scheduled flit claiming one output in
        one slot
      - the old-epoch flit takes the bypass and the other is demoted (see
@@ -263,4 +273,5 @@ fixed as follows, or stated to be free.
 .. include:: regs_link.rst
 .. include:: regs_router.rst
 .. include:: regs_ni.rst
+.. include:: regs_time.rst
 .. include:: regs_slot.rst

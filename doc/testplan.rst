@@ -74,9 +74,8 @@ scoreboard must stay clean, and RETRAINS of both receivers must be non-zero
 at the end.
 
 With a flight of zero, training measures a flight of -1/128 cycle at
-most phases, because both phase codes are rounded down, and the link
-refuses a negative flight. Until the link tolerates that rounding, the
-zero-flight run is kept as a known failure.
+most phases, because both phase codes are rounded down. Training accepts
+that value, and the zero-flight run (``+flight=0``) is an ordinary run.
 
 Bring-up
 ~~~~~~~~
@@ -92,8 +91,8 @@ Each live tile is brought up over APB as software would do it:
 #. Write DEAD_MASK with every port that leads off the mesh, to a dead
    tile or over a dead link, and both turn masks.
 #. Write the routing tables into bank 0. After reset no bank is live, and
-   packets use bank 0 until the first commit, which this version cannot
-   make.
+   packets use bank 0 until the first commit. The runs listed above make
+   no commit and do not program the time base.
 #. Write TIMEOUT.
 #. Read PORT_STATUS and check that the effective dead mask equals the
    map's and that no bank is live.
@@ -535,7 +534,8 @@ Not covered yet
 
 The TAP and the counters are not built, so their tests (DR-10) are not
 written, and the slot-counter start after a sync near the 64-bit wrap
-(DR-15) is left to the slot unit's own testbench. The mesh test does not
+(DR-15) is left to the slot unit's own testbench. The time base and the
+commit also have their own testbench (below). The mesh test does not
 measure latency. After a tile reset, transactions that touch the tile may
 fail until the end of the run, which is weaker than needed once the tile is
 back.
@@ -572,3 +572,66 @@ they need.
      - a sync to a time just below the 64-bit wrap with slot length 100,
        and a length change at the wrap: the slot index matches the model
      - DR-15
+
+Time base testbench
+-------------------
+
+``dv/tb/time`` drives one ``lny_time`` with its four links played by the
+testbench, a switch register block on its bank outputs, and a grid of
+nine more units joined by ideal links on one clock.
+The expected values come from ``tb_time_model``, written from the time
+base specification: window placement, arrival time, generation order,
+pad requests, and a commit model that steps each cycle through arm,
+commit, drain and release with the head events of that cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - checks
+     - source
+   * - ``sync``
+     - 60 rounds with random offsets, pad steps, latencies, cuts and
+       launch times (some near the 64-bit wrap): the load lands three
+       cycles after the arrival with t + L + x + s + 3, PHASE and STATUS
+       follow, the pad request is the sign of x + s, syncs are forwarded
+       on every up link with the time of the cycle the link takes them.
+       Same-generation and stale syncs move only the pad.
+     - DR-11, R2-3
+   * - ``rederive``
+     - a retrain of the parent link sends a fresh sync; the first sync
+       from the parent after it reloads a time that moved and floods the
+       next generation; a later one moves only the pad
+     - retrain rule
+   * - ``root``
+     - CUT limits, flood refused off the root, ROOT and COMMAND floods
+       with phase 0 and the root's cut, no load at the root, a newer
+       generation adopted
+     - flood rules
+   * - ``load``
+     - COMMAND.load, ``time_load_o``, and a 64-bit read across a carry
+     - registers
+   * - ``commit``
+     - four commits under random head traffic: ``commit_o`` and
+       ``epoch_o`` exactly at T, ``bank_live_o`` high from T - 2 to
+       T + 2, release at the model's cycle with one old head held past
+       the drain interval, arm refused too near, while draining and while
+       a released-epoch head is in the router, disarm, EPOCH locked,
+       DRAIN against the NI timeout, HEADS
+     - M-6, DR-6, table-write race
+   * - ``reset``
+     - reset with a sync in the pipeline: outputs at reset values, a
+       register read in the first cycle after reset, and a load from the
+       first sync of any generation
+     - reset of one tile
+   * - ``grid``
+     - a flood from the centre of a 3x3 grid: every time equal, and a
+       commit on the same cycle and time value at every unit
+     - commit target
+   * - ``race``
+     - ``lny_switch_regs`` on the unit's bank outputs: a table write
+       sampled at T - 3 to T + 1 (so landing from T - 2 to T + 2) on the
+       bank going live or the one draining is refused and never lands,
+       while a write to the shadow bank before the arm and to the
+       released bank after the release lands
+     - table-write race
