@@ -272,6 +272,28 @@ module tb_mesh
       probes_set++;
     end
 
+    // The core hands each scheduled flit to the NI SchedLead cycles before
+    // its launch time, in launch order
+    initial begin
+      sched_send_t send;
+      wait (clocks_ready);
+      forever begin
+        @(posedge clk[t]);
+        if (!sched_sends.exists(t) || sched_sends[t].size() == 0) continue;
+        if (tile_probe[t].time_value + SchedLead < sched_sends[t][0].launch) continue;
+        send = sched_sends[t].pop_front();
+        tile_probe[t].sched_tx_valid <= 1'b1;
+        tile_probe[t].sched_tx.launch_time <= send.launch;
+        tile_probe[t].sched_tx.dst <= '{y: coord_t'(send.dst / COLS), x: coord_t'(send.dst % COLS)};
+        tile_probe[t].sched_tx.payload <= SchedPayloadBits'(send.serial);
+        do @(posedge clk[t]); while (!tile_probe[t].sched_tx_ready);
+        tile_probe[t].sched_tx_valid <= 1'b0;
+        if (tile_probe[t].time_value + 4 > send.launch)
+          fail($sformatf("tile %0d: scheduled flit %0d taken %0d cycles before its launch time",
+                         t, send.serial, longint'(send.launch - tile_probe[t].time_value)));
+      end
+    end
+
 `ifdef LNY_TB_FLAT_MESH
     tb_mesh_clock u_clock (
         .tile_i (t),

@@ -110,6 +110,17 @@ package tb_mesh_pkg;
   bit          reset_now;
   int          flight_skew = -1;
 
+  // Scheduled flits that a test hands to a tile's core
+  typedef struct {
+    longint unsigned launch;
+    int              dst;
+    int              serial;
+  } sched_send_t;
+
+  localparam int SchedLead = 12;
+
+  sched_send_t sched_sends [int][$];
+
 
   function automatic void fail(string text);
     errors++;

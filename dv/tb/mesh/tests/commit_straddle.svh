@@ -77,63 +77,38 @@ class commit_straddle_test extends time_base_test;
 
   // Same-ID writes to one address on both sides of the commit, on pairs
   // whose primary path moves
-  task ordered_pairs(longint unsigned at);
-    int chosen = 0;
-    for (int src = 0; src < tiles && chosen < pairs; src++) begin
-      for (int dst = tiles - 1; dst >= 0 && chosen < pairs; dst--) begin
+  int     pair_source[$];
+  int     pair_target[$];
+  longint pair_first [$];
+
+  function void choose_pairs();
+    for (int src = 0; src < tiles && pair_source.size() < pairs; src++) begin
+      for (int dst = tiles - 1; dst >= 0; dst--) begin
+        longint first;
         if (src == dst || !map.tile_alive(src) || !map.tile_alive(dst)) continue;
         if (src == timeout_source || dst == timeout_target || src == timeout_target) continue;
         if (primary_path(route, src, dst) == primary_path(alternate, src, dst)) continue;
-        begin
-          automatic int     source = src;
-          automatic int     target = dst;
-          automatic longint first = free_range(src, dst, 2);
-          if (first < 0) continue;
-          chosen++;
-          fork
-            begin
-              mesh_txn txn;
-              wait_time(source, at - 40);
-              txn = scoreboard.make_write(source, target, 2, first, 16);
-              ordered_first.push_back(txn);
-              directed[source].push_back(txn);
-              wait_time(source, at + 2);
-              txn = scoreboard.make_write(source, target, 2, first, 16);
-              ordered_second.push_back(txn);
-              directed[source].push_back(txn);
-            end
-          join_none
-          break;
-        end
+        first = free_range(src, dst, 2);
+        if (first < 0) continue;
+        pair_source.push_back(src);
+        pair_target.push_back(dst);
+        pair_first.push_back(first);
+        break;
       end
     end
-    $display("commit_straddle: %0d same-ID write pairs across the commit", chosen);
-    if (chosen == 0) fail("no source and destination pair for same-ID writes across the commit");
-  endtask
+    $display("commit_straddle: %0d same-ID write pairs across the commit", pair_source.size());
+    if (pair_source.size() == 0)
+      fail("no source and destination pair for same-ID writes across the commit");
+  endfunction
 
-  // A write held at a stalled SRAM past its timeout, and a same-ID write
-  // to the same address in the new epoch, which must land after it
-  task timeout_across(longint unsigned at);
-    longint first = free_range(timeout_source, timeout_target, 1);
-    if (first < 0) begin
-      fail("no free range for the timed-out write");
-      return;
+  function void send_pairs(bit second);
+    foreach (pair_source[i]) begin
+      mesh_txn txn = scoreboard.make_write(pair_source[i], pair_target[i], 2, pair_first[i], 16);
+      directed[pair_source[i]].push_back(txn);
+      if (second) ordered_second.push_back(txn);
+      else ordered_first.push_back(txn);
     end
-    wait_time(timeout_source, at - longint'(timeout_cycles) - 2000);
-    quiet[timeout_target] = 1;
-    wait_time(timeout_source, at - 900);
-    sram_hold[timeout_target] = 1;
-    wait_time(timeout_source, at - 800);
-    timed_out = scoreboard.make_write(timeout_source, timeout_target, 1, first, 16);
-    timed_out.resp = RESP_SLVERR;
-    directed[timeout_source].push_back(timed_out);
-    wait_time(timeout_source, at + 50);
-    after_timeout = scoreboard.make_write(timeout_source, timeout_target, 1, first, 16);
-    directed[timeout_source].push_back(after_timeout);
-    wait_time(timeout_source, at + longint'(timeout_cycles));
-    sram_hold.delete(timeout_target);
-    $display("cycle %0d: SRAM of tile %0d released after the timeout", cycle, timeout_target);
-  endtask
+  endfunction
 
   // The escape-hop checker then holds the routers to the masks written here
   virtual task setup();
@@ -146,18 +121,40 @@ class commit_straddle_test extends time_base_test;
     end
   endtask
 
+  // One timeline around T: the SRAM of the timeout target held, a write
+  // into it that times out across T, same-ID pairs 40 cycles before and 2
+  // cycles after T, a same-ID write to the timed-out address after T, and
+  // the SRAM released after the timeout
   virtual task stimulus();
     longint unsigned at;
+    longint          timeout_first;
     write_bank(1, alternate);
     at = time_of(root) + longint'(lead);
     start_watch(at, 1'b1);
-    fork
-      ordered_pairs(at);
-      timeout_across(at);
-    join_none
+    choose_pairs();
+    timeout_first = free_range(timeout_source, timeout_target, 1);
+    if (timeout_first < 0) fail("no free range for the timed-out write");
+    quiet[timeout_target] = 1;
     arm_commit(at, timeout_cycles + 200);
+
+    wait_time(root, at - 900);
+    sram_hold[timeout_target] = 1;
+    wait_time(timeout_source, at - 800);
+    timed_out = scoreboard.make_write(timeout_source, timeout_target, 1, timeout_first, 16);
+    timed_out.resp = RESP_SLVERR;
+    directed[timeout_source].push_back(timed_out);
+    wait_time(root, at - 40);
+    send_pairs(0);
+    wait_time(root, at + 2);
+    send_pairs(1);
+    wait_time(timeout_source, at + 50);
+    after_timeout = scoreboard.make_write(timeout_source, timeout_target, 1, timeout_first, 16);
+    directed[timeout_source].push_back(after_timeout);
     wait_time(root, at + 64);
     check_flips();
+    wait_time(root, at + longint'(timeout_cycles));
+    sram_hold.delete(timeout_target);
+    $display("cycle %0d: SRAM of tile %0d released after the timeout", cycle, timeout_target);
     wait_time(root, at + longint'(2 * timeout_cycles) + 1000);
     quiet.delete(timeout_target);
     done = 1;

@@ -5,9 +5,6 @@ virtual class sched_base_test extends time_base_test;
   string       schedule_path = "tests/sched/ring4.slt";
   int          reservation;
   int          flit_target = 200;
-  int          lead = 12;
-  bit          sending;
-  int          bank_sent = 0;
   int          next_serial;
 
   // Launch and path of every flit in flight, by serial number
@@ -65,30 +62,21 @@ virtual class sched_base_test extends time_base_test;
              reservation);
   endfunction
 
-  // Slot tables and lengths of both banks, and the reservation, before
-  // any best-effort traffic
+  // Slot tables and lengths of one bank on every live tile
   task write_slots(int bank);
-    for (int t = 0; t < tiles; t++) begin
-      automatic int tile = t;
+    for (int tile = 0; tile < tiles; tile++) begin
       if (!map.tile_alive(tile)) continue;
-      pending++;
-      fork
-        begin
-          for (int output_port = 0; output_port < OutputCount; output_port++) begin
-            for (int slot = 0; slot < SlotEntries; slot++) begin
-              int owner = schedule.owner_of(bank, tile, output_port, slot);
-              if (owner != Unowned)
-                write_register(tile, slot_entry_register(bank, output_port, slot),
-                               reg_data_t'(owner));
-            end
-            write_register(tile, slot_length_register(bank, output_port),
-                           reg_data_t'(schedule.length[bank]));
-          end
-          pending--;
+      for (int output_port = 0; output_port < OutputCount; output_port++) begin
+        for (int slot = 0; slot < SlotEntries; slot++) begin
+          int owner = schedule.owner_of(bank, tile, output_port, slot);
+          if (owner != Unowned)
+            post_write(tile, slot_entry_register(bank, output_port, slot), reg_data_t'(owner));
         end
-      join_none
+        post_write(tile, slot_length_register(bank, output_port),
+                   reg_data_t'(schedule.length[bank]));
+      end
     end
-    wait_pending();
+    wait_posted();
   endtask
 
   task check_ready();
@@ -110,55 +98,48 @@ virtual class sched_base_test extends time_base_test;
     check_ready();
   endtask
 
-  // Sender of one tile: its flows in slot order, one period after another,
-  // each flit handed over lead cycles before its launch time
-  task send(int tile, int bank, longint unsigned first_period, longint unsigned last_period);
-    sched_flow_t own[$];
+  // The flits of one period of a bank's schedule, handed to the cores'
+  // senders in tb_mesh, which give each to the NI shortly before its launch
+  // time. Only launch times below limit are sent.
+  function void feed(int bank, longint unsigned period, longint unsigned limit = '1);
     foreach (schedule.flows[bank][i]) begin
-      int place = 0;
-      if (schedule.flows[bank][i].src != tile) continue;
-      while (place < own.size() && own[place].slot <= schedule.flows[bank][i].slot) place++;
-      own.insert(place, schedule.flows[bank][i]);
-    end
-    for (longint unsigned period = first_period; period < last_period && sending; period++) begin
-      foreach (own[i]) begin
-        longint unsigned launch = period * longint'(schedule.length[bank]) + longint'(own[i].slot);
-        sched_flit_t     flit;
-        int              serial;
-        if (!sending) break;
-        while (time_of(tile) + longint'(lead) < launch) @(posedge probes[tile].clk);
-        serial = next_serial++;
-        flit.flow = own[i].index;
-        flit.bank = bank;
-        flit.src = tile;
-        flit.dst = own[i].dst;
-        flit.launch = launch;
-        flit.here = -1;
-        flits[serial] = flit;
-        probes[tile].sched_tx.launch_time <= launch;
-        probes[tile].sched_tx.dst <= tile_xy_t'({coord_t'(map.tile_y(own[i].dst)),
-                                                coord_t'(map.tile_x(own[i].dst))});
-        probes[tile].sched_tx.payload <= '0;
-        probes[tile].sched_tx.payload[31:0] <= serial;
-        probes[tile].sched_tx_valid <= 1'b1;
-        do @(posedge probes[tile].clk); while (!probes[tile].sched_tx_ready);
-        probes[tile].sched_tx_valid <= 1'b0;
-        if (time_of(tile) + 4 > launch)
-          fail($sformatf("tile %0d: flit %0d taken %0d cycles before its launch time", tile, serial,
-                         launch - time_of(tile)));
+      sched_flow_t     flow = schedule.flows[bank][i];
+      longint unsigned launch = period * longint'(schedule.length[bank]) + longint'(flow.slot);
+      sched_flit_t     flit;
+      sched_send_t     send;
+      if (launch >= limit) continue;
+      flit.flow = flow.index;
+      flit.bank = bank;
+      flit.src = flow.src;
+      flit.dst = flow.dst;
+      flit.launch = launch;
+      flit.here = -1;
+      flits[next_serial] = flit;
+      send.launch = launch;
+      send.dst = flow.dst;
+      send.serial = next_serial;
+      begin
+        int place = sched_sends[flow.src].size();
+        while (place > 0 && sched_sends[flow.src][place-1].launch > launch) place--;
+        sched_sends[flow.src].insert(place, send);
       end
+      next_serial++;
+    end
+  endfunction
+
+  // Flits go out two periods ahead, until enough have been delivered
+  task send_periods(int bank, longint unsigned first, longint unsigned last,
+                    longint unsigned limit = '1);
+    for (longint unsigned period = first; period < last; period++) begin
+      if (delivered >= flit_target || cycle >= cycle_limit - 2000) break;
+      if (period * longint'(schedule.length[bank]) < time_of(root) + 64) continue;
+      wait_time(root, (period > 2) ? (period - 2) * longint'(schedule.length[bank]) : 0);
+      feed(bank, period, limit);
+      between_periods();
     end
   endtask
 
-  task start_senders(int bank, longint unsigned first_period, longint unsigned last_period);
-    sending = 1;
-    for (int t = 0; t < tiles; t++) begin
-      automatic int tile = t;
-      if (!map.tile_alive(tile)) continue;
-      fork
-        send(tile, bank, first_period, last_period);
-      join_none
-    end
+  virtual task between_periods();
   endtask
 
   // Flits that a test allows to miss their schedule

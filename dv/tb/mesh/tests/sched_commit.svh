@@ -29,6 +29,8 @@ class sched_commit_test extends sched_base_test;
     return (longest + 1) * schedule.hop_cycles();
   endfunction
 
+  // Old-schedule flits up to T, new-schedule flits from one longest path
+  // after T
   virtual task stimulus();
     longint unsigned at;
     longint unsigned length = longint'(schedule.length[0]);
@@ -36,15 +38,13 @@ class sched_commit_test extends sched_base_test;
     at = time_of(root) + longint'(commit_lead);
     start_watch(at, 1'b1);
     arm_commit(at, timeout_cycles + 200);
-    start_senders(0, (time_of(root) + 200) / length, at / length);
+    send_periods(0, (time_of(root) + 200) / length, at / length + 1, at);
     wait_time(root, at);
     foreach (flits[serial]) if (flits[serial].here >= 0) crossed++;
     $display("cycle %0d: commit at %0d with %0d scheduled flits in flight", cycle, at, crossed);
-    wait_time(root, at + longint'(guard()));
+    wait_time(root, at + 64);
     check_flips();
-    start_senders(1, (at + longint'(guard())) / length + 1, '1);
-    while (delivered < flit_target && cycle < cycle_limit - 1000) wait_cycles(32);
-    sending = 0;
+    send_periods(1, (at + longint'(guard())) / length + 1, '1);
     wait_cycles(400);
     stop_traffic = 1;
     done = 1;

@@ -4,10 +4,7 @@ class sched_exact_test extends sched_base_test;
   int drain_cycles = 400;
 
   virtual task stimulus();
-    longint unsigned first_period = (time_of(root) + 200) / longint'(schedule.length[0]);
-    start_senders(0, first_period, '1);
-    while (delivered < flit_target && cycle < cycle_limit - 2 * drain_cycles) wait_cycles(32);
-    sending = 0;
+    send_periods(0, (time_of(root) + 200) / longint'(schedule.length[0]), '1);
     wait_cycles(drain_cycles);
     stop_traffic = 1;
     done = 1;

@@ -79,22 +79,28 @@ class sched_reset_test extends sched_base_test;
       end
   endtask
 
+  // The reset starts once half the flits have arrived, and the tile is set
+  // up again between two periods once it is back
+  bit restored;
+
+  virtual task between_periods();
+    if (!reset_now && delivered >= flit_target / 2) begin
+      $display("cycle %0d: tile %0d reset in mid-schedule", cycle, reset_tile);
+      reset_now = 1;
+    end
+    if (reset_now && !restored && !tile_in_reset.exists(reset_tile) && first_cycle_checked) begin
+      wait_cycles(settle);
+      restore();
+      excuse_until = time_of(root) + 200;
+      restored = 1;
+      $display("cycle %0d: tile %0d set up again, flows through it exact from time %0d", cycle,
+               reset_tile, excuse_until);
+    end
+  endtask
+
   virtual task stimulus();
-    longint unsigned length = longint'(schedule.length[0]);
     excuse_until = '1;
-    start_senders(0, (time_of(root) + 200) / length, '1);
-    while (delivered < flit_target / 2) wait_cycles(32);
-    $display("cycle %0d: tile %0d reset in mid-schedule", cycle, reset_tile);
-    reset_now = 1;
-    while (!tile_in_reset.exists(reset_tile)) wait_cycles(1);
-    while (tile_in_reset.exists(reset_tile)) wait_cycles(16);
-    wait_cycles(settle);
-    restore();
-    excuse_until = time_of(root) + 200;
-    $display("cycle %0d: tile %0d set up again, flows through it exact from time %0d", cycle,
-             reset_tile, excuse_until);
-    while (delivered < flit_target && cycle < cycle_limit - 1000) wait_cycles(32);
-    sending = 0;
+    send_periods(0, (time_of(root) + 200) / longint'(schedule.length[0]), '1);
     wait_cycles(400);
     stop_traffic = 1;
     done = 1;

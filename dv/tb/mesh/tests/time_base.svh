@@ -280,31 +280,24 @@ virtual class time_base_test extends timed_test;
 
   // Tables of one bank on every live tile: its own, then its neighbours'
   task write_bank(int bank, lny_route_model model);
-    for (int t = 0; t < tiles; t++) begin
-      automatic int tile = t;
+    for (int tile = 0; tile < tiles; tile++) begin
       if (!map.tile_alive(tile)) continue;
-      pending++;
-      fork
-        begin
-          for (int table_index = 0; table_index < 5; table_index++) begin
-            int owner = (table_index == 4) ? tile : map.neighbour(tile, table_index);
-            if (owner < 0 || !map.tile_alive(owner)) continue;
-            for (int entry = 0; entry < RectCount; entry++) begin
-              if (entry < model.rect_count[owner]) begin
-                write_register(tile, table_register(bank, table_index, entry, 0),
-                               model.entry_word(owner, entry, 0));
-                write_register(tile, table_register(bank, table_index, entry, 1),
-                               model.entry_word(owner, entry, 1));
-              end else begin
-                write_register(tile, table_register(bank, table_index, entry, 1), 32'h0);
-              end
-            end
+      for (int table_index = 0; table_index < 5; table_index++) begin
+        int owner = (table_index == 4) ? tile : map.neighbour(tile, table_index);
+        if (owner < 0 || !map.tile_alive(owner)) continue;
+        for (int entry = 0; entry < RectCount; entry++) begin
+          if (entry < model.rect_count[owner]) begin
+            post_write(tile, table_register(bank, table_index, entry, 0),
+                       model.entry_word(owner, entry, 0));
+            post_write(tile, table_register(bank, table_index, entry, 1),
+                       model.entry_word(owner, entry, 1));
+          end else begin
+            post_write(tile, table_register(bank, table_index, entry, 1), 32'h0);
           end
-          pending--;
         end
-      join_none
+      end
     end
-    wait_pending();
+    wait_posted();
   endtask
 
   function reg_addr_t table_register(int bank, int table_index, int entry, int word);
@@ -313,21 +306,14 @@ virtual class time_base_test extends timed_test;
 
   // Arm every live router with one commit time and drain interval
   task arm_commit(longint unsigned at, int drain);
-    for (int t = 0; t < tiles; t++) begin
-      automatic int tile = t;
+    for (int tile = 0; tile < tiles; tile++) begin
       if (!map.tile_alive(tile) || excluded.exists(tile)) continue;
-      pending++;
-      fork
-        begin
-          write_register(tile, RegCommitDrain, reg_data_t'(drain));
-          write_register(tile, RegCommitLow, at[31:0]);
-          write_register(tile, RegCommitHigh, at[63:32]);
-          write_register(tile, RegCommitArm, 32'h1);
-          pending--;
-        end
-      join_none
+      post_write(tile, RegCommitDrain, reg_data_t'(drain));
+      post_write(tile, RegCommitLow, at[31:0]);
+      post_write(tile, RegCommitHigh, at[63:32]);
+      post_write(tile, RegCommitArm, 32'h1);
     end
-    wait_pending();
+    wait_posted();
     $display("cycle %0d: every router armed for a commit at time %0d, drain %0d", cycle, at,
              drain);
   endtask

@@ -33,7 +33,6 @@ endfunction
 virtual class timed_test extends mesh_test;
   lny_time_model time_model;
   bit            done;
-  int            pending;
 
   function new();
     tile_edges = 1;
@@ -49,8 +48,8 @@ virtual class timed_test extends mesh_test;
   virtual function void results();
   endfunction
 
-  // New requests wait while the test sets up, and traffic lasts until the
-  // test is done
+  // New requests wait while the test sets up. The cores keep issuing while
+  // the stimulus runs, and traffic lasts until the test is done.
   virtual task run();
     bit all_issued;
     wait_cycles(12);
@@ -60,9 +59,7 @@ virtual class timed_test extends mesh_test;
     setup();
     stop_traffic = 0;
     $display("cycle %0d: test set up, traffic starts", cycle);
-    fork
-      stimulus();
-    join_none
+    stimulus();
     do begin
       wait_cycles(1);
       all_issued = 1;
@@ -116,24 +113,32 @@ virtual class timed_test extends mesh_test;
     if (error) fail($sformatf("tile %0d: read of %h answered with an error", tile, addr));
   endtask
 
-  // The same write on every live tile at once. Threads that a test keeps
-  // running rule out wait fork, so the writes are counted instead.
-  task wait_pending();
-    while (pending > 0) wait_cycles(1);
+  // Register writes handed to every tile's APB driver at once and then
+  // waited for. Classes here avoid fork, because the package is also
+  // compiled into the hierarchical tile block, which takes no timing.
+  register_op posted[$];
+
+  function void post_write(int tile, reg_addr_t addr, reg_data_t data);
+    register_op operation = new();
+    operation.write = 1'b1;
+    operation.addr = addr;
+    operation.data = data;
+    register_ops[tile].push_back(operation);
+    posted.push_back(operation);
+  endfunction
+
+  task wait_posted();
+    foreach (posted[i]) begin
+      while (!posted[i].done) wait_cycles(1);
+      if (posted[i].error)
+        fail($sformatf("write of %h to %h answered with an error", posted[i].data,
+                       posted[i].addr));
+    end
+    posted.delete();
   endtask
 
   task write_all(reg_addr_t addr, reg_data_t data);
-    for (int t = 0; t < tiles; t++) begin
-      automatic int tile = t;
-      if (!map.tile_alive(tile)) continue;
-      pending++;
-      fork
-        begin
-          write_register(tile, addr, data);
-          pending--;
-        end
-      join_none
-    end
-    wait_pending();
+    for (int t = 0; t < tiles; t++) if (map.tile_alive(t)) post_write(t, addr, data);
+    wait_posted();
   endtask
 endclass
