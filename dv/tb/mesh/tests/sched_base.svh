@@ -163,7 +163,7 @@ virtual class sched_base_test extends time_base_test;
 
   // A scheduled flit seen at a router input boundary: one hop after its
   // previous boundary, in the two routers' own times
-  function void arrive(int serial, int tile, longint unsigned now, string where);
+  function void arrive(int serial, int tile, longint unsigned now, longint now_ps, string where);
     sched_flit_t flit;
     if (!flits.exists(serial)) begin
       fail($sformatf("tile %0d %s: scheduled flit with unknown serial %0d", tile, where, serial));
@@ -181,10 +181,9 @@ virtual class sched_base_test extends time_base_test;
       if (!time_model.near_cut(tile) && !time_model.near_cut(flit.here)) begin
         longint expected = time_model.hop_time(flit.here, tile, schedule.hop_cycles());
         model_checked++;
-        if (longint'($time) - flit.arrival_ps != expected)
+        if (now_ps - flit.arrival_ps != expected)
           deviation(serial, $sformatf("flit %0d: hop from %0d to %0d took %0d ps, the model says %0d ps",
-                                      serial, flit.here, tile, longint'($time) - flit.arrival_ps,
-                                      expected));
+                                      serial, flit.here, tile, now_ps - flit.arrival_ps, expected));
       end
     end else if (now != flit.launch) begin
       late++;
@@ -193,7 +192,7 @@ virtual class sched_base_test extends time_base_test;
     end
     flit.here = tile;
     flit.arrival = now;
-    flit.arrival_ps = longint'($time);
+    flit.arrival_ps = now_ps;
     flit.hops++;
     flits[serial] = flit;
   endfunction
@@ -240,7 +239,8 @@ virtual class sched_base_test extends time_base_test;
     if (probes[tile].inject_valid) begin
       if (vc_is_sched(probes[tile].inject_flit.vc)) begin
         injected++;
-        arrive(serial_of(probes[tile].inject_flit), tile, now + 1, "local input");
+        arrive(serial_of(probes[tile].inject_flit), tile, now + 1, longint'($time) + Period,
+               "local input");
       end else if (probes[tile].inject_flit.head) begin
         best_effort(tile, probes[tile].inject_flit, now + 1);
       end
@@ -250,7 +250,8 @@ virtual class sched_base_test extends time_base_test;
     for (int port = 0; port < MeshPorts; port++) begin
       if (probes[tile].rx_valid[port]) begin
         if (vc_is_sched(probes[tile].rx_flit[port].vc))
-          arrive(serial_of(probes[tile].rx_flit[port]), tile, now, port_name(port));
+          arrive(serial_of(probes[tile].rx_flit[port]), tile, now, longint'($time),
+                 port_name(port));
         else if (probes[tile].rx_flit[port].head)
           best_effort(tile, probes[tile].rx_flit[port], now);
       end
