@@ -44,7 +44,7 @@ module tb_mesh
   logic      [TILES-1:0] sched_rx_valid;
   sched_rx_t [TILES-1:0] sched_rx;
   logic      [TILES-1:0] sched_rx_ready;
-  int                    probes_set;
+  int                   probes_set;
 
 `ifdef LNY_TB_FLAT_MESH
   tb_mesh_probe_if tile_probe[TILES] ();
@@ -268,8 +268,32 @@ module tb_mesh
       tile_probe[t].sched_tx_valid = 1'b0;
       tile_probe[t].sched_tx = '0;
       tile_probe[t].sched_rx_ready = 1'b1;
-      probes[t] = tile_probe[t];
       probes_set++;
+    end
+
+    // The tile as the time-base and scheduled tests see it, 1 ps after each
+    // rising edge, then the test's call for that edge
+    always @(posedge clk[t]) begin
+      #1;
+      tile_view[t].rst_n = rst_n[t];
+      tile_view[t].time_value = tile_probe[t].time_value;
+      tile_view[t].time_valid = tile_probe[t].time_valid;
+      tile_view[t].epoch = tile_probe[t].epoch;
+      tile_view[t].rx_valid = tile_probe[t].rx_valid;
+      tile_view[t].tx_valid = tile_probe[t].tx_valid;
+      for (int p = 0; p < MeshPorts; p++) begin
+        tile_view[t].rx_flit[p] = tile_probe[t].rx_flit[p];
+        tile_view[t].tx_flit[p] = tile_probe[t].tx_flit[p];
+      end
+      tile_view[t].inject_valid = tile_probe[t].inject_valid;
+      tile_view[t].inject_flit = tile_probe[t].inject_flit;
+      tile_view[t].eject_valid = tile_probe[t].eject_valid;
+      tile_view[t].eject_flit = tile_probe[t].eject_flit;
+      tile_view[t].sched_tx_ready = tile_probe[t].sched_tx_ready;
+      tile_view[t].sched_rx_valid = tile_probe[t].sched_rx_valid;
+      tile_view[t].sched_rx = tile_probe[t].sched_rx;
+      tile_view[t].sched_rx_ready = tile_probe[t].sched_rx_ready;
+      if (test != null && test.tile_views && rst_n[t] && map.tile_alive(t)) test.tile_edge(t);
     end
 
     // The core hands each scheduled flit to the NI SchedLead cycles before

@@ -105,7 +105,6 @@ package tb_mesh_pkg;
   bit          corrupt_link  [int];
   bit          stuck_link    [int];
   bit          stop_traffic;
-  virtual tb_mesh_probe_if probes [int];
   bit          reset_by_test;
   bit          reset_now;
   int          flight_skew = -1;
@@ -120,6 +119,28 @@ package tb_mesh_pkg;
   localparam int SchedLead = 12;
 
   sched_send_t sched_sends [int][$];
+
+  // What a test sees of a tile, taken 1 ps after each of its rising edges
+  typedef struct {
+    logic                 rst_n;
+    logic [TimeBits-1:0]  time_value;
+    logic                 time_valid;
+    logic                 epoch;
+    logic [MeshPorts-1:0] rx_valid;
+    flit_t                rx_flit      [MeshPorts];
+    logic [MeshPorts-1:0] tx_valid;
+    flit_t                tx_flit      [MeshPorts];
+    logic                 inject_valid;
+    flit_t                inject_flit;
+    logic                 eject_valid;
+    flit_t                eject_flit;
+    logic                 sched_tx_ready;
+    logic                 sched_rx_valid;
+    sched_rx_t            sched_rx;
+    logic                 sched_rx_ready;
+  } tile_view_t;
+
+  tile_view_t tile_view [int];
 
 
   function automatic void fail(string text);

@@ -2,8 +2,10 @@
 
 class mesh_test;
 
-  // Set to get tile_edge calls 1 ps after every rising edge of a live tile
+  // Set to get tile_edge calls 1 ps after every rising edge of a live tile,
+  // from the clock model or, after the tile view is taken, from tb_mesh
   bit tile_edges;
+  bit tile_views;
 
   virtual function void tile_edge(int tile);
   endfunction

@@ -37,8 +37,8 @@ class released_bank_test extends time_base_test;
   // neither router, until both have released the old bank
   virtual function void tile_edge(int tile);
     super.tile_edge(tile);
-    if (trigger_armed && tile == source && probes[source].tx_valid[port] &&
-        probes[source].tx_flit[port].head && !vc_is_sched(probes[source].tx_flit[port].vc)) begin
+    if (trigger_armed && tile == source && tile_view[source].tx_valid[port] &&
+        tile_view[source].tx_flit[port].head && !vc_is_sched(tile_view[source].tx_flit[port].vc)) begin
       corrupt_link[source*MeshPorts+port] = 1;
       trigger_armed = 0;
       $display("cycle %0d: link %0d %s corrupted from time %0d", cycle, source, port_name(port),

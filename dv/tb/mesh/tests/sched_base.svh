@@ -231,42 +231,42 @@ virtual class sched_base_test extends time_base_test;
   endfunction
 
   virtual function void tile_edge(int tile);
-    longint unsigned now = probes[tile].time_value;
+    longint unsigned now = tile_view[tile].time_value;
     super.tile_edge(tile);
-    if (!probes[tile].rst_n) return;
+    if (!tile_view[tile].rst_n) return;
 
     // Local input, one cycle after the injection port shows the flit
-    if (probes[tile].inject_valid) begin
-      if (vc_is_sched(probes[tile].inject_flit.vc)) begin
+    if (tile_view[tile].inject_valid) begin
+      if (vc_is_sched(tile_view[tile].inject_flit.vc)) begin
         injected++;
-        arrive(serial_of(probes[tile].inject_flit), tile, now + 1, longint'($time) + Period,
+        arrive(serial_of(tile_view[tile].inject_flit), tile, now + 1, longint'($time) + Period,
                "local input");
-      end else if (probes[tile].inject_flit.head) begin
-        best_effort(tile, probes[tile].inject_flit, now + 1);
+      end else if (tile_view[tile].inject_flit.head) begin
+        best_effort(tile, tile_view[tile].inject_flit, now + 1);
       end
     end
 
     // Mesh inputs and outputs
     for (int port = 0; port < MeshPorts; port++) begin
-      if (probes[tile].rx_valid[port]) begin
-        if (vc_is_sched(probes[tile].rx_flit[port].vc))
-          arrive(serial_of(probes[tile].rx_flit[port]), tile, now, longint'($time),
+      if (tile_view[tile].rx_valid[port]) begin
+        if (vc_is_sched(tile_view[tile].rx_flit[port].vc))
+          arrive(serial_of(tile_view[tile].rx_flit[port]), tile, now, longint'($time),
                  port_name(port));
-        else if (probes[tile].rx_flit[port].head)
-          best_effort(tile, probes[tile].rx_flit[port], now);
+        else if (tile_view[tile].rx_flit[port].head)
+          best_effort(tile, tile_view[tile].rx_flit[port], now);
       end
-      if (probes[tile].tx_valid[port] && vc_is_sched(probes[tile].tx_flit[port].vc))
-        leave(serial_of(probes[tile].tx_flit[port]), tile, now, port_name(port));
+      if (tile_view[tile].tx_valid[port] && vc_is_sched(tile_view[tile].tx_flit[port].vc))
+        leave(serial_of(tile_view[tile].tx_flit[port]), tile, now, port_name(port));
     end
 
     // Ejection and delivery to the core
-    if (probes[tile].eject_valid && vc_is_sched(probes[tile].eject_flit.vc))
-      leave(serial_of(probes[tile].eject_flit), tile, now, "to the NI");
-    if (probes[tile].sched_rx_valid && probes[tile].sched_rx_ready) deliver(tile);
+    if (tile_view[tile].eject_valid && vc_is_sched(tile_view[tile].eject_flit.vc))
+      leave(serial_of(tile_view[tile].eject_flit), tile, now, "to the NI");
+    if (tile_view[tile].sched_rx_valid && tile_view[tile].sched_rx_ready) deliver(tile);
   endfunction
 
   function void deliver(int tile);
-    int          serial = int'(probes[tile].sched_rx.payload[31:0]);
+    int          serial = int'(tile_view[tile].sched_rx.payload[31:0]);
     sched_flit_t flit;
     if (!flits.exists(serial)) begin
       fail($sformatf("tile %0d received scheduled flit %0d that was never sent", tile, serial));
@@ -275,10 +275,10 @@ virtual class sched_base_test extends time_base_test;
     flit = flits[serial];
     if (flit.dst != tile)
       fail($sformatf("flit %0d for tile %0d delivered at tile %0d", serial, flit.dst, tile));
-    if (probes[tile].sched_rx.src != tile_xy_t'({coord_t'(map.tile_y(flit.src)),
+    if (tile_view[tile].sched_rx.src != tile_xy_t'({coord_t'(map.tile_y(flit.src)),
                                                  coord_t'(map.tile_x(flit.src))}))
-      fail($sformatf("flit %0d delivered with source %h", serial, probes[tile].sched_rx.src));
-    if (probes[tile].sched_rx.late) begin
+      fail($sformatf("flit %0d delivered with source %h", serial, tile_view[tile].sched_rx.src));
+    if (tile_view[tile].sched_rx.late) begin
       late++;
       deviation(serial, $sformatf("flit %0d delivered with the late mark", serial));
     end

@@ -51,7 +51,7 @@ class sched_reset_test extends sched_base_test;
   virtual function void tile_edge(int tile);
     if (tile == reset_tile && tile_in_reset.exists(tile) && !first_cycle_checked) begin
       first_cycle_checked = 1;
-      if (probes[tile].sched_tx_ready)
+      if (tile_view[tile].sched_tx_ready)
         fail($sformatf("tile %0d: sched_tx_ready high in the first cycle after reset", tile));
     end
     super.tile_edge(tile);

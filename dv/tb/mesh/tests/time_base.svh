@@ -150,16 +150,16 @@ virtual class time_base_test extends timed_test;
     for (int t = 0; t < tiles; t++) begin
       logic [63:0] value;
       if (!map.tile_alive(t) || excluded.exists(t) || tile_in_reset.exists(t)) continue;
-      if (!probes[t].time_valid) begin
+      if (!tile_view[t].time_valid) begin
         fail($sformatf("tile %0d has no valid time while the counters are sampled", t));
         continue;
       end
-      value = probes[t].time_value;
+      value = tile_view[t].time_value;
       if (value < low) low = value;
       if (value > high) high = value;
       any = 1;
       if (t != root && !time_model.near_cut(t)) begin
-        longint seen = longint'(value - probes[root].time_value);
+        longint seen = longint'(value - tile_view[root].time_value);
         longint wanted = time_model.expected_difference(t, root, at_time);
         if (seen != wanted) begin
           model_misses++;
@@ -197,14 +197,14 @@ virtual class time_base_test extends timed_test;
   // A head shown on the injection port in cycle t was chosen in cycle
   // t - 1 and carries the epoch of that cycle.
   function void watch_tile(int tile);
-    longint unsigned now = probes[tile].time_value;
-    if (last_epoch.exists(tile) && probes[tile].epoch !== last_epoch[tile] &&
+    longint unsigned now = tile_view[tile].time_value;
+    if (last_epoch.exists(tile) && tile_view[tile].epoch !== last_epoch[tile] &&
         !flip_time.exists(tile))
       flip_time[tile] = longint'(now);
-    last_epoch[tile] = probes[tile].epoch;
+    last_epoch[tile] = tile_view[tile].epoch;
 
-    if (probes[tile].inject_valid && !vc_is_sched(probes[tile].inject_flit.vc)) begin
-      flit_t flit = probes[tile].inject_flit;
+    if (tile_view[tile].inject_valid && !vc_is_sched(tile_view[tile].inject_flit.vc)) begin
+      flit_t flit = tile_view[tile].inject_flit;
       int    key = tile * 8 + int'(flit.vc);
       if (flit.head && !head_time.exists(key)) begin
         head_t head = unpack_head(flit.data);
@@ -320,7 +320,7 @@ virtual class time_base_test extends timed_test;
 
   // Wait until a tile's own time reaches a value
   task wait_time(int tile, longint unsigned value);
-    while (time_of(tile) < value) @(posedge probes[tile].clk);
+    while (time_of(tile) < value) wait_cycles(1);
   endtask
 
   // Error log entries of one reason, over every live tile

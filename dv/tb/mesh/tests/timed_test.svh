@@ -35,7 +35,7 @@ virtual class timed_test extends mesh_test;
   bit            done;
 
   function new();
-    tile_edges = 1;
+    tile_views = 1;
   endfunction
 
   // Register writes before best-effort traffic, the stimulus while it
@@ -85,7 +85,7 @@ virtual class timed_test extends mesh_test;
 
   // Time value of a tile as its core reads it
   function longint unsigned time_of(int tile);
-    return longint'(probes[tile].time_value);
+    return tile_view.exists(tile) ? longint'(tile_view[tile].time_value) : 0;
   endfunction
 
   // Register access through the tile's APB driver
