@@ -494,14 +494,17 @@ Time base, commits and scheduled traffic
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 These tests are classes in ``dv/tb/mesh/tests``, chosen by ``+test`` like
-the others. A probe interface per tile (``tb_mesh_probe_if``) shows the
+the others. A probe interface per tile (``tb_mesh_probe_if``) carries the
 time unit's ``time_o``, ``time_valid_o`` and ``epoch_o``, the router
 boundaries (link inputs and outputs, injection and ejection) and the
 scheduled stream ports. In the tile build ``tb_mesh_tile`` brings these
 out as ports, because the testbench may not reach into the hierarchical
-block, and in the flat build they are read through ``u_mesh``. The
-testbench calls the test 1 ps after every rising edge of every live tile
-clock, which is where the counters are read for the time-base target.
+block, and in the flat build they are read through ``u_mesh``. 1 ps after
+every rising edge of a tile clock the testbench copies that tile's probe
+into a plain per-tile view (``tile_view``) and then calls the test, which
+is where the counters are read for the time-base target. The classes use
+neither virtual interfaces nor fork, because the hierarchical tile block
+compiles the testbench package too and takes neither.
 
 The time model (``lny_ref_sched_pkg``) knows every tile's edges and the
 root's cut. It gives each router the phase that the window rule picks
