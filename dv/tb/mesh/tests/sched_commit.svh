@@ -34,11 +34,16 @@ class sched_commit_test extends sched_base_test;
   virtual task stimulus();
     longint unsigned at;
     longint unsigned length = longint'(schedule.length[0]);
+    int              target;
     write_bank(1, route);
     at = time_of(root) + longint'(commit_lead);
     start_watch(at, 1'b1);
     arm_commit(at, timeout_cycles + 200);
+    // The flit count ends the run only after the commit
+    target = flit_target;
+    flit_target = 1 << 30;
     send_periods(0, (time_of(root) + 200) / length, at / length + 1, at);
+    flit_target = target;
     wait_time(root, at);
     foreach (flits[serial]) if (flits[serial].here >= 0) crossed++;
     $display("cycle %0d: commit at %0d with %0d scheduled flits in flight", cycle, at, crossed);
