@@ -46,10 +46,11 @@ class sched_reset_test extends sched_base_test;
         flits[serial].launch < excuse_until;
   endfunction
 
-  // Edges reach the test only while the tile is out of reset, so the first
-  // edge of a tile marked in reset is the first cycle after it
+  // Edges reach the test only while the tile is out of reset, and the
+  // clock model arms the probe from just before the release to just after
+  // the first edge, so the first armed edge is the first cycle after reset
   virtual function void tile_edge(int tile);
-    if (tile == reset_tile && tile_in_reset.exists(tile) && !first_cycle_checked) begin
+    if (tile == reset_tile && probe_armed && probe_tile == tile && !first_cycle_checked) begin
       first_cycle_checked = 1;
       if (tile_view[tile].sched_tx_ready)
         fail($sformatf("tile %0d: sched_tx_ready high in the first cycle after reset", tile));
