@@ -45,9 +45,10 @@ README's known-issues list carries it.
      - The scheduled reservation is the peak number of scheduled flits in
        any window one credit loop long, checked by the slot-table loader.
      - switch testbench, test ``bypass_credit`` (the bypass stops at its
-       credit limit and resumes once the credits are repaid). The mesh
-       test at L = 16 under full best-effort load needs the time base and
-       is not run yet. Test ``slot_check`` covers the loader's check.
+       credit limit and resumes once the credits are repaid), and test
+       ``slot_check`` for the loader's check. Mesh test ``sched_exact`` at
+       L = 4 and 16 on 8x8 under full best-effort load (``runs.long``, not
+       yet run).
    * - DR-4
      - A read with ID 3 to a far tile, then a fetch-add with AWID 3 to a
        near tile. The atomic's old value returns first with nowhere to
@@ -70,10 +71,10 @@ README's known-issues list carries it.
      - high
      - The NI holds new-epoch ordered requests until its old-epoch
        ordered requests have completed.
-     - NI testbench, test ``epoch``, at the NI's ports, and time
-       testbench, test ``commit``, for the epoch flip at T. The mesh test
-       of same-ID writes across T is listed in the test plan and was not
-       run here.
+     - NI testbench, test ``epoch``, at the NI's ports, time testbench,
+       test ``commit``, for the epoch flip at T, and mesh test
+       ``commit_straddle`` (same-ID writes 40 cycles before and 2 cycles
+       after T on pairs whose primary path moves)
    * - DR-7
      - A scheduled flit launched before a commit reaches the next hop
        after it, is looked up in the new slot bank and is misrouted or
@@ -83,8 +84,8 @@ README's known-issues list carries it.
        epoch's bank. On a clash the old flit wins.
      - switch testbench, tests ``demote`` (old-epoch flit wins a clash)
        and ``slot_wrap`` (old- and new-epoch flits each on their own bank
-       across a commit). A schedule change committed under mesh traffic
-       needs the time base and is not run yet.
+       across a commit). Mesh test ``sched_commit`` (``runs.long``, not yet
+       run).
    * - DR-8
      - A read tag expires while its response body is stalled. The tag is
        reused, and the old beats are written into the new read's ROB
@@ -124,8 +125,9 @@ README's known-issues list carries it.
        window's cut in the widest gap. The bound is stated in the time
        base specification.
      - time testbench, tests ``sync`` (per-hop arithmetic) and ``grid``
-       (flood and commit over nine units). The 8x8 measurement belongs
-       to the mesh testbench and was not run here.
+       (flood and commit over nine units), and mesh test ``time_sync``
+       after sync and after a retrain (8x8 over three seeds in
+       ``runs.long``)
    * - DR-12
      - 64 reads of 16 beats put 1,024 beats in flight against a required
        figure of about 1,080 cycles of round trip, and each response is
@@ -236,9 +238,9 @@ README's known-issues list carries it.
        any old write at its destination has finished. The release that
        the NI sees is its own router's, which comes only when no head of
        the old epoch is left in that router.
-     - NI testbench, test ``epoch``, at the NI's ports. The mesh test of
-       a request timing out across the commit is listed in the test plan
-       and was not run here.
+     - NI testbench, test ``epoch``, at the NI's ports, and mesh test
+       ``commit_straddle`` (a write timed out at a stalled SRAM across T,
+       then a same-ID write to its address in the new epoch)
    * - M-6
      - The far router reaches a commit first, a packet stamped with the
        old epoch is held, every router releases that bank, software

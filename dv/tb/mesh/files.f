@@ -2,6 +2,8 @@
 --hierarchical
 dv/tb/mesh/tb_mesh.vlt
 dv/tb/mesh/lny_ref_pkg.sv
+dv/tb/mesh/lny_ref_sched_pkg.sv
+dv/tb/mesh/tb_mesh_probe_if.sv
 dv/tb/mesh/tb_mesh_pkg.sv
 dv/tb/mesh/tb_mesh_core.sv
 dv/tb/mesh/tb_mesh_sram.sv

@@ -2,6 +2,8 @@
 
 `timescale 1ps / 1ps
 
+`define LNY_FLAT_TILE(t) u_mesh.g_row[(t)/COLS].g_col[(t)%COLS].u_router
+
 module tb_mesh
   import lny_pkg::*;
   import lny_ref_pkg::*;
@@ -35,32 +37,57 @@ module tb_mesh
   logic     [ ROWS-1:0] tdo;
   logic     [TILES-1:0] irq;
 
+  // Scheduled stream ports and the router probes of the tests
+  logic      [TILES-1:0] sched_tx_valid;
+  sched_tx_t [TILES-1:0] sched_tx;
+  logic      [TILES-1:0] sched_tx_ready;
+  logic      [TILES-1:0] sched_rx_valid;
+  sched_rx_t [TILES-1:0] sched_rx;
+  logic      [TILES-1:0] sched_rx_ready;
+  int                   probes_set;
+
 `ifdef LNY_TB_FLAT_MESH
+  tb_mesh_probe_if tile_probe[TILES] ();
+
+  for (genvar t = 0; t < TILES; t++) begin : g_flat_probe
+    assign tile_probe[t].time_value   = `LNY_FLAT_TILE(t).u_time.time_o;
+    assign tile_probe[t].time_valid   = `LNY_FLAT_TILE(t).u_time.time_valid_o;
+    assign tile_probe[t].epoch        = `LNY_FLAT_TILE(t).u_time.epoch_o;
+    assign tile_probe[t].rx_valid     = `LNY_FLAT_TILE(t).rx_valid;
+    assign tile_probe[t].rx_flit      = `LNY_FLAT_TILE(t).rx_flit;
+    assign tile_probe[t].tx_valid     = `LNY_FLAT_TILE(t).tx_valid;
+    assign tile_probe[t].tx_flit      = `LNY_FLAT_TILE(t).tx_flit;
+    assign tile_probe[t].inject_valid = `LNY_FLAT_TILE(t).inject_valid;
+    assign tile_probe[t].inject_flit  = `LNY_FLAT_TILE(t).inject_flit;
+    assign tile_probe[t].eject_valid  = `LNY_FLAT_TILE(t).eject_valid;
+    assign tile_probe[t].eject_flit   = `LNY_FLAT_TILE(t).eject_flit;
+  end
+
   lny_mesh #(
       .ROWS(ROWS),
       .COLS(COLS)
   ) u_mesh (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .link_phase_i(link_phase),
-      .core_req_i  (core_req),
-      .core_rsp_o  (core_rsp),
-      .mem_req_o   (mem_req),
-      .mem_rsp_i   (mem_rsp),
-      .apb_req_i   (apb_req),
-      .apb_rsp_o   (apb_rsp),
-      .tck_i       (tck),
-      .tms_i       (tms),
-      .tdi_i       (tdi),
-      .trst_ni     (trst_n),
-      .tdo_o       (tdo),
-      .irq_o       (irq),
-      .sched_tx_valid_i('0),
-      .sched_tx_i      ('0),
-      .sched_tx_ready_o(),
-      .sched_rx_valid_o(),
-      .sched_rx_o      (),
-      .sched_rx_ready_i('1)
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .link_phase_i    (link_phase),
+      .core_req_i      (core_req),
+      .core_rsp_o      (core_rsp),
+      .mem_req_o       (mem_req),
+      .mem_rsp_i       (mem_rsp),
+      .apb_req_i       (apb_req),
+      .apb_rsp_o       (apb_rsp),
+      .tck_i           (tck),
+      .tms_i           (tms),
+      .tdi_i           (tdi),
+      .trst_ni         (trst_n),
+      .tdo_o           (tdo),
+      .irq_o           (irq),
+      .sched_tx_valid_i(sched_tx_valid),
+      .sched_tx_i      (sched_tx),
+      .sched_tx_ready_o(sched_tx_ready),
+      .sched_rx_valid_o(sched_rx_valid),
+      .sched_rx_o      (sched_rx),
+      .sched_rx_ready_i(sched_rx_ready)
   );
 
 `else
@@ -72,30 +99,48 @@ module tb_mesh
   wire link_wires_t                 rx_wires    [TILES][MeshPorts];
   wire logic                        rx_clk      [TILES][MeshPorts];
   wire logic                        tile_tdo    [TILES];
+  tb_mesh_probe_if                  tile_probe  [TILES] ();
 
   for (genvar t = 0; t < TILES; t++) begin : g_mesh
     tb_mesh_tile u_tile (
-        .clk_i        (clk[t]),
-        .rst_ni       (rst_n[t]),
-        .tile_xy_i    ('{y: coord_t'(t / COLS), x: coord_t'(t % COLS)}),
-        .mesh_max_i   ('{y: coord_t'(ROWS - 1), x: coord_t'(COLS - 1)}),
-        .link_tx_o    (tile_tx[t]),
-        .link_tx_clk_o(tile_tx_clk[t]),
-        .link_rx_i    ({rx_wires[t][3], rx_wires[t][2], rx_wires[t][1], rx_wires[t][0]}),
-        .link_rx_clk_i({rx_clk[t][3], rx_clk[t][2], rx_clk[t][1], rx_clk[t][0]}),
-        .link_phase_i (link_phase[t]),
-        .core_req_i   (core_req[t]),
-        .core_rsp_o   (core_rsp[t]),
-        .mem_req_o    (mem_req[t]),
-        .mem_rsp_i    (mem_rsp[t]),
-        .apb_req_i    (apb_req[t]),
-        .apb_rsp_o    (apb_rsp[t]),
-        .tck_i        (tck[t/COLS]),
-        .tms_i        (tms[t/COLS]),
-        .tdi_i        ((t % COLS == 0) ? tdi[t/COLS] : tile_tdo[(t>0)?t-1:0]),
-        .trst_ni      (trst_n[t/COLS]),
-        .tdo_o        (tile_tdo[t]),
-        .irq_o        (irq[t])
+        .clk_i               (clk[t]),
+        .rst_ni              (rst_n[t]),
+        .tile_xy_i           ('{y: coord_t'(t / COLS), x: coord_t'(t % COLS)}),
+        .mesh_max_i          ('{y: coord_t'(ROWS - 1), x: coord_t'(COLS - 1)}),
+        .link_tx_o           (tile_tx[t]),
+        .link_tx_clk_o       (tile_tx_clk[t]),
+        .link_rx_i           ({rx_wires[t][3], rx_wires[t][2], rx_wires[t][1], rx_wires[t][0]}),
+        .link_rx_clk_i       ({rx_clk[t][3], rx_clk[t][2], rx_clk[t][1], rx_clk[t][0]}),
+        .link_phase_i        (link_phase[t]),
+        .core_req_i          (core_req[t]),
+        .core_rsp_o          (core_rsp[t]),
+        .mem_req_o           (mem_req[t]),
+        .mem_rsp_i           (mem_rsp[t]),
+        .apb_req_i           (apb_req[t]),
+        .apb_rsp_o           (apb_rsp[t]),
+        .tck_i               (tck[t/COLS]),
+        .tms_i               (tms[t/COLS]),
+        .tdi_i               ((t % COLS == 0) ? tdi[t/COLS] : tile_tdo[(t>0)?t-1:0]),
+        .trst_ni             (trst_n[t/COLS]),
+        .tdo_o               (tile_tdo[t]),
+        .irq_o               (irq[t]),
+        .sched_tx_valid_i    (sched_tx_valid[t]),
+        .sched_tx_i          (sched_tx[t]),
+        .sched_tx_ready_o    (sched_tx_ready[t]),
+        .sched_rx_valid_o    (sched_rx_valid[t]),
+        .sched_rx_o          (sched_rx[t]),
+        .sched_rx_ready_i    (sched_rx_ready[t]),
+        .probe_time_o        (tile_probe[t].time_value),
+        .probe_time_valid_o  (tile_probe[t].time_valid),
+        .probe_epoch_o       (tile_probe[t].epoch),
+        .probe_rx_valid_o    (tile_probe[t].rx_valid),
+        .probe_rx_flit_o     (tile_probe[t].rx_flit),
+        .probe_tx_valid_o    (tile_probe[t].tx_valid),
+        .probe_tx_flit_o     (tile_probe[t].tx_flit),
+        .probe_inject_valid_o(tile_probe[t].inject_valid),
+        .probe_inject_flit_o (tile_probe[t].inject_flit),
+        .probe_eject_valid_o (tile_probe[t].eject_valid),
+        .probe_eject_flit_o  (tile_probe[t].eject_flit)
     );
   end
 
@@ -135,6 +180,7 @@ module tb_mesh
     if ($value$plusargs("flip_interval=%d", value)) flip_interval = value;
     if ($value$plusargs("max_cycles=%d", value)) cycle_limit = value;
     if ($value$plusargs("flight=%d", value)) flight_setting = value;
+    if ($value$plusargs("flight_skew=%d", value)) flight_skew = value;
     if ($value$plusargs("trace=%d", value)) trace_tile = value;
 `ifdef LNY_TB_FLAT_MESH
     if (test_name == "drift") $fatal(1, "+test=drift needs the delayed data wires of the tile build");
@@ -175,6 +221,8 @@ module tb_mesh
       kill_neighbour = map.neighbour(kill_tile, kill_port);
     end
     make_clocks();
+    wait (probes_set == TILES);
+    test.prepare();
 `ifdef LNY_TB_FLAT_MESH
     for (int t = 0; t < TILES; t++)
       for (int p = 0; p < MeshPorts; p++) link_phase[t][p] = phase_code(t, p);
@@ -207,6 +255,69 @@ module tb_mesh
 
   // Tile clocks and drivers
   for (genvar t = 0; t < TILES; t++) begin : g_tile
+    assign tile_probe[t].clk = clk[t];
+    assign tile_probe[t].rst_n = rst_n[t];
+    assign sched_tx_valid[t] = tile_probe[t].sched_tx_valid;
+    assign sched_tx[t] = tile_probe[t].sched_tx;
+    assign tile_probe[t].sched_tx_ready = sched_tx_ready[t];
+    assign tile_probe[t].sched_rx_valid = sched_rx_valid[t];
+    assign tile_probe[t].sched_rx = sched_rx[t];
+    assign sched_rx_ready[t] = tile_probe[t].sched_rx_ready;
+
+    initial begin
+      tile_probe[t].sched_tx_valid = 1'b0;
+      tile_probe[t].sched_tx = '0;
+      tile_probe[t].sched_rx_ready = 1'b1;
+      probes_set++;
+    end
+
+    // The tile as the time-base and scheduled tests see it, 1 ps after each
+    // rising edge, then the test's call for that edge
+    always @(posedge clk[t]) begin
+      #1;
+      tile_view[t].rst_n = rst_n[t];
+      tile_view[t].time_value = tile_probe[t].time_value;
+      tile_view[t].time_valid = tile_probe[t].time_valid;
+      tile_view[t].epoch = tile_probe[t].epoch;
+      tile_view[t].rx_valid = tile_probe[t].rx_valid;
+      tile_view[t].tx_valid = tile_probe[t].tx_valid;
+      for (int p = 0; p < MeshPorts; p++) begin
+        tile_view[t].rx_flit[p] = tile_probe[t].rx_flit[p];
+        tile_view[t].tx_flit[p] = tile_probe[t].tx_flit[p];
+      end
+      tile_view[t].inject_valid = tile_probe[t].inject_valid;
+      tile_view[t].inject_flit = tile_probe[t].inject_flit;
+      tile_view[t].eject_valid = tile_probe[t].eject_valid;
+      tile_view[t].eject_flit = tile_probe[t].eject_flit;
+      tile_view[t].sched_tx_ready = tile_probe[t].sched_tx_ready;
+      tile_view[t].sched_rx_valid = tile_probe[t].sched_rx_valid;
+      tile_view[t].sched_rx = tile_probe[t].sched_rx;
+      tile_view[t].sched_rx_ready = tile_probe[t].sched_rx_ready;
+      if (test != null && test.tile_views && rst_n[t] && map.tile_alive(t)) test.tile_edge(t);
+    end
+
+    // The core hands each scheduled flit to the NI SchedLead cycles before
+    // its launch time, in launch order
+    initial begin
+      sched_send_t send;
+      wait (clocks_ready);
+      forever begin
+        @(posedge clk[t]);
+        if (!sched_sends.exists(t) || sched_sends[t].size() == 0) continue;
+        if (tile_probe[t].time_value + SchedLead < sched_sends[t][0].launch) continue;
+        send = sched_sends[t].pop_front();
+        tile_probe[t].sched_tx_valid <= 1'b1;
+        tile_probe[t].sched_tx.launch_time <= send.launch;
+        tile_probe[t].sched_tx.dst <= '{y: coord_t'(send.dst / COLS), x: coord_t'(send.dst % COLS)};
+        tile_probe[t].sched_tx.payload <= SchedPayloadBits'(send.serial);
+        do @(posedge clk[t]); while (!tile_probe[t].sched_tx_ready);
+        tile_probe[t].sched_tx_valid <= 1'b0;
+        if (tile_probe[t].time_value + 4 > send.launch)
+          fail($sformatf("tile %0d: scheduled flit %0d taken %0d cycles before its launch time",
+                         t, send.serial, longint'(send.launch - tile_probe[t].time_value)));
+      end
+    end
+
 `ifdef LNY_TB_FLAT_MESH
     tb_mesh_clock u_clock (
         .tile_i (t),
@@ -322,6 +433,31 @@ module tb_mesh
               scoreboard.event_points.sample(0);
             end
           end
+        end
+
+        // Every flit or credit word corrupted while a test asks for it
+        initial begin
+          link_wires_t word;
+          wait (map_ready);
+          forever begin
+            @(posedge clk[t]);
+            if (!corrupt_link.exists(4 * t + p)) continue;
+            #(Period / 8);
+            word = u_mesh.link_wires[t][p];
+            if (!word[CtrlWire]) begin
+              word[0] = ~word[0];
+              force u_mesh.link_wires[t][p] = word;
+              #(Period / 2);
+              release u_mesh.link_wires[t][p];
+            end
+          end
+        end
+
+        // One wire stuck from the middle of a run
+        initial begin
+          wait (map_ready);
+          while (!stuck_link.exists(4 * t + p)) @(posedge clk[t]);
+          force u_mesh.link_wires[t][p][StuckPosition[0]] = 1'b1;
         end
 
         // A link killed under traffic, both directions

@@ -34,7 +34,8 @@ module tb_mesh_clock
       #1 rst_no = 1'b1;
       if (reset_tile == tile_i) begin
         wait (phase == PhaseTraffic);
-        while (scoreboard.issued[tile_i] < txns_per_tile / 2) @(posedge clk_o);
+        if (reset_by_test) wait (reset_now);
+        else while (scoreboard.issued[tile_i] < txns_per_tile / 2) @(posedge clk_o);
         $display("cycle %0d: tile %0d reset under traffic", cycle, tile_i);
         scoreboard.disturb(tile_i);
         tile_in_reset[tile_i] = 1;

@@ -103,8 +103,10 @@ module tb_mesh_core
       if (rsp_i.r_valid && req_o.r_ready) scoreboard.r_beat(tile_i, rsp_i.r);
       if (rsp_i.b_valid && req_o.b_ready) scoreboard.b_taken(tile_i, rsp_i.b);
 
-      // New requests
-      if (phase == PhaseTraffic && scoreboard.issued[tile_i] < txns_per_tile &&
+      // Directed requests of a test, then new random ones
+      if (phase == PhaseTraffic && directed.exists(tile_i) && directed[tile_i].size() > 0)
+        queue_txn(directed[tile_i].pop_front());
+      else if (phase == PhaseTraffic && !stop_traffic && scoreboard.issued[tile_i] < txns_per_tile &&
           scoreboard.outstanding[tile_i] < max_outstanding && chance(load_permille)) begin
         mesh_txn txn;
         txn = scoreboard.make(tile_i);

@@ -3,6 +3,7 @@
 package tb_mesh_pkg;
   import lny_pkg::*;
   import lny_ref_pkg::*;
+  import lny_ref_sched_pkg::*;
 
   // Run phases
   localparam int PhaseReset = 0;
@@ -18,6 +19,7 @@ package tb_mesh_pkg;
   localparam int FlightMax = 300;
   localparam int StuckWires = 3;
   localparam int StuckPosition[StuckWires] = '{5, 64 + 2 + 17, WireCount - 6};
+  localparam int CtrlWire = (DataBits / SpareGroup) * (SpareGroup + SparesPerGrp);
 
   // Address regions inside every tile
   localparam longint ReadOnlyBeats = 64'h10_0000 >> BeatShift;
@@ -94,6 +96,52 @@ package tb_mesh_pkg;
   lny_memory      expected;
   lny_memory      sram;
 
+  // Test hooks: directed requests, SRAM ports held not ready, tiles that
+  // random traffic avoids, corrupted and stuck links, a hold on new
+  // requests, a reset started by the test and the flight asymmetry
+  bit          sram_hold     [int];
+  bit          quiet         [int];
+  bit          corrupt_link  [int];
+  bit          stuck_link    [int];
+  bit          stop_traffic;
+  bit          reset_by_test;
+  bit          reset_now;
+  int          flight_skew = -1;
+
+  // Scheduled flits that a test hands to a tile's core
+  typedef struct {
+    longint unsigned launch;
+    int              dst;
+    int              serial;
+  } sched_send_t;
+
+  localparam int SchedLead = 12;
+
+  sched_send_t sched_sends [int][$];
+
+  // What a test sees of a tile, taken 1 ps after each of its rising edges
+  typedef struct {
+    logic                 rst_n;
+    logic [TimeBits-1:0]  time_value;
+    logic                 time_valid;
+    logic                 epoch;
+    logic [MeshPorts-1:0] rx_valid;
+    flit_t                rx_flit      [MeshPorts];
+    logic [MeshPorts-1:0] tx_valid;
+    flit_t                tx_flit      [MeshPorts];
+    logic                 inject_valid;
+    flit_t                inject_flit;
+    logic                 eject_valid;
+    flit_t                eject_flit;
+    logic                 sched_tx_ready;
+    logic                 sched_rx_valid;
+    sched_rx_t            sched_rx;
+    logic                 sched_rx_ready;
+  } tile_view_t;
+
+  tile_view_t tile_view [int];
+
+
   function automatic void fail(string text);
     errors++;
     if (errors <= 40) $error("t=%0t cycle %0d: %s", $time, cycle, text);
@@ -142,8 +190,9 @@ package tb_mesh_pkg;
     endfunction
 
     function string describe();
-      return $sformatf("#%0d %s tile %0d to %0d id %0d addr %h len %0d", serial, kind.name(),
-                       src, dst, id, addr, len);
+      return $sformatf("#%0d %s tile %0d to %0d id %0d addr %h len %0d, issued in cycle %0d%s",
+                       serial, kind.name(), src, dst, id, addr, len, issue_cycle,
+                       may_fail ? ", may fail" : "");
     endfunction
   endclass
 
@@ -215,7 +264,7 @@ package tb_mesh_pkg;
 
     function int random_live_tile();
       int tile;
-      do tile = $urandom % tiles; while (!map.tile_alive(tile));
+      do tile = $urandom % tiles; while (!map.tile_alive(tile) || quiet.exists(tile));
       return tile;
     endfunction
 
@@ -344,6 +393,45 @@ package tb_mesh_pkg;
       issued[src] = issued.exists(src) ? issued[src] + 1 : 1;
       open[txn.serial] = txn;
       return txn;
+    endfunction
+
+    // A full-strobe write chosen by a test, in the source's own region
+    function mesh_txn make_write(int src, int dst, axi_id_t id, longint first, int beats);
+      mesh_txn txn = new();
+      txn.kind = TXN_WRITE;
+      txn.src = src;
+      txn.dst = dst;
+      txn.id = id;
+      txn.write = 1;
+      txn.size = SizeFull;
+      txn.burst = BurstIncr;
+      txn.op = ATOMIC_NONE;
+      txn.len = 8'(beats - 1);
+      txn.resp = RESP_OKAY;
+      txn.check_data = 1;
+      txn.addr = address(dst, first << BeatShift);
+      txn.key_is_write = 1;
+      for (int i = 0; i < beats; i++) begin
+        data_t value = '0;
+        for (int w = 0; w < DataBits / 32; w++) value[w*32+:32] = $urandom;
+        txn.wdata.push_back(value);
+        txn.wstrb.push_back('1);
+        expected.write(dst, first + i, value, '1);
+        txn.keys.push_back(beat_key(dst, first + i));
+        pending_write[beat_key(dst, first + i)] = pending_write.exists(beat_key(dst, first + i)) ?
+            pending_write[beat_key(dst, first + i)] + 1 : 1;
+        write_id[beat_key(dst, first + i)] = id;
+      end
+      if (touches_disturbed(src, dst)) txn.may_fail = 1;
+      txn.issue_cycle = cycle;
+      outstanding[src] = outstanding.exists(src) ? outstanding[src] + 1 : 1;
+      issued[src] = issued.exists(src) ? issued[src] + 1 : 1;
+      open[txn.serial] = txn;
+      return txn;
+    endfunction
+
+    function longint own_base(int src);
+      return (PrivateBase + longint'(src) * PrivateBytes) >> BeatShift;
     endfunction
 
     function axi_addr_t address(int dst, longint offset);
@@ -618,6 +706,7 @@ package tb_mesh_pkg;
   endclass
 
   mesh_scoreboard scoreboard;
+  mesh_txn        directed  [int][$];
 
   // Extra flight of an inbound link under drift, in ps
   function automatic int drift_of(int tile, int port);
@@ -646,9 +735,20 @@ package tb_mesh_pkg;
   function automatic void make_clocks();
     for (int t = 0; t < tiles; t++) clock_phase[t] = mix(seed, t) % Period;
     for (int t = 0; t < tiles; t++)
-      for (int p = 0; p < MeshPorts; p++)
+      for (int p = 0; p < MeshPorts; p++) begin
+        int next = map.neighbour(t, p);
         flight[4*t+p] = (flight_setting >= 0) ? flight_setting :
             FlightMin + mix(seed + 1, 4 * t + p) % (FlightMax - FlightMin + 1);
+
+        // With a skew the two directions of a link differ by at most that
+        // many ps, as wires of one length would
+        if (flight_setting < 0 && flight_skew >= 0 && next >= 0 && next < t) begin
+          flight[4*t+p] = flight[4*next+(p^2)] - flight_skew +
+              mix(seed + 2, 4 * t + p) % (2 * flight_skew + 1);
+          if (flight[4*t+p] < FlightMin) flight[4*t+p] = FlightMin;
+          if (flight[4*t+p] > FlightMax) flight[4*t+p] = FlightMax;
+        end
+      end
   endfunction
 
   // Reference clock cycles, counted by the testbench top
@@ -695,6 +795,19 @@ package tb_mesh_pkg;
   `include "tb_mesh_test_saturation.svh"
   `include "tb_mesh_test_drift.svh"
   `include "tb_mesh_test_dr1.svh"
+  `include "tests/timed_test.svh"
+  `include "tests/time_base.svh"
+  `include "tests/time_sync.svh"
+  `include "tests/time_reset.svh"
+  `include "tests/commit_time.svh"
+  `include "tests/commit_straddle.svh"
+  `include "tests/released_bank.svh"
+  `include "tests/stuck_retrain.svh"
+  `include "tests/sched_base.svh"
+  `include "tests/sched_exact.svh"
+  `include "tests/sched_commit.svh"
+  `include "tests/sched_reset.svh"
+  `include "tests/sim.svh"
   `include "tb_mesh_tests.svh"
 
   mesh_test test;

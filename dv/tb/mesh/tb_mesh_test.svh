@@ -2,14 +2,20 @@
 
 class mesh_test;
 
-  // Set to get tile_edge calls 1 ps after every rising edge of a live tile
+  // Set to get tile_edge calls 1 ps after every rising edge of a live tile,
+  // from the clock model or, after the tile view is taken, from tb_mesh
   bit tile_edges;
+  bit tile_views;
 
   virtual function void tile_edge(int tile);
   endfunction
 
   // Settings, before the plusarg overrides
   virtual function void configure();
+  endfunction
+
+  // Once the map and the clocks are known, before the tiles leave reset
+  virtual function void prepare();
   endfunction
 
   virtual task run();

@@ -58,6 +58,46 @@ function automatic mesh_test make_test(string name);
       mesh_test_dr1 test = new();
       return test;
     end
+    "time_sync": begin
+      time_sync_test test = new();
+      return test;
+    end
+    "time_reset": begin
+      time_reset_test test = new();
+      return test;
+    end
+    "commit_time": begin
+      commit_time_test test = new();
+      return test;
+    end
+    "commit_straddle": begin
+      commit_straddle_test test = new();
+      return test;
+    end
+    "released_bank": begin
+      released_bank_test test = new();
+      return test;
+    end
+    "stuck_retrain": begin
+      stuck_retrain_test test = new();
+      return test;
+    end
+    "sched_exact": begin
+      sched_exact_test test = new();
+      return test;
+    end
+    "sched_commit": begin
+      sched_commit_test test = new();
+      return test;
+    end
+    "sched_reset": begin
+      sched_reset_test test = new();
+      return test;
+    end
+    "sim": begin
+      sim_test test = new();
+      return test;
+    end
     default: return null;
   endcase
 endfunction

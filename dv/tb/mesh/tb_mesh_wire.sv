@@ -80,6 +80,30 @@ module tb_mesh_wire
     end
   end
 
+  // Every flit or credit word corrupted while a test asks for it. Idle
+  // words pass, so the link sees no long run of CRC errors and stays up,
+  // replaying.
+  initial begin
+    wait (map_ready);
+    forever begin
+      @(posedge clk_i);
+      if (!corrupt_link.exists(4 * tile_i + port_i)) continue;
+      #(Period / 8);
+      if (!tx_i[CtrlWire]) begin
+        flip[0] = 1'b1;
+        #(Period / 2);
+        flip = '0;
+      end
+    end
+  end
+
+  // One wire stuck from the middle of a run
+  initial begin
+    wait (map_ready);
+    while (!stuck_link.exists(4 * tile_i + port_i)) @(posedge clk_i);
+    stuck_set[StuckPosition[0]] = 1'b1;
+  end
+
   // A link killed under traffic, both directions
   initial begin
     wait (kill_now);
