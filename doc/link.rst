@@ -488,11 +488,13 @@ CRC_LIMIT errors it starts a keep retrain in the next cycle, which finds
 the wire and moves it to a spare without losing a word. A window in
 which no word passed its CRC after the first error does not start it,
 because a dead direction cannot finish a keep retrain, and is left to
-the link-down rule below. With the reset values (32 errors in 1,024 cycles) occasional
-bit errors never reach the limit. A stuck wire that corrupts a word on
-every replay makes no progress, and then RETRY_LIMIT (8) rewinds take
-the link down before 32 errors are counted, so software that wants the
-keep retrain sets CRC_LIMIT below RETRY_LIMIT (the link test uses 4).
+the link-down rule below. CRC_LIMIT resets to 0, which turns the limit
+off, because with a limit set a link whose wires fail while some words
+still pass can keep retraining instead of going down after RETRY_LIMIT
+rewinds (link test ``link_down`` with ``+mode=retry``). Software that
+wants the keep retrain writes CRC_LIMIT below RETRY_LIMIT (8), because a
+stuck wire that corrupts a word on every replay makes no progress and the
+rewinds would otherwise take the link down first. The link test uses 4.
 
 An up link notices that the neighbour has started training when four
 valid training messages arrive in a row. With the keep flag it starts a

@@ -208,7 +208,7 @@ cycle after ``valid``.
      - CRC_LIMIT
      - 7:0
      - read-write
-     - 32
+     - 0
      - CRC errors within one window that start a keep retrain, as a
        write to CONTROL.retrain would, provided a word with a good CRC
        arrived in the window after its first error. 0 turns the limit

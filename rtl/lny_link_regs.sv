@@ -64,7 +64,7 @@ module lny_link_regs
   localparam int RemapGroupBits = $clog2(WireGroups);
   localparam logic [7:0] RetryLimitReset = 8'd8;
   localparam logic [15:0] CrcWindowReset = 16'd1024;
-  localparam logic [7:0] CrcLimitReset = 8'd32;
+  localparam logic [7:0] CrcLimitReset = 8'd0;
 
   padded_map_t                      rx_map;
   padded_map_t                      tx_map;
