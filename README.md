@@ -37,8 +37,8 @@ time base, an AXI4 network interface, and JTAG and APB4 configuration.
   `LNY_BUILD_SMALL` to the large file list.
 - Links with a 16-bit CRC and sequence number per word, go-back-N replay
   from a 32-flit buffer, positional acknowledgments, link-down after a
-  programmed retry count, a retrain after a programmed number of CRC
-  errors, spare-wire remap at training, and a latency pad that makes link
+  programmed retry count, an optional retrain after a programmed number of
+  CRC errors, spare-wire remap at training, and a latency pad that makes link
   latency exactly L (4 to 16 cycles).
 - Three-stage switch (input, allocate, traverse) with shared input
   buffers, lookahead routing through two table banks, XY on a table miss,
@@ -136,7 +136,7 @@ clocks, before placement (see `doc/timing.rst`).
 | worst slack, `lny_time` large | 0 or better at 384 MHz | +30 ps | `make synth SYNTH_TOP=lny_time BUILD=large` |
 | worst slack, `lny_tdm` large | 0 or better at 384 MHz | +426 ps | `make synth SYNTH_TOP=lny_tdm BUILD=large` |
 | worst slack, `lny_cfg` large | 0 or better at 384 MHz | +46 ps | `make synth SYNTH_TOP=lny_cfg BUILD=large` |
-ROUTER_ROW
+| worst slack, `lny_router` large, whole tile | 0 or better at 384 MHz | -264 ps (535,084 cells) | `make synth SYNTH_TOP=lny_router BUILD=large` |
 
 The targets themselves are stated for larger meshes: scheduled traffic
 over 10,000 flits on an 8x8 mesh at L = 4 and 16, all 64 counters of an
@@ -152,14 +152,15 @@ fault-free figure. None of these has been measured yet (see below).
 | 8x8 time-base target may be missed | the error bound of `doc/time.rst` needs a gap of about 1/8 cycle around the root's cut, and 64 random tile phases leave a widest gap of about 0.07 cycle. The mesh tests also keep the two directions of a link within 20 ps of flight (`+flight_skew=20`), because the bound grows with half their difference at every hop |
 | mesh test `drift` (4x4) fails, kept as a known run | past about 1,300 ps of drift at 1 ps per cycle, requests over the drifting link end with SLVERR. Both ends retrained after the codes moved about 30 steps, below the 32 that the specification gives. Not yet investigated |
 | switch test `slot_wrap` fails on both builds, kept as a known run | since the switch was re-pipelined, a scheduled flit that takes the bypass can leave before an earlier flit of the same input that was demoted, and the testbench checks per-VC order. The specification does not yet state the order between demoted and bypassed flits |
+| mesh test `stuck_retrain` (2x2) fails, kept as a known run | the link's CRC-error limit resets to off, and the test does not program it, so the stuck wire's rewinds take the link down instead of starting a keep retrain. The link testbench's `crc_limit` test programs the limit and passes |
 | mesh test `sched_reset` fails, kept as a known run in `runs.long` | the reset tile's sender in the testbench reports flits held during the reset as handed over late |
 | switch misses 384 MHz by 68 ps before placement | worst path from `reload_occupancy_i` (at the full 30 % input delay) through the shared-pool sum into `u_alloc.shared_below_q`. Before the slot unit was merged the re-pipelined switch met the clock with 16 ps. Two restructuring attempts were made (`make synth SYNTH_TOP=lny_switch BUILD=large`, `doc/timing.rst`) |
-ROUTER_KNOWN
+| tile top misses 384 MHz by 264 ps before placement | the worst paths are in the error log (`u_cfg.u_global.u_log`), from its registered event flags through the per-cycle slot choice for up to 14 event sources into the log entries. The slot unit's demotion events raised the source count. The small build was synthesized whole only before the last merges (-109 ps, also in the log). Not yet split (`make synth SYNTH_TOP=lny_router BUILD=large`) |
 | a packet on a released bank is dropped and logged, but not answered | the requester sees its timeout (SLVERR), not an error response |
 | the NI's release of the old bank is local to its router | a timed-out old-epoch write can still land after a newer write if a router on its path has not released yet (`doc/time.rst`) |
 | the fix of table-commit counterexample M-6 rests on an assumption | the 64-cycle commit lead must cover a link flight and the wait before a guard check. The model assumes this rather than counting cycles |
 | `make model` not re-run through the make target | both models were last run with rumur by hand. The link retry model took 496 s on one thread, past the five-minute limit of `make model`, and was not timed with all threads |
-| mutants: four rows are waived, above the limit of two | m24 (NI) and m36 (switch) were argued by reading the RTL. m31 (slot unit) and m33 (TAP) were proved equal to the design by Yosys's equivalence passes, not by eqy. m32 (TAP) survives the TAP testbench, so the TAP's rows are not in CI. The link and meso rows are drawn, but their kill run was not repeated after the link changes, so they are not in CI |
+| mutants: two rows are waived and one survives | m24 (NI) and m36 (switch) are waived, argued by reading the RTL and not proved. m31 (slot unit) and m33 (TAP) are proved equal to the design by a bounded equivalence check of depth 5 (`dv/scripts/prove_mutant`). m32 (TAP) survives the TAP testbench, so the TAP's rows are not in CI. The link and meso rows are drawn, but their kill run was not repeated after the link changes, so they are not in CI |
 | the 2x2 mesh runs are the only simulation of `lny_mesh` itself | the 4x4 and 8x8 builds wire parameter-free tile wrappers around the router in the testbench, because a hierarchical block cannot take `lny_router`'s type parameters |
 | `tap_mesh` in CI runs TCK at half the core clock and stops the clocks of the three other rows | the bring-up command must arm the commit before time 0x9C40, and at a TCK near 50 MHz the session outlasts it. The run at the real TCK is in `runs.long` and was not run |
 | an Update-DR that arrives while the TAP side of the handshake is still in core reset is dropped | the next capture answers OK with zero data, so a debugger cannot tell that the access was lost |
