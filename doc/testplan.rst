@@ -308,6 +308,12 @@ Mesh tests
      - 40 transactions per tile without refused requests
      - end-to-end delivery
      - see the runs table
+   * - ``counters``
+     - ``smoke`` traffic, then the FLITS, DROPS, TIMEOUTS and DEMOTIONS
+       registers of every router read over APB and compared with the
+       testbench's own counts (see `Flit counters`_)
+     - :doc:`regs_count`
+     - see the runs table
    * - ``random``
      - the full mix above, with backpressure on every AXI channel
      - Ordering (:doc:`ni`), Requests that meet (:doc:`interface`)
@@ -448,6 +454,25 @@ fails when there is none.
 The monitor reads the wires without undoing a remap, so the ``stuck`` test
 turns it off. Two heads that are identical apart from the route and meet at
 one tile cannot be told apart.
+
+Flit counters
+~~~~~~~~~~~~~
+
+The ``counters`` test counts flits from the tile view, one sample per
+cycle of each tile. A flit on a mesh port is counted when ``tx_valid`` is
+high at the router output boundary, and a flit on the local port when
+``eject_valid`` is high. Its class comes from its VC (request VCs 0, response
+VCs 1, the scheduled VC 2). We count every presented flit rather than
+``tx_valid`` and ``tx_ready`` together, because the link takes a flit
+presented in the first two cycles after ``tx_ready`` falls, and the probe
+does not carry ``tx_ready``.
+
+After the drain every FLITS[p][c] must equal the testbench's count modulo
+2^32. The run is fault-free and sends no refused requests, so DROPS,
+TIMEOUTS and DEMOTIONS must read zero. Word 3 of each port must answer
+with an error and COUNT_CLEAR must read zero. The test fails when a flit
+moves while the registers are read, because the expected values are fixed
+just before the reads.
 
 Saturation throughput
 ~~~~~~~~~~~~~~~~~~~~~

@@ -808,6 +808,7 @@ package tb_mesh_pkg;
   `include "tests/sched_commit.svh"
   `include "tests/sched_reset.svh"
   `include "tests/sim.svh"
+  `include "tests/counters.svh"
   `include "tb_mesh_tests.svh"
 
   mesh_test test;

@@ -98,6 +98,10 @@ function automatic mesh_test make_test(string name);
       sim_test test = new();
       return test;
     end
+    "counters": begin
+      counters_test test = new();
+      return test;
+    end
     default: return null;
   endcase
 endfunction
