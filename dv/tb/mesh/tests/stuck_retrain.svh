@@ -30,6 +30,9 @@ class stuck_retrain_test extends timed_test;
     reg_data_t errors_before;
     reg_data_t errors_after;
     int        waited = 0;
+    // The limit resets to off, and must sit below RETRY_LIMIT for a stuck wire
+    write_register(tile, link_register(port, 16'h14), 32'd4);
+    write_register(receiver, link_register(inbound, 16'h14), 32'd4);
     while (scoreboard.issued[tile] < txns_per_tile / 4) wait_cycles(16);
     stuck_link[tile*MeshPorts+port] = 1;
     $display("cycle %0d: wire %0d of link %0d %s stuck at 1", cycle, bad_wire, tile,

@@ -119,7 +119,6 @@ clocks, before placement (see `doc/timing.rst`).
 | figure | target | measured | make target |
 |---|---|---|---|
 | zero-load router latency, input to output boundary | 3 cycles | 3 cycles on every port pair and VC | `make latency` |
-| one VC back to back, across packet boundaries | one flit per cycle | one flit per cycle | `make test TEST=switch` (test `stream`) |
 | link latency | exactly L, 4 to 16 | exact at L = 4, 8 and 16 over phase steps, both builds | `make test TEST=link` |
 | single-VC link throughput, shared pool | full rate | 100 % at L = 4 and 16, both builds | `make test TEST=link` (test `throughput`) |
 | NI read round trip covered at full rate by 1,024 beats | about 1,080 cycles | 1,083 cycles (99 % at 1,093) | `make test TEST=ni` (test `throughput`) |
@@ -131,7 +130,7 @@ clocks, before placement (see `doc/timing.rst`).
 | link retry model | no error | no error, 901,705 states | `make model` |
 | table-commit model | no error | no error, 1,356,786 states | `make model` |
 | worst slack, `lny_link` large | 0 or better at 384 MHz | +25 ps | `make synth SYNTH_TOP=lny_link BUILD=large` |
-| worst slack, `lny_switch` large, with the slot unit | 0 or better at 384 MHz | -68 ps | `make synth SYNTH_TOP=lny_switch BUILD=large` |
+| worst slack, `lny_switch` large, with the slot unit | 0 or better at 384 MHz | -365 ps | `make synth SYNTH_TOP=lny_switch BUILD=large` |
 | worst slack, `lny_ni` large | 0 or better at 384 MHz | +53 ps | `make synth SYNTH_TOP=lny_ni BUILD=large` |
 | worst slack, `lny_time` large | 0 or better at 384 MHz | +30 ps | `make synth SYNTH_TOP=lny_time BUILD=large` |
 | worst slack, `lny_tdm` large | 0 or better at 384 MHz | +426 ps | `make synth SYNTH_TOP=lny_tdm BUILD=large` |
@@ -151,10 +150,9 @@ fault-free figure. None of these has been measured yet (see below).
 | 8x8 mesh runs are not in CI, and the targets measured on them are not measured | the hierarchical 8x8 small build took about 18 minutes on a loaded machine and one flat 8x8 compile crashed in the C++ compiler. The 8x8 runs (time base after sync and after a retrain, commits under traffic, scheduled traffic over 10,000 flits at L = 4 and 16, `sched_commit`, saturation) are in `dv/tb/mesh/runs.long` and have not been run to the end. `make test BUILD=small MESH=8x8 FAULTS=tests/maps/dead3_link2.map SEED=11`, `make sim` and `make saturation` have not been seen to finish |
 | 8x8 time-base target may be missed | the error bound of `doc/time.rst` needs a gap of about 1/8 cycle around the root's cut, and 64 random tile phases leave a widest gap of about 0.07 cycle. The mesh tests also keep the two directions of a link within 20 ps of flight (`+flight_skew=20`), because the bound grows with half their difference at every hop |
 | mesh test `drift` (4x4) fails, kept as a known run | past about 1,300 ps of drift at 1 ps per cycle, requests over the drifting link end with SLVERR. Both ends retrained after the codes moved about 30 steps, below the 32 that the specification gives. Not yet investigated |
-| switch test `slot_wrap` fails on both builds, kept as a known run | since the switch was re-pipelined, a scheduled flit that takes the bypass can leave before an earlier flit of the same input that was demoted, and the testbench checks per-VC order. The specification does not yet state the order between demoted and bypassed flits |
 | mesh test `stuck_retrain` (2x2) fails, kept as a known run | the link's CRC-error limit resets to off, and the test does not program it, so the stuck wire's rewinds take the link down instead of starting a keep retrain. The link testbench's `crc_limit` test programs the limit and passes |
 | mesh test `sched_reset` fails, kept as a known run in `runs.long` | the reset tile's sender in the testbench reports flits held during the reset as handed over late |
-| switch misses 384 MHz by 68 ps before placement | worst path from `reload_occupancy_i` (at the full 30 % input delay) through the shared-pool sum into `u_alloc.shared_below_q`. Before the slot unit was merged the re-pipelined switch met the clock with 16 ps. Two restructuring attempts were made (`make synth SYNTH_TOP=lny_switch BUILD=large`, `doc/timing.rst`) |
+| switch misses 384 MHz by 365 ps before placement | the worst path is still the allocate stage, from `out_ready_i` through switch allocation into the popped VC's `second_q`. A re-pipelined switch (grants registered, front flits and their routing fields held in flops, one-hot output requests) met the clock on its own (+16 ps, -68 ps with the slot unit) and passed the switch testbench, but in the 2x2 mesh test `link_kill` a write was never answered, so it was not kept. Two restructuring attempts (`make synth SYNTH_TOP=lny_switch BUILD=large`, `doc/timing.rst`) |
 | tile top misses 384 MHz by 264 ps before placement | the worst paths are in the error log (`u_cfg.u_global.u_log`), from its registered event flags through the per-cycle slot choice for up to 14 event sources into the log entries. The slot unit's demotion events raised the source count. The small build was synthesized whole only before the last merges (-109 ps, also in the log). Not yet split (`make synth SYNTH_TOP=lny_router BUILD=large`) |
 | a packet on a released bank is dropped and logged, but not answered | the requester sees its timeout (SLVERR), not an error response |
 | the NI's release of the old bank is local to its router | a timed-out old-epoch write can still land after a newer write if a router on its path has not released yet (`doc/time.rst`) |
