@@ -135,7 +135,7 @@ clocks, before placement (see `doc/timing.rst`).
 | worst slack, `lny_time` large | 0 or better at 384 MHz | +30 ps | `make synth SYNTH_TOP=lny_time BUILD=large` |
 | worst slack, `lny_tdm` large | 0 or better at 384 MHz | +426 ps | `make synth SYNTH_TOP=lny_tdm BUILD=large` |
 | worst slack, `lny_cfg` large | 0 or better at 384 MHz | +46 ps | `make synth SYNTH_TOP=lny_cfg BUILD=large` |
-| worst slack, `lny_router` large, whole tile | 0 or better at 384 MHz | -264 ps (535,084 cells) | `make synth SYNTH_TOP=lny_router BUILD=large` |
+| worst slack, `lny_router` large, whole tile | 0 or better at 384 MHz | -386 ps (546,425 cells) | `make synth SYNTH_TOP=lny_router BUILD=large` |
 
 The targets themselves are stated for larger meshes: scheduled traffic
 over 10,000 flits on an 8x8 mesh at L = 4 and 16, all 64 counters of an
@@ -153,7 +153,7 @@ fault-free figure. None of these has been measured yet (see below).
 | mesh test `stuck_retrain` (2x2) fails, kept as a known run | the link's CRC-error limit resets to off, and the test does not program it, so the stuck wire's rewinds take the link down instead of starting a keep retrain. The link testbench's `crc_limit` test programs the limit and passes |
 | mesh test `sched_reset` fails, kept as a known run in `runs.long` | the reset tile's sender in the testbench reports flits held during the reset as handed over late |
 | switch misses 384 MHz by 365 ps before placement | the worst path is still the allocate stage, from `out_ready_i` through switch allocation into the popped VC's `second_q`. A re-pipelined switch (grants registered, front flits and their routing fields held in flops, one-hot output requests) met the clock on its own (+16 ps, -68 ps with the slot unit) and passed the switch testbench, but in the 2x2 mesh test `link_kill` a write was never answered, so it was not kept. Two restructuring attempts (`make synth SYNTH_TOP=lny_switch BUILD=large`, `doc/timing.rst`) |
-| tile top misses 384 MHz by 264 ps before placement | the worst paths are in the error log (`u_cfg.u_global.u_log`), from its registered event flags through the per-cycle slot choice for up to 14 event sources into the log entries. The slot unit's demotion events raised the source count. The small build was synthesized whole only before the last merges (-109 ps, also in the log). Not yet split (`make synth SYNTH_TOP=lny_router BUILD=large`) |
+| tile top misses 384 MHz by 386 ps before placement | the worst paths are the switch's allocate stage (from the reservation registers through switch allocation into `second_q`, see the switch row). With the re-pipelined switch the tile top's worst path was in the error log (`u_cfg.u_global.u_log`, -264 ps), from its registered event flags through the per-cycle slot choice for up to 14 event sources, so the log needs splitting too. The small build was synthesized whole only before the last merges (-109 ps, also in the log) (`make synth SYNTH_TOP=lny_router BUILD=large`) |
 | a packet on a released bank is dropped and logged, but not answered | the requester sees its timeout (SLVERR), not an error response |
 | the NI's release of the old bank is local to its router | a timed-out old-epoch write can still land after a newer write if a router on its path has not released yet (`doc/time.rst`) |
 | the fix of table-commit counterexample M-6 rests on an assumption | the 64-cycle commit lead must cover a link flight and the wait before a guard check. The model assumes this rather than counting cycles |
