@@ -121,6 +121,26 @@ split differently between the stages, for example by reading the routing
 fields of waiting heads from flops and by registering the one-hot port of
 each request.
 
+With the slot unit
+------------------
+
+With the slot unit and its bypass inside the switch, the same target
+(``make synth SYNTH_TOP=lny_switch BUILD=large``) reports -365 ps over
+241,340 cells. The worst path is still the allocate stage, from
+``out_ready_i`` through switch allocation into ``second_q``. The tile top
+synthesized whole (``make synth SYNTH_TOP=lny_router BUILD=large``) reports
+-386 ps over 546,425 cells, on the same stage.
+
+A third restructuring registered the switch grant and moved the queue
+pointer update one cycle later, kept each VC's front flits and their
+routing fields in flops, and carried output requests one-hot. It met the
+clock on its own (+16 ps) and reached -68 ps with the slot unit, where the
+worst path started at ``reload_occupancy_i``. It passed the switch
+testbench, but in the 2x2 mesh test ``link_kill`` a write was never
+answered, so it is not in the RTL. In that run of the tile top the worst
+path moved to the error log, whose per-cycle slot choice for every event
+source missed by 264 ps.
+
 Estimate of the layout
 ----------------------
 
