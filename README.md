@@ -100,7 +100,9 @@ pair, the time base, the network interface and its scheduled path, on both
 builds. At the mesh level it runs a 2x2 large mesh built flat from
 `lny_mesh` (AXI traffic, bit flips, stuck wires, a killed link, a tile
 reset, time sync, commits at T with packets straddling it, a released
-bank, a tile reset in mid-flood, and scheduled traffic at L = 4), a 4x4
+bank, a tile reset in mid-flood, scheduled traffic at L = 4, a stuck wire
+retrained by the CRC-error limit, and the flit counters against the
+testbench's own counts), a 4x4
 large mesh built with the router as a hierarchical block (AXI traffic,
 ordering, bit flips, stuck wires, a killed link), and the OpenOCD
 bring-up command against a 4x4 small mesh. CI (`.ci/run`) runs `make lint
@@ -162,7 +164,7 @@ fault-free figure. None of these has been measured yet (see below).
 | the 2x2 mesh runs are the only simulation of `lny_mesh` itself | the 4x4 and 8x8 builds wire parameter-free tile wrappers around the router in the testbench, because a hierarchical block cannot take `lny_router`'s type parameters |
 | `tap_mesh` in CI runs TCK at half the core clock and stops the clocks of the three other rows | the bring-up command must arm the commit before time 0x9C40, and at a TCK near 50 MHz the session outlasts it. The run at the real TCK is in `runs.long` and was not run |
 | an Update-DR that arrives while the TAP side of the handshake is still in core reset is dropped | the next capture answers OK with zero data, so a debugger cannot tell that the access was lost |
-| counters are not compared with the mesh scoreboard | they are tested against a model of their register map in `dv/tb/cfg_count` only |
+| counters are compared with the mesh testbench's own counts only for flits, drops, time-outs and demotions, on a 2x2 mesh | CRC errors, rewinds and retrains have no independent count in the testbench. `doc/regs_count.rst` counts a mesh flit on `tx_valid` and `tx_ready`, while the link accepts flits for two cycles after `tx_ready` falls, and the test counts every presented flit, so the two could differ under back-pressure |
 | scheduled densities of the small build at L = 16 | the bypass credit loop is L + 9, so the small build holds a full-rate schedule only up to L = 13 and 88 % at L = 16. Derived in `doc/slots.rst`, not measured |
 | demotion events go to the error log | a stream of demoted flits can fill the 16-entry log |
 | a keep retrain over a fully dead direction has no time-out | the link waits for training words that never come |
