@@ -42,6 +42,8 @@ VERILATOR ?= verilator
 SLANG     ?= slang
 RUMUR     ?= rumur
 MODELS    := $(wildcard model/*.m)
+# The checker's thread count is fixed when its C is generated
+MODEL_THREADS ?= 4
 
 include tools/tools.mk
 
@@ -110,7 +112,7 @@ model:
 	@mkdir -p build/model
 	@set -e; for source in $(MODELS); do \
 	  name=$$(basename $$source .m); \
-	  $(RUMUR) --output build/model/$$name.c $$source; \
+	  $(RUMUR) --threads $(MODEL_THREADS) --output build/model/$$name.c $$source; \
 	  gcc -O2 -mcx16 -o build/model/$$name build/model/$$name.c -lpthread; \
 	  status=0; timeout 300 build/model/$$name > build/model/$$name.log 2>&1 || status=$$?; \
 	  tail -n 20 build/model/$$name.log; \

@@ -15,16 +15,46 @@ Running the models
 ``make model`` runs, from the repository root::
 
    mkdir -p build/model
-   rumur --output build/model/link_retry.c model/link_retry.m
+   rumur --threads 4 --output build/model/link_retry.c model/link_retry.m
    gcc -O2 -mcx16 -o build/model/link_retry build/model/link_retry.c -lpthread
-   build/model/link_retry
-   rumur --output build/model/table_commit.c model/table_commit.m
+   timeout 300 build/model/link_retry
+   rumur --threads 4 --output build/model/table_commit.c model/table_commit.m
    gcc -O2 -mcx16 -o build/model/table_commit build/model/table_commit.c -lpthread
-   build/model/table_commit
+   timeout 300 build/model/table_commit
 
 The run passes when the verifier prints ``No error found`` and exits with
-status 0. Any other ending (an error trace, a crash or a time-out) is a
-failure.
+status 0. Any other ending (an error trace, a crash or no verdict within
+five minutes) is a failure. The thread count is fixed when Rumur writes
+the C, so the checker always runs four threads, whatever the machine
+(``MODEL_THREADS`` in the Makefile). One thread takes the link model
+past five minutes, and four fit a CI machine of four cores or more. On a
+smaller machine the threads share its cores and the time grows.
+
+.. list-table:: ``make model`` (four threads)
+   :header-rows: 1
+
+   * - model
+     - states
+     - rules fired
+     - time, quiet machine
+     - time, load about 14 on eight cores
+   * - ``link_retry``
+     - 901,705
+     - 7,021,375
+     - 68 s
+     - 166 s
+   * - ``table_commit``
+     - 1,356,786
+     - 7,002,186
+     - not measured
+     - 20 s
+
+The quiet run of the link model was its checker started by hand, built as
+``make model`` builds it. The loaded run and the table-commit figure are
+one whole ``make model``, which took 3 minutes 29 seconds with both
+compilations. A single-threaded checker took 496 s for the link model.
+Both models are checked at their committed sizes, so nothing is cut down
+for the time limit.
 
 The experiments in `Results`_ change only the constants at the top of the
 model. Each one is built the same way from a copy of the model with the
