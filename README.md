@@ -129,8 +129,8 @@ clocks, before placement (see `doc/timing.rst`).
 | largest counter difference, 2x2 mesh, after sync and after a retrain | at most one cycle | one cycle | `make test TEST=mesh` (test `time_sync`) |
 | commit at T, 2x2 mesh | same time value at every router | every router flips its epoch in the cycle whose time is T | `make test TEST=mesh` (test `commit_time`) |
 | OpenOCD bring-up command on a four-router chain | works as typed | four IDCODEs read, router 2's shadow bank holds the file's table, all four routers commit at 0x9C40 | `make test TEST=tap_mesh` |
-| link retry model | no error | no error, 901,705 states | `make model` |
-| table-commit model | no error | no error, 1,356,786 states | `make model` |
+| link retry model | no error | no error, 901,705 states, 68 s on four threads (166 s loaded) | `make model` |
+| table-commit model | no error | no error, 1,356,786 states, 20 s on four threads (loaded) | `make model` |
 | worst slack, `lny_link` large | 0 or better at 384 MHz | +25 ps | `make synth SYNTH_TOP=lny_link BUILD=large` |
 | worst slack, `lny_switch` large, with the slot unit | 0 or better at 384 MHz | -365 ps | `make synth SYNTH_TOP=lny_switch BUILD=large` |
 | worst slack, `lny_ni` large | 0 or better at 384 MHz | +53 ps | `make synth SYNTH_TOP=lny_ni BUILD=large` |
@@ -152,14 +152,12 @@ fault-free figure. None of these has been measured yet (see below).
 | 8x8 mesh runs are not in CI, and the targets measured on them are not measured | the hierarchical 8x8 small build took about 18 minutes on a loaded machine and one flat 8x8 compile crashed in the C++ compiler. The 8x8 runs (time base after sync and after a retrain, commits under traffic, scheduled traffic over 10,000 flits at L = 4 and 16, `sched_commit`, saturation) are in `dv/tb/mesh/runs.long` and have not been run to the end. `make test BUILD=small MESH=8x8 FAULTS=tests/maps/dead3_link2.map SEED=11`, `make sim` and `make saturation` have not been seen to finish |
 | 8x8 time-base target may be missed | the error bound of `doc/time.rst` needs a gap of about 1/8 cycle around the root's cut, and 64 random tile phases leave a widest gap of about 0.07 cycle. The mesh tests also keep the two directions of a link within 20 ps of flight (`+flight_skew=20`), because the bound grows with half their difference at every hop |
 | mesh test `drift` (4x4) fails, kept as a known run | past about 1,300 ps of drift at 1 ps per cycle, requests over the drifting link end with SLVERR. Both ends retrained after the codes moved about 30 steps, below the 32 that the specification gives. Not yet investigated |
-| mesh test `stuck_retrain` (2x2) fails, kept as a known run | the link's CRC-error limit resets to off, and the test does not program it, so the stuck wire's rewinds take the link down instead of starting a keep retrain. The link testbench's `crc_limit` test programs the limit and passes |
 | mesh test `sched_reset` fails, kept as a known run in `runs.long` | the reset tile's sender in the testbench reports flits held during the reset as handed over late |
 | switch misses 384 MHz by 365 ps before placement | the worst path is still the allocate stage, from `out_ready_i` through switch allocation into the popped VC's `second_q`. A re-pipelined switch (grants registered, front flits and their routing fields held in flops, one-hot output requests) met the clock on its own (+16 ps, -68 ps with the slot unit) and passed the switch testbench, but in the 2x2 mesh test `link_kill` a write was never answered, so it was not kept. Two restructuring attempts (`make synth SYNTH_TOP=lny_switch BUILD=large`, `doc/timing.rst`) |
 | tile top misses 384 MHz by 386 ps before placement | the worst paths are the switch's allocate stage (from the reservation registers through switch allocation into `second_q`, see the switch row). With the re-pipelined switch the tile top's worst path was in the error log (`u_cfg.u_global.u_log`, -264 ps), from its registered event flags through the per-cycle slot choice for up to 14 event sources, so the log needs splitting too. The small build was synthesized whole only before the last merges (-109 ps, also in the log) (`make synth SYNTH_TOP=lny_router BUILD=large`) |
 | a packet on a released bank is dropped and logged, but not answered | the requester sees its timeout (SLVERR), not an error response |
 | the NI's release of the old bank is local to its router | a timed-out old-epoch write can still land after a newer write if a router on its path has not released yet (`doc/time.rst`) |
 | the fix of table-commit counterexample M-6 rests on an assumption | the 64-cycle commit lead must cover a link flight and the wait before a guard check. The model assumes this rather than counting cycles |
-| `make model` not re-run through the make target | both models were last run with rumur by hand. The link retry model took 496 s on one thread, past the five-minute limit of `make model`, and was not timed with all threads |
 | mutants: two rows are waived and one survives | m24 (NI) and m36 (switch) are waived, argued by reading the RTL and not proved. m31 (slot unit) and m33 (TAP) are proved equal to the design by a bounded equivalence check of depth 5 (`dv/scripts/prove_mutant`). m32 (TAP) survives the TAP testbench, so the TAP's rows are not in CI. The link and meso rows are drawn, but their kill run was not repeated after the link changes, so they are not in CI |
 | the 2x2 mesh runs are the only simulation of `lny_mesh` itself | the 4x4 and 8x8 builds wire parameter-free tile wrappers around the router in the testbench, because a hierarchical block cannot take `lny_router`'s type parameters |
 | `tap_mesh` in CI runs TCK at half the core clock and stops the clocks of the three other rows | the bring-up command must arm the commit before time 0x9C40, and at a TCK near 50 MHz the session outlasts it. The run at the real TCK is in `runs.long` and was not run |
