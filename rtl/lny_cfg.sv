@@ -11,7 +11,7 @@ module lny_cfg #(
     parameter type apb_rsp_t = lny_pkg::apb_rsp_t,
     parameter type reg_req_t = lny_pkg::reg_req_t,
     parameter type reg_rsp_t = lny_pkg::reg_rsp_t,
-    parameter int EventCount = 1,
+    parameter int EventCount = lny_pkg::MeshPorts + 2 * lny_pkg::PortCount + 1,
     parameter logic [3:0] IdVersion = 4'h1,
     parameter logic [15:0] IdPart = (lny_pkg::DataBits == 256) ? 16'h0001 : 16'h0002,
     parameter logic [10:0] IdManufacturer = 11'h000

@@ -30,6 +30,8 @@ module lny_cfg_count #(
   localparam int FirstLink = FlitCounters;
   localparam int FirstRouter = FirstLink + LinkReasons * MeshPorts;
   localparam int Counters = FirstRouter + 3;
+  localparam int FirstEvent = FirstLink;
+  localparam int EventCounters = Counters - FirstEvent;
   localparam int IndexBits = $clog2(Counters);
   localparam int StepBits = $clog2(EventCount + 1);
 
@@ -77,22 +79,41 @@ module lny_cfg_count #(
                           EVENT_RELEASED_BANK};
   endfunction
 
-  logic                      access;
-  decode_t                   target;
-  logic                      clear_one;
-  logic                      clear_all;
-  step_t     [ Counters-1:0] step;
-  step_t     [ Counters-1:0] step_q;
-  logic      [CountBits-1:0] count_q    [Counters];
-  reg_data_t                 count_read;
-  reg_rsp_t                  reg_rsp_q;
+  logic                       access;
+  decode_t                    target;
+  logic                       clear_one;
+  logic                       clear_all;
+  logic      [EventCount-1:0] hit        [EventCounters];
+  step_t     [  Counters-1:0] step;
+  step_t     [  Counters-1:0] step_q;
+  logic      [ CountBits-1:0] count_q    [     Counters];
+  reg_data_t                  count_read;
 
-  assign access    = reg_req_i.valid && !reg_rsp_q.ready;
   assign target    = decode(reg_req_i.addr[10:0]);
   assign clear_one = access && reg_req_i.write && target.mapped && !target.clear_all;
   assign clear_all = access && reg_req_i.write && target.clear_all && reg_req_i.wdata[0];
 
-  // Increments of this cycle
+  // Increments of this cycle. Each event counter adds the population count
+  // of its own hit vector, which keeps the adder tree off a per-event chain.
+  always_comb begin
+    for (int index = 0; index < EventCount; index++) begin
+      logic mesh_event;
+      mesh_event = event_i[index].valid && event_i[index].port != PORT_L;
+      for (int port = 0; port < MeshPorts; port++) begin
+        logic this_port;
+        this_port = mesh_event && event_i[index].port == port_e'(port);
+        hit[port][index] = this_port && event_i[index].reason == EVENT_CRC_ERROR;
+        hit[MeshPorts+port][index] = this_port && event_i[index].reason == EVENT_REWIND;
+        hit[2*MeshPorts+port][index] = this_port && event_i[index].reason == EVENT_RETRAIN;
+      end
+      hit[FirstRouter-FirstEvent][index] = event_i[index].valid && is_drop(event_i[index].reason);
+      hit[FirstRouter-FirstEvent+1][index] =
+          event_i[index].valid && event_i[index].reason == EVENT_TIMEOUT;
+      hit[FirstRouter-FirstEvent+2][index] =
+          event_i[index].valid && event_i[index].reason == EVENT_DEMOTION;
+    end
+  end
+
   always_comb begin
     step = '0;
     for (int port = 0; port < PortCount; port++) begin
@@ -100,27 +121,8 @@ module lny_cfg_count #(
         step[port*Classes+int'(flit_class(flit_vc_i[port]))] = step_t'(1);
       end
     end
-    for (int index = 0; index < EventCount; index++) begin
-      if (event_i[index].valid && event_i[index].port != PORT_L) begin
-        if (event_i[index].reason == EVENT_CRC_ERROR) begin
-          step[FirstLink+int'(event_i[index].port)] += step_t'(1);
-        end
-        if (event_i[index].reason == EVENT_REWIND) begin
-          step[FirstLink+MeshPorts+int'(event_i[index].port)] += step_t'(1);
-        end
-        if (event_i[index].reason == EVENT_RETRAIN) begin
-          step[FirstLink+2*MeshPorts+int'(event_i[index].port)] += step_t'(1);
-        end
-      end
-      if (event_i[index].valid && is_drop(event_i[index].reason)) begin
-        step[FirstRouter] += step_t'(1);
-      end
-      if (event_i[index].valid && event_i[index].reason == EVENT_TIMEOUT) begin
-        step[FirstRouter+1] += step_t'(1);
-      end
-      if (event_i[index].valid && event_i[index].reason == EVENT_DEMOTION) begin
-        step[FirstRouter+2] += step_t'(1);
-      end
+    for (int counter = FirstEvent; counter < Counters; counter++) begin
+      step[counter] = step_t'(unsigned'($countones(hit[counter-FirstEvent])));
     end
   end
 
@@ -154,31 +156,26 @@ module lny_cfg_count #(
     end
   end
 
-  // Answer, one cycle after valid
+  // Answer
   always_comb begin
     count_read = '0;
-    count_read[CountBits-1:0] = count_q[target.index];
+    if (!target.clear_all) count_read[CountBits-1:0] = count_q[target.index];
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reg_rsp_q <= '0;
-    end else begin
-      reg_rsp_q.ready <= access;
-      if (access) begin
-        reg_rsp_q.error <= !target.mapped;
-        reg_rsp_q.rdata <= (reg_req_i.write || !target.mapped || target.clear_all) ?
-            '0 : count_read;
-      end
-    end
-  end
-
-  assign reg_rsp_o = reg_rsp_q;
+  lny_cfg_answer #(
+      .reg_rsp_t(reg_rsp_t)
+  ) u_answer (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .valid_i  (reg_req_i.valid),
+      .write_i  (reg_req_i.write),
+      .error_i  (!target.mapped),
+      .rdata_i  (count_read),
+      .access_o (access),
+      .reg_rsp_o(reg_rsp_o)
+  );
 
   // Assertions
-  assert property (@(posedge clk_i) disable iff (!rst_ni) reg_rsp_q.ready |-> reg_req_i.valid)
-  else $error("lny_cfg_count: answer without a request");
-
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(clear_one && clear_all))
   else $error("lny_cfg_count: one write decoded as two clears");
 

@@ -55,6 +55,7 @@ module lny_cfg_global #(
   logic                         log_window;
   logic                         readable;
   logic                         writable;
+  logic                         refused;
   reg_data_t                    read_data;
   reg_data_t                    log_data;
   logic      [LogEntryBits-1:0] log_entries;
@@ -69,9 +70,7 @@ module lny_cfg_global #(
   logic      [     IrqBits-1:0] irq_status_q;
   logic      [     IrqBits-1:0] irq_enable_q;
   logic      [ TimeoutBits-1:0] timeouts_q;
-  reg_rsp_t                     reg_rsp_q;
 
-  assign access     = reg_req_i.valid && !reg_rsp_q.ready;
   assign write      = access && reg_req_i.write;
   assign offset     = reg_req_i.addr[7:0];
   assign log_window = (offset[7:6] == AddrLogWindow);
@@ -126,19 +125,20 @@ module lny_cfg_global #(
   end
 
   // Answer
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reg_rsp_q <= '0;
-    end else begin
-      reg_rsp_q.ready <= access;
-      if (access) begin
-        reg_rsp_q.error <= reg_req_i.write ? !writable : !readable;
-        reg_rsp_q.rdata <= reg_req_i.write ? '0 : read_data;
-      end
-    end
-  end
+  assign refused = reg_req_i.write ? !writable : !readable;
 
-  assign reg_rsp_o = reg_rsp_q;
+  lny_cfg_answer #(
+      .reg_rsp_t(reg_rsp_t)
+  ) u_answer (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .valid_i  (reg_req_i.valid),
+      .write_i  (reg_req_i.write),
+      .error_i  (refused),
+      .rdata_i  (read_data),
+      .access_o (access),
+      .reg_rsp_o(reg_rsp_o)
+  );
 
   // Registers
   assign log_clear = write && writable && (offset == AddrLogClear) && reg_req_i.wdata[0];
@@ -189,7 +189,11 @@ module lny_cfg_global #(
   );
 
   // Assertions
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(reg_rsp_q.ready && !reg_req_i.valid))
-  else $error("lny_cfg_global: answer without a request");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) irq_set != '0 |=> (irq_status_q & $past(
+      irq_set
+  )) == $past(
+      irq_set
+  ))
+  else $error("lny_cfg_global: an interrupt set was lost");
 
 endmodule

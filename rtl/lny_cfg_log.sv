@@ -1,9 +1,11 @@
 // Error log of the last sixteen events
 //
 // Events from every unit are registered with a stamp from a free-running
-// cycle counter and written into a ring in the next cycle. Events that
-// arrive together are all written, lowest input index first, so the ring
-// keeps the newest ones when it wraps. The stamp is a local cycle count
+// cycle counter. In the next cycle each registered event gets its sequence
+// number from a prefix count of the valid flags below it, so the events of
+// one cycle take consecutive slots, lowest input index first. The third
+// cycle writes each event into its slot through a one-hot select, since two
+// events of one cycle never share a slot. The stamp is a local cycle count
 // that will give way to the 64-bit time once the time base is built.
 
 module lny_cfg_log #(
@@ -31,8 +33,7 @@ module lny_cfg_log #(
 
   localparam int StampBits = 32;
   localparam int SequenceBits = 8;
-  localparam int CountBits = $clog2(EventCount + 1);
-  localparam int SumBits = EntryBits + CountBits;
+  localparam int SumBits = EntryBits + 1;
   localparam logic [SumBits-1:0] RingSize = SumBits'(LogEntries);
   localparam logic [EntryBits-1:0] FullLevel = EntryBits'(LogEntries);
 
@@ -41,96 +42,140 @@ module lny_cfg_log #(
   localparam logic [1:0] FieldInfo = 2'd1;
   localparam logic [1:0] FieldHeadLow = 2'd2;
 
+  typedef logic [SequenceBits-1:0] sequence_t;
+
   typedef struct packed {
-    logic [SequenceBits-1:0] sequence_number;
-    logic [StampBits-1:0]    stamp;
-    event_reason_e           reason;
-    port_e                   port;
-    vc_t                     vc;
-    head_base_t              head;
+    event_reason_e reason;
+    port_e         port;
+    vc_t           vc;
+    head_base_t    head;
+  } record_t;
+
+  typedef struct packed {
+    sequence_t            sequence_number;
+    logic [StampBits-1:0] stamp;
+    record_t              record;
   } entry_t;
 
-  logic       [   StampBits-1:0]                   cycle_q;
-  logic       [  EventCount-1:0]                   event_valid_q;
-  log_event_t [  EventCount-1:0]                   event_q;
-  logic       [   StampBits-1:0]                   event_stamp_q;
-  logic       [  EventCount-1:0][    SlotBits-1:0] event_slot;
-  logic       [  EventCount-1:0][SequenceBits-1:0] event_sequence;
-  logic       [   CountBits-1:0]                   event_total;
-  logic       [    SlotBits-1:0]                   slot_after;
-  logic       [SequenceBits-1:0]                   sequence_after;
-  logic       [     SumBits-1:0]                   total_wide;
-  logic       [      LostBits:0]                   overflow_wide;
-  entry_t     [  LogEntries-1:0]                   entry_q;
-  logic       [  LogEntries-1:0]                   entry_valid_q;
-  logic       [  LogEntries-1:0]                   entry_write;
-  entry_t     [  LogEntries-1:0]                   entry_data;
-  logic       [    SlotBits-1:0]                   next_slot_q;
-  logic       [SequenceBits-1:0]                   sequence_q;
-  logic       [   EntryBits-1:0]                   entries_q;
-  logic       [   EntryBits-1:0]                   entries_base;
-  logic       [     SumBits-1:0]                   entries_sum;
-  logic       [    LostBits-1:0]                   lost_q;
-  logic       [    LostBits-1:0]                   lost_base;
-  logic       [      LostBits:0]                   lost_sum;
-  logic       [     SumBits-1:0]                   overflow;
-  logic                                            logged_q;
-  logic       [   MeshPorts-1:0]                   link_down_q;
-  entry_t                                          read_entry;
+  // Capture stage
+  logic      [ StampBits-1:0]                 cycle_q;
+  logic      [EventCount-1:0]                 capture_valid_q;
+  record_t   [EventCount-1:0]                 capture_record_q;
+  logic      [ StampBits-1:0]                 capture_stamp_q;
 
-  // Stamp and input stage
+  // Place stage
+  sequence_t                                  sequence_q;
+  sequence_t [EventCount-1:0]                 place_sequence;
+  logic      [ EntryBits-1:0]                 capture_total;
+  logic      [EventCount-1:0]                 place_valid_q;
+  record_t   [EventCount-1:0]                 place_record_q;
+  sequence_t [EventCount-1:0]                 place_sequence_q;
+  logic      [ StampBits-1:0]                 place_stamp_q;
+  logic      [ EntryBits-1:0]                 place_total_q;
+
+  // Write stage
+  entry_t    [EventCount-1:0]                 place_entry;
+  logic      [EventCount-1:0][LogEntries-1:0] hit;
+  logic      [LogEntries-1:0]                 entry_write;
+  entry_t    [LogEntries-1:0]                 entry_data;
+  entry_t    [LogEntries-1:0]                 entry_q;
+  logic      [LogEntries-1:0]                 entry_valid_q;
+  logic      [  SlotBits-1:0]                 next_slot_q;
+  logic                                       clear_q;
+  logic      [ EntryBits-1:0]                 entries_q;
+  logic      [ EntryBits-1:0]                 entries_base;
+  logic      [   SumBits-1:0]                 entries_sum;
+  logic      [  LostBits-1:0]                 lost_q;
+  logic      [  LostBits-1:0]                 lost_base;
+  logic      [    LostBits:0]                 lost_sum;
+  logic      [ EntryBits-1:0]                 overflow;
+  logic                                       logged_q;
+  logic      [ MeshPorts-1:0]                 link_down_q;
+  entry_t                                     read_entry;
+
+  // Capture
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cycle_q       <= '0;
-      event_valid_q <= '0;
+      cycle_q         <= '0;
+      capture_valid_q <= '0;
     end else begin
       cycle_q <= cycle_q + 1'b1;
       for (int index = 0; index < EventCount; index++) begin
-        event_valid_q[index] <= event_i[index].valid;
+        capture_valid_q[index] <= event_i[index].valid;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    event_stamp_q <= cycle_q;
-    event_q       <= event_i;
+    capture_stamp_q <= cycle_q;
+    for (int index = 0; index < EventCount; index++) begin
+      capture_record_q[index] <= '{
+          reason: event_i[index].reason,
+          port: event_i[index].port,
+          vc: event_i[index].vc,
+          head: event_i[index].head
+      };
+    end
   end
 
-  // Slot and sequence number of each registered event
+  // Sequence numbers from a prefix count of the valid flags
   always_comb begin
-    logic [SlotBits-1:0] slot;
-    logic [SequenceBits-1:0] sequence_number;
-    slot = next_slot_q;
-    sequence_number = sequence_q;
-    event_total = '0;
     for (int index = 0; index < EventCount; index++) begin
-      event_slot[index]     = slot;
-      event_sequence[index] = sequence_number;
-      if (event_valid_q[index]) begin
-        slot            = slot + 1'b1;
-        sequence_number = sequence_number + 1'b1;
-        event_total     = event_total + 1'b1;
+      logic [EventCount-1:0] below;
+      for (int lower = 0; lower < EventCount; lower++) begin
+        below[lower] = capture_valid_q[lower] && (lower < index);
+      end
+      place_sequence[index] = sequence_q + SequenceBits'(unsigned'($countones(below)));
+    end
+    capture_total = EntryBits'(unsigned'($countones(capture_valid_q)));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sequence_q    <= '0;
+      place_valid_q <= '0;
+      place_total_q <= '0;
+    end else begin
+      sequence_q    <= sequence_q + SequenceBits'(capture_total);
+      place_valid_q <= capture_valid_q;
+      place_total_q <= capture_total;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    place_stamp_q    <= capture_stamp_q;
+    place_record_q   <= capture_record_q;
+    place_sequence_q <= place_sequence;
+  end
+
+  // Ring write, at most one event per slot
+  always_comb begin
+    for (int index = 0; index < EventCount; index++) begin
+      for (int slot = 0; slot < LogEntries; slot++) begin
+        hit[index][slot] = place_valid_q[index] &&
+            (place_sequence_q[index][SlotBits-1:0] == SlotBits'(unsigned'(slot)));
       end
     end
-    slot_after     = slot;
-    sequence_after = sequence_number;
   end
 
-  // Ring write, a later event wins a slot when more than sixteen arrive
   always_comb begin
-    entry_write = '0;
-    entry_data  = entry_q;
     for (int index = 0; index < EventCount; index++) begin
-      if (event_valid_q[index]) begin
-        entry_write[event_slot[index]] = 1'b1;
-        entry_data[event_slot[index]] = '{
-            sequence_number: event_sequence[index],
-            stamp: event_stamp_q,
-            reason: event_q[index].reason,
-            port: event_q[index].port,
-            vc: event_q[index].vc,
-            head: event_q[index].head
-        };
+      place_entry[index] = '{
+          sequence_number: place_sequence_q[index],
+          stamp: place_stamp_q,
+          record: place_record_q[index]
+      };
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < LogEntries; slot++) begin
+      entry_write[slot] = 1'b0;
+      entry_data[slot]  = '0;
+      for (int index = 0; index < EventCount; index++) begin
+        entry_write[slot] = entry_write[slot] | hit[index][slot];
+        entry_data[slot] = entry_data[slot] |
+            (place_entry[index] & entry_t'({$bits(entry_t) {hit[index][slot]}}));
       end
     end
   end
@@ -141,43 +186,35 @@ module lny_cfg_log #(
     end
   end
 
-  // Fill level and lost count, a clear counts before this cycle's events
-  assign entries_base = clear_i ? '0 : entries_q;
-  assign lost_base = clear_i ? '0 : lost_q;
-
-  always_comb begin
-    entries_sum = '0;
-    total_wide = '0;
-    overflow_wide = '0;
-    entries_sum[EntryBits-1:0] = entries_base;
-    total_wide[CountBits-1:0] = event_total;
-    entries_sum = entries_sum + total_wide;
-    overflow = (entries_sum > RingSize) ? entries_sum - RingSize : '0;
-    overflow_wide[SumBits-1:0] = overflow;
-    lost_sum = {1'b0, lost_base} + overflow_wide;
-  end
+  // Fill level and lost count. The clear is registered here to keep the
+  // register decode off the adders, and a write at the same edge is kept.
+  assign entries_base = clear_q ? '0 : entries_q;
+  assign lost_base    = clear_q ? '0 : lost_q;
+  assign entries_sum  = SumBits'(entries_base) + SumBits'(place_total_q);
+  assign overflow     = (entries_sum > RingSize) ? EntryBits'(entries_sum - RingSize) : '0;
+  assign lost_sum     = {1'b0, lost_base} + (LostBits + 1)'(overflow);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      clear_q       <= 1'b0;
       entry_valid_q <= '0;
       next_slot_q   <= '0;
-      sequence_q    <= '0;
       entries_q     <= '0;
       lost_q        <= '0;
       logged_q      <= 1'b0;
       link_down_q   <= '0;
     end else begin
-      entry_valid_q <= (clear_i ? '0 : entry_valid_q) | entry_write;
-      next_slot_q <= slot_after;
-      sequence_q <= sequence_after;
+      clear_q <= clear_i;
+      entry_valid_q <= (clear_q ? '0 : entry_valid_q) | entry_write;
+      next_slot_q <= next_slot_q + SlotBits'(place_total_q);
       entries_q <= (entries_sum > RingSize) ? FullLevel : entries_sum[EntryBits-1:0];
       lost_q <= lost_sum[LostBits] ? '1 : lost_sum[LostBits-1:0];
-      logged_q <= |event_valid_q;
+      logged_q <= |place_valid_q;
       link_down_q <= '0;
       for (int index = 0; index < EventCount; index++) begin
-        if (event_valid_q[index] && event_q[index].reason == EVENT_LINK_DOWN &&
-            event_q[index].port != PORT_L) begin
-          link_down_q[event_q[index].port[1:0]] <= 1'b1;
+        if (place_valid_q[index] && place_record_q[index].reason == EVENT_LINK_DOWN &&
+            place_record_q[index].port != PORT_L) begin
+          link_down_q[place_record_q[index].port[1:0]] <= 1'b1;
         end
       end
     end
@@ -192,14 +229,14 @@ module lny_cfg_log #(
       case (read_field_i)
         FieldStamp: read_data_o = read_entry.stamp;
         FieldInfo: begin
-          read_data_o[3:0]   = read_entry.reason;
-          read_data_o[6:4]   = read_entry.port;
-          read_data_o[10:8]  = read_entry.vc;
+          read_data_o[3:0]   = read_entry.record.reason;
+          read_data_o[6:4]   = read_entry.record.port;
+          read_data_o[10:8]  = read_entry.record.vc;
           read_data_o[23:16] = read_entry.sequence_number;
           read_data_o[31]    = 1'b1;
         end
-        FieldHeadLow: read_data_o = reg_data_t'(read_entry.head);
-        default: read_data_o = reg_data_t'(64'(read_entry.head) >> RegDataBits);
+        FieldHeadLow: read_data_o = reg_data_t'(read_entry.record.head);
+        default: read_data_o = reg_data_t'(64'(read_entry.record.head) >> RegDataBits);
       endcase
     end
   end
@@ -211,6 +248,25 @@ module lny_cfg_log #(
   assign link_down_o = link_down_q;
 
   // Assertions
+  if (EventCount > LogEntries) begin : g_event_count_check
+    $error("lny_cfg_log: more event inputs than log slots");
+  end
+
+  for (genvar slot = 0; slot < LogEntries; slot++) begin : g_slot_check
+    logic [EventCount-1:0] writers;
+
+    for (genvar index = 0; index < EventCount; index++) begin : g_writer
+      assign writers[index] = hit[index][slot];
+    end
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(writers))
+    else $error("lny_cfg_log: two events written to slot %0d", slot);
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      next_slot_q + SlotBits'(place_total_q) == sequence_q[SlotBits-1:0])
+  else $error("lny_cfg_log: next slot and sequence number disagree");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) int'(entries_q) <= LogEntries)
   else $error("lny_cfg_log: fill level past the ring");
 

@@ -37,6 +37,7 @@ rtl/lny_ni_sched.sv
 rtl/lny_ni_inject.sv
 rtl/lny_ni_regs.sv
 rtl/lny_ni.sv
+rtl/lny_cfg_answer.sv
 rtl/lny_cfg_apb.sv
 rtl/lny_cfg_bus.sv
 rtl/lny_cfg_global.sv
