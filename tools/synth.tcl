@@ -57,6 +57,7 @@ synthesize
 file mkdir $out_dir
 report_results > $out_dir/results.rpt
 report_checks -path_count 20 > $out_dir/timing.rpt
+report_checks -path_count 50000 -format end > $out_dir/endpoints.rpt
 report_wns > $out_dir/wns.rpt
 report_tns > $out_dir/tns.rpt
 report_cell_usage > $out_dir/cells.rpt
