@@ -22,7 +22,7 @@ All signals except the TAP pins run on ``clk_i`` with the active-low
 asynchronous reset ``rst_ni``. Types come from ``lny_pkg``. The type
 parameters ``apb_req_t``, ``apb_rsp_t``, ``reg_req_t`` and ``reg_rsp_t``
 default to the package types, ``EventCount`` sets the number of event
-inputs, and ``IdVersion``, ``IdPart`` and ``IdManufacturer`` set the
+inputs (at most 16, and by default the tile top's 15), and ``IdVersion``, ``IdPart`` and ``IdManufacturer`` set the
 IDCODE (see :doc:`tap`).
 
 .. list-table::
@@ -141,11 +141,18 @@ Error log and interrupts
 
 Every unit reports events on its ``log_event_t`` port, and ``event_i``
 gathers them. The log registers the events of a cycle together with the
-value of a 32-bit cycle counter, and writes them into a ring of 16 slots
-in the next cycle. Events presented in the same cycle are all logged,
-lowest ``event_i`` index first, so none is dropped. When the ring is
-full, each new event overwrites the oldest slot and increments the lost
-count in LOG_STATUS.
+value of a 32-bit cycle counter. In the next cycle it numbers them,
+lowest ``event_i`` index first, and in the cycle after that it writes
+them into consecutive slots of a ring of 16. An event presented in cycle
+n is therefore seen by an access whose first ``valid`` cycle is n + 3 or
+later. Events presented in the same cycle are all logged, so none is
+dropped. When the ring is full, each new event overwrites the oldest slot
+and increments the lost count in LOG_STATUS.
+
+For example, if inputs 2, 5 and 9 report events in one cycle and the
+next slot is 14, input 2 takes slot 14, input 5 slot 15 and input 9 slot
+0, with consecutive sequence numbers. With 15 entries already in the
+ring, the entry count becomes 16 and the lost count grows by two.
 
 The stamp is the counter value in the cycle the event was on
 ``event_i``. The counter is local to the unit, starts at zero after
@@ -157,8 +164,12 @@ example, to read the log in order, it reads LOG_STATUS, takes the
 newest entry from the slot before the next slot, and walks backwards
 for as many entries as LOG_STATUS reports. Each entry carries an 8-bit
 sequence number, so an entry overwritten during the walk shows up as a
-jump in the sequence. LOG_CLEAR empties the log. Events of the cycle in
-which the clear is written are kept.
+jump in the sequence.
+
+LOG_CLEAR empties the log at the end of the cycle after the first
+``valid`` cycle of its write. If that first cycle is n, events presented
+on ``event_i`` in cycle n - 1 or later stay in the log, and earlier ones
+are removed. The next slot and the sequence number carry on.
 
 IRQ_STATUS is set by the log and by the bus. A link-down event from mesh
 port p sets LINK_DOWN bit p, every logged event sets LOG, and a
@@ -200,7 +211,11 @@ the map and its block boundaries, partial strobes, unmapped addresses,
 the decode of the counters block, time-outs at 63 and 64 cycles of latency, log fill,
 wrap and clear, interrupt enables and clears (including a set meeting a
 clear in one cycle), reset during accesses and during an attempted
-transfer, and an access in the first cycle after reset.
+transfer, and an access in the first cycle after reset. The testbench has
+the tile top's 15 event inputs. Directed steps put an event on every input
+in one cycle and then in two cycles running, so the ring overflows within
+one cycle's events, clear the log while every input reports an event in
+every cycle, and run the lost count into saturation.
 
 The testbench ``dv/tb/cfg_count`` drives ``lny_cfg_count`` alone with
 random flits and events on every input and random reads and clears, and

@@ -254,6 +254,13 @@ fixed as follows, or stated to be free.
      - performed in the order in which they reach the register-bus
        arbiter, the later one waiting for the earlier one's answer. The
        cycles are given under Meeting an APB access in :doc:`tap`.
+   * - events from several units in one cycle
+     - all are entered in the error log, lowest ``event_i`` index first, in
+       consecutive slots. Entries they overwrite are counted as lost (see
+       :doc:`cfg`).
+   * - a LOG_CLEAR write and events near it
+     - events presented in the cycle before the write's first ``valid``
+       cycle, or later, stay in the log (see :doc:`cfg`)
    * - a table write and a packet using the same bank
      - cannot happen. A write to a live bank is refused.
    * - a table write in the cycle of a commit, or in the cycle before or

@@ -5,7 +5,7 @@ module tb_cfg_apb;
   import lny_pkg::*;
   import cfg_apb_pkg::*;
 
-  localparam int EventCount = MeshPorts + PortCount + 1;
+  localparam int EventCount = MeshPorts + 2 * PortCount + 1;
   localparam int CycleLimit = 400000;
   localparam int TransferLimit = 200;
   localparam int LogEntries = 16;
@@ -60,6 +60,8 @@ module tb_cfg_apb;
   int                          log_lost;
   logic       [           7:0] log_sequence;
   int                          stamp_model;
+  log_event_t [EventCount-1:0] held_events;
+  int                          held_stamp;
 
   int                          errors;
   int                          seed;
@@ -142,30 +144,53 @@ module tb_cfg_apb;
     end
   end
 
+  function automatic log_event_t random_event(logic valid);
+    log_event_t value;
+    value = log_event_t'({$urandom(), $urandom()});
+    value.valid = valid;
+    value.reason = event_reason_e'($urandom_range(12, 1));
+    value.port = port_e'($urandom_range(4));
+    return value;
+  endfunction
+
   // Event source and log model. The model takes each event with the stamp
-  // the unit's counter holds in the cycle the event is presented.
+  // the unit's counter holds in the cycle the event is presented. It enters
+  // the events of cycle n - 1 at the edge that ends cycle n, after applying
+  // a LOG_CLEAR whose first valid cycle is n, because such a clear keeps
+  // the events of cycle n - 1 and later.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stamp_model = 0;
+      held_events = '0;
       events <= '0;
     end else begin
+      if (log_clear_seen()) clear_log_model();
       for (int index = 0; index < EventCount; index++) begin
-        if (events[index].valid) log_event(events[index], stamp_model);
+        if (held_events[index].valid) log_event(held_events[index], held_stamp);
       end
+      held_events = events;
+      held_stamp  = stamp_model;
       stamp_model++;
       events <= '0;
       if (events_on) begin
         for (int index = 0; index < EventCount; index++) begin
-          log_event_t next;
-          next = log_event_t'({$urandom(), $urandom()});
-          next.valid = ($urandom_range(99) < event_percent);
-          next.reason = event_reason_e'($urandom_range(12, 1));
-          next.port = port_e'($urandom_range(4));
-          events[index] <= next;
+          events[index] <= random_event($urandom_range(99) < event_percent);
         end
       end
     end
   end
+
+  // First valid cycle of a LOG_CLEAR write of 1 at the global block
+  function automatic logic log_clear_seen();
+    return u_cfg.global_req.valid && !u_cfg.global_rsp.ready && u_cfg.global_req.write &&
+        u_cfg.global_req.addr == reg_addr_t'(AddrLogClear) && u_cfg.global_req.wdata[0];
+  endfunction
+
+  function automatic void clear_log_model();
+    log_entries = 0;
+    log_lost = 0;
+    for (int slot = 0; slot < LogEntries; slot++) log_model[slot].valid = 1'b0;
+  endfunction
 
   function automatic void log_event(log_event_t value, int stamp);
     log_model[log_next_slot] = '{
@@ -389,12 +414,8 @@ module tb_cfg_apb;
         expect_data = '0;
       end
       AddrLogClear: begin
+        // The event model applies the clear at the cycle the block sees it
         expect_data = '0;
-        if (write && wdata[0]) begin
-          log_entries = 0;
-          log_lost = 0;
-          for (int slot = 0; slot < LogEntries; slot++) log_model[slot].valid = 1'b0;
-        end
       end
       default: expect_error = 1'b1;
     endcase
@@ -492,6 +513,17 @@ module tb_cfg_apb;
     end
   endtask
 
+  // Every input reports an event, in each of a run of cycles
+  task automatic present_all(int count);
+    repeat (count) begin
+      @(posedge clk);
+      #1;
+      for (int index = 0; index < EventCount; index++) events[index] = random_event(1'b1);
+    end
+    @(posedge clk);
+    #1;
+  endtask
+
   task automatic quiesce();
     events_on = 1'b0;
     repeat (4) @(posedge clk);
@@ -581,6 +613,41 @@ module tb_cfg_apb;
         check_log_and_irq();
       end
     end
+
+    // Every input in one cycle, in order, then two such cycles against a
+    // ring that holds only 16, and a clear while all inputs keep reporting
+    access_and_check(1'b1, AddrLogClear, 32'h1, 4'hF);
+    present_all(1);
+    quiesce();
+    if (log_entries != EventCount) fail("one cycle of every input was not logged whole");
+    check_log_and_irq();
+    present_all(2);
+    quiesce();
+    if (log_lost != 2 * EventCount + EventCount - LogEntries) begin
+      fail($sformatf("lost count %0d after three full cycles", log_lost));
+    end
+    check_log_and_irq();
+    for (int trial = 0; trial < 4; trial++) begin
+      event_percent = 100;
+      events_on = 1'b1;
+      fork
+        access_and_check(1'b1, AddrLogClear, 32'h1, 4'hF);
+        repeat ($urandom_range(12, 1)) @(posedge clk);
+      join
+      repeat (trial) @(posedge clk);
+      quiesce();
+      check_log_and_irq();
+    end
+
+    // The lost count stops at 0xFFFF
+    event_percent = 100;
+    events_on = 1'b1;
+    repeat ('hFFFF / EventCount + 8) @(posedge clk);
+    quiesce();
+    if (log_lost != 'hFFFF) fail($sformatf("lost count %0d, not saturated", log_lost));
+    check_log_and_irq();
+    access_and_check(1'b1, AddrLogClear, 32'h1, 4'hF);
+    check_log_and_irq();
 
     // A set meeting a write-one-to-clear in one cycle must win. The sweep
     // moves one link-down event across the clear, and the unit's own strobes
