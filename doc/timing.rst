@@ -225,3 +225,97 @@ worst endpoints. That path lies in ``lny_ni_inject``, where the shared
 pool count is updated by a chain of one step per VC after the grant.
 Because one flit is sent and one credit returns per cycle, the count can
 be updated from two flags instead, which takes the chain out.
+
+Configuration unit timing
+=========================
+
+The configuration unit is synthesized on its own for the large build with
+``make synth SYNTH_TOP=lny_cfg BUILD=large``, under the same clock, corner
+and port constraints as the switch. Its ``EventCount`` defaults to the
+tile top's 15 event inputs, so the run sees the log and counters at full
+width. The figures are those of that run's reports, before placement.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - worst path
+     - worst slack (ps)
+     - cells
+   * - before
+     - ``event_i`` to ``u_count.step_q``: reason decode, then the event
+       increments summed one event after another
+     - -178
+     - 25,496
+   * - after
+     - ``u_count.count_q`` to itself: counter add and saturation
+     - +702
+     - 20,994
+
+Inside the tile top the old log chose a slot for each of the 15 event
+sources one after another in a single cycle, and then wrote each entry
+through a priority chain. Both now take a stage of their own.
+
+* The log numbers each cycle's events from a prefix count of the
+  registered valid flags and registers every event with its sequence
+  number. The next cycle writes each slot through a one-hot select,
+  because the events of one cycle always take different slots. An event
+  reaches the ring, and sets its interrupt bits, one cycle later than
+  before. The order of simultaneous events, the lost count and the cycles
+  that a clear keeps are unchanged.
+* The log clear is registered inside the log, which keeps the register
+  decode off the fill and lost-count adders.
+* Each event counter adds the population count of its own hit vector, so
+  the increment is a small adder tree rather than one adder per event.
+* The global and counter blocks share one registered answer
+  (``lny_cfg_answer``).
+
+Tile top outside the switch
+---------------------------
+
+The tile top is synthesized whole with
+``make synth SYNTH_TOP=lny_router BUILD=large`` and ``BUILD=small``. Every
+run also writes ``endpoints.rpt``, one line per endpoint with its slack and
+start point, so the worst paths of each unit can be read off without timing
+the netlist again. The table gives the worst endpoint of each unit outside
+the switch.
+
+These runs used the switch before its re-pipelining, so the worst slack of
+the whole tile is still in the switch's allocate stage (-212 ps large,
+-148 ps small). A negative slack misses the clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - worst endpoint, from
+     - large (ps)
+     - small (ps)
+   * - link
+     - ``u_train.own_map_q``, from ``u_train.bad_wires_q``
+     - +16
+     - -103
+   * - network interface
+     - ``u_read_tags.ordered_q``, from ``u_sched.u_queue.read_pointer_q``
+     - +83
+     - +119
+   * - time unit
+     - ``u_sync.stage_q``, from ``u_regs.load_q``
+     - +202
+     - +39
+   * - counters
+     - ``u_cfg.u_count.step_q``, from the link's ``u_train.bad_wires_q``
+     - +216
+     - +296
+   * - error log
+     - ``u_cfg.u_global.u_log.capture_valid_q``, from the link's
+       ``u_train.bad_wires_q``
+     - +280
+     - +378
+
+The counter and log paths spend most of their time in the link, whose
+bad-wire judgement also drives its event output. In the small build that
+judgement misses the clock inside the link itself, in all 58 failing link
+endpoints. Before the changes above, the same targets showed the log's
+slot choice missing by 264 ps in the large tile (with the re-pipelined
+switch) and by 109 ps in the small one.
