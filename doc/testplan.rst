@@ -59,7 +59,11 @@ flight.
 
 Each direction of a link gets a wire flight drawn from the seed between
 60 ps and 300 ps. The wire model delays the forwarded clock and the data
-wires by the same flight, edge by edge, as a real wire would. The upper
+wires by the same flight, edge by edge, as a real wire would. Each edge and
+each data change gets its own delayed assignment, because a flight under
+drift can pass half a period and an always block with an intra-assignment
+delay would miss the edges in between. The wire model also checks that the
+forwarded clock keeps its period within 16 ps. The upper
 bound keeps the crossing write before 5/8 of a cycle, where the bit-flip
 model releases its wire. ``+flight=N`` gives every link a flight of N ps.
 

@@ -23,6 +23,8 @@ module tb_mesh_wire
   link_wires_t flip;
   link_wires_t line;
 
+  localparam int PeriodSlack = 16;
+
   // Clock and data share the flight of the neighbour's inbound port, which
   // may change under drift. Every edge is delayed on its own.
   function automatic int delay();
@@ -38,11 +40,39 @@ module tb_mesh_wire
     flip = '0;
   end
 
-  always @(tx_clk_i) rx_clk_o <= #(delay()) tx_clk_i;
+  // In Verilator an always block waits out an intra-assignment delay and
+  // misses the changes that come meanwhile, which drops clock edges once
+  // flight and drift pass half a period. Every change forks its own delayed
+  // assignment instead.
+  task automatic send_clock(logic level, int flight_ps);
+    fork
+      #(flight_ps) rx_clk_o <= level;
+    join_none
+  endtask
+
+  task automatic send_line(link_wires_t value, int flight_ps);
+    fork
+      #(flight_ps) rx_o <= value;
+    join_none
+  endtask
+
+  always @(tx_clk_i) send_clock(tx_clk_i, delay());
 
   always @(tx_i or dead or stuck_clear or stuck_set or flip) begin
     line = dead ? '0 : ((tx_i & ~stuck_clear) | stuck_set) ^ flip;
-    rx_o <= #(delay()) line;
+    send_line(line, delay());
+  end
+
+  // Forwarded clock period, which only drift may stretch or shrink
+  longint last_rise = -1;
+  longint period_ps;
+
+  always @(posedge rx_clk_o) begin
+    period_ps = $time - last_rise;
+    if (last_rise >= 0 && (period_ps > Period + PeriodSlack || period_ps < Period - PeriodSlack))
+      fail($sformatf("tile %0d port %s: forwarded clock period %0d ps", tile_i, port_name(port_i),
+                     period_ps));
+    last_rise = $time;
   end
 
   // Dead links and stuck wires from the start
