@@ -76,11 +76,12 @@ cycle around the crossing write. ``+flight=0`` turns the delay off.
 The drift test adds a slowly growing delay to both directions of one link
 under traffic, 1 ps per cycle up to 1,800 ps (``+drift=N``), and updates the
 PHY codes of the two receivers a little after each of their clock edges.
-Past half a cycle (32 codes) each receiver must start a keep retrain. The
-scoreboard must stay clean, and RETRAINS of both receivers must be non-zero
-at the end. At present requests over the drifting link end with SLVERR once
-the drift passes about 1,300 ps, so the run is listed as a known failure. A
-drift of 1,200 ps passes, with one retrain on each side.
+Past half a cycle each receiver must start a keep retrain. At the end the
+scoreboard must be clean, and both receivers must show a RETRAINS count, an
+up link whose last training was a keep retrain, a clear mask bit, and a
+trained code 33 or 34 steps past the code the model gave before the drift.
+The test refuses a ``+drift`` too small to pass half a cycle or large
+enough to need a second retrain.
 
 With a flight of zero, training measures a flight of -1/128 cycle at
 most phases, because both phase codes are rounded down. Training accepts
