@@ -141,17 +141,18 @@ back-to-back single-flit packets.
      - budget
    * - input
      - t
-     - Write the flit into the buffer. For the head at the front of its VC:
-       mask the port set, run the guard checks, choose the output and VC
-       class from the previous cycle's credit summary, and register the
-       destination and epoch for the next-hop lookup.
+     - Write the flit into the buffer. For the candidate heads of every VC:
+       mask the port set, run the guard checks and choose the output and VC
+       class from the previous cycle's credit summary. The route arbiter
+       picks one of them, and its choice and one-hot output port are
+       registered with the destination and epoch for the next-hop lookup.
      - 1.2 ns
    * - allocate
      - t+1
-     - VC allocation and speculative switch allocation in parallel. Read the
-       buffer for the flit each input offers. Compare the destination with
-       the rectangles of the chosen output's table and take the first
-       match, or XY on a miss.
+     - VC allocation and speculative switch allocation in parallel, and the
+       switch grant is registered. Read the buffer for the flit each input
+       offers. Compare the destination with the rectangles of the chosen
+       output's table and take the first match, or XY on a miss.
      - 2.0 ns
    * - traverse
      - t+2
@@ -170,22 +171,45 @@ eligible when it is at the front of its VC, or second behind a flit that ends
 a packet. The second position lets a VC carry one single-flit packet per cycle.
 A head that loses allocation keeps its choice and requests again, and it is
 re-evaluated with fresh credits in any cycle where the input has no new head
-to process. A choice is always used together with the lookup made for it, so
-the route written into a head always belongs to the output it leaves on.
+to process. A second head always goes before the re-evaluation of the front
+of the same VC. A choice is always used together with the lookup made for
+it, so the route written into a head always belongs to the output it leaves
+on.
 
 The budgets are shares of the 2.604 ns clock (384 MHz) and guide where
 work goes. Synthesis checks only the clock. The measured worst path of each
-stage is in :doc:`timing`. Three choices keep the deep logic apart:
+stage is in :doc:`timing`. Each stage holds one arbitration, and the rest of
+the work is arranged around it:
 
-* The input stage selects the head it processes with the one-hot grant of
-  its arbiter, without encoding the VC first, and it picks the output by
-  comparing every pair of credit levels rather than by a running maximum.
+* Every VC keeps its first three flits in flops: slot, head and end flags,
+  and the routing fields (destination, epoch, ordered flag, class and
+  route). The input stage reads the candidates from there, or straight from
+  ``in_flit_i`` when the head arrives in this cycle, and never from the slot
+  arrays.
+* The guard checks and the output choice run for the front and the second
+  candidate of every VC at once, beside the route arbiter. The arbiter's
+  one-hot grant only selects a finished choice, which is written straight
+  into the held choice of its VC and position. The output port is held
+  one-hot, so the allocators decode nothing.
+* The switch grant goes into flops and nothing else. The queue pointers,
+  free list, packet state, output VC state, credit counts and round-robin
+  pointers take it one cycle later. In that cycle the granted VC is seen
+  as if it had already moved, and its next flit requests from the second
+  entry, so a VC still moves one flit per cycle.
+* Each input VC forms its request twice, once for "granted last cycle"
+  and once for "not granted", and the registered grant only selects
+  between them.
+* The credit checks are registered against the reservation and the
+  shared-pool size, for the case with and without one more flit. The
+  previous cycle's send only selects between them. The shared-pool size
+  (``BufferFlits`` minus the sum of the reservations) is registered too, so
+  the checks follow a reservation write up to two cycles later. That is
+  harmless because reservations only change while no traffic is in flight.
+* ``out_ready_i`` and the scheduled masks are applied at the output
+  arbiters. The input arbiters see ``out_ready_i`` of the previous cycle.
 * The next-hop lookup runs entirely in the allocate stage, against the
   chosen output's table only, in parallel with the allocators. Only the
   route it produces is stored, so it never delays a grant.
-* The shared-pool size (``BufferFlits`` minus the sum of the reservations)
-  is registered. It follows a reservation write one cycle later, which is
-  harmless because reservations only change while no traffic is in flight.
 
 Injection adds one cycle before the local input boundary. A flit with
 ``inject_valid_i`` high in cycle t enters the local input in cycle t+1 and
@@ -418,14 +442,27 @@ allocation in that cycle. When a head wins VC allocation but not the switch,
 it keeps the VC and requests the switch non-speculatively next cycle.
 
 A flit requests an output only when its output VC has a credit and
-``out_ready_i`` of that output is high. Removing a dropped flit also takes
-the input's one departure per cycle and wins the input arbiter like a
-non-speculative request.
+``out_ready_i`` of that output was high in the previous cycle. The output
+arbiter then grants only while ``out_ready_i`` is high in the current cycle,
+so no flit is granted to an output in a cycle in which it is low, and the
+first grant after ``out_ready_i`` rises comes one cycle later. Removing a
+dropped flit also takes the input's one departure per cycle and wins the
+input arbiter like a non-speculative request.
+
+The round-robin pointers of the switch arbiters move one cycle after a
+grant. A requester can therefore win twice in a row before the pointer
+passes it.
+
+The slot logic can hold an input or an output for a scheduled flit in any
+allocate cycle (``sched_in_mask_i`` and ``sched_out_mask_i`` of
+``lny_alloc``). A held input gets no switch grant, not even for a dropped
+flit, and no best-effort flit is granted to a held output. Both act on the
+output arbiters in the current cycle.
 
 The age flag of an input VC is set when its front flit has been waiting for
 at least ``AGE_LIMIT`` cycles with a request. The counter saturates at 255,
-restarts when the flit leaves, and the flag is registered, so it follows the
-counter by one cycle.
+restarts in the cycle after the flit's grant, and the flag is registered, so
+it follows the counter by one cycle.
 
 Ordering
 --------

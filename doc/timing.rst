@@ -16,110 +16,161 @@ the block (0.781 ns). Some inputs arrive much earlier in the router.
 (``tx_ready_o``). We still count paths from ports at the full input delay,
 because the block is timed against its own constraints.
 
-Worst path per stage
---------------------
+Result
+------
 
-The timing report lists only the 20 worst endpoints. To get the worst path
-of each stage we timed the netlist written by ``make synth`` again, with the
-same libraries and constraints, and grouped the endpoints by stage. The
-input stage ends in the input-stage register (``pipe_*``), the route
-arbiter, the lookup registers in ``lny_route`` and the buffer writes. The
-allocate stage ends in the queue pointers and free list, the held choices
-and packet state, the allocator and output credit state, the buffer read
-and the registers into traverse. Traverse ends in the crossbar output
-registers. The injection register and the register block with the table
-write are listed apart. That grouping script was run by hand and is not
-part of the repository.
-
-"Before" is the switch as first written. "After" is the RTL now in the
-repository. A negative slack misses the clock.
+The figures in this section are of the switch before the scheduled bypass
+was merged in. The next section gives those with the bypass.
 
 .. list-table::
    :header-rows: 1
 
-   * - stage (budget)
-     - before: worst path
-     - slack (ps)
-     - after: worst path
-     - slack (ps)
-   * - input (1.2 ns)
-     - ``inject_flit_q`` to ``u_route.match_q``: arrival decode, route
-       arbiter, routing fields read from the slot array, then the
-       rectangle compare against four tables
-     - -469
-     - ``in_flit_i`` to ``pipe_choice_q``: arrival decode, route arbiter,
-       routing fields read from the slot array, guard and output choice
-     - -167
-   * - allocate (2.0 ns)
-     - ``u_regs.reservation_q`` to ``u_alloc.shared_q``: shared-pool size
-       summed from the reservations, credit check, switch allocation, then
-       a shared-pool update chained over seven VCs
-     - -471
-     - ``out_ready_i`` to ``second_q``: output-ready gate, switch
-       allocation, pop of the granted VC into its queue pointers
+   * - RTL
+     - worst slack (ps)
+     - total negative slack (ps)
+     - cells
+     - registers
+   * - before the restructuring
      - -308
-   * - traverse (0.8 ns)
-     - ``trav_port_q`` to ``u_xbar.out_flit_q``
-     - +1445
-     - ``trav_port_q`` to ``u_xbar.out_flit_q``
+     - -92,678
+     - 193,600
+     - 31,092
+   * - now
+     - +16
+     - 0
+     - 188,333
+     - 35,301
+
+Both rows come from ``make synth SYNTH_TOP=lny_switch BUILD=large NPROC=2``.
+The clock is met, but with 16 ps (0.6% of the period) to spare. The last
+change, which only kept the allocator's send flops from being merged with
+the grant flops of the inputs, moved the worst slack from -18 ps to +16 ps,
+so small RTL changes can still move this figure by a few tens of
+picoseconds either way.
+
+With the scheduled bypass
+-------------------------
+
+The figures above are of the switch before the slot unit (``lny_tdm``) and
+its bypass were merged in. With them, the same target gives a different
+picture, because the block grew from 188,000 to 235,000 cells and the bypass
+decision now reaches the input stage.
+
+.. list-table::
+   :header-rows: 1
+
+   * - switch with the bypass
+     - worst slack (ps)
+     - total negative slack (ps)
+     - worst path
+   * - as merged
+     - -127
+     - -2,460
+     - ``out_ready_i`` through the bypass decision into the arrival of
+       ``lny_in`` and the route arbiter, ending in ``lookup_port_q``
+   * - now
+     - -228
+     - -10,770
+     - ``u_tdm.time_q`` to ``u_tdm...u_rem.value_q`` in the slot unit
+
+Both rows come from ``make synth SYNTH_TOP=lny_switch BUILD=large``. To
+take the bypass decision off the input stage, a flit that the bypass takes
+is now still offered to the input stage, and the decision (``in_cancel_i``
+of ``lny_in``) only gates the stores and the choice writes at the end of
+the cycle. The worst paths that remain in the switch's own stages, from the
+same re-timing as below, are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - worst path
+     - slack (ps)
+   * - input
+     - ``in_flit_i`` to ``front_choice_q``
+     - +321
+   * - allocate
+     - ``u_alloc.send_q`` to ``pending_q``
+     - -86
+   * - allocate, from the output-ready port
+     - ``out_ready_i`` through the bypass decision to ``next_q``
+     - +148
+
+The allocate stage did not change between the two builds, yet it lost about
+100 ps in the larger block. It misses the clock again there, and so does the
+slot unit's remainder logic, which is not part of the switch stages.
+
+Worst path per stage without the bypass
+---------------------------------------
+
+The timing report lists only the 20 worst endpoints, and all of them are
+now in the allocate stage. To get the worst path of the other stages we
+timed the netlist written by ``make synth`` again, with the same libraries
+and constraints, and asked for the worst path into each group of
+endpoints. That re-timing gives the same +16 ps for the whole block. It was
+run by hand and is not part of the repository.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - worst path now
+     - slack (ps)
+     - slack before (ps)
+   * - input
+     - ``in_flit_i`` to ``second_choice_q``: arrival decode, route arbiter,
+       selection of a finished choice
+     - +240
+     - -167
+   * - allocate
+     - ``u_alloc.send_q`` to ``pending_q``: previous cycle's send, credit
+       check, VC and switch allocation, registered grant
+     - +16
+     - -308
+   * - allocate, VC grant into the held choice
+     - ``u_alloc.send_q`` to ``front_choice_q``
+     - +107
+     - (not listed)
+   * - allocate, from the output-ready port
+     - ``out_ready_i`` to ``pending_q``
+     - +1041
+     - -308
+   * - traverse
+     - ``u_alloc.u_sw_alloc.success_q`` to ``u_xbar.out_flit_q``
+     - +1161
      - +1519
    * - injection
      - ``inject_flit_i`` to ``inject_flit_q``: own-table lookup
-     - +150
-     - the same path
+     - +52
      - +105
    * - register write
-     - ``reg_req_i`` to ``u_route.tables_q``: table write decode
-     - -13
      - ``reg_req_i`` to ``u_regs.reservation_q``
+     - +130
      - +312
 
-The traverse path arrives at 1.07 ns (1.15 ns before), above its 0.8 ns
-share but with 1.5 ns of slack on the clock, so it was left alone.
-
-For the whole switch the worst slack went from -471 ps to -308 ps and the
-total negative slack from -631,554 ps to -92,678 ps, with 203,043 cells
-before and 193,600 after.
-
-Among paths that start at a register, the worst after the changes are
-``pipe_valid_q`` to ``second_q`` in the allocate stage (-269 ps) and
-``second_q`` to ``pipe_choice_q`` in the input stage (-105 ps).
+The logic of the injection stage and of the register write was not
+changed. Their slack moved only because synthesis built the rest
+differently.
 
 What was changed
 ----------------
 
-* The rectangle compare moved from the input stage to the allocate stage.
-  The input stage only registers the destination and epoch, and the
-  allocate stage compares them with the chosen output's table alone. The
-  route is stored, not used by the allocators, so it runs beside them.
-  This removed the worst input path and three quarters of the comparators.
-* The input stage selects the routed head by the arbiter's one-hot grant,
-  and the output choice compares every pair of credit levels instead of
-  computing a running maximum.
-* The shared-pool size is registered in the register block, and each
-  output's pool count moves by at most one per cycle from flags computed
-  off the registers.
-* The output, port and drop flag of each input's picked VC are selected
-  while the output arbiters run, so only the grant arrives late at the
-  credit counters. Each VC's third slot is looked up ahead of the pop.
-* Table writes are registered and land one cycle after the request.
+Each stage now holds one arbitration, and the work around it was moved so
+that no long chain follows an arbiter. The structure is described in
+:doc:`router` (Pipeline). Against the RTL before, three changes did most:
 
-Open
-----
-
-The input and allocate stages still miss the clock, and both have had the
-two synthesis attempts allowed for them. A second attempt kept the routing
-fields of each VC's front and second flit in flops, selected the target VC
-per output before the request mux, and formed the output requests from the
-one-hot pick. It brought the input stage to -110 ps, but the allocate stage
-fell to -356 ps (total negative slack -255,328 ps), so it was not kept.
-
-In both stages the remaining depth is the arbitration itself (the route
-arbiter in the input stage, the input and output switch arbiters and the
-pop that follows them in the allocate stage). Further gains need that work
-split differently between the stages, for example by reading the routing
-fields of waiting heads from flops and by registering the one-hot port of
-each request.
+* The switch grant goes into flops and nothing else. Before, the pop of the
+  granted VC into its queue pointers and the shared-pool update followed the
+  grant in the same cycle. Now they, the held choices, the packet and output
+  VC state and the round-robin pointers take the registered grant in the
+  next cycle.
+* Each input VC forms its request twice, as if the previous grant took it
+  or not, and the registered grant selects at the end. The registered grant
+  drives several hundred multiplexers per input, and this keeps that
+  fan-out off the request logic.
+* The guard and the output choice run for both candidates of every VC from
+  flops beside the route arbiter, instead of after it on fields read from
+  the slot array.
 
 With the slot unit
 ------------------
@@ -145,12 +196,6 @@ Estimate of the layout
 ----------------------
 
 Synthesis also estimates the layout (wires, clock tree and port buffers).
-By that estimate the clock was missed by 21 ps before the changes and is met
-with 109 ps to spare after them. This is the tool's estimate, not a placed
-result, and it is not the figure used above.
-
-Network interface timing
-========================
 
 The NI is synthesized on its own for the large build with
 ``make synth SYNTH_TOP=lny_ni BUILD=large``, under the same clock, corner
@@ -225,3 +270,13 @@ worst endpoints. That path lies in ``lny_ni_inject``, where the shared
 pool count is updated by a chain of one step per VC after the grant.
 Because one flit is sent and one credit returns per cycle, the count can
 be updated from two flags instead, which takes the chain out.
+=======
+By that estimate the clock is met with 9 ps to spare, and the latest path is
+the injection lookup from ``inject_flit_i`` to ``inject_flit_q``. Before the
+restructuring the estimate showed 109 ps to spare. With the bypass merged in
+it shows 10 ps to spare, on a path from ``inject_flit_i`` into the slot
+unit. This is the tool's
+estimate, not a placed result, and it is not the figure used above.
+
+Network interface timing
+=================

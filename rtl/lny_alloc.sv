@@ -2,8 +2,10 @@
 //
 // We track per output and VC whether the VC is held by a packet and how many
 // flits are in the downstream buffer, plus each mesh output's use of the
-// shared pool. Heads pick their output VC here from the current state and go
-// to lny_vc_alloc, while lny_sw_alloc runs in parallel. A summary of free VCs
+// shared pool. Heads pick their output VC here and go to lny_vc_alloc, while
+// lny_sw_alloc runs in parallel. The switch grant only goes into flops, and
+// the sends it made are counted one cycle later, so the state seen here adds
+// the previous cycle's sends on top of the registers. A summary of free VCs
 // and credit levels is registered for the next cycle's input stage.
 
 module lny_alloc
@@ -29,18 +31,18 @@ module lny_alloc
     input logic [PortCount-1:0] sched_out_mask_i,
 
     // Requests per input VC
-    input logic  [PortCount-1:0][VcCount-1:0] req_valid_i,
-    input logic  [PortCount-1:0][VcCount-1:0] req_spec_i,
-    input logic  [PortCount-1:0][VcCount-1:0] req_escape_i,
-    input port_e [PortCount-1:0][VcCount-1:0] req_port_i,
-    input vc_t   [PortCount-1:0][VcCount-1:0] req_out_vc_i,
-    input logic  [PortCount-1:0][VcCount-1:0] req_last_i,
-    input logic  [PortCount-1:0][VcCount-1:0] req_drop_i,
-    input logic  [PortCount-1:0][VcCount-1:0] req_aged_i,
+    input logic [PortCount-1:0][VcCount-1:0] req_valid_i,
+    input logic [PortCount-1:0][VcCount-1:0] req_spec_i,
+    input logic [PortCount-1:0][VcCount-1:0] req_escape_i,
+    input port_set_t [PortCount-1:0][VcCount-1:0] req_port_i,
+    input vc_t [PortCount-1:0][VcCount-1:0] req_out_vc_i,
+    input logic [PortCount-1:0][VcCount-1:0] req_last_i,
+    input logic [PortCount-1:0][VcCount-1:0] req_drop_i,
+    input logic [PortCount-1:0][VcCount-1:0] req_aged_i,
 
     // Results per input
     output logic [PortCount-1:0]              pick_valid_o,
-    output vc_t  [PortCount-1:0]              pick_vc_o,
+    output logic [PortCount-1:0][VcCount-1:0] pick_o,
     output logic [PortCount-1:0]              grant_o,
     output logic [PortCount-1:0][VcCount-1:0] va_grant_o,
     output vc_t  [PortCount-1:0][VcCount-1:0] va_out_vc_o,
@@ -54,49 +56,94 @@ module lny_alloc
   localparam int LevelMax = (1 << LevelBits) - 1;
   localparam occupancy_t EjectDepth = occupancy_t'(NiEjectDepth);
   localparam vc_t VcLimit = vc_t'(VcCount);
-  localparam port_e PortLimit = port_e'(PortCount);
 
   typedef logic [VcCount-1:0] vc_set_t;
+  typedef logic [PortCount-1:0][VcCount-1:0] grid_t;
   typedef logic [LevelBits-1:0] level_t;
 
-  // Output state
-  logic       [PortCount-1:0][VcCount-1:0] busy_q;
-  occupancy_t [PortCount-1:0][VcCount-1:0] occupied_q;
-  occupancy_t [MeshPorts-1:0]              shared_q;
-  logic       [PortCount-1:0][VcCount-1:0] credit_ok;
-  logic       [PortCount-1:0][VcCount-1:0] vc_ready;
-  logic       [PortCount-1:0]              out_open;
+  // Output state, and the same with the previous cycle's sends counted
+  logic       [PortCount-1:0][  VcCount-1:0] busy_q;
+  occupancy_t [PortCount-1:0][  VcCount-1:0] occupied_q;
+  occupancy_t [MeshPorts-1:0]                shared_q;
+  logic       [PortCount-1:0][  VcCount-1:0] busy;
+  occupancy_t [PortCount-1:0][  VcCount-1:0] occupied;
+  occupancy_t [MeshPorts-1:0]                shared;
+  occupancy_t [PortCount-1:0][  VcCount-1:0] occupied_next;
+  occupancy_t [MeshPorts-1:0]                shared_next;
+  logic       [PortCount-1:0][  VcCount-1:0] below_q;
+  grid_t                                     below_next;
+  grid_t                                     two_below_next;
+  grid_t                                     filled;
+  logic       [MeshPorts-1:0]                shared_below_q;
+  logic       [MeshPorts-1:0]                shared_two_below_q;
+  logic       [MeshPorts-1:0]                grown;
+  logic       [PortCount-1:0][  VcCount-1:0] credit_ok;
+  logic       [PortCount-1:0][  VcCount-1:0] vc_ready;
+  logic       [PortCount-1:0]                out_open;
+  logic       [PortCount-1:0]                out_open_q;
 
   // Head targets
-  vc_t        [PortCount-1:0][VcCount-1:0] target_vc;
-  logic       [PortCount-1:0][VcCount-1:0] target_ok;
-  logic       [PortCount-1:0][VcCount-1:0] va_request;
-  logic       [PortCount-1:0][VcCount-1:0] sa_request;
-  logic       [PortCount-1:0][VcCount-1:0] sa_nonspec;
+  vc_t        [PortCount-1:0][  VcCount-1:0] target_vc;
+  logic       [PortCount-1:0][  VcCount-1:0] target_ok;
+  logic       [PortCount-1:0][  VcCount-1:0] va_request;
+  logic       [PortCount-1:0][  VcCount-1:0] sa_request;
+  logic       [PortCount-1:0][  VcCount-1:0] sa_nonspec;
 
-  // Sends
-  logic       [PortCount-1:0]              pick_drop;
-  port_e      [PortCount-1:0]              pick_port;
-  logic       [PortCount-1:0][VcCount-1:0] pick_out_vc;
-  logic       [PortCount-1:0]              send;
-  logic       [PortCount-1:0][VcCount-1:0] sent;
-  logic       [PortCount-1:0][VcCount-1:0] returned;
+  // Sends: picks of this cycle, and the grants of the previous one
+  logic       [PortCount-1:0]                pick_drop;
+  logic       [PortCount-1:0]                pick_last;
+  port_set_t  [PortCount-1:0]                pick_port;
+  logic       [PortCount-1:0][  VcCount-1:0] pick_out_vc;
+  logic       [PortCount-1:0]                send_q;
+  grid_t      [PortCount-1:0]                target;
+  grid_t      [PortCount-1:0]                target_q;
+  grid_t      [PortCount-1:0]                ending_q;
+  grid_t      [PortCount-1:0]                tight_q;
+  logic       [PortCount-1:0][MeshPorts-1:0] beyond_q;
+  logic       [PortCount-1:0]                send;
+  logic       [PortCount-1:0][  VcCount-1:0] granted;
+  logic       [PortCount-1:0][  VcCount-1:0] sent;
+  logic       [PortCount-1:0][  VcCount-1:0] ended;
+  logic       [PortCount-1:0][  VcCount-1:0] returned;
 
-  // Credit check per output VC
+  // Credit check per output VC. The compares against the reservation are
+  // registered for both cases, and the previous cycle's send only selects.
   for (genvar port = 0; port < PortCount; port++) begin : g_credit
     for (genvar vc = 0; vc < VcCount; vc++) begin : g_vc
+      logic room;
+
+      assign room = below_q[port][vc] && !filled[port][vc];
+      assign occupied[port][vc] = occupied_q[port][vc] + occupancy_t'(sent[port][vc]);
+      assign busy[port][vc] = busy_q[port][vc] && !ended[port][vc];
+
       if (port == int'(PORT_L)) begin : g_local
-        assign credit_ok[port][vc] = occupied_q[port][vc] < EjectDepth;
+        assign credit_ok[port][vc] = room;
       end else begin : g_mesh
-        assign credit_ok[port][vc] = (occupied_q[port][vc] < reservation_i[vc]) ||
-            (shared_q[port] < shared_size_i);
+        logic shared_room;
+        assign shared_room = shared_below_q[port] && !(grown[port] && !shared_two_below_q[port]);
+        assign credit_ok[port][vc] = room || shared_room;
       end
-      assign vc_ready[port][vc] = !busy_q[port][vc] && credit_ok[port][vc];
+      assign vc_ready[port][vc] = !busy[port][vc] && credit_ok[port][vc];
+    end
+
+    // A send beyond the reservation took a shared slot
+    if (port != int'(PORT_L)) begin : g_shared
+      assign shared[port] = shared_q[port] + occupancy_t'(grown[port]);
     end
   end
 
-  // Outputs that best-effort flits may take
+  // Outputs that best-effort flits may take. The requests see last cycle's
+  // state, to keep the late out_ready_i out of the input arbiters, and the
+  // output arbiters mask with this cycle's.
   assign out_open = out_ready_i & ~sched_out_mask_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_open_q <= '0;
+    end else begin
+      out_open_q <= out_open;
+    end
+  end
 
   // Output VC each head asks for
   for (genvar in_port = 0; in_port < PortCount; in_port++) begin : g_target
@@ -109,7 +156,10 @@ module lny_alloc
 
       always_comb begin
         vc_set_t ready;
-        ready = (req_port_i[in_port][vc] < PortLimit) ? vc_ready[req_port_i[in_port][vc]] : '0;
+        ready = '0;
+        for (int port = 0; port < PortCount; port++) begin
+          ready |= req_port_i[in_port][vc][port] ? vc_ready[port] : '0;
+        end
         if (Sched) begin
           target_vc[in_port][vc] = VcSched;
         end else if (req_escape_i[in_port][vc]) begin
@@ -128,14 +178,20 @@ module lny_alloc
           target_ok[in_port][vc];
       assign sa_nonspec[in_port][vc] = req_drop_i[in_port][vc] ||
           (req_valid_i[in_port][vc] && !req_spec_i[in_port][vc]);
-      assign port_ready = (req_port_i[in_port][vc] < PortLimit) ?
-          out_open[req_port_i[in_port][vc]] : 1'b0;
-      assign held_credit = (req_port_i[in_port][vc] < PortLimit) ?
-          ((req_out_vc_i[in_port][vc] < VcLimit) ?
-          credit_ok[req_port_i[in_port][vc]][req_out_vc_i[in_port][vc]] : 1'b0) : 1'b0;
-      assign sa_request[in_port][vc] = !sched_in_mask_i[in_port] && (req_drop_i[in_port][vc] ||
+      assign port_ready = (req_port_i[in_port][vc] & out_open_q) != '0;
+
+      always_comb begin
+        held_credit = 1'b0;
+        for (int port = 0; port < PortCount; port++) begin
+          for (int out_vc = 0; out_vc < VcCount; out_vc++) begin
+            held_credit |= req_port_i[in_port][vc][port] &&
+                (req_out_vc_i[in_port][vc] == vc_t'(out_vc)) && credit_ok[port][out_vc];
+          end
+        end
+      end
+      assign sa_request[in_port][vc] = req_drop_i[in_port][vc] ||
           (req_valid_i[in_port][vc] && port_ready &&
-          (req_spec_i[in_port][vc] ? target_ok[in_port][vc] : held_credit)));
+          (req_spec_i[in_port][vc] ? target_ok[in_port][vc] : held_credit));
     end
   end
 
@@ -155,55 +211,107 @@ module lny_alloc
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .request_i   (sa_request),
+      .out_open_i  (out_open),
+      .in_block_i  (sched_in_mask_i),
       .nonspec_i   (sa_nonspec),
       .drop_i      (req_drop_i),
       .aged_i      (req_aged_i),
       .port_i      (req_port_i),
       .va_grant_i  (va_grant_o),
       .pick_valid_o(pick_valid_o),
-      .pick_vc_o   (pick_vc_o),
+      .pick_o      (pick_o),
       .success_o   (grant_o)
   );
 
-  // Flits sent this cycle, at most one per output. The picked VC's fields
-  // are selected while the output arbiters run, so only the grant is late.
+  // Fields of each input's pick, selected while the output arbiters run
   always_comb begin
     for (int in_port = 0; in_port < PortCount; in_port++) begin
       pick_drop[in_port]   = 1'b0;
-      pick_port[in_port]   = PORT_N;
+      pick_last[in_port]   = 1'b0;
+      pick_port[in_port]   = '0;
       pick_out_vc[in_port] = '0;
       for (int vc = 0; vc < VcCount; vc++) begin
-        if (pick_vc_o[in_port] == vc_t'(vc)) begin
-          pick_drop[in_port] = req_drop_i[in_port][vc];
-          pick_port[in_port] = req_port_i[in_port][vc];
-          for (int other = 0; other < VcCount; other++) begin
-            pick_out_vc[in_port][other] = (req_spec_i[in_port][vc] ? target_vc[in_port][vc] :
-                req_out_vc_i[in_port][vc]) == vc_t'(other);
-          end
+        pick_drop[in_port] |= pick_o[in_port][vc] && req_drop_i[in_port][vc];
+        pick_last[in_port] |= pick_o[in_port][vc] && req_last_i[in_port][vc];
+        pick_port[in_port] |= pick_o[in_port][vc] ? req_port_i[in_port][vc] : '0;
+        for (int other = 0; other < VcCount; other++) begin
+          pick_out_vc[in_port][other] |= pick_o[in_port][vc] &&
+              ((req_spec_i[in_port][vc] ? target_vc[in_port][vc] : req_out_vc_i[in_port][vc]) ==
+              vc_t'(other));
         end
       end
     end
   end
 
+  // A grant that sends a flit goes into one flop per input. It differs from
+  // the grant flops in lny_in by the drops, so synthesis keeps it apart and
+  // its fan-out stays here. Beside it we register the output VC each pick
+  // would send on, and whether that send would use the last reserved slot or
+  // a shared one, so the next cycle only ANDs in the send.
   always_comb begin
-    send = '0;
-    sent = '0;
+    for (int in_port = 0; in_port < PortCount; in_port++) begin
+      for (int port = 0; port < PortCount; port++) begin
+        target[in_port][port] = (pick_port[in_port][port] && !pick_drop[in_port]) ?
+            pick_out_vc[in_port] : '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      send_q   <= '0;
+      target_q <= '0;
+      ending_q <= '0;
+      tight_q  <= '0;
+      beyond_q <= '0;
+    end else begin
+      send_q   <= grant_o & ~pick_drop;
+      target_q <= target;
+      for (int in_port = 0; in_port < PortCount; in_port++) begin
+        ending_q[in_port] <= pick_last[in_port] ? target[in_port] : grid_t'(0);
+        tight_q[in_port]  <= target[in_port] & ~two_below_next;
+        for (int port = 0; port < MeshPorts; port++) begin
+          beyond_q[in_port][port] <= (target[in_port][port] & ~below_next[port]) != '0;
+        end
+      end
+    end
+  end
+
+  // Sends granted in the previous cycle, at most one per output
+  always_comb begin
+    sent   = '0;
+    ended  = '0;
+    filled = '0;
+    grown  = '0;
+    for (int in_port = 0; in_port < PortCount; in_port++) begin
+      sent |= send_q[in_port] ? target_q[in_port] : grid_t'(0);
+      ended |= send_q[in_port] ? ending_q[in_port] : grid_t'(0);
+      filled |= send_q[in_port] ? tight_q[in_port] : grid_t'(0);
+      grown |= send_q[in_port] ? beyond_q[in_port] : '0;
+    end
+    for (int port = 0; port < PortCount; port++) begin
+      for (int vc = 0; vc < VcCount; vc++) begin
+        returned[port][vc] = credit_i[port].valid && (credit_i[port].vc == vc_t'(vc));
+      end
+    end
+  end
+
+  // Grants of this cycle, for the assertions
+  always_comb begin
+    send    = '0;
+    granted = '0;
     for (int out_port = 0; out_port < PortCount; out_port++) begin
       for (int in_port = 0; in_port < PortCount; in_port++) begin
-        if (grant_o[in_port] && !pick_drop[in_port] && (pick_port[in_port] == port_e'(out_port)))
-        begin
+        if (grant_o[in_port] && !pick_drop[in_port] && pick_port[in_port][out_port]) begin
           send[out_port] = 1'b1;
-          sent[out_port] |= pick_out_vc[in_port];
+          granted[out_port] |= pick_out_vc[in_port];
         end
-      end
-      for (int vc = 0; vc < VcCount; vc++) begin
-        returned[out_port][vc] = credit_i[out_port].valid && (credit_i[out_port].vc == vc_t'(vc));
       end
     end
   end
 
-  // Output VC ownership. A single-flit packet that wins both allocators in
-  // one cycle never holds its VC.
+  // Output VC ownership: taken by a VC grant, free once the packet's last
+  // flit has been granted
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q <= '0;
@@ -211,98 +319,91 @@ module lny_alloc
       for (int out_port = 0; out_port < PortCount; out_port++) begin
         for (int out_vc = 0; out_vc < VcCount; out_vc++) begin
           logic taken;
-          logic released;
-          taken    = 1'b0;
-          released = 1'b0;
+          taken = 1'b0;
           for (int in_port = 0; in_port < PortCount; in_port++) begin
             for (int vc = 0; vc < VcCount; vc++) begin
-              logic leaves;
-              logic here;
-              leaves = grant_o[in_port] && (pick_vc_o[in_port] == vc_t'(vc));
-              here   = req_port_i[in_port][vc] == port_e'(out_port);
-              if (va_grant_o[in_port][vc] && !(leaves && req_last_i[in_port][vc]) && here &&
-                  (target_vc[in_port][vc] == vc_t'(out_vc))) begin
-                taken = 1'b1;
-              end
-              if (leaves && !req_drop_i[in_port][vc] && !req_spec_i[in_port][vc] &&
-                  req_last_i[in_port][vc] && here && (req_out_vc_i[in_port][vc] == vc_t'(out_vc)))
-              begin
-                released = 1'b1;
-              end
+              taken |= va_grant_o[in_port][vc] && req_port_i[in_port][vc][out_port] &&
+                  (target_vc[in_port][vc] == vc_t'(out_vc));
             end
           end
-          if (taken) begin
-            busy_q[out_port][out_vc] <= 1'b1;
-          end else if (released) begin
-            busy_q[out_port][out_vc] <= 1'b0;
-          end
+          busy_q[out_port][out_vc] <= busy[out_port][out_vc] || taken;
         end
       end
     end
   end
 
-  // Mesh credits and shared pool. At most one flit is sent and one credit
-  // returned per output and cycle, so the pool moves by one at most, and the
-  // reservation compares come straight from the registers.
-  for (genvar port = 0; port < MeshPorts; port++) begin : g_mesh_credit
-    logic [VcCount-1:0] at_reserve;
-    logic [VcCount-1:0] over_reserve;
-    logic               grow;
-    logic               shrink;
-
-    for (genvar vc = 0; vc < VcCount; vc++) begin : g_vc
-      assign at_reserve[vc]   = occupied_q[port][vc] >= reservation_i[vc];
-      assign over_reserve[vc] = occupied_q[port][vc] > reservation_i[vc];
+  // Credits and shared pool. At most one flit is sent and one credit
+  // returned per output and cycle, so the pool moves by one at most. A reload
+  // drops the previous cycle's send, which the downstream occupancy holds.
+  always_comb begin
+    for (int port = 0; port < PortCount; port++) begin
+      for (int vc = 0; vc < VcCount; vc++) begin
+        occupied_next[port][vc] = occupied_q[port][vc];
+        if (sent[port][vc] && !returned[port][vc]) begin
+          occupied_next[port][vc] = occupied_q[port][vc] + 1'b1;
+        end else if (returned[port][vc] && !sent[port][vc]) begin
+          occupied_next[port][vc] = occupied_q[port][vc] - 1'b1;
+        end
+      end
     end
 
-    assign grow   = (sent[port] & ~returned[port] & at_reserve) != '0;
-    assign shrink = (returned[port] & ~sent[port] & over_reserve) != '0;
+    for (int port = 0; port < MeshPorts; port++) begin
+      logic grow;
+      logic shrink;
+      grow   = 1'b0;
+      shrink = 1'b0;
+      for (int vc = 0; vc < VcCount; vc++) begin
+        grow |= sent[port][vc] && !returned[port][vc] && !below_q[port][vc];
+        shrink |= returned[port][vc] && !sent[port][vc] &&
+            (occupied_q[port][vc] > reservation_i[vc]);
+      end
+      shared_next[port] = shared_q[port];
+      if (grow && !shrink) begin
+        shared_next[port] = shared_q[port] + 1'b1;
+      end else if (shrink && !grow) begin
+        shared_next[port] = shared_q[port] - 1'b1;
+      end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        occupied_q[port] <= '0;
-        shared_q[port]   <= '0;
-      end else if (reload_i[port]) begin
-        occupancy_t shared;
-        shared = '0;
+      if (reload_i[port]) begin
+        shared_next[port] = '0;
         for (int vc = 0; vc < VcCount; vc++) begin
-          occupied_q[port][vc] <= reload_occupancy_i[port][vc] + occupancy_t'(sent[port][vc]);
+          occupied_next[port][vc] = reload_occupancy_i[port][vc];
           if (reload_occupancy_i[port][vc] > reservation_i[vc]) begin
-            shared += reload_occupancy_i[port][vc] - reservation_i[vc];
+            shared_next[port] += reload_occupancy_i[port][vc] - reservation_i[vc];
           end
-          if (sent[port][vc] && (reload_occupancy_i[port][vc] >= reservation_i[vc])) begin
-            shared += occupancy_t'(1);
-          end
-        end
-        shared_q[port] <= shared;
-      end else begin
-        for (int vc = 0; vc < VcCount; vc++) begin
-          if (sent[port][vc] && !returned[port][vc]) begin
-            occupied_q[port][vc] <= occupied_q[port][vc] + 1'b1;
-          end else if (returned[port][vc] && !sent[port][vc]) begin
-            occupied_q[port][vc] <= occupied_q[port][vc] - 1'b1;
-          end
-        end
-        if (grow && !shrink) begin
-          shared_q[port] <= shared_q[port] + 1'b1;
-        end else if (shrink && !grow) begin
-          shared_q[port] <= shared_q[port] - 1'b1;
         end
       end
     end
   end
 
-  // NI ejection credits
+  // The limit compares are taken on the next values, so a reservation write
+  // reaches them one cycle later
+  always_comb begin
+    for (int port = 0; port < PortCount; port++) begin
+      for (int vc = 0; vc < VcCount; vc++) begin
+        occupancy_t limit;
+        limit = (port == int'(PORT_L)) ? EjectDepth : reservation_i[vc];
+        below_next[port][vc] = occupied_next[port][vc] < limit;
+        two_below_next[port][vc] = (limit != '0) && (occupied_next[port][vc] < limit - 1'b1);
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      occupied_q[PORT_L] <= '0;
+      occupied_q         <= '0;
+      shared_q           <= '0;
+      below_q            <= '1;
+      shared_below_q     <= '1;
+      shared_two_below_q <= '1;
     end else begin
-      for (int vc = 0; vc < VcCount; vc++) begin
-        if (sent[PORT_L][vc] && !returned[PORT_L][vc]) begin
-          occupied_q[PORT_L][vc] <= occupied_q[PORT_L][vc] + 1'b1;
-        end else if (returned[PORT_L][vc] && !sent[PORT_L][vc]) begin
-          occupied_q[PORT_L][vc] <= occupied_q[PORT_L][vc] - 1'b1;
-        end
+      occupied_q <= occupied_next;
+      shared_q   <= shared_next;
+      below_q    <= below_next;
+      for (int port = 0; port < MeshPorts; port++) begin
+        shared_below_q[port] <= shared_next[port] < shared_size_i;
+        shared_two_below_q[port] <= (shared_size_i != '0) &&
+            (shared_next[port] < shared_size_i - 1'b1);
       end
     end
   end
@@ -321,15 +422,15 @@ module lny_alloc
           int   space;
           logic any_free;
           any_free = 1'b0;
-          space = (port == int'(PORT_L)) ? 0 : int'(shared_size_i) - int'(shared_q[port]);
+          space = (port == int'(PORT_L)) ? 0 : int'(shared_size_i) - int'(shared[port]);
           for (int index = 0; index < AdaptiveVcs; index++) begin
             vc_t vc;
             vc = vc_adaptive(msg_class, index);
             any_free |= vc_ready[port][vc];
             if (port == int'(PORT_L)) begin
-              space += int'(EjectDepth) - int'(occupied_q[port][vc]);
-            end else if (occupied_q[port][vc] < reservation_i[vc]) begin
-              space += int'(reservation_i[vc]) - int'(occupied_q[port][vc]);
+              space += int'(EjectDepth) - int'(occupied[port][vc]);
+            end else if (occupied[port][vc] < reservation_i[vc]) begin
+              space += int'(reservation_i[vc]) - int'(occupied[port][vc]);
             end
           end
           adaptive_free_o[class_index][port] <= any_free;
@@ -345,11 +446,11 @@ module lny_alloc
   for (genvar port = 0; port < PortCount; port++) begin : g_check
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         credit_i[port].valid |-> ((credit_i[port].vc < VcLimit) &&
-        (occupied_q[port][credit_i[port].vc] != '0)))
+        (occupied[port][credit_i[port].vc] != '0)))
     else $error("lny_alloc: credit for empty VC %0d at output %0d", credit_i[port].vc, port);
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        send[port] |-> ((sent[port] & ~credit_ok[port]) == '0))
+        send[port] |-> ((granted[port] & ~credit_ok[port]) == '0))
     else $error("lny_alloc: flit sent to output %0d without a credit", port);
   end
 

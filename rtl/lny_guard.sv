@@ -1,6 +1,7 @@
 // Drop checks for one input port, and the dropped head's event and error
 //
-// The checks run on the head being processed in the input stage: released
+// The checks run in the input stage on both candidate heads of every VC at
+// once, so they work beside the route arbiter instead of after it: released
 // bank, U-turn, escape-to-escape turn, dead primary for a primary-only
 // packet, and an empty port set, in that order. When lny_in removes a
 // dropped head it hands us the head's data from the buffer one cycle later,
@@ -15,20 +16,19 @@ module lny_guard
     input logic clk_i,
     input logic rst_ni,
 
-    // Checks
-    input  vc_t                           vc_i,
-    input  logic                          epoch_i,
-    input  logic                          ordered_i,
-    input  route_t                        route_i,
-    input  logic          [MeshPorts-1:0] dead_i,
-    input  logic          [          1:0] bank_released_i,
-    input  logic          [ TurnBits-1:0] turn_mask_request_i,
-    input  logic          [ TurnBits-1:0] turn_mask_response_i,
-    output logic                          drop_o,
-    output event_reason_e                 reason_o,
-    output port_set_t                     port_set_o,
-    output logic                          primary_alive_o,
-    output logic                          primary_only_o,
+    // Checks, for the front and second candidate of every VC
+    input  logic          [          1:0][VcCount-1:0] epoch_i,
+    input  logic          [          1:0][VcCount-1:0] ordered_i,
+    input  route_t        [          1:0][VcCount-1:0] route_i,
+    input  logic          [MeshPorts-1:0]              dead_i,
+    input  logic          [          1:0]              bank_released_i,
+    input  logic          [ TurnBits-1:0]              turn_mask_request_i,
+    input  logic          [ TurnBits-1:0]              turn_mask_response_i,
+    output logic          [          1:0][VcCount-1:0] drop_o,
+    output event_reason_e [          1:0][VcCount-1:0] reason_o,
+    output port_set_t     [          1:0][VcCount-1:0] port_set_o,
+    output logic          [          1:0][VcCount-1:0] primary_alive_o,
+    output logic          [          1:0][VcCount-1:0] primary_only_o,
 
     // Dropped head from the buffer
     input logic          capture_i,
@@ -47,45 +47,54 @@ module lny_guard
   localparam logic FromMesh = (InPort < MeshPorts);
   localparam port_e PortLimit = port_e'(PortCount);
 
-  port_set_t                 alive;
-  logic                      escape_in;
-  logic                      turn_denied;
-  logic                      u_turn;
-  logic       [TurnBits-1:0] turn_mask;
-  head_t                     capture_head;
+  port_set_t  alive;
+  head_t      capture_head;
 
-  log_event_t                event_q;
-  logic                      error_valid_q;
-  head_t                     error_head_q;
+  log_event_t event_q;
+  logic       error_valid_q;
+  head_t      error_head_q;
 
   // Live outputs
   assign alive = {1'b1, ~dead_i} & ~(FromMesh ? port_set_t'(1) << InPort : port_set_t'(0));
 
-  assign port_set_o = route_i.port_set & alive;
-  assign primary_alive_o = (route_i.primary < PortLimit) ? alive[route_i.primary] : 1'b0;
-  assign primary_only_o = vc_is_escape(vc_i) || vc_is_sched(vc_i) || ordered_i;
+  // Checks per candidate, with the VC's class and kind fixed
+  for (genvar position = 0; position < 2; position++) begin : g_position
+    for (genvar vc = 0; vc < VcCount; vc++) begin : g_check_vc
+      localparam logic Escape = vc_is_escape(vc_t'(vc));
+      localparam logic PrimaryOnlyVc = vc_is_escape(vc_t'(vc)) || vc_is_sched(vc_t'(vc));
+      localparam logic Response = vc_class(vc_t'(vc)) == CLASS_RSP;
 
-  // Turn rules
-  assign escape_in = vc_is_escape(vc_i);
-  assign turn_mask = (vc_class(vc_i) == CLASS_RSP) ? turn_mask_response_i : turn_mask_request_i;
-  assign u_turn = FromMesh && (route_i.primary == port_e'(InPort));
-  assign turn_denied = FromMesh && escape_in && (route_i.primary != PORT_L) &&
-      turn_mask[InPort*MeshPorts+int'(route_i.primary[1:0])];
+      logic                turn_denied;
+      logic                u_turn;
+      logic [TurnBits-1:0] turn_mask;
 
-  // First rule that applies
-  always_comb begin
-    drop_o   = 1'b1;
-    reason_o = EVENT_NONE;
-    if (bank_released_i[epoch_i]) begin
-      reason_o = EVENT_RELEASED_BANK;
-    end else if (u_turn || turn_denied) begin
-      reason_o = EVENT_TURN_DENIED;
-    end else if (primary_only_o && !primary_alive_o) begin
-      reason_o = EVENT_DEAD_OUTPUT;
-    end else if (port_set_o == '0) begin
-      reason_o = EVENT_EMPTY_SET;
-    end else begin
-      drop_o = 1'b0;
+      assign port_set_o[position][vc] = route_i[position][vc].port_set & alive;
+      assign primary_alive_o[position][vc] = (route_i[position][vc].primary < PortLimit) ?
+        alive[route_i[position][vc].primary] : 1'b0;
+      assign primary_only_o[position][vc] = PrimaryOnlyVc || ordered_i[position][vc];
+
+      // Turn rules
+      assign turn_mask = Response ? turn_mask_response_i : turn_mask_request_i;
+      assign u_turn = FromMesh && (route_i[position][vc].primary == port_e'(InPort));
+      assign turn_denied = FromMesh && Escape && (route_i[position][vc].primary != PORT_L) &&
+        turn_mask[InPort*MeshPorts+int'(route_i[position][vc].primary[1:0])];
+
+      // First rule that applies
+      always_comb begin
+        drop_o[position][vc]   = 1'b1;
+        reason_o[position][vc] = EVENT_NONE;
+        if (bank_released_i[epoch_i[position][vc]]) begin
+          reason_o[position][vc] = EVENT_RELEASED_BANK;
+        end else if (u_turn || turn_denied) begin
+          reason_o[position][vc] = EVENT_TURN_DENIED;
+        end else if (primary_only_o[position][vc] && !primary_alive_o[position][vc]) begin
+          reason_o[position][vc] = EVENT_DEAD_OUTPUT;
+        end else if (port_set_o[position][vc] == '0) begin
+          reason_o[position][vc] = EVENT_EMPTY_SET;
+        end else begin
+          drop_o[position][vc] = 1'b0;
+        end
+      end
     end
   end
 

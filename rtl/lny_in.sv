@@ -1,11 +1,13 @@
 // Input port: shared flit buffer, per-VC queues and the input stage
 //
 // Flits go into a 1R1W RAM at a slot taken from a free list, and each VC
-// links its slots in arrival order. We keep the front and second slot of
-// every VC in flops, so the input stage can route one head per cycle, either
-// a VC's front or the head right behind a flit that ends a packet. The
-// routed choice is held per position until the allocator takes it, and the
-// flit granted in the allocate stage is read from the RAM for traverse.
+// links its slots in arrival order. The first three entries of every VC are
+// kept in flops with their routing fields, so neither stage reads the slot
+// arrays. The switch grant is registered and the queue, held choices and
+// packet state take it one cycle later, while the VC's next flit is already
+// served from its second entry. The input stage runs the guard and output
+// choice for every VC's candidate head beside the route arbiter, and the
+// arbiter only selects the result.
 
 module lny_in
   import lny_pkg::*;
@@ -22,6 +24,7 @@ module lny_in
     // Input boundary
     input  logic          in_valid_i,
     input  flit_t         in_flit_i,
+    input  logic          in_cancel_i,
     output credit_t       credit_o,
     output vc_occupancy_t occupancy_o,
 
@@ -44,18 +47,18 @@ module lny_in
     input  route_t   route_i,
 
     // Allocation requests, one per VC
-    output logic  [VcCount-1:0] req_valid_o,
-    output logic  [VcCount-1:0] req_spec_o,
-    output logic  [VcCount-1:0] req_escape_o,
-    output port_e [VcCount-1:0] req_port_o,
-    output vc_t   [VcCount-1:0] req_out_vc_o,
-    output logic  [VcCount-1:0] req_last_o,
-    output logic  [VcCount-1:0] req_drop_o,
-    output logic  [VcCount-1:0] req_aged_o,
+    output logic [VcCount-1:0] req_valid_o,
+    output logic [VcCount-1:0] req_spec_o,
+    output logic [VcCount-1:0] req_escape_o,
+    output port_set_t [VcCount-1:0] req_port_o,
+    output vc_t [VcCount-1:0] req_out_vc_o,
+    output logic [VcCount-1:0] req_last_o,
+    output logic [VcCount-1:0] req_drop_o,
+    output logic [VcCount-1:0] req_aged_o,
 
     // Allocation results
     input logic               pick_valid_i,
-    input vc_t                pick_vc_i,
+    input logic [VcCount-1:0] pick_i,
     input logic               grant_i,
     input logic [VcCount-1:0] va_grant_i,
     input vc_t  [VcCount-1:0] va_out_vc_i,
@@ -72,10 +75,12 @@ module lny_in
     input  logic       error_take_i
 );
 
+
   localparam int SlotIndexBits = BufferBits;
   localparam int CountBits = OccBits;
   localparam int StoreBits = DataBits + 2;
   localparam int RouteBits = $bits(route_t);
+  localparam int Positions = 3;
   localparam logic [CountBits-1:0] FullCount = CountBits'(BufferFlits);
   localparam logic [7:0] AgeMax = 8'hFF;
   localparam vc_t VcLimit = vc_t'(VcCount);
@@ -94,11 +99,19 @@ module lny_in
   } meta_t;
 
   typedef struct packed {
+    slot_t slot;
+    logic  first;
+    logic  last;
+    meta_t meta;
+  } entry_t;
+
+  typedef struct packed {
     logic          valid;
     logic          drop;
     event_reason_e reason;
     logic          report;
     port_e         port;
+    port_set_t     port_onehot;
     logic          escape;
     route_t        route;
   } choice_t;
@@ -110,120 +123,141 @@ module lny_in
   } stored_t;
 
   // Arrival
-  logic                                 arrive;
-  vc_t                                  arrive_vc;
-  logic                                 arrive_open;
-  logic          [    VcCount-1:0]      arrived;
-  logic                                 arrive_first;
-  logic                                 arrive_last;
-  slot_t                                arrive_slot;
+  logic                                             arrive;
+  vc_t                                              arrive_vc;
+  logic                                             arrive_open;
+  logic          [      VcCount-1:0]                arrived;
+  logic          [      VcCount-1:0]                offered;
+  logic                                             arrive_first;
+  logic                                             arrive_last;
+  slot_t                                            arrive_slot;
   // Only the routing fields of an arriving head are kept here
   /* verilator lint_off UNUSEDSIGNAL */
-  head_t                                arrive_head;
+  head_t                                            arrive_head;
   /* verilator lint_on UNUSEDSIGNAL */
-  meta_t                                arrive_meta;
-  stored_t                              arrive_store;
+  meta_t                                            arrive_meta;
+  entry_t                                           arrive_entry;
+  stored_t                                          arrive_store;
 
   // Free list
-  slot_t                                free_slots_q        [BufferFlits];
-  slot_t                                free_read_q;
-  slot_t                                free_write_q;
-  count_t                               free_count_q;
-  slot_t                                freed_slot;
+  slot_t                                            free_slots_q      [BufferFlits];
+  slot_t                                            free_read_q;
+  slot_t                                            free_write_q;
+  count_t                                           free_count_q;
+  logic                                             release_any;
+  slot_t                                            release_slot;
 
-  // Slot arrays
-  slot_t                                next_q              [BufferFlits];
-  logic          [BufferFlits-1:0]      first_q;
-  logic          [BufferFlits-1:0]      last_q;
-  meta_t                                meta_q              [BufferFlits];
+  // Slot arrays, read only when an entry moves up to the third position
+  slot_t                                            next_q            [BufferFlits];
+  logic          [  BufferFlits-1:0]                first_q;
+  logic          [  BufferFlits-1:0]                last_q;
+  meta_t                                            meta_q            [BufferFlits];
+  slot_t                                            deep_tail;
+  slot_t                                            deep_slot;
+  entry_t                                           deep_entry;
 
-  // Per-VC queues and packet state
-  count_t        [    VcCount-1:0]      count_q;
-  slot_t         [    VcCount-1:0]      front_q;
-  slot_t         [    VcCount-1:0]      second_q;
-  slot_t         [    VcCount-1:0]      back_q;
-  logic          [    VcCount-1:0]      open_q;
-  logic          [    VcCount-1:0]      active_q;
-  logic          [    VcCount-1:0]      dropping_q;
-  port_e         [    VcCount-1:0]      out_port_q;
-  vc_t           [    VcCount-1:0]      out_vc_q;
-  route_t        [    VcCount-1:0]      active_route_q;
-  choice_t       [    VcCount-1:0]      front_choice_q;
-  choice_t       [    VcCount-1:0]      second_choice_q;
-  logic          [    VcCount-1:0][7:0] age_q;
-  logic          [    VcCount-1:0]      aged_q;
+  // Per-VC queues: the first three entries in flops, and a pop granted in
+  // the previous cycle that the pointers have not taken yet
+  count_t        [      VcCount-1:0]                count_q;
+  entry_t        [      VcCount-1:0][Positions-1:0] position_q;
+  slot_t         [      VcCount-1:0]                back_q;
+  logic          [      VcCount-1:0]                pending_q;
+  logic          [      VcCount-1:0]                moving;
+  count_t        [      VcCount-1:0]                held;
+  logic          [      VcCount-1:0][  Positions:0] filled_q;
+  logic          [      VcCount-1:0][Positions-1:0] present;
+  entry_t        [      VcCount-1:0]                view_front;
+  entry_t        [      VcCount-1:0]                view_second;
 
-  logic          [    VcCount-1:0]      front_first;
-  logic          [    VcCount-1:0]      front_last;
-  logic          [    VcCount-1:0]      second_first;
-  slot_t         [    VcCount-1:0]      third_slot;
+  // Packet state and held choices
+  logic          [      VcCount-1:0]                open_q;
+  logic          [      VcCount-1:0]                active_q;
+  logic          [      VcCount-1:0]                dropping_q;
+  logic          [      VcCount-1:0]                active;
+  logic          [      VcCount-1:0]                dropping;
+  port_e         [      VcCount-1:0]                out_port_q;
+  port_set_t     [      VcCount-1:0]                out_onehot_q;
+  vc_t           [      VcCount-1:0]                out_vc_q;
+  route_t        [      VcCount-1:0]                active_route_q;
+  choice_t       [      VcCount-1:0]                front_choice_q;
+  choice_t       [      VcCount-1:0]                second_choice_q;
+  choice_t       [      VcCount-1:0]                front_now;
+  choice_t       [      VcCount-1:0]                second_now;
+  logic          [      VcCount-1:0][          7:0] age_q;
+  logic          [      VcCount-1:0]                aged_q;
 
   // Input stage
-  logic          [    VcCount-1:0]      route_new;
-  logic          [    VcCount-1:0]      route_again;
-  logic          [    VcCount-1:0]      route_second;
-  logic          [    VcCount-1:0]      route_grant;
-  logic          [    VcCount-1:0]      route_front;
-  logic          [    VcCount-1:0]      route_arrival;
-  slot_t         [    VcCount-1:0]      route_slot;
-  logic                                 route_any;
-  vc_t                                  route_vc;
-  slot_t                                route_slot_chosen;
-  logic                                 route_position;
-  logic                                 route_from_arrival;
-  meta_t                                route_meta;
-  logic                                 guard_drop;
-  event_reason_e                        guard_reason;
-  port_set_t                            guard_set;
-  logic                                 primary_alive;
-  logic                                 primary_only;
-  msg_class_e                           route_class;
-  port_set_t                            adaptive_ready;
-  level_order_t  [ ClassCount-1:0]      level_ge;
-  logic                                 primary_escape_free;
-  port_e                                chosen_port;
-  logic                                 chosen_escape;
+  logic          [      VcCount-1:0]                route_new;
+  logic          [      VcCount-1:0]                route_again;
+  logic          [      VcCount-1:0]                route_second;
+  logic          [      VcCount-1:0]                route_grant;
+  logic          [      VcCount-1:0]                route_front;
+  logic                                             route_any;
+  vc_t                                              route_vc;
+  logic                                             route_position;
+  meta_t         [              1:0][  VcCount-1:0] candidate;
+  logic          [              1:0][  VcCount-1:0] candidate_epoch;
+  logic          [              1:0][  VcCount-1:0] candidate_ordered;
+  route_t        [              1:0][  VcCount-1:0] candidate_route;
+  logic          [              1:0][  VcCount-1:0] guard_drop;
+  event_reason_e [              1:0][  VcCount-1:0] guard_reason;
+  port_set_t     [              1:0][  VcCount-1:0] guard_set;
+  logic          [              1:0][  VcCount-1:0] primary_alive;
+  logic          [              1:0][  VcCount-1:0] primary_only;
+  level_order_t  [   ClassCount-1:0]                level_ge;
+  choice_t       [              1:0][  VcCount-1:0] candidate_choice;
+  logic          [              1:0][  VcCount-1:0] route_select;
+  logic          [$bits(port_e)-1:0]                routed_port;
+  tile_xy_t                                         routed_dst;
+  logic                                             routed_epoch;
+  logic                                             routed_won;
 
-  // Input stage to allocate stage
-  logic                                 pipe_valid_q;
-  vc_t                                  pipe_vc_q;
-  logic                                 pipe_position_q;
-  choice_t                              pipe_choice_q;
+  // Lookup in flight: the head routed in the previous cycle
+  logic                                             lookup_valid_q;
+  vc_t                                              lookup_vc_q;
+  logic                                             lookup_second_q;
+  port_e                                            lookup_port_q;
+  logic          [      VcCount-1:0]                lookup_front;
+  logic          [      VcCount-1:0]                lookup_second;
 
   // Allocate stage
-  logic          [    VcCount-1:0]      pipe_front;
-  choice_t       [    VcCount-1:0]      choice_now;
-  logic                                 pop;
-  vc_t                                  pop_vc;
-  logic          [    VcCount-1:0]      pop_onehot;
-  logic                                 pop_drop;
-  logic                                 pop_first;
-  port_e                                pop_port;
-  vc_t                                  pop_out_vc;
-  route_t                               pop_route;
-  event_reason_e                        pop_reason;
-  logic                                 pop_report;
-  logic                                 error_busy;
-  logic                                 capture_q;
-  event_reason_e                        capture_reason_q;
-  vc_t                                  capture_vc_q;
-  logic                                 capture_report_q;
-  logic                                 guard_holding;
+  slot_t                                            read_slot;
+  vc_t                                              picked_vc;
+  logic                                             picked_drop;
+  logic                                             picked_first;
+  port_e                                            picked_port;
+  vc_t                                              picked_out_vc;
+  route_t                                           picked_route;
+  event_reason_e                                    picked_reason;
+  logic                                             picked_report;
+  logic                                             error_busy;
+  logic                                             capture;
+  logic                                             guard_holding;
+
+  // Registered grant and the picked flit's fields, loaded with every pick
+  logic                                             grant_q;
+  logic          [      VcCount-1:0]                pick_q;
+  vc_t                                              pick_vc_q;
+  logic                                             pick_drop_q;
+  logic                                             pick_first_q;
+  logic          [      VcCount-1:0]                front_drop_q;
+  logic          [      VcCount-1:0]                front_last_q;
+  port_e                                            pick_port_q;
+  vc_t                                              pick_out_vc_q;
+  route_t                                           pick_route_q;
+  event_reason_e                                    pick_reason_q;
+  logic                                             pick_report_q;
 
   // Traverse
-  logic                                 trav_valid_q;
-  port_e                                trav_port_q;
-  vc_t                                  trav_vc_q;
-  logic                                 trav_first_q;
-  route_t                               trav_route_q;
-  stored_t                              read_data;
-  data_t                                trav_data;
-
-  credit_t                              credit_q;
+  stored_t                                          read_data;
+  data_t                                            trav_data;
 
   // Arrival decode. On a best-effort VC a head inside an open packet is a
   // poisoned tail. Every scheduled flit is a packet of its own.
-  assign arrive = in_valid_i;
+  // A flit that the scheduled bypass takes in this cycle is offered to the
+  // input stage but not stored. The cancel comes late, so it only gates
+  // writes at the end of the cycle.
+  assign arrive = in_valid_i && !in_cancel_i;
   assign arrive_vc = in_flit_i.vc;
   assign arrive_open = (arrive_vc < VcLimit) ? open_q[arrive_vc] : 1'b0;
   assign arrive_first = vc_is_sched(arrive_vc) || (in_flit_i.head && !arrive_open);
@@ -239,7 +273,18 @@ module lny_in
     arrive_meta.route   = arrive_head.base.route;
   end
 
+  assign arrive_entry = '{
+          slot: arrive_slot,
+          first: arrive_first,
+          last: arrive_last,
+          meta: arrive_meta
+      };
   assign arrive_store = '{head: in_flit_i.head, tail: in_flit_i.tail, data: in_flit_i.data};
+
+  for (genvar vc = 0; vc < VcCount; vc++) begin : g_arrived
+    assign offered[vc] = in_valid_i && (arrive_vc == vc_t'(vc));
+    assign arrived[vc] = offered[vc] && !in_cancel_i;
+  end
 
   // Buffer
   lny_ram #(
@@ -252,42 +297,45 @@ module lny_in
       .write_address_i(arrive_slot),
       .write_data_i   (arrive_store),
       .read_enable_i  (pick_valid_i),
-      .read_address_i (freed_slot),
+      .read_address_i (read_slot),
       .read_data_o    (read_data)
   );
 
-  // Free list
-  assign pop = grant_i;
-  assign pop_vc = pick_vc_i;
+  // Queue view: a VC granted in the previous cycle is served from its
+  // second entry, and its packet state is that after the granted flit
+  // The requests take the grant from pending_q, and everything else from a
+  // copy formed of grant_q and pick_q, so the requests see a small fan-out
+  assign moving = grant_q ? pick_q : '0;
 
-  for (genvar vc = 0; vc < VcCount; vc++) begin : g_pop
-    assign pop_onehot[vc] = pop && (pop_vc == vc_t'(vc));
+  for (genvar vc = 0; vc < VcCount; vc++) begin : g_view
+    assign held[vc] = count_q[vc] - count_t'(moving[vc]);
+    assign present[vc] = moving[vc] ? filled_q[vc][Positions:1] : filled_q[vc][Positions-1:0];
+    assign view_front[vc] = moving[vc] ? position_q[vc][1] : position_q[vc][0];
+    assign view_second[vc] = moving[vc] ? position_q[vc][2] : position_q[vc][1];
+    assign dropping[vc] = moving[vc] ? (front_drop_q[vc] && !front_last_q[vc]) : dropping_q[vc];
+    assign active[vc] = (moving[vc] && !front_drop_q[vc]) ? !front_last_q[vc] : active_q[vc];
   end
 
-  // Front of the picked VC, by a one-hot select
+  // Pending pop: the slot it frees and the entry that moves up to third
   always_comb begin
-    freed_slot = '0;
-    pop_drop   = 1'b0;
-    pop_first  = 1'b0;
-    pop_port   = PORT_N;
-    pop_out_vc = '0;
-    pop_route  = '0;
-    pop_reason = EVENT_NONE;
-    pop_report = 1'b0;
+    release_slot = '0;
+    deep_tail    = '0;
     for (int vc = 0; vc < VcCount; vc++) begin
-      if (pick_vc_i == vc_t'(vc)) begin
-        freed_slot = front_q[vc];
-        pop_drop   = req_drop_o[vc];
-        pop_first  = front_first[vc];
-        pop_port   = req_port_o[vc];
-        pop_out_vc = active_q[vc] ? out_vc_q[vc] : va_out_vc_i[vc];
-        pop_route  = active_q[vc] ? active_route_q[vc] : choice_now[vc].route;
-        pop_reason = choice_now[vc].reason;
-        pop_report = choice_now[vc].report;
-      end
+      release_slot |= pick_q[vc] ? position_q[vc][0].slot : slot_t'(0);
+      deep_tail |= pick_q[vc] ? position_q[vc][2].slot : slot_t'(0);
     end
   end
 
+  assign release_any = grant_q;
+  assign deep_slot = next_q[deep_tail];
+  assign deep_entry = '{
+          slot: deep_slot,
+          first: first_q[deep_slot],
+          last: last_q[deep_slot],
+          meta: meta_q[deep_slot]
+      };
+
+  // Free list
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int slot = 0; slot < BufferFlits; slot++) begin
@@ -297,16 +345,16 @@ module lny_in
       free_write_q <= '0;
       free_count_q <= FullCount;
     end else begin
-      if (pop) begin
-        free_slots_q[free_write_q] <= freed_slot;
+      if (release_any) begin
+        free_slots_q[free_write_q] <= release_slot;
         free_write_q <= free_write_q + 1'b1;
       end
       if (arrive) begin
         free_read_q <= free_read_q + 1'b1;
       end
-      if (pop && !arrive) begin
+      if (release_any && !arrive) begin
         free_count_q <= free_count_q + 1'b1;
-      end else if (arrive && !pop) begin
+      end else if (arrive && !release_any) begin
         free_count_q <= free_count_q - 1'b1;
       end
     end
@@ -331,43 +379,44 @@ module lny_in
     end
   end
 
-  for (genvar vc = 0; vc < VcCount; vc++) begin : g_flags
-    assign front_first[vc]  = first_q[front_q[vc]];
-    assign front_last[vc]   = last_q[front_q[vc]];
-    assign second_first[vc] = first_q[second_q[vc]];
-    assign third_slot[vc]   = next_q[second_q[vc]];
-  end
-
-  // Queues
+  // Queues. The pop granted in the previous cycle moves the entries up here.
+  // The arriving flit is written into every empty position whether it
+  // arrives or not, which keeps the arrival decode off these flops, and the
+  // count tells which entries hold flits. filled_q[k] is count_q > k.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_q  <= '0;
-      front_q  <= '0;
-      second_q <= '0;
-      back_q   <= '0;
-      open_q   <= '0;
+      count_q    <= '0;
+      filled_q   <= '0;
+      position_q <= '0;
+      back_q     <= '0;
+      open_q     <= '0;
     end else begin
       for (int vc = 0; vc < VcCount; vc++) begin
-        logic   popped;
-        count_t remaining;
-        popped    = pop_onehot[vc];
-        remaining = count_q[vc] - count_t'(popped);
-        if (popped) begin
-          front_q[vc]  <= second_q[vc];
-          second_q[vc] <= third_slot[vc];
+        entry_t [Positions-1:0] moved;
+        count_t                 count;
+        moved = position_q[vc];
+        if (moving[vc]) begin
+          moved[0] = position_q[vc][1];
+          moved[1] = position_q[vc][2];
+          moved[2] = deep_entry;
         end
+        for (int position = 0; position < Positions; position++) begin
+          if (!present[vc][position]) moved[position] = arrive_entry;
+        end
+        position_q[vc] <= moved;
+
+        count = held[vc] + count_t'(arrived[vc]);
+        count_q[vc] <= count;
+        for (int position = 0; position <= Positions; position++) begin
+          filled_q[vc][position] <= count > count_t'(position);
+        end
+
         if (arrived[vc]) begin
-          if (remaining == '0) begin
-            front_q[vc] <= arrive_slot;
-          end else if (remaining == count_t'(1)) begin
-            second_q[vc] <= arrive_slot;
-          end
           back_q[vc] <= arrive_slot;
           if (!vc_is_sched(vc_t'(vc))) begin
             open_q[vc] <= !arrive_last && (arrive_first || open_q[vc]);
           end
         end
-        count_q[vc] <= remaining + count_t'(arrived[vc]);
       end
     end
   end
@@ -379,28 +428,36 @@ module lny_in
     logic front_is_first;
     logic second_valid;
     logic second_is_first;
-    logic pipe_second;
     logic front_free;
+    logic arrival_first;
 
-    assign arrived[vc] = arrive && (arrive_vc == vc_t'(vc));
-    assign front_valid = (count_q[vc] != '0) || arrived[vc];
-    assign front_is_first = (count_q[vc] != '0) ? front_first[vc] : arrive_first;
-    assign second_valid = (count_q[vc] > count_t'(1)) || ((count_q[vc] == count_t'(1)) && arrived[vc]);
-    assign second_is_first = (count_q[vc] > count_t'(1)) ? second_first[vc] : arrive_first;
-    assign pipe_second = pipe_valid_q && (pipe_vc_q == vc_t'(vc)) && pipe_position_q;
-    assign front_free = front_valid && front_is_first && !active_q[vc] && !dropping_q[vc] &&
-        !pipe_front[vc];
+    assign front_valid = present[vc][0] || offered[vc];
+    // The arriving flit's head test uses this VC's own open flag, not the
+    // one selected by the arrival's VC, to keep the decode off the arbiter
+    assign arrival_first = vc_is_sched(vc_t'(vc)) || (in_flit_i.head && !open_q[vc]);
+    assign front_is_first = present[vc][0] ? view_front[vc].first : arrival_first;
+    assign second_valid = present[vc][1] || (present[vc][0] && offered[vc]);
+    assign second_is_first = present[vc][1] ? view_second[vc].first : arrival_first;
+    assign front_free = front_valid && front_is_first && !active[vc] && !dropping[vc] &&
+        !lookup_front[vc];
 
-    assign route_new[vc] = front_free && !front_choice_q[vc].valid;
-    assign route_again[vc] = front_free && front_choice_q[vc].valid;
-    assign route_second[vc] = !route_new[vc] && (count_q[vc] != '0) && front_last[vc] &&
-        second_valid && second_is_first && !second_choice_q[vc].valid && !pipe_second;
+    assign route_new[vc] = front_free && !front_now[vc].valid;
+    assign route_again[vc] = front_free && front_now[vc].valid;
+    assign route_second[vc] = !route_new[vc] && present[vc][0] && view_front[vc].last &&
+        second_valid && second_is_first && !second_now[vc].valid && !lookup_second[vc];
+    // A head waiting behind the packet end goes before re-evaluating the
+    // front, which keeps single-flit packets moving one per cycle
+    assign route_front[vc] = route_new[vc] || (route_again[vc] && !route_second[vc]);
 
-    // What a grant of this VC would route: position, slot and bypass
-    assign route_front[vc] = route_new[vc] || route_again[vc];
-    assign route_slot[vc] = route_front[vc] ? front_q[vc] : second_q[vc];
-    assign route_arrival[vc] = arrived[vc] &&
-        (count_q[vc] == (route_front[vc] ? count_t'(0) : count_t'(1)));
+    // Routing fields of both candidates, from the entry flops or straight
+    // from the arriving head. Neither waits for the arrival decode.
+    assign candidate[0][vc] = present[vc][0] ? view_front[vc].meta : arrive_meta;
+    assign candidate[1][vc] = present[vc][1] ? view_second[vc].meta : arrive_meta;
+    for (genvar position = 0; position < 2; position++) begin : g_fields
+      assign candidate_epoch[position][vc]   = candidate[position][vc].epoch;
+      assign candidate_ordered[position][vc] = candidate[position][vc].ordered;
+      assign candidate_route[position][vc]   = candidate[position][vc].route;
+    end
   end
 
   lny_rr_arb #(
@@ -415,31 +472,15 @@ module lny_in
       .granted_o (route_any)
   );
 
-  // The grant is one-hot, so the routed head is picked by AND-OR rather than
-  // by an encoded VC, which would put the encoder ahead of the meta read.
-  always_comb begin
-    route_vc = '0;
-    route_slot_chosen = '0;
-    for (int vc = 0; vc < VcCount; vc++) begin
-      route_vc |= route_grant[vc] ? vc_t'(vc) : vc_t'(0);
-      route_slot_chosen |= route_grant[vc] ? route_slot[vc] : slot_t'(0);
-    end
-  end
-
-  assign route_position = (route_grant & route_front) == '0;
-  assign route_from_arrival = (route_grant & route_arrival) != '0;
-  assign route_meta = route_from_arrival ? arrive_meta : meta_q[route_slot_chosen];
-
-  // Guard
+  // Guard, for every candidate at once
   lny_guard #(
       .InPort(InPort)
   ) u_guard (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
-      .vc_i                (route_vc),
-      .epoch_i             (route_meta.epoch),
-      .ordered_i           (route_meta.ordered),
-      .route_i             (route_meta.route),
+      .epoch_i             (candidate_epoch),
+      .ordered_i           (candidate_ordered),
+      .route_i             (candidate_route),
       .dead_i              (dead_i),
       .bank_released_i     (bank_released_i),
       .turn_mask_request_i (turn_mask_request_i),
@@ -449,10 +490,10 @@ module lny_in
       .port_set_o          (guard_set),
       .primary_alive_o     (primary_alive),
       .primary_only_o      (primary_only),
-      .capture_i           (capture_q),
-      .capture_reason_i    (capture_reason_q),
-      .capture_vc_i        (capture_vc_q),
-      .capture_report_i    (capture_report_q),
+      .capture_i           (capture),
+      .capture_reason_i    (pick_reason_q),
+      .capture_vc_i        (pick_vc_q),
+      .capture_report_i    (pick_report_q),
       .capture_data_i      (read_data.data),
       .event_o             (event_o),
       .holding_o           (guard_holding),
@@ -460,10 +501,6 @@ module lny_in
       .error_head_o        (error_head_o),
       .error_take_i        (error_take_i)
   );
-
-  // Output and VC class choice
-  assign route_class = vc_class(route_vc);
-  assign adaptive_ready = guard_set & adaptive_free_i[route_class];
 
   // Level compares between every pair of outputs, from registered levels
   always_comb begin
@@ -477,174 +514,349 @@ module lny_in
     end
   end
 
-  // Best candidate: a port whose level is at least every other candidate's.
-  // The primary port wins a tie, else the lowest port number.
-  function automatic port_e best_port(port_set_t candidates, port_e primary,
-                                      level_order_t level_ge_class);
+  // Best candidate as a one-hot port: a port whose level is at least every
+  // other candidate's. The primary port wins a tie, else the lowest number.
+  function automatic port_set_t best_port(port_set_t candidates, port_set_t primary,
+                                          level_order_t level_ge_class);
     port_set_t tied;
-    logic      primary_tied;
-    port_e     result;
     for (int port = 0; port < PortCount; port++) begin
       tied[port] = candidates[port];
       for (int other = 0; other < PortCount; other++) begin
         if (candidates[other] && !level_ge_class[port][other]) tied[port] = 1'b0;
       end
     end
-    primary_tied = 1'b0;
-    for (int port = 0; port < PortCount; port++) begin
-      if (primary == port_e'(port)) primary_tied = tied[port];
-    end
-    result = primary;
-    if (!primary_tied) begin
-      for (int port = PortCount - 1; port >= 0; port--) begin
-        if (tied[port]) result = port_e'(port);
-      end
-    end
-    return result;
+    return ((tied & primary) != '0) ? primary : (tied & (~tied + port_set_t'(1)));
   endfunction
 
-  assign primary_escape_free = (route_meta.route.primary < PortLimit) ?
-      escape_free_i[route_class][route_meta.route.primary] : 1'b0;
+  typedef logic [$bits(port_e)-1:0] port_bits_t;
+
+  function automatic port_e port_number(port_set_t onehot);
+    port_bits_t number;
+    number = '0;
+    for (int port = 0; port < PortCount; port++) begin
+      number |= onehot[port] ? port_bits_t'(port) : '0;
+    end
+    return port_e'(number);
+  endfunction
+
+  // Output and VC class choice for every candidate
+  for (genvar position = 0; position < 2; position++) begin : g_choice_position
+    for (genvar vc = 0; vc < VcCount; vc++) begin : g_choice
+      localparam int Class = int'(vc_class(vc_t'(vc)));
+
+      port_e     primary_port;
+      port_set_t primary;
+      port_set_t adaptive_ready;
+      logic      escape_ready;
+      port_set_t chosen;
+
+      assign primary_port = candidate_route[position][vc].primary;
+      assign primary = (primary_port < PortLimit) ? port_set_t'(1) << primary_port : '0;
+      assign adaptive_ready = guard_set[position][vc] & adaptive_free_i[Class];
+      assign escape_ready = primary_alive[position][vc] && ((primary & escape_free_i[Class]) != '0);
+
+      always_comb begin
+        chosen = primary;
+        candidate_choice[position][vc].escape = 1'b1;
+        if (!primary_only[position][vc]) begin
+          if (adaptive_ready != '0) begin
+            chosen = best_port(adaptive_ready, primary, level_ge[Class]);
+            candidate_choice[position][vc].escape = 1'b0;
+          end else if (!escape_ready) begin
+            chosen = best_port(guard_set[position][vc], primary, level_ge[Class]);
+            candidate_choice[position][vc].escape = 1'b0;
+          end
+        end
+        candidate_choice[position][vc].valid = 1'b1;
+        candidate_choice[position][vc].drop = guard_drop[position][vc];
+        candidate_choice[position][vc].reason = guard_reason[position][vc];
+        candidate_choice[position][vc].report = candidate[position][vc].request &&
+            (guard_reason[position][vc] != EVENT_RELEASED_BANK);
+        candidate_choice[position][vc].port_onehot = chosen;
+        candidate_choice[position][vc].port = port_number(chosen);
+        candidate_choice[position][vc].route = '0;
+      end
+    end
+  end
+
+  // The arbiter only selects among finished choices, by its one-hot grant
+  assign route_select[0] = route_grant & route_front;
+  assign route_select[1] = route_grant & ~route_front;
 
   always_comb begin
-    chosen_port   = route_meta.route.primary;
-    chosen_escape = 1'b1;
-    if (!primary_only) begin
-      if (adaptive_ready != '0) begin
-        chosen_port   = best_port(adaptive_ready, route_meta.route.primary, level_ge[route_class]);
-        chosen_escape = 1'b0;
-      end else if (!(primary_alive && primary_escape_free)) begin
-        chosen_port   = best_port(guard_set, route_meta.route.primary, level_ge[route_class]);
-        chosen_escape = 1'b0;
+    routed_port  = '0;
+    routed_dst   = '0;
+    routed_epoch = 1'b0;
+    route_vc     = '0;
+    for (int position = 0; position < 2; position++) begin
+      for (int vc = 0; vc < VcCount; vc++) begin
+        routed_port |= route_select[position][vc] ? candidate_choice[position][vc].port : '0;
+        routed_dst |= route_select[position][vc] ? candidate[position][vc].dst : tile_xy_t'(0);
+        routed_epoch |= route_select[position][vc] && candidate[position][vc].epoch;
       end
+    end
+    for (int vc = 0; vc < VcCount; vc++) begin
+      route_vc |= route_grant[vc] ? vc_t'(vc) : vc_t'(0);
     end
   end
 
-  assign lookup_dst_o   = route_meta.dst;
-  assign lookup_epoch_o = route_meta.epoch;
+  assign route_position = (route_grant & route_front) == '0;
+  assign routed_won = (route_grant & va_grant_i) != '0;
 
-  // Input stage register. The position follows a pop of the front, and an
-  // entry for a front that left or won a VC in the same cycle is dropped.
+  assign lookup_dst_o = routed_dst;
+  assign lookup_epoch_o = routed_epoch;
+
+  // Lookup in flight. A lookup for a front that won a VC in the same cycle is
+  // dropped, and one for a front granted in the same cycle dies with it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pipe_valid_q    <= 1'b0;
-      pipe_vc_q       <= '0;
-      pipe_position_q <= 1'b0;
-      pipe_choice_q   <= '0;
+      lookup_valid_q  <= 1'b0;
+      lookup_vc_q     <= '0;
+      lookup_second_q <= 1'b0;
+      lookup_port_q   <= PORT_N;
     end else begin
-      logic popped;
-      popped = (route_grant & pop_onehot) != '0;
-      pipe_valid_q <= route_any && (route_position || !(popped || ((route_grant & va_grant_i) != '0)));
-      pipe_vc_q <= route_vc;
-      pipe_position_q <= route_position && !popped;
-      pipe_choice_q.valid <= 1'b1;
-      pipe_choice_q.drop <= guard_drop;
-      pipe_choice_q.reason <= guard_reason;
-      pipe_choice_q.report <= route_meta.request && (guard_reason != EVENT_RELEASED_BANK);
-      pipe_choice_q.port <= chosen_port;
-      pipe_choice_q.escape <= chosen_escape;
-      pipe_choice_q.route <= '0;
+      lookup_valid_q  <= route_any && !in_cancel_i && (route_position || !routed_won);
+      lookup_vc_q     <= route_vc;
+      lookup_second_q <= route_position;
+      lookup_port_q   <= port_e'(routed_port);
     end
   end
 
-  assign resolve_port_o = pipe_choice_q.port;
+  assign resolve_port_o = lookup_port_q;
 
-  // Allocation requests
-  assign error_busy = guard_holding || capture_q;
+  // Held choices as seen this cycle: moved up after a grant, and with the
+  // route of a lookup in flight
+  for (genvar vc = 0; vc < VcCount; vc++) begin : g_now
+    logic lookup_here;
+
+    assign lookup_here = lookup_valid_q && (lookup_vc_q == vc_t'(vc));
+    assign lookup_front[vc] = lookup_here && (lookup_second_q == moving[vc]);
+    assign lookup_second[vc] = lookup_here && lookup_second_q && !moving[vc];
+
+    always_comb begin
+      front_now[vc]  = moving[vc] ? second_choice_q[vc] : front_choice_q[vc];
+      second_now[vc] = moving[vc] ? choice_t'(0) : second_choice_q[vc];
+      if (lookup_front[vc]) front_now[vc].route = route_i;
+      if (lookup_second[vc]) second_now[vc].route = route_i;
+    end
+  end
+
+  // Allocation requests. Each VC's request is formed twice from flops, as if
+  // the previous cycle's grant took the VC or not, and that grant only
+  // selects at the end, so its wide fan-out stays off the request logic.
+  typedef struct packed {
+    logic      valid;
+    logic      spec;
+    logic      escape;
+    port_set_t port;
+    logic      drop;
+    logic      last;
+  } request_t;
+
+  typedef struct packed {
+    logic      valid;
+    logic      drop;
+    logic      report;
+    logic      escape;
+    port_set_t port_onehot;
+  } held_t;
+
+  function automatic request_t request_from(logic has_flit, logic first, logic last, held_t choice,
+                                            logic active_now, logic dropping_now,
+                                            port_set_t out_onehot, logic busy);
+    request_t request;
+    request = '{
+        valid: 1'b0,
+        spec: 1'b0,
+        escape: choice.escape,
+        port: choice.port_onehot,
+        drop: 1'b0,
+        last: last
+    };
+    if (dropping_now) begin
+      request.drop = has_flit;
+    end else if (active_now) begin
+      request.valid = has_flit;
+      request.port  = out_onehot;
+    end else if (has_flit && first && choice.valid) begin
+      if (choice.drop) begin
+        request.drop = !(choice.report && busy);
+      end else begin
+        request.valid = 1'b1;
+        request.spec  = 1'b1;
+      end
+    end
+    return request;
+  endfunction
+
+  assign error_busy = guard_holding || capture;
 
   for (genvar vc = 0; vc < VcCount; vc++) begin : g_request
-    logic front_present;
+    held_t    front_held;
+    held_t    second_held;
+    request_t still;
+    request_t moved;
+    request_t request;
 
-    assign pipe_front[vc] = pipe_valid_q && (pipe_vc_q == vc_t'(vc)) && !pipe_position_q;
-    assign front_present  = count_q[vc] != '0;
+    assign front_held = '{
+            valid: front_choice_q[vc].valid,
+            drop: front_choice_q[vc].drop,
+            report: front_choice_q[vc].report,
+            escape: front_choice_q[vc].escape,
+            port_onehot: front_choice_q[vc].port_onehot
+        };
+    assign second_held = '{
+            valid: second_choice_q[vc].valid,
+            drop: second_choice_q[vc].drop,
+            report: second_choice_q[vc].report,
+            escape: second_choice_q[vc].escape,
+            port_onehot: second_choice_q[vc].port_onehot
+        };
 
-    always_comb begin
-      choice_now[vc] = front_choice_q[vc];
-      if (pipe_front[vc]) begin
-        choice_now[vc] = pipe_choice_q;
-        choice_now[vc].route = route_i;
-      end
-    end
+    assign still = request_from(
+        filled_q[vc][0],
+        position_q[vc][0].first,
+        position_q[vc][0].last,
+        front_held,
+        active_q[vc],
+        dropping_q[vc],
+        out_onehot_q[vc],
+        error_busy
+    );
+    assign moved = request_from(
+        filled_q[vc][1],
+        position_q[vc][1].first,
+        position_q[vc][1].last,
+        second_held,
+        front_drop_q[vc] ? active_q[vc] : !front_last_q[vc],
+        front_drop_q[vc] && !front_last_q[vc],
+        out_onehot_q[vc],
+        error_busy
+    );
+    assign request = pending_q[vc] ? moved : still;
 
-    always_comb begin
-      req_valid_o[vc]  = 1'b0;
-      req_spec_o[vc]   = 1'b0;
-      req_escape_o[vc] = choice_now[vc].escape;
-      req_port_o[vc]   = choice_now[vc].port;
-      req_out_vc_o[vc] = out_vc_q[vc];
-      req_drop_o[vc]   = 1'b0;
-      req_last_o[vc]   = front_last[vc];
-      req_aged_o[vc]   = aged_q[vc];
-      if (dropping_q[vc]) begin
-        req_drop_o[vc] = front_present;
-      end else if (active_q[vc]) begin
-        req_valid_o[vc] = front_present;
-        req_port_o[vc]  = out_port_q[vc];
-      end else if (front_present && front_first[vc] && choice_now[vc].valid) begin
-        if (choice_now[vc].drop) begin
-          req_drop_o[vc] = !(choice_now[vc].report && error_busy);
-        end else begin
-          req_valid_o[vc] = 1'b1;
-          req_spec_o[vc]  = 1'b1;
-        end
+    assign req_valid_o[vc] = request.valid;
+    assign req_spec_o[vc] = request.spec;
+    assign req_escape_o[vc] = request.escape;
+    assign req_port_o[vc] = request.port;
+    assign req_out_vc_o[vc] = out_vc_q[vc];
+    assign req_drop_o[vc] = request.drop;
+    assign req_last_o[vc] = request.last;
+    assign req_aged_o[vc] = aged_q[vc];
+  end
+
+  // Picked flit, selected by the one-hot pick before the output arbiters
+  always_comb begin
+    read_slot     = '0;
+    picked_vc     = '0;
+    picked_drop   = 1'b0;
+    picked_first  = 1'b0;
+    picked_port   = PORT_N;
+    picked_out_vc = '0;
+    picked_route  = '0;
+    picked_reason = EVENT_NONE;
+    picked_report = 1'b0;
+    for (int vc = 0; vc < VcCount; vc++) begin
+      if (pick_i[vc]) begin
+        read_slot     = view_front[vc].slot;
+        picked_vc     = vc_t'(vc);
+        picked_drop   = req_drop_o[vc];
+        picked_first  = view_front[vc].first;
+        picked_port   = active[vc] ? out_port_q[vc] : front_now[vc].port;
+        picked_out_vc = active[vc] ? out_vc_q[vc] : va_out_vc_i[vc];
+        picked_route  = active[vc] ? active_route_q[vc] : front_now[vc].route;
+        picked_reason = front_now[vc].reason;
+        picked_report = front_now[vc].report;
       end
     end
   end
 
-  // Packet state and held choices
+  // The grant is the only late signal, so it goes into flops alone
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_q   <= 1'b0;
+      pending_q <= '0;
+    end else begin
+      grant_q   <= grant_i;
+      pending_q <= grant_i ? pick_i : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_q        <= '0;
+      pick_vc_q     <= '0;
+      pick_drop_q   <= 1'b0;
+      pick_first_q  <= 1'b0;
+      pick_port_q   <= PORT_N;
+      pick_out_vc_q <= '0;
+      pick_route_q  <= '0;
+      pick_reason_q <= EVENT_NONE;
+      pick_report_q <= 1'b0;
+    end else if (pick_valid_i) begin
+      pick_q        <= pick_i;
+      pick_vc_q     <= picked_vc;
+      pick_drop_q   <= picked_drop;
+      pick_first_q  <= picked_first;
+      pick_port_q   <= picked_port;
+      pick_out_vc_q <= picked_out_vc;
+      pick_route_q  <= picked_route;
+      pick_reason_q <= picked_reason;
+      pick_report_q <= picked_report;
+    end
+  end
+
+  // Each VC's front flit as requested, for the packet state after its grant
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      front_drop_q <= '0;
+      front_last_q <= '0;
+    end else begin
+      front_drop_q <= req_drop_o;
+      front_last_q <= req_last_o;
+    end
+  end
+
+  // Packet state and held choices, in the positions left after the grant of
+  // the previous cycle. A new choice is written straight into its position,
+  // and its route follows one cycle later from the lookup.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q        <= '0;
       dropping_q      <= '0;
       out_port_q      <= '0;
+      out_onehot_q    <= '0;
       out_vc_q        <= '0;
       active_route_q  <= '0;
       front_choice_q  <= '0;
       second_choice_q <= '0;
     end else begin
       for (int vc = 0; vc < VcCount; vc++) begin
-        logic popped;
-        popped = pop_onehot[vc];
+        logic routed_front;
+        logic routed_second;
+        routed_front  = route_grant[vc] && route_front[vc] && !in_cancel_i;
+        routed_second = route_grant[vc] && !route_front[vc] && !in_cancel_i;
 
-        // Packet state
-        if (popped) begin
-          if (req_drop_o[vc]) begin
-            dropping_q[vc] <= !front_last[vc];
-          end else if (active_q[vc]) begin
-            active_q[vc] <= !front_last[vc];
-          end else begin
-            active_q[vc]   <= !front_last[vc];
-            out_port_q[vc] <= choice_now[vc].port;
-            out_vc_q[vc]   <= va_out_vc_i[vc];
-          end
-        end else if (va_grant_i[vc]) begin
-          active_q[vc]       <= 1'b1;
-          out_port_q[vc]     <= choice_now[vc].port;
+        // Packet state: a head that wins a VC holds it until its last flit
+        // has been granted, which the view above takes into account
+        dropping_q[vc] <= dropping[vc];
+        active_q[vc]   <= active[vc] || va_grant_i[vc];
+        if (va_grant_i[vc]) begin
+          out_port_q[vc]     <= front_now[vc].port;
+          out_onehot_q[vc]   <= front_now[vc].port_onehot;
           out_vc_q[vc]       <= va_out_vc_i[vc];
-          active_route_q[vc] <= choice_now[vc].route;
+          active_route_q[vc] <= front_now[vc].route;
         end
 
-        // Held choices follow their positions
-        if (popped) begin
-          front_choice_q[vc]  <= second_choice_q[vc];
-          second_choice_q[vc] <= '0;
-        end else if (va_grant_i[vc]) begin
+        // Held choices
+        if (va_grant_i[vc]) begin
           front_choice_q[vc] <= '0;
+        end else if (routed_front) begin
+          front_choice_q[vc] <= candidate_choice[0][vc];
+        end else begin
+          front_choice_q[vc] <= front_now[vc];
         end
-
-        if (pipe_valid_q && (pipe_vc_q == vc_t'(vc))) begin
-          if (!pipe_position_q) begin
-            if (!popped && !va_grant_i[vc]) begin
-              front_choice_q[vc] <= choice_now[vc];
-            end
-          end else if (popped) begin
-            front_choice_q[vc]       <= pipe_choice_q;
-            front_choice_q[vc].route <= route_i;
-          end else begin
-            second_choice_q[vc]       <= pipe_choice_q;
-            second_choice_q[vc].route <= route_i;
-          end
-        end
+        second_choice_q[vc] <= routed_second ? candidate_choice[1][vc] : second_now[vc];
       end
     end
   end
@@ -658,7 +870,7 @@ module lny_in
       for (int vc = 0; vc < VcCount; vc++) begin
         logic waiting;
         waiting = req_valid_o[vc] || req_drop_o[vc];
-        if (!waiting || pop_onehot[vc]) begin
+        if (!waiting || moving[vc]) begin
           age_q[vc] <= '0;
         end else if (age_q[vc] != AgeMax) begin
           age_q[vc] <= age_q[vc] + 1'b1;
@@ -668,55 +880,31 @@ module lny_in
     end
   end
 
-  // Allocate to traverse
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      trav_valid_q     <= 1'b0;
-      trav_port_q      <= PORT_N;
-      trav_vc_q        <= '0;
-      trav_first_q     <= 1'b0;
-      trav_route_q     <= '0;
-      capture_q        <= 1'b0;
-      capture_reason_q <= EVENT_NONE;
-      capture_vc_q     <= '0;
-      capture_report_q <= 1'b0;
-      credit_q         <= '0;
-    end else begin
-      trav_valid_q <= pop && !pop_drop;
-      capture_q    <= pop && pop_drop && pop_first;
-      credit_q     <= '{valid: pop, vc: pop_vc};
-      if (pop) begin
-        trav_port_q      <= pop_port;
-        trav_vc_q        <= pop_out_vc;
-        trav_first_q     <= pop_first;
-        trav_route_q     <= pop_route;
-        capture_reason_q <= pop_reason;
-        capture_vc_q     <= pop_vc;
-        capture_report_q <= pop_report;
-      end
-    end
-  end
+  // Traverse and the dropped head's capture, one cycle after the grant
+  assign capture = grant_q && pick_drop_q && pick_first_q;
 
   // Traverse: a head leaving on a mesh port takes the next router's route
   always_comb begin
     trav_data = read_data.data;
-    if (trav_first_q && (trav_port_q != PORT_L)) begin
-      trav_data[RouteBits-1:0] = trav_route_q;
+    if (pick_first_q && (pick_port_q != PORT_L)) begin
+      trav_data[RouteBits-1:0] = pick_route_q;
     end
   end
 
-  assign trav_valid_o = trav_valid_q;
-  assign trav_port_o = trav_port_q;
+  assign trav_valid_o = grant_q && !pick_drop_q;
+  assign trav_port_o = pick_port_q;
   assign trav_flit_o = '{
-          vc: trav_vc_q,
+          vc: pick_out_vc_q,
           head: read_data.head,
           tail: read_data.tail,
           data: trav_data
       };
 
-  assign credit_o = credit_q;
+  // The credit leaves in the cycle after the grant, and the occupancy drops
+  // with it although the queue moves only at the end of that cycle
+  assign credit_o = '{valid: grant_q, vc: pick_vc_q};
   for (genvar vc = 0; vc < VcCount; vc++) begin : g_occupancy
-    assign occupancy_o[vc] = count_q[vc];
+    assign occupancy_o[vc] = held[vc];
   end
 
   // Assertions
@@ -734,12 +922,45 @@ module lny_in
   assert property (@(posedge clk_i) disable iff (!rst_ni) grant_i |-> pick_valid_i)
   else $error("lny_in %0d: grant without a pick", InPort);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pick_valid_i |-> (count_q[pick_vc_i] != '0))
-  else $error("lny_in %0d: pick of an empty VC", InPort);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      pick_i
+  ) && (pick_valid_i == (pick_i != '0)))
+  else $error("lny_in %0d: pick not one-hot", InPort);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (pick_i & ~req_valid_o & ~req_drop_o) == '0)
+  else $error("lny_in %0d: pick of a VC without a request", InPort);
+
+  for (genvar vc = 0; vc < VcCount; vc++) begin : g_check_vc
+    assert property (@(posedge clk_i) disable iff (!rst_ni) moving[vc] == pending_q[vc])
+    else $error("lny_in %0d: the two copies of the grant differ for VC %0d", InPort, vc);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) pending_q[vc] |-> (count_q[vc] != '0))
+    else $error("lny_in %0d: pending pop of empty VC %0d", InPort, vc);
+
+    for (genvar position = 0; position <= Positions; position++) begin : g_filled
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          filled_q[vc][position] == (count_q[vc] > count_t'(position)))
+      else $error("lny_in %0d: fill flag %0d of VC %0d is wrong", InPort, position, vc);
+    end
+
+    // The entry flops must match the slot arrays they copy
+    for (genvar position = 0; position < Positions; position++) begin : g_position
+      assert property (@(posedge clk_i) disable iff (!rst_ni) (count_q[vc] > count_t'(position))
+          |-> ((position_q[vc][position].meta == meta_q[position_q[vc][position].slot]) &&
+          (position_q[vc][position].first == first_q[position_q[vc][position].slot]) &&
+          (position_q[vc][position].last == last_q[position_q[vc][position].slot])))
+      else $error("lny_in %0d: entry %0d of VC %0d differs from its slot", InPort, position, vc);
+
+      if (position > 0) begin : g_link
+        assert property (@(posedge clk_i) disable iff (!rst_ni) (count_q[vc] > count_t'(position))
+            |-> (position_q[vc][position].slot == next_q[position_q[vc][position-1].slot]))
+        else $error("lny_in %0d: entry %0d of VC %0d is not linked", InPort, position, vc);
+      end
+    end
+  end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (grant_i && req_spec_o[pick_vc_i]) |-> va_grant_i[pick_vc_i])
+      (grant_i && ((pick_i & req_spec_o) != '0)) |-> ((pick_i & va_grant_i) != '0))
   else $error("lny_in %0d: speculative grant without a VC", InPort);
 
 `ifndef SYNTHESIS
@@ -751,7 +972,7 @@ module lny_in
     if (!rst_ni) begin
       slot_used_q <= '0;
     end else begin
-      if (pop) slot_used_q[freed_slot] <= 1'b0;
+      if (release_any) slot_used_q[release_slot] <= 1'b0;
       if (arrive) slot_used_q[arrive_slot] <= 1'b1;
     end
   end
@@ -767,8 +988,8 @@ module lny_in
   assert property (@(posedge clk_i) disable iff (!rst_ni) arrive |-> !slot_used_q[arrive_slot])
   else $error("lny_in %0d: slot %0d handed out twice", InPort, arrive_slot);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> slot_used_q[freed_slot])
-  else $error("lny_in %0d: freed slot %0d was not held", InPort, freed_slot);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) release_any |-> slot_used_q[release_slot])
+  else $error("lny_in %0d: freed slot %0d was not held", InPort, release_slot);
 `endif
 
 endmodule

@@ -4,9 +4,14 @@
 // kept as a mask of the positions at or after the next one to serve, so the
 // grant is the lowest masked request, or the lowest request when none is
 // masked. Two short priority encoders replace a search over a doubled vector.
+// With RegisteredAdvance the pointer moves one cycle after the grant, and
+// advance_i then tells whether the previous cycle's grant was used. This
+// keeps a late advance out of the pointer logic, and a requester can then
+// win twice in a row.
 
 module lny_rr_arb #(
-    parameter int Count = 4
+    parameter int Count             = 4,
+    parameter bit RegisteredAdvance = 1'b0
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
@@ -36,11 +41,25 @@ module lny_rr_arb #(
   assign granted_o  = |request_i;
 
   // Pointer: positions above the grant
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pointer_mask_q <= '1;
-    end else if (advance_i && granted_o) begin
-      pointer_mask_q <= ~(grant_o | (grant_o - One));
+  if (RegisteredAdvance) begin : g_registered
+    logic [Count-1:0] grant_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        grant_q        <= '0;
+        pointer_mask_q <= '1;
+      end else begin
+        grant_q <= grant_o;
+        if (advance_i && (grant_q != '0)) pointer_mask_q <= ~(grant_q | (grant_q - One));
+      end
+    end
+  end else begin : g_direct
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pointer_mask_q <= '1;
+      end else if (advance_i && granted_o) begin
+        pointer_mask_q <= ~(grant_o | (grant_o - One));
+      end
     end
   end
 

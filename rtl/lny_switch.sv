@@ -130,13 +130,13 @@ module lny_switch
   logic          [ PortCount-1:0][  VcCount-1:0]                req_valid;
   logic          [ PortCount-1:0][  VcCount-1:0]                req_spec;
   logic          [ PortCount-1:0][  VcCount-1:0]                req_escape;
-  port_e         [ PortCount-1:0][  VcCount-1:0]                req_port;
+  port_set_t     [ PortCount-1:0][  VcCount-1:0]                req_port;
   vc_t           [ PortCount-1:0][  VcCount-1:0]                req_out_vc;
   logic          [ PortCount-1:0][  VcCount-1:0]                req_last;
   logic          [ PortCount-1:0][  VcCount-1:0]                req_drop;
   logic          [ PortCount-1:0][  VcCount-1:0]                req_aged;
   logic          [ PortCount-1:0]                               pick_valid;
-  vc_t           [ PortCount-1:0]                               pick_vc;
+  logic          [ PortCount-1:0][  VcCount-1:0]                pick;
   logic          [ PortCount-1:0]                               grant;
   logic          [ PortCount-1:0][  VcCount-1:0]                va_grant;
   vc_t           [ PortCount-1:0][  VcCount-1:0]                va_out_vc;
@@ -178,7 +178,6 @@ module lny_switch
   tile_xy_t      [ MeshPorts-1:0]                               bypass_dst;
   logic          [ MeshPorts-1:0]                               bypass_epoch;
   route_t        [ MeshPorts-1:0]                               bypass_route;
-  logic          [ PortCount-1:0]                               in_accept;
   logic          [ PortCount-1:0]                               pending_sent;
   occupancy_t    [ PortCount-1:0]                               pending_q;
   occupancy_t    [ PortCount-1:0]                               pending_next;
@@ -289,7 +288,8 @@ module lny_switch
     ) u_in (
         .clk_i               (clk_i),
         .rst_ni              (rst_ni),
-        .in_valid_i          (in_accept[port]),
+        .in_valid_i          (port_valid[port]),
+        .in_cancel_i         (bypass_in[port]),
         .in_flit_i           (port_flit[port]),
         .credit_o            (port_credit[port]),
         .occupancy_o         (port_occupancy[port]),
@@ -314,7 +314,7 @@ module lny_switch
         .req_drop_o          (req_drop[port]),
         .req_aged_o          (req_aged[port]),
         .pick_valid_i        (pick_valid[port]),
-        .pick_vc_i           (pick_vc[port]),
+        .pick_i              (pick[port]),
         .grant_i             (grant[port]),
         .va_grant_i          (va_grant[port]),
         .va_out_vc_i         (va_out_vc[port]),
@@ -367,8 +367,6 @@ module lny_switch
       .reg_req_i        (slot_reg_req_i),
       .reg_rsp_o        (slot_reg_rsp_o)
   );
-
-  assign in_accept = port_valid & ~bypass_in;
 
   // Bypass flits wait one cycle here, and heads on a mesh output take the
   // next router's route on the way into the output register
@@ -468,7 +466,7 @@ module lny_switch
       .sched_in_mask_i   (sched_in_mask),
       .sched_out_mask_i  (sched_out_mask),
       .pick_valid_o      (pick_valid),
-      .pick_vc_o         (pick_vc),
+      .pick_o            (pick),
       .grant_o           (grant),
       .va_grant_o        (va_grant),
       .va_out_vc_o       (va_out_vc),

@@ -7,13 +7,13 @@
 module lny_vc_alloc
   import lny_pkg::*;
 (
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
-    input  logic  [PortCount-1:0][VcCount-1:0] request_i,
-    input  port_e [PortCount-1:0][VcCount-1:0] port_i,
-    input  vc_t   [PortCount-1:0][VcCount-1:0] vc_i,
-    input  logic  [PortCount-1:0][VcCount-1:0] aged_i,
-    output logic  [PortCount-1:0][VcCount-1:0] grant_o
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  logic      [PortCount-1:0][VcCount-1:0] request_i,
+    input  port_set_t [PortCount-1:0][VcCount-1:0] port_i,
+    input  vc_t       [PortCount-1:0][VcCount-1:0] vc_i,
+    input  logic      [PortCount-1:0][VcCount-1:0] aged_i,
+    output logic      [PortCount-1:0][VcCount-1:0] grant_o
 );
 
   localparam int Requesters = PortCount * VcCount;
@@ -39,7 +39,7 @@ module lny_vc_alloc
         for (genvar in_vc = 0; in_vc < VcCount; in_vc++) begin : g_in_vc
           if (same_class(vc_t'(in_vc), vc_t'(out_vc))) begin : g_match
             assign requests[out_port][out_vc][in_port*VcCount+in_vc] =
-                request_i[in_port][in_vc] && (port_i[in_port][in_vc] == port_e'(out_port)) &&
+                request_i[in_port][in_vc] && port_i[in_port][in_vc][out_port] &&
                 (vc_i[in_port][in_vc] == vc_t'(out_vc));
           end else begin : g_other
             assign requests[out_port][out_vc][in_port*VcCount+in_vc] = 1'b0;

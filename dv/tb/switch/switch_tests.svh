@@ -303,6 +303,78 @@ task automatic test_latency();
   end
 endtask
 
+// One VC at one flit per cycle, across packet boundaries: flowing freely,
+// then draining a queue that built up behind a stalled output
+
+task automatic stream_one_vc(int port, int vc, int output_port, bit stall);
+  int           lengths[$];
+  int           total;
+  int           expected;
+  switch_packet packets[$];
+
+  if (vc_is_sched(vc_t'(vc))) lengths = '{1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1};
+  else lengths = '{1, 1, 3, 1, 2, 1, 1, 5, 1, 2, 2, 1, 4, 1, 1, 1, 3, 1, 1, 2};
+  total = 0;
+  foreach (lengths[index]) total += lengths[index];
+
+  foreach (env.sinks[sink]) env.sinks[sink].received = 0;
+  if (stall) env.sinks[output_port].ready_low = 1'b1;
+  foreach (lengths[index]) packets.push_back(packet_to(port, vc, output_port, lengths[index]));
+
+  // The input buffer may take fewer flits than the stream, so the rest
+  // follows as credits return
+  if (stall) begin
+    cycles(total + 8);
+    check(env.sinks[output_port].received == 0,
+          $sformatf("output %s sent while out_ready_i was low", port_name(output_port)));
+    env.sinks[output_port].ready_low = 1'b0;
+  end
+  wait_quiet(2000);
+
+  check(env.sinks[output_port].received == total &&
+        env.sinks[output_port].last_cycle - env.sinks[output_port].first_cycle == total - 1,
+        $sformatf("%s to %s on VC %0d%s: %0d flits in %0d cycles, expected %0d in %0d",
+                  port_name(port), port_name(output_port), vc, stall ? " after a stall" : "",
+                  env.sinks[output_port].received,
+                  env.sinks[output_port].last_cycle - env.sinks[output_port].first_cycle + 1,
+                  total, total));
+
+  // Flowing freely, every flit also keeps the zero-load latency
+  if (!stall) begin
+    expected = port == PORT_L ? 4 : 3;
+    foreach (packets[index]) begin
+      for (int flit = 0; flit < packets[index].length(); flit++) begin
+        check(packets[index].latency(flit) == expected,
+              $sformatf("%s to %s on VC %0d: flit %0d of %s took %0d cycles", port_name(port),
+                        port_name(output_port), vc, flit, packets[index].describe(),
+                        packets[index].latency(flit)));
+      end
+    end
+  end
+  $display("stream: %s to %s on VC %0d%s, %0d flits in %0d packets, %0d cycles from first to last",
+           port_name(port), port_name(output_port), vc, stall ? " after a stall" : "", total,
+           lengths.size(), env.sinks[output_port].last_cycle - env.sinks[output_port].first_cycle + 1);
+endtask
+
+task automatic test_stream();
+  int cases[$][3];
+
+  set_turn_masks('0, '0);
+  cases.push_back('{PORT_N, 0, PORT_S});
+  cases.push_back('{PORT_E, int'(VcReqEscape), PORT_W});
+  cases.push_back('{PORT_S, int'(VcRspBase), PORT_L});
+  cases.push_back('{PORT_W, int'(VcRspEscape), PORT_E});
+  cases.push_back('{PORT_L, int'(VcSched), PORT_N});
+  cases.push_back('{PORT_L, 0, PORT_S});
+  for (int stall = 0; stall < 2; stall++) begin
+    foreach (cases[index]) begin
+      // A stalled local output would need withheld credits, not out_ready_i
+      if (stall && cases[index][2] == PORT_L) continue;
+      stream_one_vc(cases[index][0], cases[index][1], cases[index][2], stall[0]);
+    end
+  end
+endtask
+
 // Backpressure: credits withheld, then out_ready_i low
 
 task automatic test_backpressure();
@@ -984,6 +1056,7 @@ initial begin
   case (test_name)
     "pairs":        test_pairs();
     "latency":      test_latency();
+    "stream":       test_stream();
     "backpressure": test_backpressure();
     "wormhole":     test_wormhole();
     "adaptive":     test_adaptive();
