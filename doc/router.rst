@@ -69,11 +69,14 @@ types.
    * - ``reload_i``, ``reload_occupancy_i``
      - in ``[4]``
      - ``logic``, ``vc_occupancy_t``
-     - load the output credit state from the downstream occupancy
+     - load the output credit state from the downstream occupancy.
+       ``out_ready_i`` must be low in the reload cycle and in the two
+       cycles before it.
    * - ``link_up_i``
      - in ``[4]``
      - ``logic``
-     - the link carries traffic. Low marks the neighbour dead.
+     - the link carries traffic. Low marks the neighbour dead, and the
+       output's credit state is cleared until the next reload.
    * - ``inject_valid_i``, ``inject_flit_i``
      - in
      - ``logic``, ``flit_t``
@@ -260,10 +263,26 @@ local input) in the next cycle with the VC of the flit. ``occupancy_o[p][v]``
 is the number of flits of VC ``v`` in the buffer, and it drops in the same
 cycle the credit is presented.
 
-``reload_i`` sets ``occ[w]`` of that output to ``reload_occupancy_i[w]`` and
-recomputes ``shared`` as the sum of ``max(0, occ[w] - res[w])``. A flit
-granted to that output in the same cycle is added on top. A credit in the
-same cycle is ignored.
+``reload_i`` in cycle r sets ``occ[w]`` of that output to
+``reload_occupancy_i[w]`` and recomputes ``shared`` as the sum of
+``max(0, occ[w] - res[w])``. The reload is registered, so the counts change
+at the end of cycle r + 1. A credit in cycle r is ignored, and a credit in
+cycle r + 1 counts against the reloaded values. A flit granted to that
+output in cycle r is added on top. The link holds ``out_ready_i`` low in
+cycle r and the two cycles before it, so no other grant meets the reload.
+Note that the credit checks of cycle r + 1 still see the counts from before
+the reload, which is harmless because no flit can be granted to the output
+in that cycle.
+
+While ``link_up_i`` of an output is low, the link discards every flit it is
+sent and the credits of the flits in its replay buffer are lost. The switch
+therefore clears ``occ`` and ``shared`` of that output from the cycle after
+``link_up_i`` falls, keeps them at zero and ignores ``credit_in_i`` until
+``link_up_i`` is high again. A packet that holds an output VC when its
+link goes down still sends its remaining flits there, so its input VC
+drains and the packets behind it move on. The request it carried is lost
+and is answered by the timeout at its source. A link comes back up only
+through a reload, which sets the counts again.
 
 VCs
 ---

@@ -25,6 +25,7 @@ module lny_alloc
     input credit_t       [PortCount-1:0] credit_i,
     input logic          [MeshPorts-1:0] reload_i,
     input vc_occupancy_t [MeshPorts-1:0] reload_occupancy_i,
+    input logic          [MeshPorts-1:0] link_down_i,
 
     // Inputs and outputs taken by scheduled flits this cycle
     input logic [PortCount-1:0] sched_in_mask_i,
@@ -65,6 +66,12 @@ module lny_alloc
   logic       [PortCount-1:0][  VcCount-1:0] busy_q;
   occupancy_t [PortCount-1:0][  VcCount-1:0] occupied_q;
   occupancy_t [MeshPorts-1:0]                shared_q;
+  logic       [MeshPorts-1:0]                reload_q;
+  logic       [MeshPorts-1:0]                down_q;
+  vc_occupancy_t [MeshPorts-1:0]             reload_occupancy_q;
+  occupancy_t [MeshPorts-1:0]                reload_shared;
+  occupancy_t [PortCount-1:0][  VcCount-1:0] base_occupied;
+  occupancy_t [MeshPorts-1:0]                base_shared;
   logic       [PortCount-1:0][  VcCount-1:0] busy;
   occupancy_t [PortCount-1:0][  VcCount-1:0] occupied;
   occupancy_t [MeshPorts-1:0]                shared;
@@ -113,7 +120,7 @@ module lny_alloc
       logic room;
 
       assign room = below_q[port][vc] && !filled[port][vc];
-      assign occupied[port][vc] = occupied_q[port][vc] + occupancy_t'(sent[port][vc]);
+      assign occupied[port][vc] = base_occupied[port][vc] + occupancy_t'(sent[port][vc]);
       assign busy[port][vc] = busy_q[port][vc] && !ended[port][vc];
 
       if (port == int'(PORT_L)) begin : g_local
@@ -128,7 +135,7 @@ module lny_alloc
 
     // A send beyond the reservation took a shared slot
     if (port != int'(PORT_L)) begin : g_shared
-      assign shared[port] = shared_q[port] + occupancy_t'(grown[port]);
+      assign shared[port] = base_shared[port] + occupancy_t'(grown[port]);
     end
   end
 
@@ -333,16 +340,38 @@ module lny_alloc
   end
 
   // Credits and shared pool. At most one flit is sent and one credit
-  // returned per output and cycle, so the pool moves by one at most. A reload
-  // drops the previous cycle's send, which the downstream occupancy holds.
+  // returned per output and cycle, so the pool moves by one at most.
+  // A reload is registered and replaces the counts one cycle late, and the
+  // credits of that cycle count against the reloaded values. This keeps the
+  // late reload port off the pool sum. No flit is sent in either cycle,
+  // because the link is not ready while it reloads.
+  always_comb begin
+    for (int port = 0; port < PortCount; port++) begin
+      base_occupied[port] = occupied_q[port];
+    end
+    for (int port = 0; port < MeshPorts; port++) begin
+      reload_shared[port] = '0;
+      for (int vc = 0; vc < VcCount; vc++) begin
+        if (reload_occupancy_q[port][vc] > reservation_i[vc]) begin
+          reload_shared[port] += reload_occupancy_q[port][vc] - reservation_i[vc];
+        end
+      end
+      base_shared[port] = shared_q[port];
+      if (reload_q[port]) begin
+        base_occupied[port] = reload_occupancy_q[port];
+        base_shared[port]   = reload_shared[port];
+      end
+    end
+  end
+
   always_comb begin
     for (int port = 0; port < PortCount; port++) begin
       for (int vc = 0; vc < VcCount; vc++) begin
-        occupied_next[port][vc] = occupied_q[port][vc];
+        occupied_next[port][vc] = base_occupied[port][vc];
         if (sent[port][vc] && !returned[port][vc]) begin
-          occupied_next[port][vc] = occupied_q[port][vc] + 1'b1;
+          occupied_next[port][vc] = base_occupied[port][vc] + 1'b1;
         end else if (returned[port][vc] && !sent[port][vc]) begin
-          occupied_next[port][vc] = occupied_q[port][vc] - 1'b1;
+          occupied_next[port][vc] = base_occupied[port][vc] - 1'b1;
         end
       end
     end
@@ -355,23 +384,21 @@ module lny_alloc
       for (int vc = 0; vc < VcCount; vc++) begin
         grow |= sent[port][vc] && !returned[port][vc] && !below_q[port][vc];
         shrink |= returned[port][vc] && !sent[port][vc] &&
-            (occupied_q[port][vc] > reservation_i[vc]);
+            (base_occupied[port][vc] > reservation_i[vc]);
       end
-      shared_next[port] = shared_q[port];
+      shared_next[port] = base_shared[port];
       if (grow && !shrink) begin
-        shared_next[port] = shared_q[port] + 1'b1;
+        shared_next[port] = base_shared[port] + 1'b1;
       end else if (shrink && !grow) begin
-        shared_next[port] = shared_q[port] - 1'b1;
+        shared_next[port] = base_shared[port] - 1'b1;
       end
 
-      if (reload_i[port]) begin
-        shared_next[port] = '0;
-        for (int vc = 0; vc < VcCount; vc++) begin
-          occupied_next[port][vc] = reload_occupancy_i[port][vc];
-          if (reload_occupancy_i[port][vc] > reservation_i[vc]) begin
-            shared_next[port] += reload_occupancy_i[port][vc] - reservation_i[vc];
-          end
-        end
+      // A link that is down discards what it is sent and gives the credits
+      // of its replay buffer up for lost, so we count nothing on it. The
+      // reload sets the counts again when it comes back up.
+      if (down_q[port]) begin
+        occupied_next[port] = '0;
+        shared_next[port]   = '0;
       end
     end
   end
@@ -385,6 +412,20 @@ module lny_alloc
         limit = (port == int'(PORT_L)) ? EjectDepth : reservation_i[vc];
         below_next[port][vc] = occupied_next[port][vc] < limit;
         two_below_next[port][vc] = (limit != '0) && (occupied_next[port][vc] < limit - 1'b1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reload_q           <= '0;
+      reload_occupancy_q <= '0;
+      down_q             <= '0;
+    end else begin
+      reload_q <= reload_i;
+      down_q   <= link_down_i;
+      for (int port = 0; port < MeshPorts; port++) begin
+        if (reload_i[port]) reload_occupancy_q[port] <= reload_occupancy_i[port];
       end
     end
   end
@@ -444,9 +485,17 @@ module lny_alloc
 
   // Assertions
   for (genvar port = 0; port < PortCount; port++) begin : g_check
+    logic counted;
+
+    if (port < MeshPorts) begin : g_mesh
+      assign counted = !down_q[port];
+    end else begin : g_local
+      assign counted = 1'b1;
+    end
+
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        credit_i[port].valid |-> ((credit_i[port].vc < VcLimit) &&
-        (occupied[port][credit_i[port].vc] != '0)))
+        (credit_i[port].valid && counted) |->
+        ((credit_i[port].vc < VcLimit) && (occupied[port][credit_i[port].vc] != '0)))
     else $error("lny_alloc: credit for empty VC %0d at output %0d", credit_i[port].vc, port);
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -464,6 +513,12 @@ module lny_alloc
   for (genvar port = 0; port < PortCount; port++) begin : g_check_send
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(sent[port]))
     else $error("lny_alloc: two VCs sent on output %0d", port);
+  end
+
+  for (genvar port = 0; port < MeshPorts; port++) begin : g_check_reload
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (reload_i[port] || reload_q[port]) |-> (sent[port] == '0))
+    else $error("lny_alloc: flit sent to output %0d while its credits reload", port);
   end
 
   for (genvar port = 0; port < MeshPorts; port++) begin : g_check_mesh

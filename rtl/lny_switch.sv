@@ -455,6 +455,7 @@ module lny_switch
       .credit_i          (alloc_credit),
       .reload_i          (reload_i),
       .reload_occupancy_i(reload_occupancy_i),
+      .link_down_i       (~link_up_i),
       .req_valid_i       (req_valid),
       .req_spec_i        (req_spec),
       .req_escape_i      (req_escape),

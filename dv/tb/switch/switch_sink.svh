@@ -27,10 +27,13 @@ class switch_sink;
   int                  credit_sent[History];
   bit                  reload_sent[History];
   int                  reload_value[History][VcCount];
+  bit                  link_sent[History];
 
-  // Reload request from a test. Ready is held low for the two cycles
-  // before the reload, so no grant is in flight that the occupancy misses.
+  // Reload request from a test. Ready is held low in the reload cycle and
+  // the two before it, as the link holds it, so no grant is in flight that
+  // the occupancy misses. The link can come up with the reload.
   int                  reload_countdown;
+  bit                  raise_link;
 
   int                  received;
   longint              first_cycle;
@@ -56,8 +59,10 @@ class switch_sink;
       ready_sent[i] = 1'b1;
       credit_sent[i] = -1;
       reload_sent[i] = 1'b0;
+      link_sent[i] = 1'b1;
     end
     reload_countdown = 0;
+    raise_link = 1'b0;
     ready_low = 1'b0;
     withhold = 1'b0;
     quiet_credits = 1'b0;
@@ -79,8 +84,19 @@ class switch_sink;
     repeat (count) if (release_at[vc].size() != 0) void'(release_at[vc].pop_front());
   endfunction
 
-  function void request_reload();
+  function void request_reload(bit bring_up = 1'b0);
     reload_countdown = 3;
+    raise_link = bring_up;
+  endfunction
+
+  // A link that goes down loses what it holds, and it discards what it is
+  // sent until it comes up again
+  function bit link_up();
+    return port == PORT_L || vif.link_up[port];
+  endfunction
+
+  function void link_lost();
+    foreach (release_at[v]) release_at[v].delete();
   endfunction
 
   function bit send_allowed(int vc);
@@ -100,6 +116,11 @@ class switch_sink;
       vif.credit_in[port] = credit;
       vif.reload[port] = reload;
       vif.reload_occupancy[port] = occupancy;
+      if (reload && raise_link) begin
+        vif.link_up[port] = 1'b1;
+        model.link_up[port] = 1'b1;
+        raise_link = 1'b0;
+      end
     end
   endfunction
 
@@ -131,30 +152,33 @@ class switch_sink;
       end else begin
         if (!ready_sent[grant])
           fail($sformatf("output %s: flit granted in a cycle with out_ready_i low", port_name(port)));
-        if (!send_allowed(vc))
+        if (link_sent[grant] && !send_allowed(vc))
           fail($sformatf("output %s: flit on VC %0d without a credit (%0d held, reserve %0d)",
                          port_name(port), vc, view[vc], model.reserve[vc]));
         sb.receive(port, flit, cycle);
-        release_at[vc].push_back(cycle + longint'($urandom_range(credit_delay_max,
-                                                                 credit_delay_min)));
+        if (link_up())
+          release_at[vc].push_back(cycle + longint'($urandom_range(credit_delay_max,
+                                                                   credit_delay_min)));
         if (received == 0) first_cycle = cycle;
         last_cycle = cycle;
         received++;
       end
     end
 
-    // Replay the grant cycle on the switch's counters
+    // Replay the grant cycle on the switch's counters, which stay at zero
+    // from the cycle after the link went down until a reload
     if (reload_sent[grant]) begin
       foreach (view[v]) view[v] = reload_value[grant][v];
       if (vc >= 0) view[vc]++;
     end else begin
       if (vc >= 0) view[vc]++;
       if (credit_sent[grant] >= 0) view[credit_sent[grant]]--;
+      if (!link_sent[(grant + History - 1) % History]) foreach (view[v]) view[v] = 0;
     end
 
     // This cycle's ready, credit and reload
     reload_now = reload_countdown == 1;
-    ready = !ready_low && reload_countdown < 2 && $urandom_range(99) < ready_rate;
+    ready = !ready_low && reload_countdown == 0 && $urandom_range(99) < ready_rate;
     if (reload_countdown > 0) reload_countdown--;
     credit = '0;
     if (reload_now) begin
@@ -178,6 +202,7 @@ class switch_sink;
     ready_sent[grant] = port == PORT_L ? 1'b1 : ready;
     credit_sent[grant] = credit.valid ? int'(credit.vc) : -1;
     reload_sent[grant] = reload_now;
+    link_sent[grant] = link_up();
     foreach (occupancy[v]) reload_value[grant][v] = int'(occupancy[v]);
   endfunction
 endclass

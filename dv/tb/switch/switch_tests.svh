@@ -184,7 +184,11 @@ endtask
 
 task automatic set_link_up(logic [3:0] up);
   @(posedge clk);
-  #1 bus.link_up = up;
+  #1;
+  for (int port = 0; port < MeshPorts; port++) begin
+    if (bus.link_up[port] && !up[port]) env.sinks[port].link_lost();
+  end
+  bus.link_up = up;
   env.model.link_up = up;
   cycles(2);
 endtask
@@ -920,6 +924,41 @@ task automatic test_reload();
   wait_quiet(20000);
 endtask
 
+// A link that goes down under a packet that holds it, with the packet's
+// credits lost downstream. The rest of the packet goes to the dead output
+// and is discarded there, so the VC behind it moves on.
+task automatic test_link_down();
+  switch_packet long_packet;
+  switch_packet behind;
+  switch_packet dropped;
+  switch_packet later;
+  int           length;
+
+  length = env.model.reserve[VcReqEscape] + env.model.pool() + 8;
+  env.sinks[PORT_W].withhold = 1'b1;
+  long_packet = packet_to(PORT_E, VcReqEscape, PORT_W, length, 1'b1);
+  behind = packet_to(PORT_E, VcReqEscape, PORT_N, 3, 1'b1);
+  wait_received(PORT_W, length - 8);
+  cycles(20);
+  check(long_packet.received < length, $sformatf("%s passed a sink that held its credits",
+                                                 long_packet.describe()));
+
+  set_link_up(4'b0111);
+  env.sinks[PORT_W].withhold = 1'b0;
+  dropped = packet_to(PORT_E, VcReqEscape, PORT_W, 4, 1'b1);
+  wait_delivered(long_packet);
+  wait_delivered(behind);
+  expect_drop(dropped, EVENT_DEAD_OUTPUT);
+
+  // Back up with a reload, and the output carries traffic again
+  env.sinks[PORT_W].request_reload(1'b1);
+  cycles(6);
+  check(bus.link_up[PORT_W], "the W link did not come up with its reload");
+  later = packet_to(PORT_E, VcReqEscape, PORT_W, length, 1'b1);
+  wait_delivered(later, 4000);
+  wait_quiet(4000);
+endtask
+
 // Reset in the middle of traffic, then flits in the first cycle after it
 
 function automatic void random_traffic(int packets, bit sched = 1'b1);
@@ -1066,6 +1105,7 @@ initial begin
     "tables":       test_tables();
     "poison":       test_poison();
     "reload":       test_reload();
+    "link_down":    test_link_down();
     "reset":        test_reset();
     "random":       test_random(2000);
     "bypass":       test_bypass(1'b0);
