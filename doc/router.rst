@@ -418,13 +418,15 @@ Examples with the reset turn mask:
 A dropped packet is removed from the buffer flit by flit as each flit
 reaches the front of its VC, up to and including the flit that ends it
 (tail or poisoned tail). Each removed flit returns its credit like a flit
-that left. Dropping the head also raises an event on ``event_o`` of that
+that left. Dropping the head also raises one event on ``event_o`` of that
 input with the reason, the input port, the input VC and the head's
-``head_base_t``. When the packet is a request (``kind`` below 8) and the
-reason is not ``EVENT_RELEASED_BANK``, the whole head is also passed to the
-NI on ``guard_error_head_o``. Each input has one holding register for that
-head. A head that must be passed on while its input's register is still
-full stays at the front of its VC until the register empties.
+``head_base_t``. When the packet is a request (``kind`` below 8), the whole
+head is also passed to the NI on ``guard_error_head_o`` whatever the
+reason, and the NI answers it with an error response. A request that meets
+a released bank is therefore answered at once, not by the timeout at its
+source. Each input has one holding register for that head. A head that
+must be passed on while its input's register is still full stays at the
+front of its VC until the register empties.
 
 Zero-load drop timing, for a head arriving at an input in cycle t on an
 empty VC: the head leaves the buffer in t+1, its credit is presented in t+2,

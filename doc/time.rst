@@ -353,16 +353,18 @@ which the count of old-epoch heads was zero in cycle c - 1 and no
 old-epoch head arrived in cycle c - 1. From cycle c,
 ``bank_live_o`` of the old bank is low, ``bank_released_o`` of it is
 high and ``old_bank_released_o`` is high, so the bank can be written
-and a head of its epoch that reaches the guard is dropped and logged. A
-head still in the router could not pass the guard after the release,
+and a head of its epoch that reaches the guard is dropped, answered and
+logged. A head still in the router could not pass the guard after the release,
 and no head that passed it before is left, so nothing in this router
 reads the old bank once it has been released.
 
 DRAIN must be at least the network interface's TIMEOUT and the register
 refuses a smaller value. Release does not wait for packets in other
 routers. A late packet of the old epoch that reaches a released router
-is dropped there, and its request is answered by the timeout at its
-source. Note that a late packet can still be delivered when every router
+is dropped there, and a request is answered with an error response. The
+request was injected before T and DRAIN is at least TIMEOUT, so it has
+normally timed out at its source by then, and the source drops the late
+error response as stale. Note that a late packet can still be delivered when every router
 left on its path holds other heads of the old epoch and has not yet
 released, and that ``old_bank_released_o`` tells the network interface
 only about its own router. The interface's hold after an ordered request

@@ -570,8 +570,7 @@ module lny_in
         candidate_choice[position][vc].valid = 1'b1;
         candidate_choice[position][vc].drop = guard_drop[position][vc];
         candidate_choice[position][vc].reason = guard_reason[position][vc];
-        candidate_choice[position][vc].report = candidate[position][vc].request &&
-            (guard_reason[position][vc] != EVENT_RELEASED_BANK);
+        candidate_choice[position][vc].report = candidate[position][vc].request;
         candidate_choice[position][vc].port_onehot = chosen;
         candidate_choice[position][vc].port = port_number(chosen);
         candidate_choice[position][vc].route = '0;

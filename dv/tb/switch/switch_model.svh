@@ -116,8 +116,7 @@ class switch_model;
     else if (primary_only && !primary_alive) pkt.drop = EVENT_DEAD_OUTPUT;
     else if (masked == '0) pkt.drop = EVENT_EMPTY_SET;
     else pkt.drop = EVENT_NONE;
-    pkt.error_head = pkt.drop != EVENT_NONE && pkt.drop != EVENT_RELEASED_BANK && pkt.is_request()
-        && !pkt.sched;
+    pkt.error_head = pkt.drop != EVENT_NONE && pkt.is_request() && !pkt.sched;
     if (pkt.drop != EVENT_NONE) return;
 
     if (pkt.sched) begin
