@@ -152,8 +152,9 @@ back-to-back single-flit packets.
      - 1.2 ns
    * - allocate
      - t+1
-     - VC allocation and speculative switch allocation in parallel, and the
-       switch grant is registered. Read the buffer for the flit each input
+     - Switch allocation picks one VC per input. VC allocation for the
+       picked heads runs beside the output arbiters, and the switch grant is
+       registered. Read the buffer for the flit each input
        offers. Compare the destination with the rectangles of the chosen
        output's table and take the first match, or XY on a miss.
      - 2.0 ns
@@ -202,6 +203,16 @@ the work is arranged around it:
 * Each input VC forms its request twice, once for "granted last cycle"
   and once for "not granted", and the registered grant only selects
   between them.
+* VC allocation takes only the head that the input arbiter picked, so each
+  output VC arbitrates among five inputs rather than among every head of
+  the switch. The output VC of every head is laid out as a grid of output
+  port and VC before the pick, which then only selects it.
+* A VC grant only sets the packet's active flag. The output port, output
+  VC and route that the packet keeps follow the front's choice in every
+  cycle in which the VC holds no packet, so the late grant drives no wide
+  register.
+* A reload is registered before it changes the credit counts, so the
+  reload port does not reach the shared-pool sum.
 * The credit checks are registered against the reservation and the
   shared-pool size, for the case with and without one more flit. The
   previous cycle's send only selects between them. The shared-pool size
@@ -449,10 +460,13 @@ A head that passed the guard requests VC allocation for one output VC and,
 at the same time, the switch speculatively. A flit of a packet that already
 holds an output VC requests the switch non-speculatively.
 
-VC allocation is separable, input first. Each head names one output VC (see
-Routing), which must be free and have a credit. Each output VC then grants
-one requesting head round robin. A granted head holds the output VC until
-the flit that ends its packet has passed the allocate stage.
+VC allocation is separable, input first, and it shares its input stage
+with the switch allocator. Each head names one output VC (see Routing),
+which must be free and have a credit. Only the head that the switch
+allocator's input arbiter picks at an input asks for its VC in that cycle,
+so each output VC grants round robin among at most one head per input,
+with aged heads first. A granted head holds the output VC until the flit
+that ends its packet has passed the allocate stage.
 
 Switch allocation is separable, input first. Each input picks one VC among
 those that can move a flit this cycle, then each output picks one input. In

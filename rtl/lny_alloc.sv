@@ -2,11 +2,12 @@
 //
 // We track per output and VC whether the VC is held by a packet and how many
 // flits are in the downstream buffer, plus each mesh output's use of the
-// shared pool. Heads pick their output VC here and go to lny_vc_alloc, while
-// lny_sw_alloc runs in parallel. The switch grant only goes into flops, and
-// the sends it made are counted one cycle later, so the state seen here adds
-// the previous cycle's sends on top of the registers. A summary of free VCs
-// and credit levels is registered for the next cycle's input stage.
+// shared pool. Heads pick their output VC here. lny_sw_alloc picks one VC per
+// input, and the picked heads go to lny_vc_alloc beside the output arbiters.
+// The switch grant only goes into flops, and the sends it made are counted
+// one cycle later, so the state seen here adds the previous cycle's sends on
+// top of the registers. A summary of free VCs and credit levels is
+// registered for the next cycle's input stage.
 
 module lny_alloc
   import lny_pkg::*;
@@ -80,9 +81,9 @@ module lny_alloc
   logic       [PortCount-1:0][  VcCount-1:0] below_q;
   grid_t                                     below_next;
   grid_t                                     two_below_next;
-  grid_t                                     filled;
   logic       [MeshPorts-1:0]                shared_below_q;
   logic       [MeshPorts-1:0]                shared_two_below_q;
+  grid_t                                     filled;
   logic       [MeshPorts-1:0]                grown;
   logic       [PortCount-1:0][  VcCount-1:0] credit_ok;
   logic       [PortCount-1:0][  VcCount-1:0] vc_ready;
@@ -93,6 +94,12 @@ module lny_alloc
   vc_t        [PortCount-1:0][  VcCount-1:0] target_vc;
   logic       [PortCount-1:0][  VcCount-1:0] target_ok;
   logic       [PortCount-1:0][  VcCount-1:0] va_request;
+  vc_set_t    [PortCount-1:0][  VcCount-1:0] send_vc;
+  grid_t      [PortCount-1:0][  VcCount-1:0] va_target;
+  grid_t      [PortCount-1:0]                va_pick;
+  logic       [PortCount-1:0]                va_aged;
+  logic       [PortCount-1:0]                va_won;
+  grid_t                                     va_taken;
   logic       [PortCount-1:0][  VcCount-1:0] sa_request;
   logic       [PortCount-1:0][  VcCount-1:0] sa_nonspec;
 
@@ -204,15 +211,56 @@ module lny_alloc
 
   assign va_out_vc_o = target_vc;
 
+  // Output VC each request would send on, one-hot
+  always_comb begin
+    for (int in_port = 0; in_port < PortCount; in_port++) begin
+      for (int vc = 0; vc < VcCount; vc++) begin
+        for (int other = 0; other < VcCount; other++) begin
+          send_vc[in_port][vc][other] = (req_spec_i[in_port][vc] ? target_vc[in_port][vc] :
+              req_out_vc_i[in_port][vc]) == vc_t'(other);
+        end
+      end
+    end
+  end
+
+  // VC allocation for the head each input picked, beside the output arbiters.
+  // The output VC of every head is laid out before the pick, which then only
+  // selects.
+  always_comb begin
+    for (int in_port = 0; in_port < PortCount; in_port++) begin
+      for (int vc = 0; vc < VcCount; vc++) begin
+        for (int port = 0; port < PortCount; port++) begin
+          va_target[in_port][vc][port] = (va_request[in_port][vc] && req_port_i[in_port][vc][port]) ?
+              send_vc[in_port][vc] : '0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int in_port = 0; in_port < PortCount; in_port++) begin
+      va_pick[in_port] = '0;
+      va_aged[in_port] = 1'b0;
+      for (int vc = 0; vc < VcCount; vc++) begin
+        va_pick[in_port] |= pick_o[in_port][vc] ? va_target[in_port][vc] : grid_t'(0);
+        va_aged[in_port] |= pick_o[in_port][vc] && req_aged_i[in_port][vc];
+      end
+    end
+  end
+
   lny_vc_alloc u_vc_alloc (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .request_i(va_request),
-      .port_i   (req_port_i),
-      .vc_i     (target_vc),
-      .aged_i   (req_aged_i),
-      .grant_o  (va_grant_o)
+      .request_i(va_pick),
+      .aged_i   (va_aged),
+      .grant_o  (va_won),
+      .taken_o  (va_taken)
   );
+
+  for (genvar in_port = 0; in_port < PortCount; in_port++) begin : g_va_grant
+    assign va_grant_o[in_port] = (pick_o[in_port] & va_request[in_port]) &
+        {VcCount{va_won[in_port]}};
+  end
 
   lny_sw_alloc u_sw_alloc (
       .clk_i       (clk_i),
@@ -224,7 +272,7 @@ module lny_alloc
       .drop_i      (req_drop_i),
       .aged_i      (req_aged_i),
       .port_i      (req_port_i),
-      .va_grant_i  (va_grant_o),
+      .va_won_i    (va_won),
       .pick_valid_o(pick_valid_o),
       .pick_o      (pick_o),
       .success_o   (grant_o)
@@ -241,11 +289,7 @@ module lny_alloc
         pick_drop[in_port] |= pick_o[in_port][vc] && req_drop_i[in_port][vc];
         pick_last[in_port] |= pick_o[in_port][vc] && req_last_i[in_port][vc];
         pick_port[in_port] |= pick_o[in_port][vc] ? req_port_i[in_port][vc] : '0;
-        for (int other = 0; other < VcCount; other++) begin
-          pick_out_vc[in_port][other] |= pick_o[in_port][vc] &&
-              ((req_spec_i[in_port][vc] ? target_vc[in_port][vc] : req_out_vc_i[in_port][vc]) ==
-              vc_t'(other));
-        end
+        pick_out_vc[in_port] |= pick_o[in_port][vc] ? send_vc[in_port][vc] : '0;
       end
     end
   end
@@ -323,19 +367,7 @@ module lny_alloc
     if (!rst_ni) begin
       busy_q <= '0;
     end else begin
-      for (int out_port = 0; out_port < PortCount; out_port++) begin
-        for (int out_vc = 0; out_vc < VcCount; out_vc++) begin
-          logic taken;
-          taken = 1'b0;
-          for (int in_port = 0; in_port < PortCount; in_port++) begin
-            for (int vc = 0; vc < VcCount; vc++) begin
-              taken |= va_grant_o[in_port][vc] && req_port_i[in_port][vc][out_port] &&
-                  (target_vc[in_port][vc] == vc_t'(out_vc));
-            end
-          end
-          busy_q[out_port][out_vc] <= busy[out_port][out_vc] || taken;
-        end
-      end
+      busy_q <= busy | va_taken;
     end
   end
 

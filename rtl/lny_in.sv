@@ -122,6 +122,15 @@ module lny_in
     data_t data;
   } stored_t;
 
+  typedef struct packed {
+    logic          first;
+    port_e         port;
+    vc_t           out_vc;
+    route_t        route;
+    event_reason_e reason;
+    logic          report;
+  } offer_t;
+
   // Arrival
   logic                                             arrive;
   vc_t                                              arrive_vc;
@@ -210,7 +219,6 @@ module lny_in
   logic          [$bits(port_e)-1:0]                routed_port;
   tile_xy_t                                         routed_dst;
   logic                                             routed_epoch;
-  logic                                             routed_won;
 
   // Lookup in flight: the head routed in the previous cycle
   logic                                             lookup_valid_q;
@@ -223,30 +231,19 @@ module lny_in
   // Allocate stage
   slot_t                                            read_slot;
   vc_t                                              picked_vc;
-  logic                                             picked_drop;
-  logic                                             picked_first;
-  port_e                                            picked_port;
-  vc_t                                              picked_out_vc;
-  route_t                                           picked_route;
-  event_reason_e                                    picked_reason;
-  logic                                             picked_report;
   logic                                             error_busy;
   logic                                             capture;
   logic                                             guard_holding;
 
-  // Registered grant and the picked flit's fields, loaded with every pick
+  // Registered grant and pick, and the fields every VC offered with them
   logic                                             grant_q;
   logic          [      VcCount-1:0]                pick_q;
   vc_t                                              pick_vc_q;
-  logic                                             pick_drop_q;
-  logic                                             pick_first_q;
+  offer_t        [      VcCount-1:0]                offer_q;
+  offer_t                                           granted;
+  logic                                             granted_drop;
   logic          [      VcCount-1:0]                front_drop_q;
   logic          [      VcCount-1:0]                front_last_q;
-  port_e                                            pick_port_q;
-  vc_t                                              pick_out_vc_q;
-  route_t                                           pick_route_q;
-  event_reason_e                                    pick_reason_q;
-  logic                                             pick_report_q;
 
   // Traverse
   stored_t                                          read_data;
@@ -491,9 +488,9 @@ module lny_in
       .primary_alive_o     (primary_alive),
       .primary_only_o      (primary_only),
       .capture_i           (capture),
-      .capture_reason_i    (pick_reason_q),
+      .capture_reason_i    (granted.reason),
       .capture_vc_i        (pick_vc_q),
-      .capture_report_i    (pick_report_q),
+      .capture_report_i    (granted.report),
       .capture_data_i      (read_data.data),
       .event_o             (event_o),
       .holding_o           (guard_holding),
@@ -600,13 +597,13 @@ module lny_in
   end
 
   assign route_position = (route_grant & route_front) == '0;
-  assign routed_won = (route_grant & va_grant_i) != '0;
 
   assign lookup_dst_o = routed_dst;
   assign lookup_epoch_o = routed_epoch;
 
-  // Lookup in flight. A lookup for a front that won a VC in the same cycle is
-  // dropped, and one for a front granted in the same cycle dies with it.
+  // Lookup in flight. One for a front granted in the same cycle dies with it,
+  // and one for a front that won a VC meanwhile lands in a choice that the
+  // packet no longer reads.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lookup_valid_q  <= 1'b0;
@@ -614,7 +611,7 @@ module lny_in
       lookup_second_q <= 1'b0;
       lookup_port_q   <= PORT_N;
     end else begin
-      lookup_valid_q  <= route_any && !in_cancel_i && (route_position || !routed_won);
+      lookup_valid_q  <= route_any && !in_cancel_i;
       lookup_vc_q     <= route_vc;
       lookup_second_q <= route_position;
       lookup_port_q   <= port_e'(routed_port);
@@ -744,29 +741,44 @@ module lny_in
     assign req_aged_o[vc] = aged_q[vc];
   end
 
-  // Picked flit, selected by the one-hot pick before the output arbiters
+  // Picked flit: only the buffer address and the VC number are selected in
+  // the allocate stage. Every VC's other fields are registered as offered,
+  // and the registered pick selects them in the traverse stage, which keeps
+  // the pick's fan-out small.
   always_comb begin
-    read_slot     = '0;
-    picked_vc     = '0;
-    picked_drop   = 1'b0;
-    picked_first  = 1'b0;
-    picked_port   = PORT_N;
-    picked_out_vc = '0;
-    picked_route  = '0;
-    picked_reason = EVENT_NONE;
-    picked_report = 1'b0;
+    read_slot = '0;
+    picked_vc = '0;
     for (int vc = 0; vc < VcCount; vc++) begin
       if (pick_i[vc]) begin
-        read_slot     = view_front[vc].slot;
-        picked_vc     = vc_t'(vc);
-        picked_drop   = req_drop_o[vc];
-        picked_first  = view_front[vc].first;
-        picked_port   = active[vc] ? out_port_q[vc] : front_now[vc].port;
-        picked_out_vc = active[vc] ? out_vc_q[vc] : va_out_vc_i[vc];
-        picked_route  = active[vc] ? active_route_q[vc] : front_now[vc].route;
-        picked_reason = front_now[vc].reason;
-        picked_report = front_now[vc].report;
+        read_slot = view_front[vc].slot;
+        picked_vc = vc_t'(vc);
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_q <= '0;
+    end else begin
+      for (int vc = 0; vc < VcCount; vc++) begin
+        offer_q[vc] <= '{
+            first: view_front[vc].first,
+            port: active[vc] ? out_port_q[vc] : front_now[vc].port,
+            out_vc: active[vc] ? out_vc_q[vc] : va_out_vc_i[vc],
+            route: active[vc] ? active_route_q[vc] : front_now[vc].route,
+            reason: front_now[vc].reason,
+            report: front_now[vc].report
+        };
+      end
+    end
+  end
+
+  always_comb begin
+    granted      = '0;
+    granted_drop = 1'b0;
+    for (int vc = 0; vc < VcCount; vc++) begin
+      granted |= pick_q[vc] ? offer_q[vc] : offer_t'(0);
+      granted_drop |= pick_q[vc] && front_drop_q[vc];
     end
   end
 
@@ -783,25 +795,11 @@ module lny_in
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pick_q        <= '0;
-      pick_vc_q     <= '0;
-      pick_drop_q   <= 1'b0;
-      pick_first_q  <= 1'b0;
-      pick_port_q   <= PORT_N;
-      pick_out_vc_q <= '0;
-      pick_route_q  <= '0;
-      pick_reason_q <= EVENT_NONE;
-      pick_report_q <= 1'b0;
+      pick_q    <= '0;
+      pick_vc_q <= '0;
     end else if (pick_valid_i) begin
-      pick_q        <= pick_i;
-      pick_vc_q     <= picked_vc;
-      pick_drop_q   <= picked_drop;
-      pick_first_q  <= picked_first;
-      pick_port_q   <= picked_port;
-      pick_out_vc_q <= picked_out_vc;
-      pick_route_q  <= picked_route;
-      pick_reason_q <= picked_reason;
-      pick_report_q <= picked_report;
+      pick_q    <= pick_i;
+      pick_vc_q <= picked_vc;
     end
   end
 
@@ -837,24 +835,21 @@ module lny_in
         routed_second = route_grant[vc] && !route_front[vc] && !in_cancel_i;
 
         // Packet state: a head that wins a VC holds it until its last flit
-        // has been granted, which the view above takes into account
+        // has been granted, which the view above takes into account. The
+        // output fields follow the front's choice in every cycle without a
+        // packet, so the late VC grant only sets the flag.
         dropping_q[vc] <= dropping[vc];
         active_q[vc]   <= active[vc] || va_grant_i[vc];
-        if (va_grant_i[vc]) begin
+        if (!active[vc]) begin
           out_port_q[vc]     <= front_now[vc].port;
           out_onehot_q[vc]   <= front_now[vc].port_onehot;
           out_vc_q[vc]       <= va_out_vc_i[vc];
           active_route_q[vc] <= front_now[vc].route;
         end
 
-        // Held choices
-        if (va_grant_i[vc]) begin
-          front_choice_q[vc] <= '0;
-        end else if (routed_front) begin
-          front_choice_q[vc] <= candidate_choice[0][vc];
-        end else begin
-          front_choice_q[vc] <= front_now[vc];
-        end
+        // Held choices. A head that holds a VC keeps its choice unused until
+        // it moves on.
+        front_choice_q[vc] <= routed_front ? candidate_choice[0][vc] : front_now[vc];
         second_choice_q[vc] <= routed_second ? candidate_choice[1][vc] : second_now[vc];
       end
     end
@@ -880,20 +875,20 @@ module lny_in
   end
 
   // Traverse and the dropped head's capture, one cycle after the grant
-  assign capture = grant_q && pick_drop_q && pick_first_q;
+  assign capture = grant_q && granted_drop && granted.first;
 
   // Traverse: a head leaving on a mesh port takes the next router's route
   always_comb begin
     trav_data = read_data.data;
-    if (pick_first_q && (pick_port_q != PORT_L)) begin
-      trav_data[RouteBits-1:0] = pick_route_q;
+    if (granted.first && (granted.port != PORT_L)) begin
+      trav_data[RouteBits-1:0] = granted.route;
     end
   end
 
-  assign trav_valid_o = grant_q && !pick_drop_q;
-  assign trav_port_o = pick_port_q;
+  assign trav_valid_o = grant_q && !granted_drop;
+  assign trav_port_o = granted.port;
   assign trav_flit_o = '{
-          vc: pick_out_vc_q,
+          vc: granted.out_vc,
           head: read_data.head,
           tail: read_data.tail,
           data: trav_data

@@ -20,7 +20,7 @@ module lny_sw_alloc
     input  logic      [PortCount-1:0][VcCount-1:0] drop_i,
     input  logic      [PortCount-1:0][VcCount-1:0] aged_i,
     input  port_set_t [PortCount-1:0][VcCount-1:0] port_i,
-    input  logic      [PortCount-1:0][VcCount-1:0] va_grant_i,
+    input  logic      [PortCount-1:0]              va_won_i,
     output logic      [PortCount-1:0]              pick_valid_o,
     output logic      [PortCount-1:0][VcCount-1:0] pick_o,
     output logic      [PortCount-1:0]              success_o
@@ -30,7 +30,6 @@ module lny_sw_alloc
   logic      [PortCount-1:0]                pick_nonspec;
   logic      [PortCount-1:0]                pick_drop;
   logic      [PortCount-1:0]                pick_aged;
-  logic      [PortCount-1:0]                pick_va;
   port_set_t [PortCount-1:0]                pick_port;
   logic      [PortCount-1:0][PortCount-1:0] output_request;
   logic      [PortCount-1:0][PortCount-1:0] output_nonspec;
@@ -66,13 +65,11 @@ module lny_sw_alloc
       pick_nonspec[in_port] = 1'b0;
       pick_drop[in_port]    = 1'b0;
       pick_aged[in_port]    = 1'b0;
-      pick_va[in_port]      = 1'b0;
       pick_port[in_port]    = '0;
       for (int vc = 0; vc < VcCount; vc++) begin
         pick_nonspec[in_port] |= pick_o[in_port][vc] && nonspec_i[in_port][vc];
         pick_drop[in_port] |= pick_o[in_port][vc] && drop_i[in_port][vc];
         pick_aged[in_port] |= pick_o[in_port][vc] && aged_i[in_port][vc];
-        pick_va[in_port] |= pick_o[in_port][vc] && va_grant_i[in_port][vc];
         pick_port[in_port] |= pick_o[in_port][vc] ? port_i[in_port][vc] : '0;
       end
     end
@@ -85,7 +82,7 @@ module lny_sw_alloc
       end
     end
     assign success_o[in_port] = pick_valid_o[in_port] && !in_block_i[in_port] &&
-        (pick_drop[in_port] || (output_won[in_port] && (pick_nonspec[in_port] || pick_va[in_port])));
+        (pick_drop[in_port] || (output_won[in_port] && (pick_nonspec[in_port] || va_won_i[in_port])));
   end
 
   // Output stage
