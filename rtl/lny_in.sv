@@ -84,11 +84,9 @@ module lny_in
   localparam logic [CountBits-1:0] FullCount = CountBits'(BufferFlits);
   localparam logic [7:0] AgeMax = 8'hFF;
   localparam vc_t VcLimit = vc_t'(VcCount);
-  localparam port_e PortLimit = port_e'(PortCount);
 
   typedef logic [SlotIndexBits-1:0] slot_t;
   typedef logic [CountBits-1:0] count_t;
-  typedef logic [PortCount-1:0][PortCount-1:0] level_order_t;
 
   typedef struct packed {
     tile_xy_t dst;
@@ -213,7 +211,9 @@ module lny_in
   port_set_t     [              1:0][  VcCount-1:0] guard_set;
   logic          [              1:0][  VcCount-1:0] primary_alive;
   logic          [              1:0][  VcCount-1:0] primary_only;
-  level_order_t  [   ClassCount-1:0]                level_ge;
+  logic          [              1:0][  VcCount-1:0] choice_escape;
+  port_set_t     [              1:0][  VcCount-1:0] choice_onehot;
+  port_e         [              1:0][  VcCount-1:0] choice_port;
   choice_t       [              1:0][  VcCount-1:0] candidate_choice;
   logic          [              1:0][  VcCount-1:0] route_select;
   logic          [$bits(port_e)-1:0]                routed_port;
@@ -499,79 +499,34 @@ module lny_in
       .error_take_i        (error_take_i)
   );
 
-  // Level compares between every pair of outputs, from registered levels
-  always_comb begin
-    for (int class_index = 0; class_index < ClassCount; class_index++) begin
-      for (int port = 0; port < PortCount; port++) begin
-        for (int other = 0; other < PortCount; other++) begin
-          level_ge[class_index][port][other] =
-              level_i[class_index][port] >= level_i[class_index][other];
-        end
-      end
-    end
-  end
+  // Output choice for every candidate
+  lny_in_choice u_choice (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .route_i        (candidate_route),
+      .port_set_i     (guard_set),
+      .primary_alive_i(primary_alive),
+      .primary_only_i (primary_only),
+      .adaptive_free_i(adaptive_free_i),
+      .escape_free_i  (escape_free_i),
+      .level_i        (level_i),
+      .escape_o       (choice_escape),
+      .port_onehot_o  (choice_onehot),
+      .port_o         (choice_port)
+  );
 
-  // Best candidate as a one-hot port: a port whose level is at least every
-  // other candidate's. The primary port wins a tie, else the lowest number.
-  function automatic port_set_t best_port(port_set_t candidates, port_set_t primary,
-                                          level_order_t level_ge_class);
-    port_set_t tied;
-    for (int port = 0; port < PortCount; port++) begin
-      tied[port] = candidates[port];
-      for (int other = 0; other < PortCount; other++) begin
-        if (candidates[other] && !level_ge_class[port][other]) tied[port] = 1'b0;
-      end
-    end
-    return ((tied & primary) != '0) ? primary : (tied & (~tied + port_set_t'(1)));
-  endfunction
-
-  typedef logic [$bits(port_e)-1:0] port_bits_t;
-
-  function automatic port_e port_number(port_set_t onehot);
-    port_bits_t number;
-    number = '0;
-    for (int port = 0; port < PortCount; port++) begin
-      number |= onehot[port] ? port_bits_t'(port) : '0;
-    end
-    return port_e'(number);
-  endfunction
-
-  // Output and VC class choice for every candidate
   for (genvar position = 0; position < 2; position++) begin : g_choice_position
     for (genvar vc = 0; vc < VcCount; vc++) begin : g_choice
-      localparam int Class = int'(vc_class(vc_t'(vc)));
-
-      port_e     primary_port;
-      port_set_t primary;
-      port_set_t adaptive_ready;
-      logic      escape_ready;
-      port_set_t chosen;
-
-      assign primary_port = candidate_route[position][vc].primary;
-      assign primary = (primary_port < PortLimit) ? port_set_t'(1) << primary_port : '0;
-      assign adaptive_ready = guard_set[position][vc] & adaptive_free_i[Class];
-      assign escape_ready = primary_alive[position][vc] && ((primary & escape_free_i[Class]) != '0);
-
-      always_comb begin
-        chosen = primary;
-        candidate_choice[position][vc].escape = 1'b1;
-        if (!primary_only[position][vc]) begin
-          if (adaptive_ready != '0) begin
-            chosen = best_port(adaptive_ready, primary, level_ge[Class]);
-            candidate_choice[position][vc].escape = 1'b0;
-          end else if (!escape_ready) begin
-            chosen = best_port(guard_set[position][vc], primary, level_ge[Class]);
-            candidate_choice[position][vc].escape = 1'b0;
-          end
-        end
-        candidate_choice[position][vc].valid = 1'b1;
-        candidate_choice[position][vc].drop = guard_drop[position][vc];
-        candidate_choice[position][vc].reason = guard_reason[position][vc];
-        candidate_choice[position][vc].report = candidate[position][vc].request;
-        candidate_choice[position][vc].port_onehot = chosen;
-        candidate_choice[position][vc].port = port_number(chosen);
-        candidate_choice[position][vc].route = '0;
-      end
+      assign candidate_choice[position][vc] = '{
+              valid: 1'b1,
+              drop: guard_drop[position][vc],
+              reason: guard_reason[position][vc],
+              report: candidate[position][vc].request,
+              port: choice_port[position][vc],
+              port_onehot: choice_onehot[position][vc],
+              escape: choice_escape[position][vc],
+              route: '0
+          };
     end
   end
 
