@@ -168,7 +168,6 @@ module lny_in
   count_t        [      VcCount-1:0]                count_q;
   entry_t        [      VcCount-1:0][Positions-1:0] position_q;
   slot_t         [      VcCount-1:0]                back_q;
-  logic          [      VcCount-1:0]                pending_q;
   logic          [      VcCount-1:0]                moving;
   count_t        [      VcCount-1:0]                held;
   logic          [      VcCount-1:0][  Positions:0] filled_q;
@@ -300,8 +299,6 @@ module lny_in
 
   // Queue view: a VC granted in the previous cycle is served from its
   // second entry, and its packet state is that after the granted flit
-  // The requests take the grant from pending_q, and everything else from a
-  // copy formed of grant_q and pick_q, so the requests see a small fan-out
   assign moving = grant_q ? pick_q : '0;
 
   for (genvar vc = 0; vc < VcCount; vc++) begin : g_view
@@ -684,7 +681,7 @@ module lny_in
         out_onehot_q[vc],
         error_busy
     );
-    assign request = pending_q[vc] ? moved : still;
+    assign request = moving[vc] ? moved : still;
 
     assign req_valid_o[vc] = request.valid;
     assign req_spec_o[vc] = request.spec;
@@ -741,10 +738,8 @@ module lny_in
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       grant_q   <= 1'b0;
-      pending_q <= '0;
     end else begin
       grant_q   <= grant_i;
-      pending_q <= grant_i ? pick_i : '0;
     end
   end
 
@@ -880,10 +875,8 @@ module lny_in
   else $error("lny_in %0d: pick of a VC without a request", InPort);
 
   for (genvar vc = 0; vc < VcCount; vc++) begin : g_check_vc
-    assert property (@(posedge clk_i) disable iff (!rst_ni) moving[vc] == pending_q[vc])
-    else $error("lny_in %0d: the two copies of the grant differ for VC %0d", InPort, vc);
 
-    assert property (@(posedge clk_i) disable iff (!rst_ni) pending_q[vc] |-> (count_q[vc] != '0))
+    assert property (@(posedge clk_i) disable iff (!rst_ni) moving[vc] |-> (count_q[vc] != '0))
     else $error("lny_in %0d: pending pop of empty VC %0d", InPort, vc);
 
     for (genvar position = 0; position <= Positions; position++) begin : g_filled
