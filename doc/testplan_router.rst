@@ -30,12 +30,16 @@ falling clock edge, from one process, so the order of the checks is fixed.
    * - sink (one per output)
      - Holds each flit for a random time before returning its credit, one
        credit per cycle, and can withhold credits, drop them (to stand for
-       credits lost on a link) and request a reload. A mesh sink drives
-       ``out_ready_i`` at random and in long low windows.
+       credits lost on a link) and request a reload, with ``out_ready_i``
+       low in the reload cycle and the two before it. A mesh sink drives
+       ``out_ready_i`` at random and in long low windows. While its
+       ``link_up_i`` is low it loses the flits it holds and returns no
+       credit for the flits it receives, as the link discards them.
    * - credit check
      - The sink replays the switch's own counters (``occ``, ``shared``,
-       reload) two cycles late, at the grant cycle of each flit, and fails a
-       flit that was sent without a credit by the rule in Buffer and credits.
+       reload, cleared counts while the link is down) two cycles late, at
+       the grant cycle of each flit, and fails a flit that was sent without
+       a credit by the rule in Buffer and credits.
        The local output is checked against ``NiEjectDepth``.
    * - reference model
      - Dead mask (register, ``link_up_i``, mesh edge), the guard rules in
@@ -159,6 +163,16 @@ gives the state of the last run of both builds.
        traffic, with a grant in the reload cycle, must keep to the credit
        rule.
      - Buffer and credits (``reload_i``), DR-9
+     - passes, both builds
+   * - ``link_down``
+     - A packet longer than the reservation and shared pool holds output W
+       while the W sink withholds its credits, then the W link goes down
+       and the held credits are lost. The rest of the packet must leave to
+       W, the packet behind it on the same input VC must reach N, and an
+       ordered request to W must be dropped with ``EVENT_DEAD_OUTPUT``. The
+       link then comes back with a reload and a second long packet must
+       pass.
+     - Buffer and credits (``link_up_i``)
      - passes, both builds
    * - ``reset``
      - Reset at a random point in random traffic, three times. No output

@@ -3,9 +3,9 @@ Switch timing
 
 The switch is synthesized on its own for the large build at the 384 MHz
 core clock (2.604 ns period), at the ASAP7 slow corner, with
-``make synth SYNTH_TOP=lny_switch BUILD=large``. The results land in
-``build/synth/large/lny_switch/``. The slacks below are those of that run's
-reports: ideal clocks and wire loads estimated from fan-out, before
+``make synth SYNTH_TOP=lny_switch BUILD=large NPROC=2``. The results land
+in ``build/synth/large/lny_switch/``. The slacks below are those of that
+run's reports: ideal clocks and wire loads estimated from fan-out, before
 placement and before any repair. They are not layout figures. Synthesis
 also prints its own estimate of the layout, and that estimate is quoted
 separately at the end.
@@ -19,8 +19,8 @@ because the block is timed against its own constraints.
 Result
 ------
 
-The figures in this section are of the switch before the scheduled bypass
-was merged in. The next section gives those with the bypass.
+Every row is a run of ``make synth SYNTH_TOP=lny_switch BUILD=large
+NPROC=2``. A negative slack misses the clock.
 
 .. list-table::
    :header-rows: 1
@@ -29,173 +29,235 @@ was merged in. The next section gives those with the bypass.
      - worst slack (ps)
      - total negative slack (ps)
      - cells
-     - registers
-   * - before the restructuring
-     - -308
-     - -92,678
-     - 193,600
-     - 31,092
-   * - now
+     - worst path
+   * - re-pipelined switch without the slot unit
      - +16
      - 0
      - 188,333
-     - 35,301
-
-Both rows come from ``make synth SYNTH_TOP=lny_switch BUILD=large NPROC=2``.
-The clock is met, but with 16 ps (0.6% of the period) to spare. The last
-change, which only kept the allocator's send flops from being merged with
-the grant flops of the inputs, moved the worst slack from -18 ps to +16 ps,
-so small RTL changes can still move this figure by a few tens of
-picoseconds either way.
-
-With the scheduled bypass
--------------------------
-
-The figures above are of the switch before the slot unit (``lny_tdm``) and
-its bypass were merged in. With them, the same target gives a different
-picture, because the block grew from 188,000 to 235,000 cells and the bypass
-decision now reaches the input stage.
-
-.. list-table::
-   :header-rows: 1
-
-   * - switch with the bypass
-     - worst slack (ps)
-     - total negative slack (ps)
-     - worst path
-   * - as merged
-     - -127
-     - -2,460
-     - ``out_ready_i`` through the bypass decision into the arrival of
-       ``lny_in`` and the route arbiter, ending in ``lookup_port_q``
+     - allocate stage
+   * - re-pipelined switch with the slot unit
+     - -57
+     - -445
+     - 235,523
+     - ``u_alloc.send_q`` through the credit check, VC allocation over
+       every head and the speculative grant into ``pending_q``
    * - now
-     - -228
-     - -10,770
-     - ``u_tdm.time_q`` to ``u_tdm...u_rem.value_q`` in the slot unit
+     - -44
+     - -194
+     - 232,144
+     - the registered grant (``pick_q`` of the local input) through the
+       queue view, the requests, the input arbiter, VC allocation of the
+       picked heads and the speculative grant into ``u_alloc.send_q``
 
-Both rows come from ``make synth SYNTH_TOP=lny_switch BUILD=large``. To
-take the bypass decision off the input stage, a flit that the bypass takes
-is now still offered to the input stage, and the decision (``in_cancel_i``
-of ``lny_in``) only gates the stores and the choice writes at the end of
-the cycle. The worst paths that remain in the switch's own stages, from the
-same re-timing as below, are:
-
-.. list-table::
-   :header-rows: 1
-
-   * - stage
-     - worst path
-     - slack (ps)
-   * - input
-     - ``in_flit_i`` to ``front_choice_q``
-     - +321
-   * - allocate
-     - ``u_alloc.send_q`` to ``pending_q``
-     - -86
-   * - allocate, from the output-ready port
-     - ``out_ready_i`` through the bypass decision to ``next_q``
-     - +148
-
-The allocate stage did not change between the two builds, yet it lost about
-100 ps in the larger block. It misses the clock again there, and so does the
-slot unit's remainder logic, which is not part of the switch stages.
-
-Worst path per stage without the bypass
----------------------------------------
-
-The timing report lists only the 20 worst endpoints, and all of them are
-now in the allocate stage. To get the worst path of the other stages we
-timed the netlist written by ``make synth`` again, with the same libraries
-and constraints, and asked for the worst path into each group of
-endpoints. That re-timing gives the same +16 ps for the whole block. It was
-run by hand and is not part of the repository.
-
-.. list-table::
-   :header-rows: 1
-
-   * - stage
-     - worst path now
-     - slack (ps)
-     - slack before (ps)
-   * - input
-     - ``in_flit_i`` to ``second_choice_q``: arrival decode, route arbiter,
-       selection of a finished choice
-     - +240
-     - -167
-   * - allocate
-     - ``u_alloc.send_q`` to ``pending_q``: previous cycle's send, credit
-       check, VC and switch allocation, registered grant
-     - +16
-     - -308
-   * - allocate, VC grant into the held choice
-     - ``u_alloc.send_q`` to ``front_choice_q``
-     - +107
-     - (not listed)
-   * - allocate, from the output-ready port
-     - ``out_ready_i`` to ``pending_q``
-     - +1041
-     - -308
-   * - traverse
-     - ``u_alloc.u_sw_alloc.success_q`` to ``u_xbar.out_flit_q``
-     - +1161
-     - +1519
-   * - injection
-     - ``inject_flit_i`` to ``inject_flit_q``: own-table lookup
-     - +52
-     - +105
-   * - register write
-     - ``reg_req_i`` to ``u_regs.reservation_q``
-     - +130
-     - +312
-
-The logic of the injection stage and of the register write was not
-changed. Their slack moved only because synthesis built the rest
-differently.
+The switch still misses the clock with the slot unit in place, by 44 ps
+(1.7% of the period) on ten endpoints, all of them flops of the switch
+grant. The allocate stage is a loop: the registered grant of one cycle selects the
+credit state and the requests of the next, which run through the input
+arbiter, VC allocation and the output arbiters into the next registered
+grant. Small changes of the RTL move the result by about 100 ps either way
+(the runs below), so a margin of a few tens of picoseconds in one run
+says little.
 
 What was changed
 ----------------
 
-Each stage now holds one arbitration, and the work around it was moved so
-that no long chain follows an arbiter. The structure is described in
-:doc:`router` (Pipeline). Against the RTL before, three changes did most:
+The structure is described in :doc:`router` (Pipeline). Against the switch
+as first written, these changes did most:
 
-* The switch grant goes into flops and nothing else. Before, the pop of the
-  granted VC into its queue pointers and the shared-pool update followed the
-  grant in the same cycle. Now they, the held choices, the packet and output
-  VC state and the round-robin pointers take the registered grant in the
-  next cycle.
+* The switch grant goes into flops and nothing else. The queue pointers,
+  held choices, packet and output VC state and the round-robin pointers
+  take the registered grant in the next cycle.
 * Each input VC forms its request twice, as if the previous grant took it
-  or not, and the registered grant selects at the end. The registered grant
-  drives several hundred multiplexers per input, and this keeps that
-  fan-out off the request logic.
+  or not, and the registered grant selects at the end.
 * The guard and the output choice run for both candidates of every VC from
-  flops beside the route arbiter, instead of after it on fields read from
-  the slot array.
+  flops beside the route arbiter.
+* VC allocation takes only the head that each input's switch arbiter
+  picked. Each output VC then arbitrates among five inputs instead of
+  every head of the switch, and the VC grant no longer has to be ORed back
+  over 35 arbiters before the speculative grant can use it.
+* A VC grant sets only the packet's active flag. The output port, output
+  VC and route that a packet keeps are copied from the front's choice in
+  every cycle in which its VC holds no packet, so the late grant enables
+  no wide register.
+* The picked flit's output, route and drop fields are registered for every
+  VC and selected by the registered pick in the traverse stage. Only the
+  buffer address and the VC number are selected in the allocate stage,
+  which keeps the pick's fan-out small.
+* The credit reload is registered before it replaces the counts, which
+  took the reload port (the worst path of an earlier run) off the
+  shared-pool sum.
+* The requests select between their two forms with the registered grant
+  that the queue view uses, rather than with a second copy of it. The copy
+  ended the longest path of the stage.
 
-With the slot unit
-------------------
+Runs on the way
+---------------
 
-With the slot unit and its bypass inside the switch, the same target
-(``make synth SYNTH_TOP=lny_switch BUILD=large``) reports -365 ps over
-241,340 cells. The worst path is still the allocate stage, from
-``out_ready_i`` through switch allocation into ``second_q``. The tile top
-synthesized whole (``make synth SYNTH_TOP=lny_router BUILD=large``) reports
--386 ps over 546,425 cells, on the same stage.
+Each row is one run of the same target. The first restructuring counted
+every pick of the previous cycle as a send in the credit check, so that
+the check needed no grant. It was slower and was taken out again. The
+second restructuring is the VC allocation of the picked heads, in the
+steps shown.
 
-A third restructuring registered the switch grant and moved the queue
-pointer update one cycle later, kept each VC's front flits and their
-routing fields in flops, and carried output requests one-hot. It met the
-clock on its own (+16 ps) and reached -68 ps with the slot unit, where the
-worst path started at ``reload_occupancy_i``. It passed the switch
-testbench, but in the 2x2 mesh test ``link_kill`` a write was never
-answered, so it is not in the RTL. In that run of the tile top the worst
-path moved to the error log, whose per-cycle slot choice for every event
-source missed by 264 ps.
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - worst slack (ps)
+     - total negative slack (ps)
+   * - credit check from the picks
+     - -162
+     - -5,558
+   * - VC allocation of the picked heads
+     - -191
+     - -51,825
+   * - the same, VC grant sets only the active flag
+     - -47
+     - -1,028
+   * - the same, output VC grid laid out before the pick
+     - -149
+     - -4,760
+   * - the same, picked fields selected in traverse
+     - -75
+     - -1,635
+   * - the same, requests selected by the registered grant itself (now)
+     - -44
+     - -194
+
+Worst path per stage
+--------------------
+
+The timing report lists only the 20 worst endpoints. To see the other
+stages we timed the netlist of the last run again, with the same libraries
+and constraints, and asked for the worst path into groups of endpoints.
+That re-timing was run by hand and is not part of the repository.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - worst path
+     - slack (ps)
+   * - input
+     - ``in_flit_i`` through the arrival decode, the route arbiter and the
+       choice into ``second_choice_q``
+     - +98
+   * - allocate
+     - ``pick_q`` to ``u_alloc.send_q``, as above
+     - -44
+   * - allocate, VC arbiters
+     - the registered grant to the pointer of an output VC arbiter
+     - +118
+   * - allocate, offered fields
+     - ``lookup_port_q`` to ``offer_q``
+     - +351
+   * - traverse
+     - ``bypass_flit_q`` through the next-hop lookup of a bypassed head into
+       ``u_xbar.out_flit_q``
+     - +266
+   * - injection
+     - ``inject_flit_i`` to ``inject_flit_q``: own-table lookup
+     - +319
+   * - slot unit
+     - ``inject_flit_i`` to ``u_tdm.claim_q``
+     - +11
+   * - register write
+     - ``reg_req_i`` to ``u_regs.reservation_q``
+     - +345
+
+Tile top
+--------
+
+The tile top is synthesized whole with
+``make synth SYNTH_TOP=lny_router BUILD=large NPROC=2`` and
+``make synth SYNTH_TOP=lny_router BUILD=small NPROC=2``. The large build
+was run on the RTL now. The small build was run once, on the RTL before the
+last change in the runs above, and not again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - worst slack (ps)
+     - total negative slack (ps)
+     - cells
+     - worst path
+   * - large
+     - -311
+     - -23,537
+     - 528,913
+     - link training, ``u_train.bad_wires_q`` to ``u_train.settle_q``
+   * - small
+     - -248
+     - -15,922
+     - 319,261
+     - error log, ``u_cfg.u_global.u_log.sequence_q`` to ``entry_q``
+
+The 20 worst endpoints of both runs lie outside the switch. We timed each
+netlist again by hand, as above, for the worst path into each unit. Reset
+pins are left out, as in the report, because the reset is not buffered
+before placement.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - large: worst path
+     - slack (ps)
+     - small: worst path
+     - slack (ps)
+   * - link
+     - ``u_train.bad_wires_q`` to ``u_train.settle_q``
+     - -311
+     - ``u_train.bad_wires_q`` to ``u_tx.ram_seq_q``
+     - -229
+   * - NI
+     - ``u_sched.u_queue.read_pointer_q`` to ``u_inject.shared_used_q``
+     - -105
+     - ``u_mgr.u_commands.read_pointer_q`` to ``u_mgr.u_commands.count_q``
+     - +214
+   * - switch, allocate stage
+     - ``u_alloc.u_sw_alloc.success_q`` (the registered grant) back into
+       itself, and ``pick_q`` to ``u_alloc.send_q``
+     - -94
+     - ``u_alloc.send_q`` to ``pending_q``
+     - +54
+   * - switch, input stage
+     - ``lookup_port_q`` to ``front_choice_q``
+     - +220
+     - ``pick_q`` to ``front_choice_q``
+     - +145
+   * - switch, slot unit
+     - ``u_ni.u_inject.inject_flit_q`` to ``u_tdm.head_q``
+     - +106
+     - link crossing ``entry_q`` to ``u_tdm.claim_from_q``
+     - +51
+   * - time base
+     - ``u_regs.load_q`` to ``u_sync.stage_q``
+     - +64
+     - ``time_q`` to ``time_q``
+     - +24
+
+An earlier run of the large build, on the RTL before the last change
+in the runs above, gave -230 ps with the error log worst (``u_cfg.u_global.u_log``)
+and the switch's allocate stage at +30 ps. Inside the tile top the
+switch's inputs come from registers in the link and the NI rather than
+from ports with 30% of the period outside, but its allocate stage still
+moves by about 100 ps between runs, as on its own.
 
 Estimate of the layout
 ----------------------
 
 Synthesis also estimates the layout (wires, clock tree and port buffers).
+For the switch alone (the last run in the first table) that estimate
+meets the clock with 13 ps to spare, and its latest path runs from
+``bypass_flit_q`` to ``u_xbar.out_flit_q``. For the tile top it meets the clock with 10 ps to spare in
+the large build and misses it by 47 ps in the small build, both on link
+training paths. This is the tool's estimate, not a placed result, and it is
+not the figure used above.
+
+Network interface timing
+========================
 
 The NI is synthesized on its own for the large build with
 ``make synth SYNTH_TOP=lny_ni BUILD=large``, under the same clock, corner
@@ -270,13 +332,3 @@ worst endpoints. That path lies in ``lny_ni_inject``, where the shared
 pool count is updated by a chain of one step per VC after the grant.
 Because one flit is sent and one credit returns per cycle, the count can
 be updated from two flags instead, which takes the chain out.
-=======
-By that estimate the clock is met with 9 ps to spare, and the latest path is
-the injection lookup from ``inject_flit_i`` to ``inject_flit_q``. Before the
-restructuring the estimate showed 109 ps to spare. With the bypass merged in
-it shows 10 ps to spare, on a path from ``inject_flit_i`` into the slot
-unit. This is the tool's
-estimate, not a placed result, and it is not the figure used above.
-
-Network interface timing
-=================
