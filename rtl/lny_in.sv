@@ -550,7 +550,7 @@ module lny_in
 
   assign route_position = (route_grant & route_front) == '0;
 
-  assign lookup_dst_o = routed_dst;
+  assign lookup_dst_o   = routed_dst;
   assign lookup_epoch_o = routed_epoch;
 
   // Lookup in flight. One for a front granted in the same cycle dies with it,
@@ -737,9 +737,9 @@ module lny_in
   // The grant is the only late signal, so it goes into flops alone
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      grant_q   <= 1'b0;
+      grant_q <= 1'b0;
     end else begin
-      grant_q   <= grant_i;
+      grant_q <= grant_i;
     end
   end
 
@@ -799,7 +799,7 @@ module lny_in
 
         // Held choices. A head that holds a VC keeps its choice unused until
         // it moves on.
-        front_choice_q[vc] <= routed_front ? candidate_choice[0][vc] : front_now[vc];
+        front_choice_q[vc]  <= routed_front ? candidate_choice[0][vc] : front_now[vc];
         second_choice_q[vc] <= routed_second ? candidate_choice[1][vc] : second_now[vc];
       end
     end

@@ -7,12 +7,12 @@
 module lny_vc_alloc
   import lny_pkg::*;
 (
-    input  logic                                              clk_i,
-    input  logic                                              rst_ni,
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
     input  logic [PortCount-1:0][PortCount-1:0][VcCount-1:0] request_i,
-    input  logic [PortCount-1:0]                              aged_i,
-    output logic [PortCount-1:0]                              grant_o,
-    output logic [PortCount-1:0][  VcCount-1:0]               taken_o
+    input  logic [PortCount-1:0]                             aged_i,
+    output logic [PortCount-1:0]                             grant_o,
+    output logic [PortCount-1:0][  VcCount-1:0]              taken_o
 );
 
   logic [PortCount-1:0][VcCount-1:0][PortCount-1:0] requests;
