@@ -3,9 +3,9 @@ Switch timing
 
 The switch is synthesized on its own for the large build at the 384 MHz
 core clock (2.604 ns period), at the ASAP7 slow corner, with
-``make synth SYNTH_TOP=lny_switch BUILD=large``. The results land in
-``build/synth/large/lny_switch/``. The slacks below are those of that run's
-reports: ideal clocks and wire loads estimated from fan-out, before
+``make synth SYNTH_TOP=lny_switch BUILD=large NPROC=2``. The results land
+in ``build/synth/large/lny_switch/``. The slacks below are those of that
+run's reports: ideal clocks and wire loads estimated from fan-out, before
 placement and before any repair. They are not layout figures. Synthesis
 also prints its own estimate of the layout, and that estimate is quoted
 separately at the end.
@@ -16,138 +16,245 @@ the block (0.781 ns). Some inputs arrive much earlier in the router.
 (``tx_ready_o``). We still count paths from ports at the full input delay,
 because the block is timed against its own constraints.
 
-Worst path per stage
---------------------
+Result
+------
 
-The timing report lists only the 20 worst endpoints. To get the worst path
-of each stage we timed the netlist written by ``make synth`` again, with the
-same libraries and constraints, and grouped the endpoints by stage. The
-input stage ends in the input-stage register (``pipe_*``), the route
-arbiter, the lookup registers in ``lny_route`` and the buffer writes. The
-allocate stage ends in the queue pointers and free list, the held choices
-and packet state, the allocator and output credit state, the buffer read
-and the registers into traverse. Traverse ends in the crossbar output
-registers. The injection register and the register block with the table
-write are listed apart. That grouping script was run by hand and is not
-part of the repository.
-
-"Before" is the switch as first written. "After" is the RTL now in the
-repository. A negative slack misses the clock.
+Every row is a run of ``make synth SYNTH_TOP=lny_switch BUILD=large
+NPROC=2``. A negative slack misses the clock.
 
 .. list-table::
    :header-rows: 1
 
-   * - stage (budget)
-     - before: worst path
-     - slack (ps)
-     - after: worst path
-     - slack (ps)
-   * - input (1.2 ns)
-     - ``inject_flit_q`` to ``u_route.match_q``: arrival decode, route
-       arbiter, routing fields read from the slot array, then the
-       rectangle compare against four tables
-     - -469
-     - ``in_flit_i`` to ``pipe_choice_q``: arrival decode, route arbiter,
-       routing fields read from the slot array, guard and output choice
-     - -167
-   * - allocate (2.0 ns)
-     - ``u_regs.reservation_q`` to ``u_alloc.shared_q``: shared-pool size
-       summed from the reservations, credit check, switch allocation, then
-       a shared-pool update chained over seven VCs
-     - -471
-     - ``out_ready_i`` to ``second_q``: output-ready gate, switch
-       allocation, pop of the granted VC into its queue pointers
-     - -308
-   * - traverse (0.8 ns)
-     - ``trav_port_q`` to ``u_xbar.out_flit_q``
-     - +1445
-     - ``trav_port_q`` to ``u_xbar.out_flit_q``
-     - +1519
-   * - injection
-     - ``inject_flit_i`` to ``inject_flit_q``: own-table lookup
-     - +150
-     - the same path
-     - +105
-   * - register write
-     - ``reg_req_i`` to ``u_route.tables_q``: table write decode
-     - -13
-     - ``reg_req_i`` to ``u_regs.reservation_q``
-     - +312
+   * - RTL
+     - worst slack (ps)
+     - total negative slack (ps)
+     - cells
+     - worst path
+   * - re-pipelined switch without the slot unit
+     - +16
+     - 0
+     - 188,333
+     - allocate stage
+   * - re-pipelined switch with the slot unit
+     - -57
+     - -445
+     - 235,523
+     - ``u_alloc.send_q`` through the credit check, VC allocation over
+       every head and the speculative grant into ``pending_q``
+   * - now
+     - -44
+     - -194
+     - 232,144
+     - the registered grant (``pick_q`` of the local input) through the
+       queue view, the requests, the input arbiter, VC allocation of the
+       picked heads and the speculative grant into ``u_alloc.send_q``
 
-The traverse path arrives at 1.07 ns (1.15 ns before), above its 0.8 ns
-share but with 1.5 ns of slack on the clock, so it was left alone.
-
-For the whole switch the worst slack went from -471 ps to -308 ps and the
-total negative slack from -631,554 ps to -92,678 ps, with 203,043 cells
-before and 193,600 after.
-
-Among paths that start at a register, the worst after the changes are
-``pipe_valid_q`` to ``second_q`` in the allocate stage (-269 ps) and
-``second_q`` to ``pipe_choice_q`` in the input stage (-105 ps).
+The switch still misses the clock with the slot unit in place, by 44 ps
+(1.7% of the period) on ten endpoints, all of them flops of the switch
+grant. The allocate stage is a loop: the registered grant of one cycle selects the
+credit state and the requests of the next, which run through the input
+arbiter, VC allocation and the output arbiters into the next registered
+grant. Small changes of the RTL move the result by about 100 ps either way
+(the runs below), so a margin of a few tens of picoseconds in one run
+says little.
 
 What was changed
 ----------------
 
-* The rectangle compare moved from the input stage to the allocate stage.
-  The input stage only registers the destination and epoch, and the
-  allocate stage compares them with the chosen output's table alone. The
-  route is stored, not used by the allocators, so it runs beside them.
-  This removed the worst input path and three quarters of the comparators.
-* The input stage selects the routed head by the arbiter's one-hot grant,
-  and the output choice compares every pair of credit levels instead of
-  computing a running maximum.
-* The shared-pool size is registered in the register block, and each
-  output's pool count moves by at most one per cycle from flags computed
-  off the registers.
-* The output, port and drop flag of each input's picked VC are selected
-  while the output arbiters run, so only the grant arrives late at the
-  credit counters. Each VC's third slot is looked up ahead of the pop.
-* Table writes are registered and land one cycle after the request.
+The structure is described in :doc:`router` (Pipeline). Against the switch
+as first written, these changes did most:
 
-Open
-----
+* The switch grant goes into flops and nothing else. The queue pointers,
+  held choices, packet and output VC state and the round-robin pointers
+  take the registered grant in the next cycle.
+* Each input VC forms its request twice, as if the previous grant took it
+  or not, and the registered grant selects at the end.
+* The guard and the output choice run for both candidates of every VC from
+  flops beside the route arbiter.
+* VC allocation takes only the head that each input's switch arbiter
+  picked. Each output VC then arbitrates among five inputs instead of
+  every head of the switch, and the VC grant no longer has to be ORed back
+  over 35 arbiters before the speculative grant can use it.
+* A VC grant sets only the packet's active flag. The output port, output
+  VC and route that a packet keeps are copied from the front's choice in
+  every cycle in which its VC holds no packet, so the late grant enables
+  no wide register.
+* The picked flit's output, route and drop fields are registered for every
+  VC and selected by the registered pick in the traverse stage. Only the
+  buffer address and the VC number are selected in the allocate stage,
+  which keeps the pick's fan-out small.
+* The credit reload is registered before it replaces the counts, which
+  took the reload port (the worst path of an earlier run) off the
+  shared-pool sum.
+* The requests select between their two forms with the registered grant
+  that the queue view uses, rather than with a second copy of it. The copy
+  ended the longest path of the stage.
 
-The input and allocate stages still miss the clock, and both have had the
-two synthesis attempts allowed for them. A second attempt kept the routing
-fields of each VC's front and second flit in flops, selected the target VC
-per output before the request mux, and formed the output requests from the
-one-hot pick. It brought the input stage to -110 ps, but the allocate stage
-fell to -356 ps (total negative slack -255,328 ps), so it was not kept.
+Runs on the way
+---------------
 
-In both stages the remaining depth is the arbitration itself (the route
-arbiter in the input stage, the input and output switch arbiters and the
-pop that follows them in the allocate stage). Further gains need that work
-split differently between the stages, for example by reading the routing
-fields of waiting heads from flops and by registering the one-hot port of
-each request.
+Each row is one run of the same target. The first restructuring counted
+every pick of the previous cycle as a send in the credit check, so that
+the check needed no grant. It was slower and was taken out again. The
+second restructuring is the VC allocation of the picked heads, in the
+steps shown.
 
-With the slot unit
-------------------
+.. list-table::
+   :header-rows: 1
 
-With the slot unit and its bypass inside the switch, the same target
-(``make synth SYNTH_TOP=lny_switch BUILD=large``) reports -365 ps over
-241,340 cells. The worst path is still the allocate stage, from
-``out_ready_i`` through switch allocation into ``second_q``. The tile top
-synthesized whole (``make synth SYNTH_TOP=lny_router BUILD=large``) reports
--386 ps over 546,425 cells, on the same stage.
+   * - RTL
+     - worst slack (ps)
+     - total negative slack (ps)
+   * - credit check from the picks
+     - -162
+     - -5,558
+   * - VC allocation of the picked heads
+     - -191
+     - -51,825
+   * - the same, VC grant sets only the active flag
+     - -47
+     - -1,028
+   * - the same, output VC grid laid out before the pick
+     - -149
+     - -4,760
+   * - the same, picked fields selected in traverse
+     - -75
+     - -1,635
+   * - the same, requests selected by the registered grant itself (now)
+     - -44
+     - -194
 
-A third restructuring registered the switch grant and moved the queue
-pointer update one cycle later, kept each VC's front flits and their
-routing fields in flops, and carried output requests one-hot. It met the
-clock on its own (+16 ps) and reached -68 ps with the slot unit, where the
-worst path started at ``reload_occupancy_i``. It passed the switch
-testbench, but in the 2x2 mesh test ``link_kill`` a write was never
-answered, so it is not in the RTL. In that run of the tile top the worst
-path moved to the error log, whose per-cycle slot choice for every event
-source missed by 264 ps.
+Worst path per stage
+--------------------
+
+The timing report lists only the 20 worst endpoints. To see the other
+stages we timed the netlist of the last run again, with the same libraries
+and constraints, and asked for the worst path into groups of endpoints.
+That re-timing was run by hand and is not part of the repository.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - worst path
+     - slack (ps)
+   * - input
+     - ``in_flit_i`` through the arrival decode, the route arbiter and the
+       choice into ``second_choice_q``
+     - +98
+   * - allocate
+     - ``pick_q`` to ``u_alloc.send_q``, as above
+     - -44
+   * - allocate, VC arbiters
+     - the registered grant to the pointer of an output VC arbiter
+     - +118
+   * - allocate, offered fields
+     - ``lookup_port_q`` to ``offer_q``
+     - +351
+   * - traverse
+     - ``bypass_flit_q`` through the next-hop lookup of a bypassed head into
+       ``u_xbar.out_flit_q``
+     - +266
+   * - injection
+     - ``inject_flit_i`` to ``inject_flit_q``: own-table lookup
+     - +319
+   * - slot unit
+     - ``inject_flit_i`` to ``u_tdm.claim_q``
+     - +11
+   * - register write
+     - ``reg_req_i`` to ``u_regs.reservation_q``
+     - +345
+
+Tile top
+--------
+
+The tile top is synthesized whole with
+``make synth SYNTH_TOP=lny_router BUILD=large NPROC=2`` and
+``make synth SYNTH_TOP=lny_router BUILD=small NPROC=2``. The large build
+was run on the RTL now. The small build was run once, on the RTL before the
+last change in the runs above, and not again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - worst slack (ps)
+     - total negative slack (ps)
+     - cells
+     - worst path
+   * - large
+     - -311
+     - -23,537
+     - 528,913
+     - link training, ``u_train.bad_wires_q`` to ``u_train.settle_q``
+   * - small
+     - -248
+     - -15,922
+     - 319,261
+     - error log, ``u_cfg.u_global.u_log.sequence_q`` to ``entry_q``
+
+The 20 worst endpoints of both runs lie outside the switch. We timed each
+netlist again by hand, as above, for the worst path into each unit. Reset
+pins are left out, as in the report, because the reset is not buffered
+before placement.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - large: worst path
+     - slack (ps)
+     - small: worst path
+     - slack (ps)
+   * - link
+     - ``u_train.bad_wires_q`` to ``u_train.settle_q``
+     - -311
+     - ``u_train.bad_wires_q`` to ``u_tx.ram_seq_q``
+     - -229
+   * - NI
+     - ``u_sched.u_queue.read_pointer_q`` to ``u_inject.shared_used_q``
+     - -105
+     - ``u_mgr.u_commands.read_pointer_q`` to ``u_mgr.u_commands.count_q``
+     - +214
+   * - switch, allocate stage
+     - ``u_alloc.u_sw_alloc.success_q`` (the registered grant) back into
+       itself, and ``pick_q`` to ``u_alloc.send_q``
+     - -94
+     - ``u_alloc.send_q`` to ``pending_q``
+     - +54
+   * - switch, input stage
+     - ``lookup_port_q`` to ``front_choice_q``
+     - +220
+     - ``pick_q`` to ``front_choice_q``
+     - +145
+   * - switch, slot unit
+     - ``u_ni.u_inject.inject_flit_q`` to ``u_tdm.head_q``
+     - +106
+     - link crossing ``entry_q`` to ``u_tdm.claim_from_q``
+     - +51
+   * - time base
+     - ``u_regs.load_q`` to ``u_sync.stage_q``
+     - +64
+     - ``time_q`` to ``time_q``
+     - +24
+
+An earlier run of the large build, on the RTL before the last change
+in the runs above, gave -230 ps with the error log worst (``u_cfg.u_global.u_log``)
+and the switch's allocate stage at +30 ps. Inside the tile top the
+switch's inputs come from registers in the link and the NI rather than
+from ports with 30% of the period outside, but its allocate stage still
+moves by about 100 ps between runs, as on its own.
 
 Estimate of the layout
 ----------------------
 
 Synthesis also estimates the layout (wires, clock tree and port buffers).
-By that estimate the clock was missed by 21 ps before the changes and is met
-with 109 ps to spare after them. This is the tool's estimate, not a placed
-result, and it is not the figure used above.
+For the switch alone (the last run in the first table) that estimate
+meets the clock with 13 ps to spare, and its latest path runs from
+``bypass_flit_q`` to ``u_xbar.out_flit_q``. For the tile top it meets the clock with 10 ps to spare in
+the large build and misses it by 47 ps in the small build, both on link
+training paths. This is the tool's estimate, not a placed result, and it is
+not the figure used above.
 
 Network interface timing
 ========================

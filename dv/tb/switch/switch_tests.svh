@@ -184,7 +184,11 @@ endtask
 
 task automatic set_link_up(logic [3:0] up);
   @(posedge clk);
-  #1 bus.link_up = up;
+  #1;
+  for (int port = 0; port < MeshPorts; port++) begin
+    if (bus.link_up[port] && !up[port]) env.sinks[port].link_lost();
+  end
+  bus.link_up = up;
   env.model.link_up = up;
   cycles(2);
 endtask
@@ -299,6 +303,78 @@ task automatic test_latency();
             $sformatf("output %s: %0d flits in %0d cycles, expected 100 in 100", port_name(port),
                       env.sinks[port].received,
                       env.sinks[port].last_cycle - env.sinks[port].first_cycle + 1));
+    end
+  end
+endtask
+
+// One VC at one flit per cycle, across packet boundaries: flowing freely,
+// then draining a queue that built up behind a stalled output
+
+task automatic stream_one_vc(int port, int vc, int output_port, bit stall);
+  int           lengths[$];
+  int           total;
+  int           expected;
+  switch_packet packets[$];
+
+  if (vc_is_sched(vc_t'(vc))) lengths = '{1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1};
+  else lengths = '{1, 1, 3, 1, 2, 1, 1, 5, 1, 2, 2, 1, 4, 1, 1, 1, 3, 1, 1, 2};
+  total = 0;
+  foreach (lengths[index]) total += lengths[index];
+
+  foreach (env.sinks[sink]) env.sinks[sink].received = 0;
+  if (stall) env.sinks[output_port].ready_low = 1'b1;
+  foreach (lengths[index]) packets.push_back(packet_to(port, vc, output_port, lengths[index]));
+
+  // The input buffer may take fewer flits than the stream, so the rest
+  // follows as credits return
+  if (stall) begin
+    cycles(total + 8);
+    check(env.sinks[output_port].received == 0,
+          $sformatf("output %s sent while out_ready_i was low", port_name(output_port)));
+    env.sinks[output_port].ready_low = 1'b0;
+  end
+  wait_quiet(2000);
+
+  check(env.sinks[output_port].received == total &&
+        env.sinks[output_port].last_cycle - env.sinks[output_port].first_cycle == total - 1,
+        $sformatf("%s to %s on VC %0d%s: %0d flits in %0d cycles, expected %0d in %0d",
+                  port_name(port), port_name(output_port), vc, stall ? " after a stall" : "",
+                  env.sinks[output_port].received,
+                  env.sinks[output_port].last_cycle - env.sinks[output_port].first_cycle + 1,
+                  total, total));
+
+  // Flowing freely, every flit also keeps the zero-load latency
+  if (!stall) begin
+    expected = port == PORT_L ? 4 : 3;
+    foreach (packets[index]) begin
+      for (int flit = 0; flit < packets[index].length(); flit++) begin
+        check(packets[index].latency(flit) == expected,
+              $sformatf("%s to %s on VC %0d: flit %0d of %s took %0d cycles", port_name(port),
+                        port_name(output_port), vc, flit, packets[index].describe(),
+                        packets[index].latency(flit)));
+      end
+    end
+  end
+  $display("stream: %s to %s on VC %0d%s, %0d flits in %0d packets, %0d cycles from first to last",
+           port_name(port), port_name(output_port), vc, stall ? " after a stall" : "", total,
+           lengths.size(), env.sinks[output_port].last_cycle - env.sinks[output_port].first_cycle + 1);
+endtask
+
+task automatic test_stream();
+  int cases[$][3];
+
+  set_turn_masks('0, '0);
+  cases.push_back('{PORT_N, 0, PORT_S});
+  cases.push_back('{PORT_E, int'(VcReqEscape), PORT_W});
+  cases.push_back('{PORT_S, int'(VcRspBase), PORT_L});
+  cases.push_back('{PORT_W, int'(VcRspEscape), PORT_E});
+  cases.push_back('{PORT_L, int'(VcSched), PORT_N});
+  cases.push_back('{PORT_L, 0, PORT_S});
+  for (int stall = 0; stall < 2; stall++) begin
+    foreach (cases[index]) begin
+      // A stalled local output would need withheld credits, not out_ready_i
+      if (stall && cases[index][2] == PORT_L) continue;
+      stream_one_vc(cases[index][0], cases[index][1], cases[index][2], stall[0]);
     end
   end
 endtask
@@ -848,6 +924,41 @@ task automatic test_reload();
   wait_quiet(20000);
 endtask
 
+// A link that goes down under a packet that holds it, with the packet's
+// credits lost downstream. The rest of the packet goes to the dead output
+// and is discarded there, so the VC behind it moves on.
+task automatic test_link_down();
+  switch_packet long_packet;
+  switch_packet behind;
+  switch_packet dropped;
+  switch_packet later;
+  int           length;
+
+  length = env.model.reserve[VcReqEscape] + env.model.pool() + 8;
+  env.sinks[PORT_W].withhold = 1'b1;
+  long_packet = packet_to(PORT_E, VcReqEscape, PORT_W, length, 1'b1);
+  behind = packet_to(PORT_E, VcReqEscape, PORT_N, 3, 1'b1);
+  wait_received(PORT_W, length - 8);
+  cycles(20);
+  check(long_packet.received < length, $sformatf("%s passed a sink that held its credits",
+                                                 long_packet.describe()));
+
+  set_link_up(4'b0111);
+  env.sinks[PORT_W].withhold = 1'b0;
+  dropped = packet_to(PORT_E, VcReqEscape, PORT_W, 4, 1'b1);
+  wait_delivered(long_packet);
+  wait_delivered(behind);
+  expect_drop(dropped, EVENT_DEAD_OUTPUT);
+
+  // Back up with a reload, and the output carries traffic again
+  env.sinks[PORT_W].request_reload(1'b1);
+  cycles(6);
+  check(bus.link_up[PORT_W], "the W link did not come up with its reload");
+  later = packet_to(PORT_E, VcReqEscape, PORT_W, length, 1'b1);
+  wait_delivered(later, 4000);
+  wait_quiet(4000);
+endtask
+
 // Reset in the middle of traffic, then flits in the first cycle after it
 
 function automatic void random_traffic(int packets, bit sched = 1'b1);
@@ -984,6 +1095,7 @@ initial begin
   case (test_name)
     "pairs":        test_pairs();
     "latency":      test_latency();
+    "stream":       test_stream();
     "backpressure": test_backpressure();
     "wormhole":     test_wormhole();
     "adaptive":     test_adaptive();
@@ -993,6 +1105,7 @@ initial begin
     "tables":       test_tables();
     "poison":       test_poison();
     "reload":       test_reload();
+    "link_down":    test_link_down();
     "reset":        test_reset();
     "random":       test_random(2000);
     "bypass":       test_bypass(1'b0);
