@@ -525,7 +525,10 @@ a message of that step with ready set, or any message of a later step.
 A side that receives a message two or more steps behind its own, or
 one step behind without the ready flag, restarts training. A side that
 spends 1,024 cycles in one step restarts training from the first step.
-Restarts raise no event.
+Restarts raise no event. A keep retrain does not restart on that
+time-out but goes down (see `Link-down`_). Otherwise a direction that
+died during a keep retrain would hold ``link_up_o`` high, with no
+traffic, for as long as it stayed dead.
 
 Steps
 ~~~~~
@@ -631,7 +634,8 @@ Link-down
 The link goes down when rewinds without progress exceed RETRY_LIMIT,
 when 64 words in a row fail their CRC, when four valid training
 messages in a row arrive without the keep flag (the neighbour has lost
-its state), when a retrain fails, or when CONTROL.enable is cleared.
+its state), when a retrain fails, when a keep retrain spends 1,024
+cycles in one step, or when CONTROL.enable is cleared.
 ``link_up_o`` falls, the mask bit in STATUS is set and a LINK_DOWN
 event is raised. The mask bit stays set until software clears it, even
 after the link comes back. A full retrain then starts.

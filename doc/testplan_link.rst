@@ -166,9 +166,12 @@ CONTROL.retrain on A. The status column gives the result of the last
        wires while new packets are discarded, then a full retrain, reload,
        mask still set until CONTROL clears it, and traffic to a clean end.
        ``+mode=retry`` sets RETRY_LIMIT to 2 and corrupts 90 % of B to A
-       words, so the link goes down on rewinds.
-     - DR-9, retry count
-     - passes (both modes, both builds)
+       words, so the link goes down on rewinds. ``+mode=keep`` writes
+       CONTROL.retrain on A and kills B to A ten cycles later, so the
+       keep retrain cannot finish. Both sides must go down between 960
+       and 1,088 cycles after the kill, by the step time-out.
+     - DR-9, retry count, keep retrain time-out
+     - passes (all three modes, both builds)
    * - ``tail``
      - A sends only VC 0 packets and the A to B wires die on the fourth
        tail, after the head and bodies went through. B must close the
@@ -204,6 +207,18 @@ CONTROL.retrain on A. The status column gives the result of the last
      - passes at L = 4, 8, 12 and 16 (large, seeds 40 to 43). With the
        reset CRC_LIMIT of 32, two of these seeds went down by the retry
        count first (see :doc:`regs_link`, CRC_LIMIT).
+   * - ``train_fail``
+     - training that cannot succeed. ``+mode=room`` trains at the reset L
+       of 8 over a wire flight of six cycles, which leaves no pad, and
+       expects reason 2. ``+mode=flight`` makes B's PHY report its code
+       20/64 low, with both flights at 0.05 cycle, so both sides measure
+       a flight of about -14/128 cycle and must fail with reason 3. Both
+       sides must raise TRAIN_FAIL, show the reason in STATUS, drive zero
+       and stay down for 3,000 cycles. Software then removes the cause,
+       writes LATENCY (the run's L) and CONTROL.retrain on both sides, and
+       traffic runs to a clean end.
+     - training failure rules
+     - passes (room at L = 16 in both builds, flight at L = 8 large)
    * - ``pad``
      - 16 pad changes under traffic, most of them requested within six
        cycles of a received sync, alternating sides and directions

@@ -314,9 +314,12 @@ module lny_link_train
         STATE_OFF: start_full = crossing_running_i;
         STATE_FAIL: start_full = retrain_i;
         STATE_TRAIN: begin
+          // A keep retrain that stalls in a step gives up rather than
+          // restarting, because a dead direction would keep the link up
+          // without traffic for ever.
           if (fail && keep_q) begin
             go_down = 1'b1;
-          end else if (partner_lost_state) begin
+          end else if (partner_lost_state || (keep_q && timer_q == TimerLimit)) begin
             go_down    = 1'b1;
             start_full = 1'b1;
           end else if (restart_rule || drift_i || timer_q == TimerLimit) begin
@@ -643,6 +646,10 @@ module lny_link_train
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pad_load_o |-> pad_length_o >= PadOne && pad_length_o <= PadLimit)
   else $error("lny_link_train: pad outside its range");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == STATE_TRAIN && keep_q && timer_q == TimerLimit && !go_off |-> event_down_o)
+  else $error("lny_link_train: keep retrain stalled without going down");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) rx_reload_valid_i |-> state_q != STATE_UP)
   else $error("lny_link_train: reload accepted on an up link");

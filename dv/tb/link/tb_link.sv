@@ -31,6 +31,9 @@ module tb_link;
   // Shortest keep retrain: 64 pattern messages, 8 cycles of DONE and 32 idle words
   localparam int KeepRetrainCycles = 104;
 
+  // Longest stay in one training step
+  localparam int StepTimeout = 1024;
+
   localparam port_e PortOf[2] = '{PORT_E, PORT_W};
 
   // Clocks, resets and wires
@@ -180,6 +183,7 @@ module tb_link;
   bit     up_fell_once     [2];
   longint keep_ready_from  [2];
   longint keep_ready_until [2];
+  int     code_error       [2];
 
   // Clock generators
   for (genvar s = 0; s < 2; s++) begin : g_clock
@@ -205,7 +209,7 @@ module tb_link;
 
     // PHY phase code, changing away from the sampling edge
     always @(negedge clk[s]) begin
-      if (started) phase_code[s] <= clock.code(s);
+      if (started) phase_code[s] <= clock.code(s) + PhaseBits'(code_error[s]);
     end
 
     // The model's code must match the edges the wires really deliver
@@ -708,6 +712,7 @@ module tb_link;
       was_up[s]        = 1'b0;
       keep_ready_from[s]  = 0;
       keep_ready_until[s] = 0;
+      code_error[s]       = 0;
     end
     source[0] = new(0, port_a, direction[0], board);
     source[1] = new(1, port_b, direction[1], board);

@@ -211,7 +211,9 @@
 
   // A link killed under load with credits in replay comes back through a reload.
   // The retry mode corrupts most B->A words instead, so A's TX runs out of
-  // rewinds before its RX sees 64 bad words in a row.
+  // rewinds before its RX sees 64 bad words in a row. The keep mode kills
+  // B->A during a keep retrain, which can then never finish, and the step
+  // time-out must take both sides down.
   task automatic test_link_down();
     logic [31:0] status;
     int          waited;
@@ -228,6 +230,11 @@
       reg_write(0, RegRetryLimit, 32'd2);
       $display("tb_link: RETRY_LIMIT 2, B->A words corrupted at %0t", $time);
       wire_into[0].flip_per_million = 900_000;
+    end else if (mode == "keep") begin
+      reg_write(0, RegControl, (32'(1) << ControlEnable) | (32'(1) << ControlRetrain));
+      cycles(10);
+      $display("tb_link: B->A wires killed during a keep retrain at %0t", $time);
+      wire_into[0].kill();
     end else begin
       $display("tb_link: B->A wires killed at %0t", $time);
       wire_into[0].kill();
@@ -238,6 +245,13 @@
       waited++;
     end
     if (port_a.link_up || port_b.link_up) board.fail("link still up 3000 cycles after its wires failed");
+    if (mode == "keep") begin
+      $display("tb_link: down %0d cycles after the kill", waited);
+      if (waited < StepTimeout - 64 || waited > StepTimeout + 64) begin
+        board.fail($sformatf("keep retrain gave up %0d cycles after the kill, the step time-out is %0d", waited, StepTimeout));
+      end
+      board.saw("keep retrain timed out");
+    end
     if (mode == "retry" && event_count[0][EVENT_REWIND] - rewinds_at_start < 3) begin
       board.fail($sformatf("side 0 went down after %0d rewinds with RETRY_LIMIT 2",
                            event_count[0][EVENT_REWIND] - rewinds_at_start));
@@ -507,6 +521,74 @@
     board.saw("remap checked");
   endtask
 
+  // Training that must fail, then a retrain by software once the cause is gone.
+  // The room mode trains at the reset L of 8 over a flight of six cycles, which
+  // leaves no pad, and then retrains at the run's L. The flight mode makes B's
+  // PHY report its code 20/64 low, so that both sides measure a negative flight.
+  task automatic test_train_fail();
+    string       mode;
+    int          reason;
+    int          fails_before[2];
+    int          waited;
+    logic [31:0] status;
+    if (!$value$plusargs("mode=%s", mode)) mode = "room";
+    if (mode == "room") begin
+      reason = 2;
+      place_clocks($urandom_range(999) / 1000.0, 6 * Period + $urandom_range(Period / 4),
+                   6 * Period + $urandom_range(Period / 4));
+    end else begin
+      reason = 3;
+      place_clocks(-0.1, Period / 20, Period / 20);
+      code_error[1] = -20;
+    end
+    $display("tb_link: training expected to fail with reason %0d (%s)", reason, clock.describe());
+    for (int s = 0; s < 2; s++) fails_before[s] = event_count[s][EVENT_TRAIN_FAIL];
+    reset_both(6);
+
+    waited = 0;
+    while ((event_count[0][EVENT_TRAIN_FAIL] == fails_before[0] ||
+            event_count[1][EVENT_TRAIN_FAIL] == fails_before[1]) && waited < 6000) begin
+      cycles(1);
+      waited++;
+      if (port_a.link_up || port_b.link_up) begin
+        board.fail("link came up although training cannot succeed");
+        break;
+      end
+    end
+    for (int s = 0; s < 2; s++) begin
+      if (event_count[s][EVENT_TRAIN_FAIL] == fails_before[s]) board.fail($sformatf("side %0d: no TRAIN_FAIL", s));
+      reg_read(s, RegStatus, status);
+      if (int'(status[5:4]) != reason || status[StatusUp]) begin
+        board.fail($sformatf("side %0d: STATUS %08h after the failed training, reason %0d expected", s, status, reason));
+      end
+    end
+    for (int i = 0; i < 3000; i++) begin
+      cycles(1);
+      if (port_a.link_up || port_b.link_up) begin
+        board.fail("a failed link came up without software");
+        break;
+      end
+    end
+    if (tx_wires[0] != '0 || tx_wires[1] != '0) board.fail("a failed side drives its wires");
+
+    // Software removes the cause and asks for a full training
+    code_error[1] = 0;
+    for (int s = 0; s < 2; s++) begin
+      reg_write(s, RegLatency, 32'(latency));
+      direction[1-s].next_latency = latency;
+      direction[1-s].retrained(next_rise[s]);
+      clock.mark_training(s);
+    end
+    open_training(next_rise[0]);
+    reg_write(0, RegControl, (32'(1) << ControlEnable) | (32'(1) << ControlRetrain));
+    reg_write(1, RegControl, (32'(1) << ControlEnable) | (32'(1) << ControlRetrain));
+    wait_both_up(8000, "retrain after the failure");
+    set_traffic(70, 75);
+    cycles(1500);
+    drain_and_check(20000);
+    board.need("credit reload");
+  endtask
+
   // Pad changes under traffic, in the idle gap after a sync and at other times
   task automatic test_pad();
     int shift[2];
@@ -719,6 +801,7 @@
       "tail":         test_tail();
       "spares":       test_spares();
       "crc_limit":    test_crc_limit();
+      "train_fail":   test_train_fail();
       "pad":          test_pad();
       "reset":        test_reset();
       "throughput":   test_throughput();
