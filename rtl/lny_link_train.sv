@@ -82,6 +82,16 @@ module lny_link_train
     logic       too_many;
   } judgement_t;
 
+  // Bad wires of part of a group: how many (3 for more than two) and the
+  // positions of the lowest two
+  typedef struct packed {
+    logic [1:0]              count;
+    logic [PositionBits-1:0] first;
+    logic [PositionBits-1:0] second;
+  } tally_t;
+
+  localparam int TallyLeaves = 2 ** $clog2(DataGroupWires);
+
   localparam int TimerBits = $clog2(StepTimeout + 1);
   localparam int CountBits = $clog2(PatternTarget + 1);
   localparam int ProbeBits = 6;
@@ -132,6 +142,8 @@ module lny_link_train
   logic          [                       6:0] pattern_tick_q;
   logic                                       invert_q;
   judgement_t                                 judgement          [WireGroups];
+  judgement_t                                 judgement_q        [WireGroups];
+  logic                                       counted_q;
   wire_map_t                                  own_map_q;
 
   // Map step
@@ -195,34 +207,55 @@ module lny_link_train
       ((rx_kind == CTRL_TRAIN_PATTERN) || (rx_kind == CTRL_TRAIN_DONE)) &&
       !rx_train_msg_i.value[6];
 
-  // Bad-wire judgement, one group at a time in parallel
-  function automatic logic [PositionBits-1:0] lowest_position(logic [DataGroupWires-1:0] bits);
-    logic [DataGroupWires-1:0] onehot;
-    logic [  PositionBits-1:0] position;
-    onehot   = bits & (~bits + 1'b1);
-    position = (|bits) ? '0 : PositionNone;
-    for (int index = 0; index < DataGroupWires; index++) begin
-      if (onehot[index]) position = position | PositionBits'(unsigned'(index));
+  // Bad-wire judgement, one group at a time in parallel. A tree of merges
+  // finds the two lowest bad wires and whether there are more, in log depth,
+  // because a borrow chain over 66 wires missed the clock.
+  function automatic tally_t merge_tally(tally_t low, tally_t high);
+    tally_t     result;
+    logic [2:0] sum;
+    sum          = {1'b0, low.count} + {1'b0, high.count};
+    result.count = (sum > 3'd3) ? 2'd3 : sum[1:0];
+    case (low.count)
+      2'd0: begin
+        result.first  = high.first;
+        result.second = high.second;
+      end
+      2'd1: begin
+        result.first  = low.first;
+        result.second = high.first;
+      end
+      default: begin
+        result.first  = low.first;
+        result.second = low.second;
+      end
+    endcase
+    return result;
+  endfunction
+
+  function automatic judgement_t judge_group(logic [DataGroupWires-1:0] bits);
+    tally_t     node[2*TallyLeaves];
+    judgement_t result;
+    for (int index = 0; index < TallyLeaves; index++) begin
+      node[TallyLeaves+index].count  = (index < DataGroupWires) ? {1'b0, bits[index]} : 2'd0;
+      node[TallyLeaves+index].first  = node[TallyLeaves+index].count[0] ?
+          PositionBits'(unsigned'(index)) : PositionNone;
+      node[TallyLeaves+index].second = PositionNone;
     end
-    return position;
+    for (int index = TallyLeaves - 1; index > 0; index--) begin
+      node[index] = merge_tally(node[2*index], node[2*index+1]);
+    end
+    result.map.first  = node[1].first;
+    result.map.second = node[1].second;
+    result.too_many   = (node[1].count == 2'd3);
+    return result;
   endfunction
 
   for (genvar group = 0; group < WireGroups; group++) begin : g_judge
     localparam int Width = group_width(group) + SparesPerGrp;
     logic [DataGroupWires-1:0] errors;
-    logic [DataGroupWires-1:0] group_bad;
-    logic [DataGroupWires-1:0] rest;
-    logic [DataGroupWires-1:0] remainder;
 
-    assign group_bad = '0;
-    assign errors = group_bad | {{(DataGroupWires - Width) {1'b0}}, bad_wires_q[group_wire_base(
-        group
-    )+:Width]};
-    assign rest = errors & (errors - 1'b1);
-    assign remainder = rest & (rest - 1'b1);
-    assign judgement[group].map.first = lowest_position(errors);
-    assign judgement[group].map.second = lowest_position(rest);
-    assign judgement[group].too_many = |remainder;
+    assign errors = {{(DataGroupWires - Width) {1'b0}}, bad_wires_q[group_wire_base(group)+:Width]};
+    assign judgement[group] = judge_group(errors);
   end
 
   // Pattern, round trip and phase results
@@ -254,11 +287,9 @@ module lny_link_train
     fail = 1'b0;
     fail_reason = FAIL_NONE;
     if (state_q == STATE_TRAIN) begin
-      if (step_q == CTRL_TRAIN_PATTERN && !judged_q &&
-          pattern_count_q[0] == CountTarget &&
-          pattern_count_q[1] == CountTarget) begin
+      if (step_q == CTRL_TRAIN_PATTERN && !judged_q && counted_q) begin
         for (int group = 0; group < WireGroups; group++) begin
-          if (judgement[group].too_many) fail = 1'b1;
+          if (judgement_q[group].too_many) fail = 1'b1;
         end
         if (fail) fail_reason = FAIL_WIRES;
       end
@@ -415,11 +446,29 @@ module lny_link_train
           pattern_count_q[rx_train_inverted_i] <= pattern_count_q[rx_train_inverted_i] + 1'b1;
         end
       end
-      if (!judged_q && pattern_count_q[0] == CountTarget && pattern_count_q[1] == CountTarget) begin
+      if (!judged_q && counted_q) begin
         judged_q <= 1'b1;
         for (int group = 0; group < WireGroups; group++) begin
-          own_map_q[group] <= judgement[group].map;
+          own_map_q[group] <= judgement_q[group].map;
         end
+      end
+    end
+  end
+
+  // The judgement is registered, and it is taken one cycle after both
+  // counts are complete. The bad-wire encoders would otherwise feed the
+  // restart decision, which enables most of the training flops.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      counted_q <= 1'b0;
+      for (int group = 0; group < WireGroups; group++) begin
+        judgement_q[group] <= '{map: GroupMapNone, too_many: 1'b0};
+      end
+    end else begin
+      counted_q <= (state_q == STATE_TRAIN) && (step_q == CTRL_TRAIN_PATTERN) && !start_full &&
+          !start_keep && pattern_count_q[0] == CountTarget && pattern_count_q[1] == CountTarget;
+      for (int group = 0; group < WireGroups; group++) begin
+        judgement_q[group] <= judgement[group];
       end
     end
   end
