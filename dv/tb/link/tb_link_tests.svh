@@ -525,6 +525,8 @@
   // The room mode trains at the reset L of 8 over a flight of six cycles, which
   // leaves no pad, and then retrains at the run's L. The flight mode makes B's
   // PHY report its code 20/64 low, so that both sides measure a negative flight.
+  // The round-trip mode uses flights of 12.5 cycles, a round trip of 30 or 31,
+  // and comes back through a reset with short flights.
   task automatic test_train_fail();
     string       mode;
     int          reason;
@@ -536,6 +538,9 @@
       reason = 2;
       place_clocks($urandom_range(999) / 1000.0, 6 * Period + $urandom_range(Period / 4),
                    6 * Period + $urandom_range(Period / 4));
+    end else if (mode == "round_trip") begin
+      reason = 3;
+      place_clocks($urandom_range(999) / 1000.0, 12 * Period + Period / 2, 12 * Period + Period / 2);
     end else begin
       reason = 3;
       place_clocks(-0.1, Period / 20, Period / 20);
@@ -572,17 +577,22 @@
     if (tx_wires[0] != '0 || tx_wires[1] != '0) board.fail("a failed side drives its wires");
 
     // Software removes the cause and asks for a full training
-    code_error[1] = 0;
-    for (int s = 0; s < 2; s++) begin
-      reg_write(s, RegLatency, 32'(latency));
-      direction[1-s].next_latency = latency;
-      direction[1-s].retrained(next_rise[s]);
-      clock.mark_training(s);
+    if (mode == "round_trip") begin
+      place_clocks($urandom_range(999) / 1000.0, Period / 4, Period / 4);
+      bring_up("short flights after the failure");
+    end else begin
+      code_error[1] = 0;
+      for (int s = 0; s < 2; s++) begin
+        reg_write(s, RegLatency, 32'(latency));
+        direction[1-s].next_latency = latency;
+        direction[1-s].retrained(next_rise[s]);
+        clock.mark_training(s);
+      end
+      open_training(next_rise[0]);
+      reg_write(0, RegControl, (32'(1) << ControlEnable) | (32'(1) << ControlRetrain));
+      reg_write(1, RegControl, (32'(1) << ControlEnable) | (32'(1) << ControlRetrain));
+      wait_both_up(8000, "retrain after the failure");
     end
-    open_training(next_rise[0]);
-    reg_write(0, RegControl, (32'(1) << ControlEnable) | (32'(1) << ControlRetrain));
-    reg_write(1, RegControl, (32'(1) << ControlEnable) | (32'(1) << ControlRetrain));
-    wait_both_up(8000, "retrain after the failure");
     set_traffic(70, 75);
     cycles(1500);
     drain_and_check(20000);
