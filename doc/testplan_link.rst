@@ -129,7 +129,7 @@ Each line of ``dv/tb/link/runs`` runs one test (``+test=``) at one build,
 seed and latency (``+latency=``). A latency other than the reset value 8 is
 written to LATENCY on both sides after the first training, followed by
 CONTROL.retrain on A. The status column gives the result of the last
-``make test TEST=link``, in which all 47 runs of both builds passed.
+``make test TEST=link``, in which all 57 runs of both builds passed.
 
 .. list-table::
    :header-rows: 1
@@ -212,13 +212,17 @@ CONTROL.retrain on A. The status column gives the result of the last
        of 8 over a wire flight of six cycles, which leaves no pad, and
        expects reason 2. ``+mode=flight`` makes B's PHY report its code
        20/64 low, with both flights at 0.05 cycle, so both sides measure
-       a flight of about -14/128 cycle and must fail with reason 3. Both
-       sides must raise TRAIN_FAIL, show the reason in STATUS, drive zero
-       and stay down for 3,000 cycles. Software then removes the cause,
-       writes LATENCY (the run's L) and CONTROL.retrain on both sides, and
-       traffic runs to a clean end.
+       a flight of about -14/128 cycle and must fail with reason 3.
+       ``+mode=round_trip`` uses flights of 12.5 cycles, so R is 30 or 31
+       and training must fail with reason 3 in the RTT step. Both sides
+       must raise TRAIN_FAIL, show the reason in STATUS, drive zero and
+       stay down for 3,000 cycles. Software then removes the cause (writes
+       LATENCY, the run's L, and CONTROL.retrain on both sides, or resets
+       both with short flights in the round-trip mode), and traffic runs
+       to a clean end.
      - training failure rules
-     - passes (room at L = 16 in both builds, flight at L = 8 large)
+     - passes (room at L = 16 in both builds, flight and round trip at
+       L = 8 large)
    * - ``pad``
      - 16 pad changes under traffic, most of them requested within six
        cycles of a received sync, alternating sides and directions
@@ -242,8 +246,9 @@ CONTROL.retrain on A. The status column gives the result of the last
      - flow control
      - passes (L = 12 large, L = 8 small)
 
-Measured single-VC throughput in both builds, with the rate
-min(1, C / (L + 7)) from the specification in parentheses. The figures
+Measured single-VC throughput in both builds (``throughput`` runs of
+``make test TEST=link``), with the rate min(1, C / (L + 7)) from the
+specification in parentheses. The figures
 hold for the testbench's router model above, whose credit loop is the
 specification's L + 7 when a credit crosses the link in three cycles.
 
@@ -262,6 +267,33 @@ specification's L + 7 when a credit crosses the link in three cycles.
    * - large and small, reserved only (C = 2)
      - 18.2 % (18.2 %)
      - 8.7 % (8.7 %)
+
+Mutants
+-------
+
+The link and crossing rows of ``dv/mutants/mutants.tsv`` run against the
+four large-build lines of ``dv/tb/link/runs.mutants`` instead of the whole
+``runs`` file, whose phase sweeps take several minutes each. Each line
+catches at least one row that the others miss, or catches most rows
+quickly:
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - rows it catches
+   * - ``random`` at L = 4
+     - m18 (it programs LATENCY, so it needs the RETRAIN event), m19,
+       m22, m29
+   * - ``drift``
+     - m16, m18, m19, m22, m29
+   * - ``train_fail +mode=flight``
+     - m21, m18, m19, m22, m29
+   * - ``train_fail +mode=round_trip``
+     - m20, m18, m19, m22, m29
+
+m15 and m23 are equivalent to the design (see the table's comments) and
+are not run.
 
 Known failures
 --------------
