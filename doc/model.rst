@@ -36,7 +36,7 @@ smaller machine the threads share its cores and the time grows.
    * - model
      - states
      - rules fired
-     - time, quiet machine
+     - time, lightly loaded
      - time, load about 14 on eight cores
    * - ``link_retry``
      - 901,705
@@ -49,10 +49,11 @@ smaller machine the threads share its cores and the time grows.
      - not measured
      - 20 s
 
-The quiet run of the link model was its checker started by hand, built as
-``make model`` builds it. The loaded run and the table-commit figure are
-one whole ``make model``, which took 3 minutes 29 seconds with both
-compilations. A single-threaded checker took 496 s for the link model.
+The lightly loaded run (load average 2 to 7 on eight cores) was the link
+checker started by hand, built as ``make model`` builds it. The loaded run
+and the table-commit figure are one whole ``make model``, which took 3
+minutes 29 seconds with both compilations. The single-threaded run in
+`Results`_ took 496 s.
 Both models are checked at their committed sizes, so nothing is cut down
 for the time limit.
 
