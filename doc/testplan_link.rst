@@ -293,7 +293,11 @@ quickly:
      - m20, m18, m19, m22, m29
 
 m15 and m23 are equivalent to the design (see the table's comments) and
-are not run.
+are not run. ``make mutants MUTANT_UNITS="link meso" NPROC=2`` killed the
+other seven in 24 minutes, one mutant at a time, on a machine with a load
+average near 18 on eight cores. Each mutant is a fresh build of the
+testbench, so most of that time is compilation. With more cores
+``make ci-mutants`` runs one mutant per two cores.
 
 Known failures
 --------------
