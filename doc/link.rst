@@ -733,8 +733,12 @@ Drift
 ``lny_meso`` follows the phase code from the trained value, unwrapping
 steps of less than half a cycle between cycles. When the accumulated
 change exceeds 32 (half a cycle) either way, it starts a keep retrain.
-The read distance D then lies between 39 and 166, which the read path
-and the four-entry FIFO still cover. ``link_up_o`` stays high and
+Each code is rounded down, so training's D is up to one step above the
+true distance, and a change of 33 codes is a true move of 32 to 34
+steps. For drift slower than one code step per cycle, the true read
+distance at the retrain is therefore above 37 and at most 167
+sixty-fourths of a cycle, which the read path and the four-entry FIFO
+still cover. ``link_up_o`` stays high and
 ``tx_ready_o`` low during a keep retrain, and the flits in the pad are
 delivered.
 
@@ -830,9 +834,9 @@ Timing notes
 
 The crossing read is a path from the FIFO entries, written on
 ``rx_clk_i``, to flops on ``clk_i``. Its timing is guaranteed by the
-read point, which leaves at least D = 39/64 cycle (1.6 ns) after any
-drift, so it takes a maximum-delay constraint of 1.5 ns instead of a
-clock relation. The write-pointer sample taken on the falling edge of
+read point, which leaves more than 37/64 cycle (1,505 ps) up to the
+drift retrain, so it takes a maximum-delay constraint of 1.5 ns instead
+of a clock relation. Note that this leaves only about 5 ps. The write-pointer sample taken on the falling edge of
 ``clk_i`` gets the same treatment with 0.6 ns. With P = 0 the early
 outputs come combinationally from the crossing read and take the same
 constraint.
