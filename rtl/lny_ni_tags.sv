@@ -164,13 +164,20 @@ module lny_ni_tags
       .count_o(free_count)
   );
 
-  logic [Tags-1:0] stream_grant;
+  logic [   Tags-1:0] stream_grant;
+  tag_t               stream_next;
+  logic               stream_has_next;
+  logic [        1:0] stream_resp;
 
   // Allocation
-  logic fresh_left;
-  tag_t alloc_tag;
-  tag_t tail_tag;
-  logic tail_linked;
+  logic               fresh_left;
+  tag_t               alloc_tag;
+  tag_t               tail_tag;
+  logic               tail_linked;
+  logic               orphan;
+  logic               orphan_q;
+  tag_t               orphan_tag_q;
+  logic [IdCount-1:0] chain_open_q;
 
   assign fresh_left = fresh_q != AllTags;
   assign alloc_ready_o = fresh_left || !free_empty;
@@ -179,11 +186,14 @@ module lny_ni_tags
   assign alloc_tag_o = alloc_tag;
   assign alloc_gen_o = gen_q[alloc_tag];
 
-  // The ID's last tag takes the new one as its successor, unless its
-  // response is taken in this very cycle.
+  // The ID's last tag takes the new one as its successor while its chain
+  // is open. The decision reads only the per-ID flag, so it never waits on
+  // the stream pick. If that last tag is taken in the same cycle, the new
+  // tag is linked behind a tag that is leaving, and it becomes head one
+  // cycle later instead. It cannot be done by then.
   assign tail_tag = tail_q[alloc_id_i];
-  assign tail_linked = live_q[tail_tag] && (id_q[tail_tag] == alloc_id_i) &&
-      !has_next_q[tail_tag] && !(take_i && stream_grant[tail_tag]);
+  assign tail_linked = chain_open_q[alloc_id_i];
+  assign orphan = alloc_i && tail_linked && take_i && !stream_has_next && stream_id_o == alloc_id_i;
 
   // Response stream, round robin in two levels of eight like the free
   // pick, because a carry chain over 64 tags does not fit the cycle
@@ -204,10 +214,6 @@ module lny_ni_tags
 
   // Fields of the picked tag are selected by the one-hot grant, which is
   // shallower than encoding it and indexing
-  tag_t       stream_next;
-  logic       stream_has_next;
-  logic [1:0] stream_resp;
-
   always_comb begin
     stream_id_o     = '0;
     stream_resp     = '0;
@@ -216,16 +222,16 @@ module lny_ni_tags
     stream_has_next = 1'b0;
     for (int tag = 0; tag < Tags; tag++) begin
       if (stream_grant[tag]) begin
-        stream_id_o     |= id_q[tag];
-        stream_resp     |= 2'(resp_q[tag]);
-        stream_info_o   |= info_q[tag];
-        stream_next     |= next_q[tag];
+        stream_id_o |= id_q[tag];
+        stream_resp |= 2'(resp_q[tag]);
+        stream_info_o |= info_q[tag];
+        stream_next |= next_q[tag];
         stream_has_next |= has_next_q[tag];
       end
     end
   end
 
-  assign stream_resp_o = axi_resp_e'(stream_resp);
+  assign stream_resp_o  = axi_resp_e'(stream_resp);
 
   assign stream_valid_o = stream_granted;
   assign stream_tag_o   = encode(stream_grant);
@@ -285,7 +291,7 @@ module lny_ni_tags
       decide_q          <= 1'b0;
       decide_tag_q      <= '0;
       over_q            <= 1'b0;
-      skip_q           <= 1'b0;
+      skip_q            <= 1'b0;
     end else begin
       check_q           <= sweep_i;
       inject_last_q     <= inject_i;
@@ -294,9 +300,9 @@ module lny_ni_tags
         sweep_tag_q <= sweep_tag_q + 1'b1;
         check_tag_q <= sweep_tag_q;
       end
-      decide_q     <= check_q;
+      decide_q <= check_q;
       decide_tag_q <= check_tag_q;
-      over_q       <= (timeout_i != '0) && (elapsed >= TimeoutBits'(timeout_i));
+      over_q <= (timeout_i != '0) && (elapsed >= TimeoutBits'(timeout_i));
       skip_q      <= (inject_last_q && inject_last_tag_q == check_tag_q) ||
           (inject_i && inject_tag_i == check_tag_q);
     end
@@ -349,6 +355,8 @@ module lny_ni_tags
         if (stream_has_next) head_q[stream_next] <= 1'b1;
       end
 
+      if (orphan_q) head_q[orphan_tag_q] <= 1'b1;
+
       if (alloc_i) begin
         if (fresh_left) fresh_q <= fresh_q + 1'b1;
         busy_q[alloc_tag]     <= 1'b1;
@@ -399,6 +407,20 @@ module lny_ni_tags
     end
   end
 
+  // Open chains: the ID's last tag is live and has no successor
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chain_open_q <= '0;
+      orphan_q     <= 1'b0;
+      orphan_tag_q <= '0;
+    end else begin
+      if (take_i && !stream_has_next) chain_open_q[stream_id_o] <= 1'b0;
+      if (alloc_i) chain_open_q[alloc_id_i] <= 1'b1;
+      orphan_q     <= orphan;
+      orphan_tag_q <= alloc_tag;
+    end
+  end
+
   assign waiting_o = waiting_q;
   assign gen_o     = gen_q;
   assign in_use_o  = in_use_q;
@@ -421,8 +443,9 @@ module lny_ni_tags
       int'(free_count) + int'(in_use_q) + int'(AllTags) - int'(fresh_q) == Tags)
   else $error("lny_ni_tags: tag lost or duplicated");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(stream_grant) &&
-      (stream_grant & ~stream_ready) == '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      stream_grant
+  ) && (stream_grant & ~stream_ready) == '0)
   else $error("lny_ni_tags: stream grant not one of the ready tags");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) take_i |-> stream_valid_o)
@@ -434,5 +457,12 @@ module lny_ni_tags
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) (live_q & ~busy_q) == '0)
   else $error("lny_ni_tags: live tag not busy");
+
+  for (genvar id = 0; id < IdCount; id++) begin : g_chain_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        chain_open_q[id] == (live_q[tail_q[id]] && id_q[tail_q[id]] == IdBits'(unsigned'(id)) &&
+        !has_next_q[tail_q[id]]))
+    else $error("lny_ni_tags: open-chain flag of ID %0d disagrees with its last tag", id);
+  end
 
 endmodule
