@@ -226,6 +226,31 @@ pool count is updated by a chain of one step per VC after the grant.
 Because one flit is sent and one credit returns per cycle, the count can
 be updated from two flags instead, which takes the chain out.
 
+Tag link and scheduled injection
+--------------------------------
+
+With the scheduled injection unit in the NI and the re-pipelined switch
+merged, the tile top (``make synth SYNTH_TOP=lny_router BUILD=large``)
+showed the tag link missing by 21 ps, from ``u_read_tags.live_q`` to
+``u_read_tags.next_q``. A new tag was linked behind its ID's last tag
+only if that tag was not being streamed out in the same cycle, so the link
+waited on the response-stream pick. Each ID now keeps a registered
+open-chain flag, and the link reads that flag alone. If the last tag is
+taken in the cycle of the link, the new tag is made head one cycle later,
+which is harmless because it cannot be done that soon. In
+``make synth SYNTH_TOP=lny_ni BUILD=large`` the link endpoints went from
++113 ps to +453 ps.
+
+The same run still misses the clock by 278 ps (363 ps in the run before
+the change, which does not touch this path) in ``u_sched.ahead_q``. That
+register adds a constant to the 64-bit ``time_i``, which arrives at the
+port with 30% of the period gone. In the tile top ``time_i`` comes from
+the time unit's register, and the path met the clock with 9 ps to spare
+in the small build, also with the re-pipelined switch. The fix would be
+to register ``time_i`` on entry and add one more to the constant, which
+also moves the cycle in which a time load suppresses the launch
+check. That is a change to scheduled injection and was not made here.
+
 Configuration unit timing
 =========================
 
