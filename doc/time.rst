@@ -323,8 +323,12 @@ From the arm both banks refuse writes. In the cycle in which ``time_o``
 equals T:
 
 * ``commit_o`` is high;
-* ``epoch_o`` shows the new epoch, so a head flit that the network
-  interface chooses in that cycle or later carries it;
+* ``epoch_o`` shows the new epoch. The network interface registers it,
+  so a head flit that the interface chooses in cycle T + 1 or later
+  carries the new epoch, and such a head appears on its injection port
+  from cycle T + 2 (see :doc:`ni`, Epoch hold). A scheduled flit is
+  chosen two cycles before its launch time, so the first launch time
+  that carries the new epoch is T + 3;
 * both banks are live, the old one to drain the packets that carry its
   epoch.
 

@@ -195,7 +195,7 @@ virtual class time_base_test extends timed_test;
 
   // The first cycle with the new epoch must be the one whose time is T.
   // A head shown on the injection port in cycle t was chosen in cycle
-  // t - 1 and carries the epoch of that cycle.
+  // t - 1 and carries the epoch that the NI registered in cycle t - 2.
   function void watch_tile(int tile);
     longint unsigned now = tile_view[tile].time_value;
     if (last_epoch.exists(tile) && tile_view[tile].epoch !== last_epoch[tile] &&
@@ -208,7 +208,7 @@ virtual class time_base_test extends timed_test;
       int    key = tile * 8 + int'(flit.vc);
       if (flit.head && !head_time.exists(key)) begin
         head_t head = unpack_head(flit.data);
-        bit    wanted = (now - 1 >= commit_at) ? new_epoch : !new_epoch;
+        bit    wanted = (now - 2 >= commit_at) ? new_epoch : !new_epoch;
         if (head.base.epoch != wanted) begin
           epoch_errors++;
           if (epoch_errors <= 10)
