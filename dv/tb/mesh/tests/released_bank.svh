@@ -8,6 +8,10 @@ class released_bank_test extends time_base_test;
   int target;
   int port;
   bit trigger_armed;
+  int answers;
+
+  localparam reg_addr_t RegDrops = RegCountBase + 14'h02C;
+  localparam reg_addr_t RegTimeouts = RegCountBase + 14'h02D;
 
   // Only this test's writes run, and every one of them may end by timeout
   virtual function void configure();
@@ -37,6 +41,15 @@ class released_bank_test extends time_base_test;
   // neither router, until both have released the old bank
   virtual function void tile_edge(int tile);
     super.tile_edge(tile);
+
+    // Error responses that a dropping router's NI sends back to the source
+    if (tile != source && tile_view[tile].inject_valid && tile_view[tile].inject_flit.head &&
+        !vc_is_sched(tile_view[tile].inject_flit.vc)) begin
+      head_t head = unpack_head(tile_view[tile].inject_flit.data);
+      if (head.base.kind == KIND_ERROR_RSP &&
+          head.base.dst == tile_xy_t'({coord_t'(map.tile_y(source)), coord_t'(map.tile_x(source))}))
+        answers++;
+    end
     if (trigger_armed && tile == source && tile_view[source].tx_valid[port] &&
         tile_view[source].tx_flit[port].head && !vc_is_sched(tile_view[source].tx_flit[port].vc)) begin
       corrupt_link[source*MeshPorts+port] = 1;
@@ -46,10 +59,29 @@ class released_bank_test extends time_base_test;
     end
   endfunction
 
+  // Sum of one counter over every live tile
+  task read_total(reg_addr_t addr, output longint total);
+    total = 0;
+    for (int t = 0; t < tiles; t++) begin
+      reg_data_t value;
+      if (!map.tile_alive(t)) continue;
+      read_register(t, addr, value);
+      total += longint'(value);
+    end
+  endtask
+
   virtual task stimulus();
     longint unsigned at;
     int              logged;
+    longint          drops_before;
+    longint          drops_after;
+    reg_data_t       timeouts_before;
+    reg_data_t       timeouts_after;
+    mesh_txn         sent[$];
+    int              failed;
     drain = timeout_cycles + 100;
+    read_total(RegDrops, drops_before);
+    read_register(source, RegTimeouts, timeouts_before);
     write_bank(1, route);
     at = time_of(root) + longint'(lead);
     start_watch(at, 1'b1);
@@ -61,6 +93,7 @@ class released_bank_test extends time_base_test;
                                            scoreboard.own_base(source) + longint'(16 * i), 16);
       txn.may_fail = 1;
       directed[source].push_back(txn);
+      sent.push_back(txn);
     end
     wait_time(source, at - 200);
     trigger_armed = 1;
@@ -84,8 +117,28 @@ class released_bank_test extends time_base_test;
     while (scoreboard.open_count() > 0 && time_of(root) < at + longint'(drain) + 20000)
       wait_cycles(64);
     count_logged(EVENT_RELEASED_BANK, logged);
-    $display("released_bank: %0d drops on a released bank logged", logged);
+    read_total(RegDrops, drops_after);
+    read_register(source, RegTimeouts, timeouts_after);
+    foreach (sent[i]) if (sent[i].failed) failed++;
+    $display("released_bank: %0d drops on a released bank logged, DROPS +%0d, %0d error responses sent to the source",
+             logged, drops_after - drops_before, answers);
+    $display("released_bank: %0d of %0d writes ended with SLVERR, TIMEOUTS at the source +%0d",
+             failed, sent.size(), timeouts_after - timeouts_before);
     if (logged == 0) fail("no packet was dropped on a released bank");
+    if (drops_after - drops_before != longint'(logged))
+      fail($sformatf("DROPS grew by %0d, the error logs hold %0d released-bank drops",
+                     drops_after - drops_before, logged));
+
+    // Only write requests cross the corrupted direction, so every drop is a
+    // request head and gets one error response. With DRAIN at least TIMEOUT
+    // the write has timed out by then, so the source drops the answer as
+    // stale and the write ends by its timeout.
+    if (answers != logged)
+      fail($sformatf("%0d error responses for %0d requests dropped on a released bank", answers,
+                     logged));
+    if (timeouts_after - timeouts_before != reg_data_t'(failed))
+      fail($sformatf("%0d writes ended with SLVERR, TIMEOUTS at the source grew by %0d", failed,
+                     timeouts_after - timeouts_before));
     done = 1;
   endtask
 endclass
