@@ -276,8 +276,10 @@ The R a full-rate schedule needs is L + 11: 15 at L = 4 and 27 at L = 16.
 In the large build that leaves a shared pool of 37 and 25 flits. The small
 build reaches a full-rate schedule only up to L = 13 (R = 24), and then has
 no shared pool, so demoted flits move only through the allocator's two
-scheduled flits. These figures follow from the design. They have not been
-measured, because the mesh test needs the time base.
+scheduled flits. These figures follow from the design and have not been
+measured. The mesh runs of ``sched_exact`` use ``ring64.slt``, which owns
+at most 6 of the 32 slots of any output (R = 6 at L = 4 and 8 at L = 16),
+well inside every column of the table.
 
 Demotion
 --------
@@ -361,6 +363,14 @@ Reset clears every table entry to none, sets every length to
 empties the bypass registers, clears the bypass and pending-credit counts,
 and empties the NI's scheduled queues. No bypass takes place until the
 time is valid, the counters are started and R is raised.
+
+A reset of one tile also affects its neighbours' flows. Its links are
+down until they have trained again and software has cleared their mask
+bits, and scheduled flits that need those links wait where they are, in
+an NI's queue or in a router input's scheduled VC. Scheduled flits of
+other flows behind them in that queue or VC wait too, and arrive late
+with the late mark. They are not lost. Flows that share no input with a
+flow through the reset tile keep their exact timing throughout.
 
 Schedule files
 --------------

@@ -382,7 +382,7 @@ Mesh tests
    * - ``commit_time``
      - every router armed with one T under traffic. The epoch flips in
        the cycle whose time is T on every router, and every injected
-       head carries the epoch of the cycle before it is seen.
+       head carries the epoch of two cycles before it is seen.
      - Epochs and commit (:doc:`time`), time-base target
      - see the runs table
    * - ``commit_straddle``
@@ -396,8 +396,11 @@ Mesh tests
    * - ``released_bank``
      - old-epoch heads held in a link's replay buffer (every word lost,
        retry limit 255) until both routers have released the old bank:
-       dropped, logged as ``EVENT_RELEASED_BANK``, answered by the
-       timeout
+       dropped and logged as ``EVENT_RELEASED_BANK``, DROPS grows by the
+       number logged, the dropping router's NI injects one error response
+       to the source per dropped request, and the writes end with SLVERR
+       from the source's timeout (TIMEOUTS grows by their number),
+       because with DRAIN at least TIMEOUT the answer comes after it
      - Drain and release (:doc:`time`)
      - see the runs table
    * - ``sched_exact``
@@ -409,15 +412,19 @@ Mesh tests
      - see the runs table
    * - ``sched_commit``
      - bank 1 moves every flow by half a table. Flits launched before T
-       and in flight across it must stay exact on bank 0, and flits
-       launched one longest path after T exact on bank 1.
+       and in flight across it must stay exact on bank 0. New-schedule
+       flits start at T + 3, the first launch whose flit the NI stamps
+       with the new epoch, leaving out those that would meet an old flit
+       on an output, and must be exact on bank 1 from their first slot.
      - DR-7, :doc:`slots`
      - see the runs table
    * - ``sched_reset``
      - core reset of the tile on most flows in mid-schedule,
-       ``sched_tx_ready`` low in the first cycle after it. Flows that do
-       not cross the tile stay exact, and the others are exact again
-       once the tile is set up.
+       ``sched_tx_ready`` low in the first cycle after it. The tile's
+       core drops the flits it had not handed over, as a reset core
+       would. Flows that do not cross the tile stay exact, and the others
+       are exact again once the tile is set up, with at least one flit
+       through it delivered after that.
      - Reset (:doc:`slots`)
      - see the runs table
    * - ``stuck_retrain``
@@ -586,12 +593,6 @@ they need.
    * - test
      - checks
      - source
-   * - ``commit_straddle``
-     - a commit at T while packets' heads and tails straddle it, with
-       tables whose primary paths differ, and same-ID writes to one
-       address on both sides of T: no loss, duplicate or misdelivery, and
-       memory holds the last write
-     - DR-6, R2-6, reconfiguration target
    * - ``commit_rearm``
      - an old-epoch packet held past the drain interval while its bank is
        released, rewritten and re-armed: the packet is dropped or routed

@@ -107,7 +107,7 @@ virtual class sched_base_test extends time_base_test;
       longint unsigned launch = period * longint'(schedule.length[bank]) + longint'(flow.slot);
       sched_flit_t     flit;
       sched_send_t     send;
-      if (launch >= limit) continue;
+      if (launch >= limit || !keep_flit(bank, flow, launch)) continue;
       flit.flow = flow.index;
       flit.bank = bank;
       flit.src = flow.src;
@@ -141,6 +141,11 @@ virtual class sched_base_test extends time_base_test;
 
   virtual task between_periods();
   endtask
+
+  // Flits that a test leaves out of a period
+  virtual function bit keep_flit(int bank, sched_flow_t flow, longint unsigned launch);
+    return 1;
+  endfunction
 
   // Flits that a test allows to miss their schedule
   virtual function bit excused_flit(int serial);
@@ -187,8 +192,8 @@ virtual class sched_base_test extends time_base_test;
       end
     end else if (now != flit.launch) begin
       late++;
-      deviation(serial, $sformatf("flit %0d entered tile %0d at time %0d, its launch time is %0d",
-                                  serial, tile, now, flit.launch));
+      deviation(serial, $sformatf("flit %0d (tile %0d to %0d) entered tile %0d at time %0d, its launch time is %0d",
+                                  serial, flit.src, flit.dst, tile, now, flit.launch));
     end
     flit.here = tile;
     flit.arrival = now;
@@ -230,10 +235,16 @@ virtual class sched_base_test extends time_base_test;
     else head_arrival[key] = longint'(now);
   endfunction
 
+  // Time of every tile at its previous edge, to report loads
+  longint unsigned last_time[int];
+
   virtual function void tile_edge(int tile);
     longint unsigned now = tile_view[tile].time_value;
     super.tile_edge(tile);
     if (!tile_view[tile].rst_n) return;
+    if (last_time.exists(tile) && tile_view[tile].time_valid && now != last_time[tile] + 1)
+      $display("cycle %0d: tile %0d time moved from %0d to %0d", cycle, tile, last_time[tile], now);
+    last_time[tile] = tile_view[tile].time_valid ? now : '1;
 
     // Local input, one cycle after the injection port shows the flit
     if (tile_view[tile].inject_valid) begin
@@ -286,7 +297,11 @@ virtual class sched_base_test extends time_base_test;
       deviation(serial, $sformatf("flit %0d crossed %0d routers, its path has %0d", serial, flit.hops,
                      route.hops(flit.src, flit.dst) + 1));
     delivered++;
+    delivered_flit(flit);
     flits.delete(serial);
+  endfunction
+
+  virtual function void delivered_flit(sched_flit_t flit);
   endfunction
 
   // Flits still in flight, and the figures of the run

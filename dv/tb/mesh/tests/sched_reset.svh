@@ -3,8 +3,11 @@
 class sched_reset_test extends sched_base_test;
   int settle = 3000;
   bit touches   [int];
+  bit shares    [int];
+  bit held_inputs [int];
   longint unsigned excuse_until;
   bit first_cycle_checked;
+  bit restored;
 
   virtual function void configure();
     super.configure();
@@ -35,25 +38,67 @@ class sched_reset_test extends sched_base_test;
       void'(schedule.path_of(route, schedule.flows[0][i], hops));
       foreach (hops[h]) if (hops[h].tile == reset_tile) touches[i] = 1;
     end
-    $display("sched_reset: tile %0d is on %0d of %0d flows", reset_tile, touches.num(),
-             schedule.flows[0].size());
+
+    // Flits that wait for the tile's links hold the scheduled VC of every
+    // input on their way, the source's local input included, so flows that
+    // share such an input wait behind them
+    foreach (touches[i]) begin
+      sched_hop_t hops[$];
+      void'(schedule.path_of(route, schedule.flows[0][i], hops));
+      foreach (hops[h]) held_inputs[hops[h].tile*PortCount+hops[h].input_port] = 1;
+    end
+    foreach (schedule.flows[0][i]) begin
+      sched_hop_t hops[$];
+      if (touches.exists(i)) continue;
+      void'(schedule.path_of(route, schedule.flows[0][i], hops));
+      foreach (hops[h]) if (held_inputs.exists(hops[h].tile * PortCount + hops[h].input_port))
+        shares[i] = 1;
+    end
+    $display("sched_reset: tile %0d is on %0d of %0d flows, %0d more share an input with them",
+             reset_tile, touches.num(), schedule.flows[0].size(), shares.num());
   endfunction
 
-  // Flows through the reset tile may lose or delay flits until it is set up
-  // again, and every other flow must stay exact
-  virtual function bit excused_flit(int serial);
+  // Flits of flows through the tile delivered after it was set up again
+  int after_restore;
+
+  virtual function void delivered_flit(sched_flit_t flit);
+    if (restored && touches.exists(flit.flow) && flit.launch >= excuse_until) after_restore++;
+  endfunction
+
+  // Until the tile is set up again, flows through it may lose or delay
+  // flits, and flows that share an input with them may deliver late but
+  // lose nothing. Every other flow must stay exact.
+  function bit may_be_lost(int serial);
     return flits.exists(serial) && touches.exists(flits[serial].flow) &&
         flits[serial].launch < excuse_until;
   endfunction
 
-  // Edges reach the test only while the tile is out of reset, and the
-  // clock model arms the probe from just before the release to just after
-  // the first edge, so the first armed edge is the first cycle after reset
+  virtual function bit excused_flit(int serial);
+    return may_be_lost(serial) || (flits.exists(serial) && shares.exists(flits[serial].flow) &&
+                                   flits[serial].launch < excuse_until);
+  endfunction
+
+  // The release edge is the only edge of the reset tile while the probe is
+  // armed, and the tile's view taken 1 ps after it shows the first cycle
+  // after reset. The tile's own call sees it only when the release comes
+  // first in that picosecond, so we also read the view from the call of any
+  // tile whose edge falls within half a cycle after the release edge.
+  function bit shows_first_cycle(int tile);
+    longint since;
+    if (tile == reset_tile) return 1;
+    since = (longint'($time) - 1 - longint'(time_model.clock_edge[reset_tile])) % Period;
+    if (since < 0) since += Period;
+    return since >= 1 && since <= HalfPeriod - 2;
+  endfunction
+
   virtual function void tile_edge(int tile);
-    if (tile == reset_tile && probe_armed && probe_tile == tile && !first_cycle_checked) begin
+    if (probe_armed && probe_tile == reset_tile && !first_cycle_checked &&
+        shows_first_cycle(tile)) begin
       first_cycle_checked = 1;
-      if (tile_view[tile].sched_tx_ready)
-        fail($sformatf("tile %0d: sched_tx_ready high in the first cycle after reset", tile));
+      if (tile_view[reset_tile].sched_tx_ready)
+        fail($sformatf("tile %0d: sched_tx_ready high in the first cycle after reset", reset_tile));
+      $display("cycle %0d: sched_tx_ready of tile %0d low in the first cycle after reset, seen at tile %0d",
+               cycle, reset_tile, tile);
     end
     super.tile_edge(tile);
   endfunction
@@ -80,15 +125,29 @@ class sched_reset_test extends sched_base_test;
       end
   endtask
 
+  // A core that is reset loses the flits it had not handed to the NI, and
+  // its software sends nothing until the tile is set up again. Without this
+  // the queued flits would be handed over after the resync with launch
+  // times long past.
+  int forgotten;
+
+  function void forget_queued();
+    if (!sched_sends.exists(reset_tile)) return;
+    foreach (sched_sends[reset_tile][i]) begin
+      flits.delete(sched_sends[reset_tile][i].serial);
+      forgotten++;
+    end
+    sched_sends[reset_tile].delete();
+  endfunction
+
   // The reset starts once half the flits have arrived, and the tile is set
   // up again between two periods once it is back
-  bit restored;
-
   virtual task between_periods();
     if (!reset_now && delivered >= flit_target / 2) begin
       $display("cycle %0d: tile %0d reset in mid-schedule", cycle, reset_tile);
       reset_now = 1;
     end
+    if (reset_now && !restored) forget_queued();
     if (reset_now && !restored && !tile_in_reset.exists(reset_tile) && first_cycle_checked) begin
       wait_cycles(settle);
       restore();
@@ -109,10 +168,15 @@ class sched_reset_test extends sched_base_test;
 
   virtual function void results();
     int in_flight = 0;
-    foreach (flits[serial]) if (flits[serial].here >= 0 && !excused_flit(serial)) in_flight++;
+    foreach (flits[serial]) if (!may_be_lost(serial)) in_flight++;
     report();
-    $display("sched_reset: %0d flits of flows through tile %0d excused", excused, reset_tile);
+    $display("sched_reset: %0d flits of flows through tile %0d or sharing an input with them excused, %0d dropped by its core at the reset",
+             excused, reset_tile, forgotten);
+    $display("sched_reset: %0d flits through tile %0d delivered after it was set up again",
+             after_restore, reset_tile);
     if (!first_cycle_checked) fail("the first cycle after the reset was not checked");
-    if (in_flight > 0) fail($sformatf("%0d scheduled flits never delivered", in_flight));
+    if (after_restore == 0) fail("no flit crossed the reset tile after it was set up again");
+    if (in_flight > 0)
+      fail($sformatf("%0d scheduled flits that may not be lost were never delivered", in_flight));
   endfunction
 endclass
