@@ -69,11 +69,14 @@ types.
    * - ``reload_i``, ``reload_occupancy_i``
      - in ``[4]``
      - ``logic``, ``vc_occupancy_t``
-     - load the output credit state from the downstream occupancy
+     - load the output credit state from the downstream occupancy.
+       ``out_ready_i`` must be low in the reload cycle and in the two
+       cycles before it.
    * - ``link_up_i``
      - in ``[4]``
      - ``logic``
-     - the link carries traffic. Low marks the neighbour dead.
+     - the link carries traffic. Low marks the neighbour dead, and the
+       output's credit state is cleared until the next reload.
    * - ``inject_valid_i``, ``inject_flit_i``
      - in
      - ``logic``, ``flit_t``
@@ -141,17 +144,19 @@ back-to-back single-flit packets.
      - budget
    * - input
      - t
-     - Write the flit into the buffer. For the head at the front of its VC:
-       mask the port set, run the guard checks, choose the output and VC
-       class from the previous cycle's credit summary, and register the
-       destination and epoch for the next-hop lookup.
+     - Write the flit into the buffer. For the candidate heads of every VC:
+       mask the port set, run the guard checks and choose the output and VC
+       class from the previous cycle's credit summary. The route arbiter
+       picks one of them, and its choice and one-hot output port are
+       registered with the destination and epoch for the next-hop lookup.
      - 1.2 ns
    * - allocate
      - t+1
-     - VC allocation and speculative switch allocation in parallel. Read the
-       buffer for the flit each input offers. Compare the destination with
-       the rectangles of the chosen output's table and take the first
-       match, or XY on a miss.
+     - Switch allocation picks one VC per input. VC allocation for the
+       picked heads runs beside the output arbiters, and the switch grant is
+       registered. Read the buffer for the flit each input
+       offers. Compare the destination with the rectangles of the chosen
+       output's table and take the first match, or XY on a miss.
      - 2.0 ns
    * - traverse
      - t+2
@@ -170,22 +175,55 @@ eligible when it is at the front of its VC, or second behind a flit that ends
 a packet. The second position lets a VC carry one single-flit packet per cycle.
 A head that loses allocation keeps its choice and requests again, and it is
 re-evaluated with fresh credits in any cycle where the input has no new head
-to process. A choice is always used together with the lookup made for it, so
-the route written into a head always belongs to the output it leaves on.
+to process. A second head always goes before the re-evaluation of the front
+of the same VC. A choice is always used together with the lookup made for
+it, so the route written into a head always belongs to the output it leaves
+on.
 
 The budgets are shares of the 2.604 ns clock (384 MHz) and guide where
 work goes. Synthesis checks only the clock. The measured worst path of each
-stage is in :doc:`timing`. Three choices keep the deep logic apart:
+stage is in :doc:`timing`. Each stage holds one arbitration, and the rest of
+the work is arranged around it:
 
-* The input stage selects the head it processes with the one-hot grant of
-  its arbiter, without encoding the VC first, and it picks the output by
-  comparing every pair of credit levels rather than by a running maximum.
+* Every VC keeps its first three flits in flops: slot, head and end flags,
+  and the routing fields (destination, epoch, ordered flag, class and
+  route). The input stage reads the candidates from there, or straight from
+  ``in_flit_i`` when the head arrives in this cycle, and never from the slot
+  arrays.
+* The guard checks and the output choice run for the front and the second
+  candidate of every VC at once, beside the route arbiter. The arbiter's
+  one-hot grant only selects a finished choice, which is written straight
+  into the held choice of its VC and position. The output port is held
+  one-hot, so the allocators decode nothing.
+* The switch grant goes into flops and nothing else. The queue pointers,
+  free list, packet state, output VC state, credit counts and round-robin
+  pointers take it one cycle later. In that cycle the granted VC is seen
+  as if it had already moved, and its next flit requests from the second
+  entry, so a VC still moves one flit per cycle.
+* Each input VC forms its request twice, once for "granted last cycle"
+  and once for "not granted", and the registered grant only selects
+  between them.
+* VC allocation takes only the head that the input arbiter picked, so each
+  output VC arbitrates among five inputs rather than among every head of
+  the switch. The output VC of every head is laid out as a grid of output
+  port and VC before the pick, which then only selects it.
+* A VC grant only sets the packet's active flag. The output port, output
+  VC and route that the packet keeps follow the front's choice in every
+  cycle in which the VC holds no packet, so the late grant drives no wide
+  register.
+* A reload is registered before it changes the credit counts, so the
+  reload port does not reach the shared-pool sum.
+* The credit checks are registered against the reservation and the
+  shared-pool size, for the case with and without one more flit. The
+  previous cycle's send only selects between them. The shared-pool size
+  (``BufferFlits`` minus the sum of the reservations) is registered too, so
+  the checks follow a reservation write up to two cycles later. That is
+  harmless because reservations only change while no traffic is in flight.
+* ``out_ready_i`` and the scheduled masks are applied at the output
+  arbiters. The input arbiters see ``out_ready_i`` of the previous cycle.
 * The next-hop lookup runs entirely in the allocate stage, against the
   chosen output's table only, in parallel with the allocators. Only the
   route it produces is stored, so it never delays a grant.
-* The shared-pool size (``BufferFlits`` minus the sum of the reservations)
-  is registered. It follows a reservation write one cycle later, which is
-  harmless because reservations only change while no traffic is in flight.
 
 Injection adds one cycle before the local input boundary. A flit with
 ``inject_valid_i`` high in cycle t enters the local input in cycle t+1 and
@@ -236,10 +274,26 @@ local input) in the next cycle with the VC of the flit. ``occupancy_o[p][v]``
 is the number of flits of VC ``v`` in the buffer, and it drops in the same
 cycle the credit is presented.
 
-``reload_i`` sets ``occ[w]`` of that output to ``reload_occupancy_i[w]`` and
-recomputes ``shared`` as the sum of ``max(0, occ[w] - res[w])``. A flit
-granted to that output in the same cycle is added on top. A credit in the
-same cycle is ignored.
+``reload_i`` in cycle r sets ``occ[w]`` of that output to
+``reload_occupancy_i[w]`` and recomputes ``shared`` as the sum of
+``max(0, occ[w] - res[w])``. The reload is registered, so the counts change
+at the end of cycle r + 1. A credit in cycle r is ignored, and a credit in
+cycle r + 1 counts against the reloaded values. A flit granted to that
+output in cycle r is added on top. The link holds ``out_ready_i`` low in
+cycle r and the two cycles before it, so no other grant meets the reload.
+Note that the credit checks of cycle r + 1 still see the counts from before
+the reload, which is harmless because no flit can be granted to the output
+in that cycle.
+
+While ``link_up_i`` of an output is low, the link discards every flit it is
+sent and the credits of the flits in its replay buffer are lost. The switch
+therefore clears ``occ`` and ``shared`` of that output from the cycle after
+``link_up_i`` falls, keeps them at zero and ignores ``credit_in_i`` until
+``link_up_i`` is high again. A packet that holds an output VC when its
+link goes down still sends its remaining flits there, so its input VC
+drains and the packets behind it move on. The request it carried is lost
+and is answered by the timeout at its source. A link comes back up only
+through a reload, which sets the counts again.
 
 VCs
 ---
@@ -375,13 +429,15 @@ Examples with the reset turn mask:
 A dropped packet is removed from the buffer flit by flit as each flit
 reaches the front of its VC, up to and including the flit that ends it
 (tail or poisoned tail). Each removed flit returns its credit like a flit
-that left. Dropping the head also raises an event on ``event_o`` of that
+that left. Dropping the head also raises one event on ``event_o`` of that
 input with the reason, the input port, the input VC and the head's
-``head_base_t``. When the packet is a request (``kind`` below 8) and the
-reason is not ``EVENT_RELEASED_BANK``, the whole head is also passed to the
-NI on ``guard_error_head_o``. Each input has one holding register for that
-head. A head that must be passed on while its input's register is still
-full stays at the front of its VC until the register empties.
+``head_base_t``. When the packet is a request (``kind`` below 8), the whole
+head is also passed to the NI on ``guard_error_head_o`` whatever the
+reason, and the NI answers it with an error response. A request that meets
+a released bank is therefore answered at once, not by the timeout at its
+source. Each input has one holding register for that head. A head that
+must be passed on while its input's register is still full stays at the
+front of its VC until the register empties.
 
 Zero-load drop timing, for a head arriving at an input in cycle t on an
 empty VC: the head leaves the buffer in t+1, its credit is presented in t+2,
@@ -404,10 +460,13 @@ A head that passed the guard requests VC allocation for one output VC and,
 at the same time, the switch speculatively. A flit of a packet that already
 holds an output VC requests the switch non-speculatively.
 
-VC allocation is separable, input first. Each head names one output VC (see
-Routing), which must be free and have a credit. Each output VC then grants
-one requesting head round robin. A granted head holds the output VC until
-the flit that ends its packet has passed the allocate stage.
+VC allocation is separable, input first, and it shares its input stage
+with the switch allocator. Each head names one output VC (see Routing),
+which must be free and have a credit. Only the head that the switch
+allocator's input arbiter picks at an input asks for its VC in that cycle,
+so each output VC grants round robin among at most one head per input,
+with aged heads first. A granted head holds the output VC until the flit
+that ends its packet has passed the allocate stage.
 
 Switch allocation is separable, input first. Each input picks one VC among
 those that can move a flit this cycle, then each output picks one input. In
@@ -418,14 +477,27 @@ allocation in that cycle. When a head wins VC allocation but not the switch,
 it keeps the VC and requests the switch non-speculatively next cycle.
 
 A flit requests an output only when its output VC has a credit and
-``out_ready_i`` of that output is high. Removing a dropped flit also takes
-the input's one departure per cycle and wins the input arbiter like a
-non-speculative request.
+``out_ready_i`` of that output was high in the previous cycle. The output
+arbiter then grants only while ``out_ready_i`` is high in the current cycle,
+so no flit is granted to an output in a cycle in which it is low, and the
+first grant after ``out_ready_i`` rises comes one cycle later. Removing a
+dropped flit also takes the input's one departure per cycle and wins the
+input arbiter like a non-speculative request.
+
+The round-robin pointers of the switch arbiters move one cycle after a
+grant. A requester can therefore win twice in a row before the pointer
+passes it.
+
+The slot logic can hold an input or an output for a scheduled flit in any
+allocate cycle (``sched_in_mask_i`` and ``sched_out_mask_i`` of
+``lny_alloc``). A held input gets no switch grant, not even for a dropped
+flit, and no best-effort flit is granted to a held output. Both act on the
+output arbiters in the current cycle.
 
 The age flag of an input VC is set when its front flit has been waiting for
 at least ``AGE_LIMIT`` cycles with a request. The counter saturates at 255,
-restarts when the flit leaves, and the flag is registered, so it follows the
-counter by one cycle.
+restarts in the cycle after the flit's grant, and the flag is registered, so
+it follows the counter by one cycle.
 
 Ordering
 --------

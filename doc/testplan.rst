@@ -59,7 +59,11 @@ flight.
 
 Each direction of a link gets a wire flight drawn from the seed between
 60 ps and 300 ps. The wire model delays the forwarded clock and the data
-wires by the same flight, edge by edge, as a real wire would. The upper
+wires by the same flight, edge by edge, as a real wire would. Each edge and
+each data change gets its own delayed assignment, because a flight under
+drift can pass half a period and an always block with an intra-assignment
+delay would miss the edges in between. The wire model also checks that the
+forwarded clock keeps its period within 16 ps. The upper
 bound keeps the crossing write before 5/8 of a cycle, where the bit-flip
 model releases its wire. ``+flight=N`` gives every link a flight of N ps.
 
@@ -72,11 +76,12 @@ cycle around the crossing write. ``+flight=0`` turns the delay off.
 The drift test adds a slowly growing delay to both directions of one link
 under traffic, 1 ps per cycle up to 1,800 ps (``+drift=N``), and updates the
 PHY codes of the two receivers a little after each of their clock edges.
-Past half a cycle (32 codes) each receiver must start a keep retrain. The
-scoreboard must stay clean, and RETRAINS of both receivers must be non-zero
-at the end. At present requests over the drifting link end with SLVERR once
-the drift passes about 1,300 ps, so the run is listed as a known failure. A
-drift of 1,200 ps passes, with one retrain on each side.
+Past half a cycle each receiver must start a keep retrain. At the end the
+scoreboard must be clean, and both receivers must show a RETRAINS count, an
+up link whose last training was a keep retrain, a clear mask bit, and a
+trained code 33 or 34 steps past the code the model gave before the drift.
+The test refuses a ``+drift`` too small to pass half a cycle or large
+enough to need a second retrain.
 
 With a flight of zero, training measures a flight of -1/128 cycle at
 most phases, because both phase codes are rounded down. Training accepts

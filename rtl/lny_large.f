@@ -14,6 +14,7 @@ rtl/lny_link_tx.sv
 rtl/lny_link_train.sv
 rtl/lny_link_regs.sv
 rtl/lny_link.sv
+rtl/lny_in_choice.sv
 rtl/lny_in.sv
 rtl/lny_route.sv
 rtl/lny_guard.sv
@@ -37,6 +38,7 @@ rtl/lny_ni_sched.sv
 rtl/lny_ni_inject.sv
 rtl/lny_ni_regs.sv
 rtl/lny_ni.sv
+rtl/lny_cfg_answer.sv
 rtl/lny_cfg_apb.sv
 rtl/lny_cfg_bus.sv
 rtl/lny_cfg_global.sv
