@@ -426,10 +426,11 @@ Mesh tests
    * - ``sched_reset``
      - core reset of the tile on most flows in mid-schedule,
        ``sched_tx_ready`` low in the first cycle after it. The tile's
-       core drops the flits it had not handed over, as a reset core
-       would. Flows that do not cross the tile stay exact, and the others
-       are exact again once the tile is set up, with at least one flit
-       through it delivered after that.
+       core drops the flits it had not handed over, and tiles that send
+       through it stop sending until it is set up again. Flows that share
+       no input with a flow through the tile stay exact, the others may
+       arrive late and are exact again once the tile is set up, with at
+       least one flit through it delivered after that.
      - Reset (:doc:`slots`)
      - see the runs table
    * - ``stuck_retrain``
@@ -555,7 +556,11 @@ must show at any instant. A router whose true phase lies within its
 error bound of the cut (h hops times 1/128 cycle plus half the largest
 flight asymmetry) may be a cycle off, and the model skips it. Every
 other counter must match the model exactly at every sample, and its
-PHASE register must be within that bound.
+PHASE register must be within that bound. A view shows the counter 1 ps
+after its own tile's edge, so the model is asked for the instant just
+before the sample, and a tile whose edge falls in the same picosecond as
+the sampling edge sits that sample out (its view is taken in the same
+instant). With 64 random phases this happens to a few pairs of tiles.
 
 Before a commit or scheduled test the testbench syncs the mesh as
 bring-up software does: ROOT at the centre tile, PHASE read everywhere,

@@ -42,8 +42,10 @@ class sched_reset_test extends sched_base_test;
     // Flits that wait for the tile's links hold the scheduled VC of every
     // input on their way, the source's local input included, so flows that
     // share such an input wait behind them
+    held_source[reset_tile] = 1;
     foreach (touches[i]) begin
       sched_hop_t hops[$];
+      held_source[schedule.flows[0][i].src] = 1;
       void'(schedule.path_of(route, schedule.flows[0][i], hops));
       foreach (hops[h]) held_inputs[hops[h].tile*PortCount+hops[h].input_port] = 1;
     end
@@ -125,19 +127,27 @@ class sched_reset_test extends sched_base_test;
       end
   endtask
 
-  // A core that is reset loses the flits it had not handed to the NI, and
-  // its software sends nothing until the tile is set up again. Without this
-  // the queued flits would be handed over after the resync with launch
-  // times long past.
+  // A core that is reset loses the flits it had not handed to the NI. The
+  // software of every tile that sends through the reset tile stops its
+  // scheduled sends until the tile is set up again, because the testbench's
+  // core expects the NI to take each flit in time, and those NIs hold
+  // flits behind the ones waiting for the tile's links.
   int forgotten;
+  bit held_source [int];
 
   function void forget_queued();
-    if (!sched_sends.exists(reset_tile)) return;
-    foreach (sched_sends[reset_tile][i]) begin
-      flits.delete(sched_sends[reset_tile][i].serial);
-      forgotten++;
+    foreach (held_source[source]) begin
+      if (!sched_sends.exists(source)) continue;
+      foreach (sched_sends[source][i]) begin
+        flits.delete(sched_sends[source][i].serial);
+        forgotten++;
+      end
+      sched_sends[source].delete();
     end
-    sched_sends[reset_tile].delete();
+  endfunction
+
+  virtual function bit keep_flit(int bank, sched_flow_t flow, longint unsigned launch);
+    return !(reset_now && !restored && held_source.exists(flow.src));
   endfunction
 
   // The reset starts once half the flits have arrived, and the tile is set
@@ -170,7 +180,7 @@ class sched_reset_test extends sched_base_test;
     int in_flight = 0;
     foreach (flits[serial]) if (!may_be_lost(serial)) in_flight++;
     report();
-    $display("sched_reset: %0d flits of flows through tile %0d or sharing an input with them excused, %0d dropped by its core at the reset",
+    $display("sched_reset: %0d flits of flows through tile %0d or sharing an input with them excused, %0d withdrawn from held sources",
              excused, reset_tile, forgotten);
     $display("sched_reset: %0d flits through tile %0d delivered after it was set up again",
              after_restore, reset_tile);

@@ -141,15 +141,22 @@ virtual class time_base_test extends timed_test;
     return count;
   endfunction
 
-  // Every live counter 1 ps after an edge of edge_tile
+  // Every live counter 1 ps after an edge of edge_tile. A view holds the
+  // counter as it was 1 ps after its own tile's last edge, so the model is
+  // asked for the instant just before this call. A tile whose edge falls in
+  // the same picosecond as edge_tile's has its view taken in the same
+  // instant as this call, in either order, so it sits this sample out.
   function void sample_counters(int edge_tile);
     logic   [63:0] low = '1;
     logic   [63:0] high = '0;
     bit            any = 0;
-    longint        at_time = longint'($time);
+    longint        at_time = longint'($time) - 1;
+    bit            root_racy = root != edge_tile &&
+        time_model.clock_edge[root] == time_model.clock_edge[edge_tile];
     for (int t = 0; t < tiles; t++) begin
       logic [63:0] value;
       if (!map.tile_alive(t) || excluded.exists(t) || tile_in_reset.exists(t)) continue;
+      if (t != edge_tile && time_model.clock_edge[t] == time_model.clock_edge[edge_tile]) continue;
       if (!tile_view[t].time_valid) begin
         fail($sformatf("tile %0d has no valid time while the counters are sampled", t));
         continue;
@@ -158,7 +165,7 @@ virtual class time_base_test extends timed_test;
       if (value < low) low = value;
       if (value > high) high = value;
       any = 1;
-      if (t != root && !time_model.near_cut(t)) begin
+      if (t != root && !root_racy && !time_model.near_cut(t)) begin
         longint seen = longint'(value - tile_view[root].time_value);
         longint wanted = time_model.expected_difference(t, root, at_time);
         if (seen != wanted) begin
