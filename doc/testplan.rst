@@ -363,8 +363,9 @@ Mesh tests
      - Drift (:doc:`link`)
      - see the runs table
    * - ``dr1``
-     - reads converge on a stalled tile until adaptive heads fall back to
-       escape at a masked turn
+     - reads converge on the corner tile with the largest coordinates,
+       whose SRAM is held not ready for 400 of every 700 cycles, until
+       adaptive heads fall back to escape at a masked turn
      - Routing, Guard (:doc:`router`), DR-1
      - see the runs table
    * - ``saturation``
