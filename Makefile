@@ -36,12 +36,14 @@ MACRO_LIBS    := $(addprefix $(ASAP7_LIB_DIR)/, \
   fakeregfile_64x64.lib fakeregfile_128x64.lib fakeregfile_32x46.lib)
 
 # Units whose mutants run in CI: those whose own tests pass
-CI_MUTANT_UNITS ?= lib in route guard alloc cfg time ni tdm
+CI_MUTANT_UNITS ?= lib in route guard alloc cfg time ni tdm link meso
 
 VERILATOR ?= verilator
 SLANG     ?= slang
 RUMUR     ?= rumur
 MODELS    := $(wildcard model/*.m)
+# The checker's thread count is fixed when its C is generated
+MODEL_THREADS ?= 4
 
 include tools/tools.mk
 
@@ -110,7 +112,7 @@ model:
 	@mkdir -p build/model
 	@set -e; for source in $(MODELS); do \
 	  name=$$(basename $$source .m); \
-	  $(RUMUR) --output build/model/$$name.c $$source; \
+	  $(RUMUR) --threads $(MODEL_THREADS) --output build/model/$$name.c $$source; \
 	  gcc -O2 -mcx16 -o build/model/$$name build/model/$$name.c -lpthread; \
 	  status=0; timeout 300 build/model/$$name > build/model/$$name.log 2>&1 || status=$$?; \
 	  tail -n 20 build/model/$$name.log; \
