@@ -121,14 +121,14 @@ model:
 	done
 
 # Mesh simulation with scheduled and best-effort traffic, ending with the
-# per-class hop-latency histograms
+# per-class hop-latency histograms (the run log holds them cycle by cycle)
 SIM_PLUSARGS := +test=sim +mesh=$(or $(MESH),8x8) +traffic=$(or $(TRAFFIC),uniform) \
   +load=$(or $(LOAD),0.9) +sched=$(or $(SCHED),tests/sched/ring64.slt) $(if $(SEED),+seed=$(SEED))
 SIM_LOG := build/test/$(or $(BUILD),small)/mesh_ROWS$(word 1,$(subst x, ,$(or $(MESH),8x8)))_COLS$(word 2,$(subst x, ,$(or $(MESH),8x8)))/run0.log
 sim:
 	@python3 dv/scripts/run_tests --jobs $(NPROC) --macros "$(MACRO_MODELS)" --test mesh \
 	  --build $(or $(BUILD),small) --timeout 14400 --plusargs "$(SIM_PLUSARGS)"; \
-	  status=$$?; sed -n '/^make sim:/,/^TEST /p' $(SIM_LOG); exit $$status
+	  status=$$?; grep -E '^(make sim:|scheduled:|sched_exact:|TEST )' $(SIM_LOG); exit $$status
 
 # The 4x4 mesh of the small build, serving row 0's TAP chain to OpenOCD on
 # 127.0.0.1:44853 for up to 300 s (see doc/tap.rst)
