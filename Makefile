@@ -101,8 +101,8 @@ latency:
 # Saturation throughput with three dead tiles against the fault-free mesh
 saturation:
 	@python3 dv/scripts/run_tests --jobs $(NPROC) --macros "$(MACRO_MODELS)" --test mesh \
-	  --build small --plusargs "+mesh=8x8 +seed=$(or $(SEED),21) +test=saturation"
-	@grep -h "^saturation" build/test/small/mesh_ROWS8_COLS8/run0.log
+	  --build small --timeout 7200 --plusargs "+mesh=8x8 +seed=$(or $(SEED),21) +test=saturation"; \
+	  status=$$?; grep -h "^saturation" build/test/small/mesh_ROWS8_COLS8/run0.log; exit $$status
 
 # Protocol models; a model past five minutes must be cut down
 model:

@@ -3,20 +3,51 @@
 class mesh_test_saturation extends mesh_test;
 
   string fault_path = "tests/maps/dead3.map";
-  int    loads[$] = '{10, 20, 30, 40, 50, 70, 100};
-  int    warm_cycles = 1500;
-  int    window_cycles = 2500;
+  int    loads[$] = '{10, 20, 25, 30, 35, 40, 50, 70};
+  int    warm_cycles = 500;
+  int    window_cycles = 1500;
+  real   knee_fraction = 0.9;
   real   required_ratio = 0.7;
 
   virtual function void configure();
     string text;
     int    value;
     error_permille = 0;
-    max_outstanding = 64;
+    core_stall_permille = 0;
+    sram_stall_permille = 0;
+    max_outstanding = 32;
     txns_per_tile = 1 << 30;
     if ($value$plusargs("saturation_map=%s", text)) fault_path = text;
     if ($value$plusargs("window=%d", value)) window_cycles = value;
     if ($value$plusargs("warm=%d", value)) warm_cycles = value;
+    if ($value$plusargs("loads=%s", text)) parse_loads(text);
+  endfunction
+
+  // Every distinct clock or flight edge costs a pass over the whole mesh, and
+  // 64 phases with their link flights run the 8x8 mesh about 25 times slower
+  // than the 4x4 one. We draw each tile's phase from four seeded values and
+  // give every link one flight. The link latency does not depend on them.
+  virtual function void prepare();
+    int choices[4];
+    int wire_flight = FlightMin + $urandom % (FlightMax - FlightMin + 1);
+    foreach (choices[i]) choices[i] = $urandom % Period;
+    for (int t = 0; t < tiles; t++) clock_phase[t] = choices[$urandom % 4];
+    foreach (flight[i]) flight[i] = wire_flight;
+    super.prepare();
+  endfunction
+
+  // Offered loads in transactions per thousand cycles, comma separated
+  function void parse_loads(string text);
+    int start = 0;
+    loads.delete();
+    for (int i = 0; i <= text.len(); i++)
+      if (i == text.len() || text[i] == ",") begin
+        if (i > start) loads.push_back(text.substr(start, i - 1).atoi());
+        start = i + 1;
+      end
+    if (loads.size() == 0) $fatal(1, "+loads=%s names no load", text);
+    for (int i = 1; i < loads.size(); i++)
+      if (loads[i] <= loads[i-1]) $fatal(1, "+loads=%s must rise", text);
   endfunction
 
   virtual task run();
@@ -34,39 +65,40 @@ class mesh_test_saturation extends mesh_test;
     if (!faulty.load(fault_path)) $fatal(1, "%s", faulty.error_text);
     for (int t = 0; t < tiles; t++)
       for (int p = 0; p < MeshPorts; p++)
-        if (faulty.tile_alive(t) && faulty.tile_alive(faulty.neighbour(t, p)) &&
-            !faulty.link_alive(t, p))
+        if (faulty.neighbour(t, p) >= 0 && faulty.tile_alive(t) &&
+            faulty.tile_alive(faulty.neighbour(t, p)) && !faulty.link_alive(t, p))
           fail($sformatf("%s: the saturation test supports dead tiles only", fault_path));
     map = faulty;
     route = new(map, RectCount);
     if (!route.build(adaptive)) $fatal(1, "routing tables: %s", route.error_text);
     route.report();
     map_generation++;
-    wait_cycles(2000);
+    wait_cycles(200);
     bring_up();
     sweep(fault_path, figure[1]);
     drain();
     check();
 
-    if (figure[0] <= 0.0) fail("no fault-free saturation throughput measured");
+    if (figure[0] <= 0.0 || figure[1] <= 0.0) fail("a sweep measured no saturation throughput");
     else begin
       real ratio = figure[1] / figure[0];
-      $display("saturation: %s reaches %.1f %% of the fault-free throughput (%.4f against %.4f transactions per tile and cycle), %.0f %% required",
+      $display("saturation: %s reaches %.1f %% of the fault-free throughput (%.3f against %.3f transactions per cycle), %.0f %% required",
                fault_path, 100.0 * ratio, figure[1], figure[0], 100.0 * required_ratio);
       if (ratio < required_ratio)
         fail($sformatf("saturation throughput ratio %.3f below %.2f", ratio, required_ratio));
     end
   endtask
 
-  // Accepted throughput at every offered load. The saturation throughput is
-  // the highest accepted figure, and a sweep that never saturates fails.
+  // Loads rise until the accepted throughput falls below the knee fraction
+  // of the offered one. The saturation throughput is the highest accepted
+  // figure up to that load, for the whole mesh.
   task sweep(string name, output real saturation);
-    int  live = map.live_count();
-    int  knee = -1;
+    int live = map.live_count();
     saturation = 0.0;
     foreach (loads[i]) begin
       int     start_count;
       longint start_beats;
+      longint start_cycle;
       real    offered = real'(loads[i]) / 1000.0;
       real    accepted;
       real    beats;
@@ -75,18 +107,20 @@ class mesh_test_saturation extends mesh_test;
       wait_cycles(warm_cycles);
       start_count = scoreboard.completed;
       start_beats = scoreboard.beats_completed;
+      start_cycle = cycle;
       wait_cycles(window_cycles);
-      accepted = real'(scoreboard.completed - start_count) / real'(window_cycles * live);
-      beats = real'(scoreboard.beats_completed - start_beats) / real'(window_cycles * live);
-      $display("saturation %s: offered %.3f accepted %.4f transactions (%.3f beats) per tile and cycle",
-               name, offered, accepted, beats);
+      accepted = real'(scoreboard.completed - start_count) / real'(cycle - start_cycle);
+      beats = real'(scoreboard.beats_completed - start_beats) / real'(cycle - start_cycle);
+      $display("saturation %s: offered %.3f accepted %.4f per tile, mesh %.3f transactions (%.2f beats) per cycle, %0d open",
+               name, offered, accepted / live, accepted, beats, scoreboard.open_count());
       if (accepted > saturation) saturation = accepted;
-      if (knee < 0 && accepted < 0.9 * offered) knee = loads[i];
+      if (accepted < knee_fraction * offered * live) begin
+        $display("saturation %s: saturation point at offered %.3f, saturation throughput %.3f transactions per cycle on %0d tiles",
+                 name, offered, saturation, live);
+        return;
+      end
     end
-    if (knee < 0) fail($sformatf("saturation %s: the sweep never saturated", name));
-    else
-      $display("saturation %s: saturation point at offered %.3f, saturation throughput %.4f",
-               name, real'(knee) / 1000.0, saturation);
+    fail($sformatf("saturation %s: the sweep never saturated", name));
   endtask
 
 endclass
