@@ -284,9 +284,12 @@ Plusargs
      - print the AXI handshakes of tile N
    * - ``+drift=N``
      - total drift of the drift test in ps
-   * - ``+saturation_map=PATH``, ``+warm=N``, ``+window=N``
-     - second map, warm-up and measurement cycles of each load of the
-       saturation test
+   * - ``+saturation_map=PATH``, ``+loads=A,B,...``, ``+warm=N``,
+       ``+window=N``
+     - second map, offered loads, settling and measurement cycles of each
+       load of the saturation test
+   * - ``+tile_phases``
+     - a clock phase per tile in the ``sim`` test
 
 Mesh tests
 ~~~~~~~~~~
@@ -477,22 +480,66 @@ just before the reads.
 Saturation throughput
 ~~~~~~~~~~~~~~~~~~~~~
 
-The saturation test runs on the fault-free mesh first. Every core offers
-uniform random traffic without refused requests, at most 64 open, at the
-offered loads 0.01, 0.02, 0.03, 0.04, 0.05, 0.07 and 0.10 transactions per
-core and cycle. Each load runs 1,500 cycles to settle and is then measured
-over 2,500 cycles. The accepted throughput is the number of transactions
-completed in that window per live tile and cycle. The traffic is then
-drained, the tiles of the second map (``tests/maps/dead3.map`` by default)
-are held in reset, every live tile gets the new dead mask and tables over
-APB, and the same sweep runs again.
+The saturation test measures the best-effort target in one simulation of
+the 8x8 small mesh. It first sweeps the offered load on the fault-free
+mesh, where all 64 tiles send and receive. It then drains the traffic,
+holds the tiles of the second map (``tests/maps/dead3.map`` by default) in
+reset, gives every live tile the new dead mask and tables over APB, and
+runs the same sweep on the 61 live tiles. A dead tile neither sends nor
+receives. The second map may contain dead tiles only.
 
-For each sweep, the saturation point is the lowest offered load whose
-accepted throughput falls below 90 % of it, and the saturation throughput is
-the highest accepted throughput of the sweep. A sweep that never saturates
-fails. The test fails when the faulty mesh's saturation throughput is below
-70 % of the fault-free one. ``make saturation`` runs it alone on the 8x8
-small mesh.
+Each tile's clock phase is drawn from four seeded values, and every link
+gets one wire flight. Every distinct edge time costs the simulator a pass
+over the whole mesh, and with a phase per tile the 8x8 mesh runs about
+2 cycles per second. The link latency L, and so the throughput, does not
+depend on the phases.
+
+Every core offers uniform random traffic: the random mix of reads, writes
+and atomics with destinations drawn evenly from the live tiles, without
+refused requests, without stalls on the core and SRAM ports, and with at
+most 32 transactions open per core. The offered load is the chance of a
+new transaction per core and cycle, taken in the order 0.010, 0.020,
+0.025, 0.030, 0.035, 0.040, 0.050 and 0.070. Each load settles for 500
+cycles and is then measured over 1,500 cycles. The accepted throughput is
+the number of transactions completed in that window per cycle, summed over
+the live tiles.
+
+The saturation point and throughput of a sweep follow these rules:
+
+* The saturation point is the lowest offered load whose accepted
+  throughput is below 90 % of the offered throughput (the offered load
+  times the live tiles). The sweep stops there, because the accepted
+  throughput can fall past that point and more load only lengthens the
+  drain.
+* The saturation throughput is the highest accepted throughput of the
+  sweep, the saturation point included.
+* The test fails when a sweep never saturates, or when the faulty mesh's
+  saturation throughput is below 70 % of the fault-free one.
+
+Both figures are totals over the mesh, so the traffic that the three dead
+tiles no longer carry counts against the faulty mesh. The log also gives
+each load's accepted throughput per live tile and in data beats.
+``make saturation`` runs the test with seed 21. ``+loads=A,B,...`` (in
+transactions per 1,000 cycles), ``+warm=N``, ``+window=N`` and
+``+saturation_map=PATH`` change the sweep.
+
+Mesh simulation
+~~~~~~~~~~~~~~~
+
+``make sim`` runs the ``sim`` test on the 8x8 small mesh with the
+schedule, load and traffic given on the command line (by default
+``tests/sched/ring64.slt``, 0.9 and uniform). It is ``sched_exact`` with
+4,000 scheduled flits, so the run fails on any scheduled hop other than
+2 + L. Its clocks are drawn as in the saturation test, and ``+tile_phases``
+gives every tile a phase of its own instead (about an hour on the 8x8
+mesh). The output starts with the run settings (mesh, build, seed,
+traffic, load, schedule, L and cycles) and then gives one histogram of hop
+latency per class (scheduled, request and response). A hop is measured
+from one router input boundary to the next in the two routers' own time,
+for every scheduled flit and every best-effort head. The first 16 values
+have a row each and the rows above double in width. A table of count,
+mean, median, 99th percentile and maximum per class follows, and the run
+log keeps the histogram cycle by cycle.
 
 Cover points
 ~~~~~~~~~~~~
