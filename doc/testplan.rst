@@ -490,9 +490,8 @@ receives. The second map may contain dead tiles only.
 
 Each tile's clock phase is drawn from four seeded values, and every link
 gets one wire flight. Every distinct edge time costs the simulator a pass
-over the whole mesh, and with a phase per tile the 8x8 mesh runs about
-2 cycles per second. The link latency L, and so the throughput, does not
-depend on the phases.
+over the whole mesh, so this makes the 8x8 run many times faster. The link
+latency L, and so the throughput, does not depend on the phases.
 
 Every core offers uniform random traffic: the random mix of reads, writes
 and atomics with destinations drawn evenly from the live tiles, without
@@ -531,8 +530,7 @@ schedule, load and traffic given on the command line (by default
 ``tests/sched/ring64.slt``, 0.9 and uniform). It is ``sched_exact`` with
 4,000 scheduled flits, so the run fails on any scheduled hop other than
 2 + L. Its clocks are drawn as in the saturation test, and ``+tile_phases``
-gives every tile a phase of its own instead (about an hour on the 8x8
-mesh). The output starts with the run settings (mesh, build, seed,
+gives every tile a phase of its own instead, at a much slower run. The output starts with the run settings (mesh, build, seed,
 traffic, load, schedule, L and cycles) and then gives one histogram of hop
 latency per class (scheduled, request and response). A hop is measured
 from one router input boundary to the next in the two routers' own time,
