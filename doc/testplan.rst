@@ -120,9 +120,12 @@ every live port whose neighbour has a shorter escape route, which makes
 every hop, adaptive or not, shorten the escape route, so packets cannot
 loop. The entries that differ from XY are then covered greedily with
 rectangles, where dead tiles and cells already taken by an earlier entry
-may be covered freely. Every live tile is tried as the root and the one
-with the fewest rectangles in the fullest table wins. If no root fits the
-build's table size, the port sets are cut to the primary port alone.
+may be covered freely. Every live tile is tried as the root. Among the
+roots whose tables fit the build, the one whose escape routes between
+every pair of live tiles put the fewest routes on the busiest directed
+link wins, and ties go to the fewest rectangles in the fullest table. If no
+root fits the build's table size, the port sets are cut to the primary port
+alone.
 
 Before any traffic the model checks its own tables the way the switch
 uses them. For every live source and destination it walks every path the

@@ -481,11 +481,35 @@ package lny_ref_pkg;
       return largest;
     endfunction
 
+    // Largest number of escape routes over one directed link, for one
+    // route between every pair of live tiles
+    function int escape_load();
+      int count[] = new[tiles * 4];
+      int largest = 0;
+      for (int src = 0; src < tiles; src++) begin
+        if (!map.tile_alive(src)) continue;
+        for (int dst = 0; dst < tiles; dst++) begin
+          int here = src;
+          if (!map.tile_alive(dst) || dst == src) continue;
+          for (int hop = 0; hop < tiles && here != dst; hop++) begin
+            int port = next_port[here*tiles+dst];
+            if (port < 0 || port > 3) break;
+            count[here*4+port]++;
+            if (count[here*4+port] > largest) largest = count[here*4+port];
+            here = map.neighbour(here, port);
+          end
+        end
+      end
+      return largest;
+    endfunction
+
     // Tables for the fault map. A fault-free mesh keeps XY as its escape
     // route and the reset turn mask; a faulty one takes up*/down* from the
-    // root that needs the fewest rectangles.
+    // root whose escape routes load their busiest link least, among the
+    // roots whose tables fit, then by the fewest rectangles.
     function bit build(bit with_adaptive);
       int best_root = -1;
+      int best_load = Unreached;
       int best_largest = Unreached;
       int best_total = Unreached;
       adaptive = with_adaptive;
@@ -507,12 +531,16 @@ package lny_ref_pkg;
         for (int candidate = 0; candidate < tiles; candidate++) begin
           int largest;
           int total;
+          int load;
           if (!map.tile_alive(candidate)) continue;
           if (!rank_tiles(candidate)) return 0;
           route_all_updown(candidate);
           make_sets(sets_on);
           largest = compress_all(total);
-          if (largest < best_largest || (largest == best_largest && total < best_total)) begin
+          load = (largest <= rect_budget) ? escape_load() : Unreached;
+          if (load < best_load || (load == best_load && (largest < best_largest ||
+              (largest == best_largest && total < best_total)))) begin
+            best_load = load;
             best_largest = largest;
             best_total = total;
             best_root = candidate;
@@ -522,6 +550,7 @@ package lny_ref_pkg;
           adaptive = sets_on;
           break;
         end
+        best_load = Unreached;
         best_largest = Unreached;
         best_total = Unreached;
         best_root = -1;
@@ -710,9 +739,9 @@ package lny_ref_pkg;
         total += rect_count[t];
         if (rect_count[t] > largest) largest = rect_count[t];
       end
-      $display("route model: %0dx%0d, %0d faults, %s, root %0d, adaptive %0d, rectangles %0d total, %0d largest of %0d",
+      $display("route model: %0dx%0d, %0d faults, %s, root %0d, adaptive %0d, rectangles %0d total, %0d largest of %0d, busiest escape link %0d routes",
                map.rows, map.cols, map.fault_count(), xy_mode ? "XY" : "up*/down*", root, adaptive,
-               total, largest, rect_budget);
+               total, largest, rect_budget, escape_load());
     endfunction
   endclass
 
