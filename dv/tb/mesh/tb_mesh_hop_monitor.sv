@@ -36,7 +36,10 @@ module tb_mesh_hop_monitor
       sideband = wires_i[SidebandBase+:32];
       if (!sideband[0] && sideband[6] && sideband[9:7] < 3'(VcCount)) begin
         for (int g = 0; g < Groups; g++) data[64*g+:64] = wires_i[66*g+:64];
-        if (word_crc(sideband[15:0], data) == sideband[31:16])
+        // A poisoned tail carries head and tail with an all-zero header and
+        // keeps its route, so it is no hop of a new packet
+        if (word_crc(sideband[15:0], data) == sideband[31:16] &&
+            !(sideband[5] && unpack_head(data) == '0))
           hops.head_out(tile_i, port_i, int'(sideband[9:7]), unpack_head(data));
       end
     end
