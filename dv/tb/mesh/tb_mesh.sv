@@ -8,6 +8,7 @@ module tb_mesh
   import lny_pkg::*;
   import lny_ref_pkg::*;
   import tb_mesh_pkg::*;
+  import tb_mesh_agent_pkg::*;
 #(
     parameter int ROWS = 4,
     parameter int COLS = 4
@@ -24,11 +25,8 @@ module tb_mesh
 `endif
   logic                                           ref_clk;
 
-  axi_req_t [TILES-1:0] core_req;
   axi_rsp_t [TILES-1:0] core_rsp;
   axi_req_t [TILES-1:0] mem_req;
-  axi_rsp_t [TILES-1:0] mem_rsp;
-  apb_req_t [TILES-1:0] apb_req;
   apb_rsp_t [TILES-1:0] apb_rsp;
   logic     [ ROWS-1:0] tck;
   logic     [ ROWS-1:0] tms;
@@ -36,31 +34,49 @@ module tb_mesh
   logic     [ ROWS-1:0] trst_n;
   logic     [ ROWS-1:0] tdo;
   logic     [TILES-1:0] irq;
+`ifdef LNY_TB_FLAT_MESH
+  axi_req_t [TILES-1:0] core_req;
+  axi_rsp_t [TILES-1:0] mem_rsp;
+  apb_req_t [TILES-1:0] apb_req;
+`endif
 
   // Scheduled stream ports and the router probes of the tests
-  logic      [TILES-1:0] sched_tx_valid;
-  sched_tx_t [TILES-1:0] sched_tx;
   logic      [TILES-1:0] sched_tx_ready;
   logic      [TILES-1:0] sched_rx_valid;
   sched_rx_t [TILES-1:0] sched_rx;
   logic      [TILES-1:0] sched_rx_ready;
-  int                   probes_set;
+`ifdef LNY_TB_FLAT_MESH
+  logic      [TILES-1:0] sched_tx_valid;
+  sched_tx_t [TILES-1:0] sched_tx;
+`endif
+
+  logic      [ TimeBits-1:0] probe_time        [TILES];
+  logic                      probe_time_valid  [TILES];
+  logic                      probe_epoch       [TILES];
+  logic      [MeshPorts-1:0] probe_rx_valid    [TILES];
+  flit_t     [MeshPorts-1:0] probe_rx_flit     [TILES];
+  logic      [MeshPorts-1:0] probe_tx_valid    [TILES];
+  flit_t     [MeshPorts-1:0] probe_tx_flit     [TILES];
+  logic                      probe_inject_valid[TILES];
+  flit_t                     probe_inject_flit [TILES];
+  logic                      probe_eject_valid [TILES];
+  flit_t                     probe_eject_flit  [TILES];
+
+  assign sched_rx_ready = '1;
 
 `ifdef LNY_TB_FLAT_MESH
-  tb_mesh_probe_if tile_probe[TILES] ();
-
   for (genvar t = 0; t < TILES; t++) begin : g_flat_probe
-    assign tile_probe[t].time_value   = `LNY_FLAT_TILE(t).u_time.time_o;
-    assign tile_probe[t].time_valid   = `LNY_FLAT_TILE(t).u_time.time_valid_o;
-    assign tile_probe[t].epoch        = `LNY_FLAT_TILE(t).u_time.epoch_o;
-    assign tile_probe[t].rx_valid     = `LNY_FLAT_TILE(t).rx_valid;
-    assign tile_probe[t].rx_flit      = `LNY_FLAT_TILE(t).rx_flit;
-    assign tile_probe[t].tx_valid     = `LNY_FLAT_TILE(t).tx_valid;
-    assign tile_probe[t].tx_flit      = `LNY_FLAT_TILE(t).tx_flit;
-    assign tile_probe[t].inject_valid = `LNY_FLAT_TILE(t).inject_valid;
-    assign tile_probe[t].inject_flit  = `LNY_FLAT_TILE(t).inject_flit;
-    assign tile_probe[t].eject_valid  = `LNY_FLAT_TILE(t).eject_valid;
-    assign tile_probe[t].eject_flit   = `LNY_FLAT_TILE(t).eject_flit;
+    assign probe_time[t]         = `LNY_FLAT_TILE(t).u_time.time_o;
+    assign probe_time_valid[t]   = `LNY_FLAT_TILE(t).u_time.time_valid_o;
+    assign probe_epoch[t]        = `LNY_FLAT_TILE(t).u_time.epoch_o;
+    assign probe_rx_valid[t]     = `LNY_FLAT_TILE(t).rx_valid;
+    assign probe_rx_flit[t]      = `LNY_FLAT_TILE(t).rx_flit;
+    assign probe_tx_valid[t]     = `LNY_FLAT_TILE(t).tx_valid;
+    assign probe_tx_flit[t]      = `LNY_FLAT_TILE(t).tx_flit;
+    assign probe_inject_valid[t] = `LNY_FLAT_TILE(t).inject_valid;
+    assign probe_inject_flit[t]  = `LNY_FLAT_TILE(t).inject_flit;
+    assign probe_eject_valid[t]  = `LNY_FLAT_TILE(t).eject_valid;
+    assign probe_eject_flit[t]   = `LNY_FLAT_TILE(t).eject_flit;
   end
 
   lny_mesh #(
@@ -92,16 +108,53 @@ module tb_mesh
 
 `else
   // Routers wired as lny_mesh does, one tile wrapper per position, so that
-  // hierarchical verilation compiles the router once. The wire models drive
-  // the inbound clock and data wires.
+  // hierarchical verilation compiles the router once
   wire link_wires_t [MeshPorts-1:0] tile_tx     [TILES];
   wire logic        [MeshPorts-1:0] tile_tx_clk [TILES];
-  wire link_wires_t                 rx_wires    [TILES][MeshPorts];
-  wire logic                        rx_clk      [TILES][MeshPorts];
   wire logic                        tile_tdo    [TILES];
-  tb_mesh_probe_if                  tile_probe  [TILES] ();
 
   for (genvar t = 0; t < TILES; t++) begin : g_mesh
+    // Inputs of the tile
+    // The block's combinational update runs whenever a process that writes
+    // one of its inputs has run, and a slice of a shared array counts every
+    // writer of the array. Each tile therefore reads variables of its own,
+    // written by processes that wake on this tile's or link's events alone,
+    // so that one tile's traffic does not wake the other tiles. The PHY
+    // codes and the TAP inputs, which the test's timed processes write, are
+    // taken at the tile's rising edges.
+    link_wires_t [MeshPorts-1:0]                rx_in;
+    logic        [MeshPorts-1:0]                rx_clk_in;
+    logic        [MeshPorts-1:0][PhaseBits-1:0] phase_in;
+    logic                                       tms_in;
+    logic                                       tdi_in;
+
+    always @(posedge clk[t]) begin
+      phase_in <= link_phase[t];
+      tms_in <= tms[t/COLS];
+      tdi_in <= (t % COLS == 0) ? tdi[t/COLS] : tile_tdo[(t>0)?t-1:0];
+    end
+
+    // Wire models of the inbound direction of each link
+    for (genvar p = 0; p < MeshPorts; p++) begin : g_port
+      localparam bit Present = (p == 0) ? (t / COLS > 0) : (p == 1) ? (t % COLS < COLS - 1) :
+                               (p == 2) ? (t / COLS < ROWS - 1) : (t % COLS > 0);
+      localparam int Neighbour = (p == 0) ? t - COLS : (p == 1) ? t + 1 : (p == 2) ? t + COLS : t - 1;
+      if (Present) begin : g_wire
+        tb_mesh_wire u_wire (
+            .tile_i  (Neighbour),
+            .port_i  (p ^ 2),
+            .clk_i   (clk[Neighbour]),
+            .tx_i    (tile_tx[Neighbour][p^2]),
+            .tx_clk_i(tile_tx_clk[Neighbour][p^2]),
+            .rx_o    (rx_in[p]),
+            .rx_clk_o(rx_clk_in[p])
+        );
+      end else begin : g_edge
+        assign rx_in[p] = '0;
+        assign rx_clk_in[p] = 1'b0;
+      end
+    end
+
     tb_mesh_tile u_tile (
         .clk_i               (clk[t]),
         .rst_ni              (rst_n[t]),
@@ -109,38 +162,38 @@ module tb_mesh
         .mesh_max_i          ('{y: coord_t'(ROWS - 1), x: coord_t'(COLS - 1)}),
         .link_tx_o           (tile_tx[t]),
         .link_tx_clk_o       (tile_tx_clk[t]),
-        .link_rx_i           ({rx_wires[t][3], rx_wires[t][2], rx_wires[t][1], rx_wires[t][0]}),
-        .link_rx_clk_i       ({rx_clk[t][3], rx_clk[t][2], rx_clk[t][1], rx_clk[t][0]}),
-        .link_phase_i        (link_phase[t]),
-        .core_req_i          (core_req[t]),
+        .link_rx_i           (rx_in),
+        .link_rx_clk_i       (rx_clk_in),
+        .link_phase_i        (phase_in),
+        .core_req_i          (g_tile[t].core_req_tile),
         .core_rsp_o          (core_rsp[t]),
         .mem_req_o           (mem_req[t]),
-        .mem_rsp_i           (mem_rsp[t]),
-        .apb_req_i           (apb_req[t]),
+        .mem_rsp_i           (g_tile[t].mem_rsp_tile),
+        .apb_req_i           (g_tile[t].apb_req_tile),
         .apb_rsp_o           (apb_rsp[t]),
         .tck_i               (tck[t/COLS]),
-        .tms_i               (tms[t/COLS]),
-        .tdi_i               ((t % COLS == 0) ? tdi[t/COLS] : tile_tdo[(t>0)?t-1:0]),
+        .tms_i               (tms_in),
+        .tdi_i               (tdi_in),
         .trst_ni             (trst_n[t/COLS]),
         .tdo_o               (tile_tdo[t]),
         .irq_o               (irq[t]),
-        .sched_tx_valid_i    (sched_tx_valid[t]),
-        .sched_tx_i          (sched_tx[t]),
+        .sched_tx_valid_i    (g_tile[t].sched_tx_valid_tile),
+        .sched_tx_i          (g_tile[t].sched_tx_tile),
         .sched_tx_ready_o    (sched_tx_ready[t]),
         .sched_rx_valid_o    (sched_rx_valid[t]),
         .sched_rx_o          (sched_rx[t]),
-        .sched_rx_ready_i    (sched_rx_ready[t]),
-        .probe_time_o        (tile_probe[t].time_value),
-        .probe_time_valid_o  (tile_probe[t].time_valid),
-        .probe_epoch_o       (tile_probe[t].epoch),
-        .probe_rx_valid_o    (tile_probe[t].rx_valid),
-        .probe_rx_flit_o     (tile_probe[t].rx_flit),
-        .probe_tx_valid_o    (tile_probe[t].tx_valid),
-        .probe_tx_flit_o     (tile_probe[t].tx_flit),
-        .probe_inject_valid_o(tile_probe[t].inject_valid),
-        .probe_inject_flit_o (tile_probe[t].inject_flit),
-        .probe_eject_valid_o (tile_probe[t].eject_valid),
-        .probe_eject_flit_o  (tile_probe[t].eject_flit)
+        .sched_rx_ready_i    (1'b1),
+        .probe_time_o        (probe_time[t]),
+        .probe_time_valid_o  (probe_time_valid[t]),
+        .probe_epoch_o       (probe_epoch[t]),
+        .probe_rx_valid_o    (probe_rx_valid[t]),
+        .probe_rx_flit_o     (probe_rx_flit[t]),
+        .probe_tx_valid_o    (probe_tx_valid[t]),
+        .probe_tx_flit_o     (probe_tx_flit[t]),
+        .probe_inject_valid_o(probe_inject_valid[t]),
+        .probe_inject_flit_o (probe_inject_flit[t]),
+        .probe_eject_valid_o (probe_eject_valid[t]),
+        .probe_eject_flit_o  (probe_eject_flit[t])
     );
   end
 
@@ -167,6 +220,10 @@ module tb_mesh
     if ($value$plusargs("traffic=%s", text) && text != "uniform")
       $fatal(1, "+traffic=%s is not supported, only uniform", text);
 
+    // A mesh larger than 4x4 keeps the 4x4 total of 3,200 requests, shared
+    // out over its tiles, unless the test or +txns says otherwise
+    if (TILES > 16) txns_per_tile = 3200 / TILES;
+
     test = make_test(test_name);
     if (test == null) $fatal(1, "unknown +test=%s", test_name);
     test.configure();
@@ -182,6 +239,7 @@ module tb_mesh
     if ($value$plusargs("flight=%d", value)) flight_setting = value;
     if ($value$plusargs("flight_skew=%d", value)) flight_skew = value;
     if ($value$plusargs("trace=%d", value)) trace_tile = value;
+    if ($value$plusargs("progress=%d", value)) progress_interval = value;
 `ifdef LNY_TB_FLAT_MESH
     if (test_name == "drift") $fatal(1, "+test=drift needs the delayed data wires of the tile build");
 `endif
@@ -221,7 +279,6 @@ module tb_mesh
       kill_neighbour = map.neighbour(kill_tile, kill_port);
     end
     make_clocks();
-    wait (probes_set == TILES);
     test.prepare();
 `ifdef LNY_TB_FLAT_MESH
     for (int t = 0; t < TILES; t++)
@@ -240,8 +297,13 @@ module tb_mesh
     forever #(HalfPeriod) ref_clk = ~ref_clk;
   end
 
+  int progress_interval;
+
   always @(posedge ref_clk) begin
     cycle++;
+    if (progress_interval > 0 && cycle % progress_interval == 0)
+      $display("cycle %0d: phase %0d, %0d tiles configured, %0d transactions open", cycle, phase,
+               configured, scoreboard.open_count());
     if (cycle > cycle_limit) begin
       fail($sformatf("watchdog: %0d cycles in phase %0d, %0d transactions open", cycle_limit,
                      phase, scoreboard.open_count()));
@@ -255,66 +317,29 @@ module tb_mesh
 
   // Tile clocks and drivers
   for (genvar t = 0; t < TILES; t++) begin : g_tile
-    assign tile_probe[t].clk = clk[t];
-    assign tile_probe[t].rst_n = rst_n[t];
-    assign sched_tx_valid[t] = tile_probe[t].sched_tx_valid;
-    assign sched_tx[t] = tile_probe[t].sched_tx;
-    assign tile_probe[t].sched_tx_ready = sched_tx_ready[t];
-    assign tile_probe[t].sched_rx_valid = sched_rx_valid[t];
-    assign tile_probe[t].sched_rx = sched_rx[t];
-    assign sched_rx_ready[t] = tile_probe[t].sched_rx_ready;
+    axi_req_t  core_req_tile;
+    axi_rsp_t  mem_rsp_tile;
+    apb_req_t  apb_req_tile;
+    logic      sched_tx_valid_tile;
+    sched_tx_t sched_tx_tile;
 
-    initial begin
-      tile_probe[t].sched_tx_valid = 1'b0;
-      tile_probe[t].sched_tx = '0;
-      tile_probe[t].sched_rx_ready = 1'b1;
-      probes_set++;
-    end
+`ifdef LNY_TB_FLAT_MESH
+    assign core_req[t] = core_req_tile;
+    assign mem_rsp[t] = mem_rsp_tile;
+    assign apb_req[t] = apb_req_tile;
+    assign sched_tx_valid[t] = sched_tx_valid_tile;
+    assign sched_tx[t] = sched_tx_tile;
+`endif
 
-    // The tile as the time-base and scheduled tests see it, 1 ps after each
-    // rising edge, then the test's call for that edge
+    // Only the tests that read the tile views pay for the extra time slot
     always @(posedge clk[t]) begin
-      #1;
-      tile_view[t].rst_n = rst_n[t];
-      tile_view[t].time_value = tile_probe[t].time_value;
-      tile_view[t].time_valid = tile_probe[t].time_valid;
-      tile_view[t].epoch = tile_probe[t].epoch;
-      tile_view[t].rx_valid = tile_probe[t].rx_valid;
-      tile_view[t].tx_valid = tile_probe[t].tx_valid;
-      for (int p = 0; p < MeshPorts; p++) begin
-        tile_view[t].rx_flit[p] = tile_probe[t].rx_flit[p];
-        tile_view[t].tx_flit[p] = tile_probe[t].tx_flit[p];
-      end
-      tile_view[t].inject_valid = tile_probe[t].inject_valid;
-      tile_view[t].inject_flit = tile_probe[t].inject_flit;
-      tile_view[t].eject_valid = tile_probe[t].eject_valid;
-      tile_view[t].eject_flit = tile_probe[t].eject_flit;
-      tile_view[t].sched_tx_ready = tile_probe[t].sched_tx_ready;
-      tile_view[t].sched_rx_valid = tile_probe[t].sched_rx_valid;
-      tile_view[t].sched_rx = tile_probe[t].sched_rx;
-      tile_view[t].sched_rx_ready = tile_probe[t].sched_rx_ready;
-      if (test != null && test.tile_views && rst_n[t] && map.tile_alive(t)) test.tile_edge(t);
-    end
-
-    // The core hands each scheduled flit to the NI SchedLead cycles before
-    // its launch time, in launch order
-    initial begin
-      sched_send_t send;
-      wait (clocks_ready);
-      forever begin
-        @(posedge clk[t]);
-        if (!sched_sends.exists(t) || sched_sends[t].size() == 0) continue;
-        if (tile_probe[t].time_value + SchedLead < sched_sends[t][0].launch) continue;
-        send = sched_sends[t].pop_front();
-        tile_probe[t].sched_tx_valid <= 1'b1;
-        tile_probe[t].sched_tx.launch_time <= send.launch;
-        tile_probe[t].sched_tx.dst <= '{y: coord_t'(send.dst / COLS), x: coord_t'(send.dst % COLS)};
-        tile_probe[t].sched_tx.payload <= SchedPayloadBits'(send.serial);
-        do @(posedge clk[t]); while (!tile_probe[t].sched_tx_ready);
-        tile_probe[t].sched_tx_valid <= 1'b0;
-        if (tile_probe[t].time_value + 4 > send.launch)
-          fail($sformatf("tile %0d: scheduled flit %0d taken %0d cycles before its launch time",
-                         t, send.serial, longint'(send.launch - tile_probe[t].time_value)));
+      if (test != null && test.tile_views) begin
+        #1;
+        tile_watch::take_view(t, rst_n[t], probe_time[t], probe_time_valid[t], probe_epoch[t],
+                              probe_rx_valid[t], probe_rx_flit[t], probe_tx_valid[t],
+                              probe_tx_flit[t], probe_inject_valid[t], probe_inject_flit[t],
+                              probe_eject_valid[t], probe_eject_flit[t], sched_tx_ready[t],
+                              sched_rx_valid[t], sched_rx[t], sched_rx_ready[t]);
       end
     end
 
@@ -335,11 +360,15 @@ module tb_mesh
 `endif
 
     tb_mesh_core u_core (
-        .tile_i(t),
-        .clk_i (clk[t]),
-        .rst_ni(rst_n[t]),
-        .req_o (core_req[t]),
-        .rsp_i (core_rsp[t])
+        .tile_i          (t),
+        .clk_i           (clk[t]),
+        .rst_ni          (rst_n[t]),
+        .req_o           (core_req_tile),
+        .rsp_i           (core_rsp[t]),
+        .time_i          (probe_time[t]),
+        .sched_tx_valid_o(sched_tx_valid_tile),
+        .sched_tx_o      (sched_tx_tile),
+        .sched_tx_ready_i(sched_tx_ready[t])
     );
 
     tb_mesh_sram u_sram (
@@ -347,14 +376,14 @@ module tb_mesh
         .clk_i (clk[t]),
         .rst_ni(rst_n[t]),
         .req_i (mem_req[t]),
-        .rsp_o (mem_rsp[t])
+        .rsp_o (mem_rsp_tile)
     );
 
     tb_mesh_apb u_apb (
         .tile_i(t),
         .clk_i (clk[t]),
         .rst_ni(rst_n[t]),
-        .req_o (apb_req[t]),
+        .req_o (apb_req_tile),
         .rsp_i (apb_rsp[t])
     );
   end
@@ -468,30 +497,6 @@ module tb_mesh
             force u_mesh.link_wires[t][p] = '0;
           end
         end
-      end
-    end
-  end
-
-`else
-  // Wire models between the tiles, one per direction of every link
-  for (genvar t = 0; t < TILES; t++) begin : g_link
-    for (genvar p = 0; p < MeshPorts; p++) begin : g_port
-      localparam bit Present = (p == 0) ? (t / COLS > 0) : (p == 1) ? (t % COLS < COLS - 1) :
-                               (p == 2) ? (t / COLS < ROWS - 1) : (t % COLS > 0);
-      localparam int Neighbour = (p == 0) ? t - COLS : (p == 1) ? t + 1 : (p == 2) ? t + COLS : t - 1;
-      if (Present) begin : g_wire
-        tb_mesh_wire u_wire (
-            .tile_i  (t),
-            .port_i  (p),
-            .clk_i   (clk[t]),
-            .tx_i    (tile_tx[t][p]),
-            .tx_clk_i(tile_tx_clk[t][p]),
-            .rx_o    (rx_wires[Neighbour][p^2]),
-            .rx_clk_o(rx_clk[Neighbour][p^2])
-        );
-      end else begin : g_edge
-        assign rx_wires[t][p] = '0;
-        assign rx_clk[t][p] = 1'b0;
       end
     end
   end

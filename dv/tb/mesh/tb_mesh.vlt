@@ -4,11 +4,14 @@
 // Built once and linked into every mesh position.
 hier_block -module "tb_mesh_tile"
 
-// Tile drivers
-// One copy of the code serves every tile.
-no_inline -module "tb_mesh_core"
-no_inline -module "tb_mesh_sram"
-no_inline -module "tb_mesh_apb"
-no_inline -module "tb_mesh_hop_monitor"
-no_inline -module "tb_mesh_clock"
-no_inline -module "tb_mesh_wire"
+// Tile drivers and link models
+// Their code is emitted once per instance whether inlined or not. Inlined,
+// they read the nets they are connected to instead of copying every port
+// on each evaluation, which matters for the 166-bit link words.
+inline -module "tb_mesh_tile"
+inline -module "tb_mesh_core"
+inline -module "tb_mesh_sram"
+inline -module "tb_mesh_apb"
+inline -module "tb_mesh_hop_monitor"
+inline -module "tb_mesh_clock"
+inline -module "tb_mesh_wire"

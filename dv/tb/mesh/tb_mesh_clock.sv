@@ -68,19 +68,17 @@ module tb_mesh_clock
     end
   end
 
-  // PHY codes follow a drifting flight, a little after the clock edge
+  // PHY codes that follow a drifting flight, and the test's per-edge hook,
+  // a little after the clock edge
   always @(posedge clk_o) begin
-    if (drift_ps.num() > 0) begin
+    bit drifting;
+    bit hook;
+    drifting = drift_ps.num() > 0;
+    hook = test != null && test.tile_edges && rst_no;
+    if (drifting || hook) begin
       #1;
-      for (int p = 0; p < MeshPorts; p++) phase_o[p] = phase_code(tile_i, p);
-    end
-  end
-
-  // Per-edge hook of the test
-  always @(posedge clk_o) begin
-    if (test != null && test.tile_edges && rst_no) begin
-      #1;
-      test.tile_edge(tile_i);
+      if (drifting) for (int p = 0; p < MeshPorts; p++) phase_o[p] = phase_code(tile_i, p);
+      if (hook) test.tile_edge(tile_i);
     end
   end
 

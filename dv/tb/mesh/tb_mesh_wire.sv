@@ -4,8 +4,8 @@
 
 module tb_mesh_wire
   import lny_pkg::*;
-  import lny_ref_pkg::*;
   import tb_mesh_pkg::*;
+  import tb_mesh_agent_pkg::*;
 (
     input  int          tile_i,
     input  int          port_i,
@@ -16,12 +16,17 @@ module tb_mesh_wire
     output logic        rx_clk_o
 );
 
+  wire_agent   agent;
   int          neighbour;
   bit          dead;
+  bit          modified;
   link_wires_t stuck_clear;
   link_wires_t stuck_set;
   link_wires_t flip;
-  link_wires_t line;
+  logic        rx_clk_late;
+  link_wires_t rx_late;
+  event        clock_arrived;
+  event        word_arrived;
 
   // Clock and data share the flight of the neighbour's inbound port, which
   // may change under drift. Every edge is delayed on its own.
@@ -29,87 +34,84 @@ module tb_mesh_wire
     return flight[4*neighbour+(port_i^2)] + drift_of(neighbour, port_i ^ 2);
   endfunction
 
+  // Every change of the fault state toggles modified, so that the data line
+  // waits on two signals rather than on five wide ones
+  function automatic void take_state();
+    if (dead == agent.dead && stuck_set == agent.stuck_set && stuck_clear == agent.stuck_clear)
+      return;
+    dead = agent.dead;
+    stuck_set = agent.stuck_set;
+    stuck_clear = agent.stuck_clear;
+    modified = ~modified;
+  endfunction
+
   initial begin
     rx_o = '0;
     rx_clk_o = 1'b0;
+    rx_late = '0;
+    rx_clk_late = 1'b0;
     dead = 1'b0;
     stuck_clear = '0;
     stuck_set = '0;
     flip = '0;
   end
 
-  always @(tx_clk_i) rx_clk_o <= #(delay()) tx_clk_i;
-
-  always @(tx_i or dead or stuck_clear or stuck_set or flip) begin
-    line = dead ? '0 : ((tx_i & ~stuck_clear) | stuck_set) ^ flip;
-    rx_o <= #(delay()) line;
-  end
-
-  // Dead links and stuck wires from the start
-  initial begin
-    wait (map_ready);
-    neighbour = map.neighbour(tile_i, port_i);
-    if (map.tile_alive(tile_i) && map.tile_alive(neighbour) && !map.link_alive(tile_i, port_i)) begin
-      dead = 1'b1;
-    end else if (map.link_alive(tile_i, port_i) && ($urandom % 1000) < stuck_permille) begin
-      int position;
-      position = StuckPosition[$urandom%StuckWires];
-      if ($urandom % 2) stuck_set[position] = 1'b1;
-      else stuck_clear[position] = 1'b1;
-      stuck_wires++;
-      scoreboard.event_points.sample(1);
-    end
-  end
-
-  // Single-word bit flips, held across the receiver's sampling edge
-  initial begin
-    wait (phase == PhaseTraffic);
-    if (flip_interval > 0 && map.link_alive(tile_i, port_i)) begin
-      while (phase == PhaseTraffic) begin
-        #(Period * (1 + $urandom % (2 * flip_interval)));
-        if (phase != PhaseTraffic) break;
-        if (tile_in_reset.exists(tile_i) || tile_in_reset.exists(neighbour)) continue;
-        @(posedge clk_i);
-        #(Period / 8);
-        flip[$urandom%WireCount] = 1'b1;
-        #(Period / 2);
-        flip = '0;
-        flips++;
-        scoreboard.event_points.sample(0);
+  // Every edge and word is delayed on its own, lands in rx_clk_late or
+  // rx_late, and reaches the outputs through an event. The tile's
+  // combinational update runs whenever a process writing one of its inputs
+  // has run, and a process resumed after a delay counts as any of them, so
+  // the outputs are written by processes that wake on this link's events
+  // alone.
+  always @(tx_clk_i) begin
+    fork
+      automatic logic level = tx_clk_i;
+      automatic int   flight_ps = delay();
+      begin
+        #(flight_ps);
+        rx_clk_late = level;
+        -> clock_arrived;
       end
-    end
+    join_none
   end
 
-  // Every flit or credit word corrupted while a test asks for it. Idle
-  // words pass, so the link sees no long run of CRC errors and stays up,
-  // replaying.
+  always @(tx_i or modified) begin
+    fork
+      automatic link_wires_t word = dead ? '0 : ((tx_i & ~stuck_clear) | stuck_set) ^ flip;
+      automatic int          flight_ps = delay();
+      begin
+        #(flight_ps);
+        rx_late = word;
+        -> word_arrived;
+      end
+    join_none
+  end
+
+  always @(clock_arrived) rx_clk_o = rx_clk_late;
+
+  always @(word_arrived) rx_o = rx_late;
+
+  // Faults, decided at the transmitter's rising edges. Flips and corruption
+  // are held across the receiver's sampling edge.
   initial begin
     wait (map_ready);
+    agent = new(tile_i, port_i);
+    neighbour = agent.neighbour;
+    take_state();
     forever begin
+      bit window;
       @(posedge clk_i);
-      if (!corrupt_link.exists(4 * tile_i + port_i)) continue;
+      window = agent.at_edge();
+      take_state();
+      if (!window) continue;
       #(Period / 8);
-      if (!tx_i[CtrlWire]) begin
-        flip[0] = 1'b1;
-        #(Period / 2);
-        flip = '0;
-      end
+      flip = agent.flip_mask(tx_i[CtrlWire]);
+      if (flip == '0) continue;
+      modified = ~modified;
+      #(Period / 2);
+      flip = '0;
+      modified = ~modified;
+      agent.flip_done();
     end
-  end
-
-  // One wire stuck from the middle of a run
-  initial begin
-    wait (map_ready);
-    while (!stuck_link.exists(4 * tile_i + port_i)) @(posedge clk_i);
-    stuck_set[StuckPosition[0]] = 1'b1;
-  end
-
-  // A link killed under traffic, both directions
-  initial begin
-    wait (kill_now);
-    if ((kill_tile == tile_i && kill_port == port_i) ||
-        (kill_neighbour == tile_i && kill_port == (port_i ^ 2)))
-      dead = 1'b1;
   end
 
   tb_mesh_hop_monitor u_monitor (
