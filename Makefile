@@ -9,6 +9,7 @@ TRAFFIC ?=
 LOAD    ?=
 SCHED   ?=
 RUNS    ?=
+TIMEOUT ?=
 
 BUILDS := $(or $(BUILD),large small)
 NPROC  := $(shell nproc)
@@ -90,7 +91,7 @@ test:
 	@python3 dv/scripts/run_tests --jobs $(NPROC) --macros "$(MACRO_MODELS)" \
 	  $(if $(BUILD),--build $(BUILD)) $(if $(TEST_SELECT),--test $(TEST_SELECT)) \
 	  $(if $(SEED),--seed $(SEED)) $(if $(PLUSARGS),--plusargs "$(PLUSARGS)") \
-	  $(if $(RUNS),--runs runs.$(RUNS))
+	  $(if $(RUNS),--runs runs.$(RUNS)) $(if $(TIMEOUT),--timeout $(TIMEOUT))
 
 # Zero-load router latency, from the switch testbench's latency test
 latency:
