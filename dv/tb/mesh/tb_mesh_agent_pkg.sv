@@ -515,6 +515,9 @@ package tb_mesh_agent_pkg;
     int          flip_state;
     bit          flip_now;
     bit          corrupt_now;
+    longint      last_rise = -1;
+
+    localparam int PeriodSlack = 16;
 
     function new(int tile, int port);
       this.tile = tile;
@@ -574,6 +577,15 @@ package tb_mesh_agent_pkg;
       if (!flip_now) return;
       flips++;
       scoreboard.event_points.sample(0);
+    endfunction
+
+    // Forwarded clock period, which only drift may stretch or shrink
+    function void clock_rise(longint now);
+      longint period_ps = now - last_rise;
+      if (last_rise >= 0 && (period_ps > Period + PeriodSlack || period_ps < Period - PeriodSlack))
+        fail($sformatf("tile %0d port %s: forwarded clock period %0d ps", tile, port_name(port),
+                       period_ps));
+      last_rise = now;
     endfunction
   endclass
 

@@ -56,39 +56,44 @@ module tb_mesh_wire
     flip = '0;
   end
 
-  // Every edge and word is delayed on its own, lands in rx_clk_late or
-  // rx_late, and reaches the outputs through an event. The tile's
-  // combinational update runs whenever a process writing one of its inputs
-  // has run, and a process resumed after a delay counts as any of them, so
-  // the outputs are written by processes that wake on this link's events
-  // alone.
-  always @(tx_clk_i) begin
+  // Every edge and word is delayed on its own, in a forked process that
+  // holds the value taken at the change, because an always block waiting
+  // out an intra-assignment delay misses the changes meanwhile and reads its
+  // right-hand side late. The values land in rx_clk_late or rx_late and reach
+  // the outputs through an event: the tile's combinational update runs
+  // whenever a process writing one of its inputs has run, and a process
+  // resumed after a delay counts as any of them, so the outputs are written
+  // by processes that wake on this link's events alone.
+  task automatic send_clock(logic level, int flight_ps);
     fork
-      automatic logic level = tx_clk_i;
-      automatic int   flight_ps = delay();
       begin
         #(flight_ps);
         rx_clk_late = level;
         -> clock_arrived;
       end
     join_none
-  end
+  endtask
 
-  always @(tx_i or modified) begin
+  task automatic send_line(link_wires_t word, int flight_ps);
     fork
-      automatic link_wires_t word = dead ? '0 : ((tx_i & ~stuck_clear) | stuck_set) ^ flip;
-      automatic int          flight_ps = delay();
       begin
         #(flight_ps);
         rx_late = word;
         -> word_arrived;
       end
     join_none
-  end
+  endtask
+
+  always @(tx_clk_i) send_clock(tx_clk_i, delay());
+
+  always @(tx_i or modified)
+    send_line(dead ? '0 : ((tx_i & ~stuck_clear) | stuck_set) ^ flip, delay());
 
   always @(clock_arrived) rx_clk_o = rx_clk_late;
 
   always @(word_arrived) rx_o = rx_late;
+
+  always @(posedge rx_clk_o) if (agent != null) agent.clock_rise($time);
 
   // Faults, decided at the transmitter's rising edges. Flips and corruption
   // are held across the receiver's sampling edge.
