@@ -122,8 +122,8 @@ module tb_mesh
     // so that one tile's traffic does not wake the other tiles. The PHY
     // codes and the TAP inputs, which the test's timed processes write, are
     // taken at the tile's rising edges.
-    link_wires_t [MeshPorts-1:0]                rx_in;
-    logic        [MeshPorts-1:0]                rx_clk_in;
+    wire link_wires_t [MeshPorts-1:0]           rx_in;
+    wire logic        [MeshPorts-1:0]           rx_clk_in;
     logic        [MeshPorts-1:0][PhaseBits-1:0] phase_in;
     logic                                       tms_in;
     logic                                       tdi_in;
