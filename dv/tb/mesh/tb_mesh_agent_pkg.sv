@@ -522,6 +522,8 @@ package tb_mesh_agent_pkg;
     function new(int tile, int port);
       this.tile = tile;
       this.port = port;
+      stuck_clear = '0;
+      stuck_set = '0;
       neighbour = map.neighbour(tile, port);
       if (map.tile_alive(tile) && map.tile_alive(neighbour) && !map.link_alive(tile, port)) begin
         dead = 1'b1;
