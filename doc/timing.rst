@@ -169,10 +169,11 @@ Tile top
 --------
 
 The tile top is synthesized whole with
-``make synth SYNTH_TOP=lny_router BUILD=large NPROC=2`` and
-``make synth SYNTH_TOP=lny_router BUILD=small NPROC=2``. The large build
-was run on the RTL now. The small build was run once, on the RTL before the
-last change in the runs above, and not again.
+``make synth SYNTH_TOP=lny_router BUILD=large`` and
+``make synth SYNTH_TOP=lny_router BUILD=small``, on the RTL with the
+re-pipelined switch, the pipelined error log, the registered bad-wire
+judgement of the link and the NI's open-chain tag link. Both builds miss
+the clock, and every failing endpoint lies in the switch's allocate stage.
 
 .. list-table::
    :header-rows: 1
@@ -180,70 +181,72 @@ last change in the runs above, and not again.
    * - build
      - worst slack (ps)
      - total negative slack (ps)
+     - failing endpoints
      - cells
      - worst path
    * - large
-     - -311
-     - -23,537
-     - 528,913
-     - link training, ``u_train.bad_wires_q`` to ``u_train.settle_q``
+     - -120
+     - -2,046
+     - 49
+     - 529,769
+     - ``u_in.pick_q`` to ``u_alloc.send_q``
    * - small
-     - -248
-     - -15,922
-     - 319,261
-     - error log, ``u_cfg.u_global.u_log.sequence_q`` to ``entry_q``
+     - -70
+     - -463
+     - 14
+     - 313,312
+     - ``u_in.pick_q`` to ``u_sw_alloc.success_q``
 
-The 20 worst endpoints of both runs lie outside the switch. We timed each
-netlist again by hand, as above, for the worst path into each unit. Reset
-pins are left out, as in the report, because the reset is not buffered
-before placement.
+The worst endpoint of each unit, read from ``endpoints.rpt`` of the same
+runs, is given below. A negative slack misses the clock.
 
 .. list-table::
    :header-rows: 1
 
    * - unit
-     - large: worst path
+     - large: worst endpoint, from
      - slack (ps)
-     - small: worst path
+     - small: worst endpoint, from
      - slack (ps)
-   * - link
-     - ``u_train.bad_wires_q`` to ``u_train.settle_q``
-     - -311
-     - ``u_train.bad_wires_q`` to ``u_tx.ram_seq_q``
-     - -229
-   * - NI
-     - ``u_sched.u_queue.read_pointer_q`` to ``u_inject.shared_used_q``
-     - -105
-     - ``u_mgr.u_commands.read_pointer_q`` to ``u_mgr.u_commands.count_q``
-     - +214
    * - switch, allocate stage
-     - ``u_alloc.u_sw_alloc.success_q`` (the registered grant) back into
-       itself, and ``pick_q`` to ``u_alloc.send_q``
-     - -94
-     - ``u_alloc.send_q`` to ``pending_q``
-     - +54
+     - ``u_alloc.send_q``, from ``u_in.pick_q``
+     - -120
+     - ``u_sw_alloc.success_q``, from ``u_in.pick_q``
+     - -70
    * - switch, input stage
-     - ``lookup_port_q`` to ``front_choice_q``
-     - +220
-     - ``pick_q`` to ``front_choice_q``
-     - +145
+     - ``u_in.active_q``, from ``u_sw_alloc.success_q``
+     - -95
+     - ``u_in.active_q``, from ``u_in.pick_q``
+     - -5
    * - switch, slot unit
-     - ``u_ni.u_inject.inject_flit_q`` to ``u_tdm.head_q``
-     - +106
-     - link crossing ``entry_q`` to ``u_tdm.claim_from_q``
-     - +51
+     - ``u_tdm.claim_from_q``, from the link crossing ``entry_q``
+     - +144
+     - ``u_tdm.claim_q``, from the link crossing ``entry_q``
+     - +63
+   * - link
+     - ``u_tx.wires_q``, from ``u_tx.next_seq_q``
+     - +66
+     - ``u_regs.retrains_q``, from ``tile_xy_i``
+     - +150
+   * - NI
+     - ``u_read_tags.head_q``, from ``u_read_tags.live_q``
+     - +152
+     - ``u_read_tags.ordered_q``, from ``u_sched.u_queue.read_pointer_q``
+     - +220
    * - time base
-     - ``u_regs.load_q`` to ``u_sync.stage_q``
-     - +64
-     - ``time_q`` to ``time_q``
-     - +24
+     - ``u_sync.stage_q``, from ``u_regs.load_q``
+     - +0.6
+     - ``u_sync.stage_q``, from ``u_regs.load_q``
+     - +109
+   * - configuration
+     - ``u_count.count_q``, counter add
+     - +490
+     - ``u_count.count_q``, counter add
+     - +404
 
-An earlier run of the large build, on the RTL before the last change
-in the runs above, gave -230 ps with the error log worst (``u_cfg.u_global.u_log``)
-and the switch's allocate stage at +30 ps. Inside the tile top the
-switch's inputs come from registers in the link and the NI rather than
-from ports with 30% of the period outside, but its allocate stage still
-moves by about 100 ps between runs, as on its own.
+The allocate stage moves by about 100 ps between runs of nearly the same
+RTL, as on its own. Inside the tile top its inputs come from registers in
+the link and the NI rather than from ports with 30% of the period outside.
 
 Estimate of the layout
 ----------------------
@@ -251,9 +254,10 @@ Estimate of the layout
 Synthesis also estimates the layout (wires, clock tree and port buffers).
 For the switch alone (the last run in the first table) that estimate
 meets the clock with 13 ps to spare, and its latest path runs from
-``bypass_flit_q`` to ``u_xbar.out_flit_q``. For the tile top it meets the clock with 10 ps to spare in
-the large build and misses it by 47 ps in the small build, both on link
-training paths. This is the tool's estimate, not a placed result, and it is
+``bypass_flit_q`` to ``u_xbar.out_flit_q``. For the tile top runs above
+it meets the clock with 21 ps to spare in the large build (latest path in
+the allocate stage, ``send_q`` to ``success_q``) and with 51 ps in the
+small build (from ``tile_xy_i`` into the link's ``u_tx.wires_q``). This is the tool's estimate, not a placed result, and it is
 not the figure used above.
 
 Network interface timing
@@ -412,9 +416,10 @@ start point, so the worst paths of each unit can be read off without timing
 the netlist again. The table gives the worst endpoint of each unit outside
 the switch.
 
-These runs used the switch before its re-pipelining, so the worst slack of
-the whole tile is still in the switch's allocate stage (-212 ps large,
--148 ps small). A negative slack misses the clock.
+These runs used the switch before its re-pipelining and the link before
+its bad-wire judgement was registered, so they are superseded by the tile
+top table above. The worst slack of the whole tile was then in the
+switch's allocate stage (-212 ps large, -148 ps small).
 
 .. list-table::
    :header-rows: 1
