@@ -38,8 +38,9 @@ time base, an AXI4 network interface, and JTAG and APB4 configuration.
 - Links with a 16-bit CRC and sequence number per word, go-back-N replay
   from a 32-flit buffer, positional acknowledgments, link-down after a
   programmed retry count, an optional retrain after a programmed number of
-  CRC errors, spare-wire remap at training, and a latency pad that makes link
-  latency exactly L (4 to 16 cycles).
+  CRC errors, spare-wire remap at training, a training time-out that
+  takes a stalled link down, and a latency pad that makes link latency
+  exactly L (4 to 16 cycles).
 - Three-stage switch (input, allocate, traverse) with shared input
   buffers, lookahead routing through two table banks, XY on a table miss,
   a dead-neighbour mask, escape VCs with a per-class turn mask, and a guard
@@ -97,75 +98,88 @@ runs the unit testbenches of the library, the configuration unit and its
 counters, the TAP (a four-TAP chain against a reference TAP model), the
 switch with the scheduled bypass, the slot unit's remainder unit, the link
 pair, the time base, the network interface and its scheduled path, on both
-builds. At the mesh level it runs a 2x2 large mesh built flat from
-`lny_mesh` (AXI traffic, bit flips, stuck wires, a killed link, a tile
-reset, time sync, commits at T with packets straddling it, a released
-bank, a tile reset in mid-flood, scheduled traffic at L = 4, a stuck wire
-retrained by the CRC-error limit, and the flit counters against the
-testbench's own counts), a 4x4
-large mesh built with the router as a hierarchical block (AXI traffic,
-ordering, bit flips, stuck wires, a killed link), and the OpenOCD
-bring-up command against a 4x4 small mesh. CI (`.ci/run`) runs `make lint
-test elab ci-mutants`.
+builds. At the mesh level it runs:
 
-The 8x8 mesh runs, and with them the scheduled-traffic, time-base,
-reconfiguration and saturation targets, have not been run. `make pnr`,
-`make coverage` and `make formal` are not built.
+- a 2x2 large mesh built flat from `lny_mesh`: AXI traffic, bit flips,
+  stuck wires, a killed link, a tile reset, time sync, commits at T with
+  packets straddling it, a released bank (dropped, answered and logged), a
+  tile reset in mid-flood, scheduled traffic at L = 4, scheduled flits
+  across a commit, a core reset in mid-schedule, and the flit counters
+  against the testbench's own counts;
+- a 4x4 large mesh built with a testbench tile as a hierarchical block:
+  AXI traffic, ordering, bit flips, stuck wires, a killed link, and phase
+  drift past half a cycle with a keep retrain on both ends;
+- an 8x8 small mesh with three dead tiles and two dead links
+  (`dead3_link2`), AXI traffic;
+- the OpenOCD bring-up command against a 4x4 small mesh.
+
+CI (`.ci/run`) runs `make lint test elab ci-mutants`. `make model`,
+`make saturation`, `make sim` and the runs of `dv/tb/mesh/runs.long` are
+outside CI. `make pnr`, `make coverage` and `make formal` are not built.
 
 ## Measured results
 
 Only figures measured by a make target are listed. Synthesis figures are
 from the synthesis tool's own timing at the ASAP7 slow corner with ideal
-clocks, before placement (see `doc/timing.rst`).
+clocks, before placement (see `doc/timing.rst`). The 8x8 targets of the
+time base, the scheduled class and reconfiguration are not in this table
+because they have not been measured (see the known issues).
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| zero-load router latency, input to output boundary | 3 cycles | 3 cycles on every port pair and VC | `make latency` |
+| zero-load router latency, input to output boundary | 3 cycles | 3 cycles on every port pair and VC, both builds | `make latency` |
 | link latency | exactly L, 4 to 16 | exact at L = 4, 8 and 16 over phase steps, both builds | `make test TEST=link` |
-| single-VC link throughput, shared pool | full rate | 100 % at L = 4 and 16, both builds | `make test TEST=link` (test `throughput`) |
+| single-VC link throughput | full rate with the shared pool | 100 % at L = 4 and 16 with the shared pool; 18.2 % (L = 4) and 8.7 % (L = 16) with the two reserved credits alone, both builds | `make test TEST=link` (test `throughput`) |
 | NI read round trip covered at full rate by 1,024 beats | about 1,080 cycles | 1,083 cycles (99 % at 1,093) | `make test TEST=ni` (test `throughput`) |
 | NI manager throughput with one request in five an atomic | | 96.9 % (large) and 92.2 % (small) of the same stream without atomics | `make test TEST=ni` (test `mixed`) |
 | scheduled hop latency, 2x2 mesh at L = 4 under full best-effort load | exactly 2 + L | 6 cycles on all 636 hops of 424 flits, no variation | `make test TEST=mesh` (test `sched_exact`) |
+| scheduled hop latency, 8x8 small mesh, L = 8, uniform best effort at load 0.9, four tile phases | exactly 2 + L | 10 cycles on all 11,808 hops of 4,608 flits, none demoted | `make sim MESH=8x8 TRAFFIC=uniform LOAD=0.9 SCHED=tests/sched/ring64.slt` (run as the binary with the target's options) |
 | largest counter difference, 2x2 mesh, after sync and after a retrain | at most one cycle | one cycle | `make test TEST=mesh` (test `time_sync`) |
 | commit at T, 2x2 mesh | same time value at every router | every router flips its epoch in the cycle whose time is T | `make test TEST=mesh` (test `commit_time`) |
+| commit under best-effort traffic, 4x4 large mesh | no loss, duplicate or misdelivery | scoreboard clean, 16 routers flip at T, 2 packets straddle T, 4 same-ID write pairs in order, a timed-out write answered | `make test TEST=mesh RUNS=long` (`commit_straddle`, seed 36, run before the testbench restructuring) |
+| phase drift past half a cycle, 4x4 large mesh | retrain, scoreboard clean | one keep retrain on each end at 33 steps, nothing lost | `make test TEST=mesh` (test `drift`) |
+| saturation throughput with `dead3.map` against the fault-free mesh, 8x8 small | 70 % or more | 52.0 % (seed 21: 1.100 against 2.115 transactions per cycle), 53.3 % (seed 22) | `make saturation` |
 | OpenOCD bring-up command on a four-router chain | works as typed | four IDCODEs read, router 2's shadow bank holds the file's table, all four routers commit at 0x9C40 | `make test TEST=tap_mesh` |
 | link retry model | no error | no error, 901,705 states, 68 s on four threads (166 s loaded) | `make model` |
 | table-commit model | no error | no error, 1,356,786 states, 20 s on four threads (loaded) | `make model` |
-| worst slack, `lny_link` large | 0 or better at 384 MHz | +25 ps | `make synth SYNTH_TOP=lny_link BUILD=large` |
-| worst slack, `lny_switch` large, with the slot unit | 0 or better at 384 MHz | -365 ps | `make synth SYNTH_TOP=lny_switch BUILD=large` |
-| worst slack, `lny_ni` large | 0 or better at 384 MHz | +53 ps | `make synth SYNTH_TOP=lny_ni BUILD=large` |
+| worst slack, `lny_link` large | 0 or better at 384 MHz | +221 ps | `make synth SYNTH_TOP=lny_link BUILD=large` |
+| worst slack, `lny_switch` large, with the slot unit | 0 or better at 384 MHz | -44 ps | `make synth SYNTH_TOP=lny_switch BUILD=large` |
+| worst slack, `lny_ni` large | 0 or better at 384 MHz | -278 ps alone (`u_sched.ahead_q` from the `time_i` port); +152 ps inside the tile | `make synth SYNTH_TOP=lny_ni BUILD=large` |
 | worst slack, `lny_time` large | 0 or better at 384 MHz | +30 ps | `make synth SYNTH_TOP=lny_time BUILD=large` |
 | worst slack, `lny_tdm` large | 0 or better at 384 MHz | +426 ps | `make synth SYNTH_TOP=lny_tdm BUILD=large` |
-| worst slack, `lny_cfg` large | 0 or better at 384 MHz | +46 ps | `make synth SYNTH_TOP=lny_cfg BUILD=large` |
-| worst slack, `lny_router` large, whole tile | 0 or better at 384 MHz | -386 ps (546,425 cells) | `make synth SYNTH_TOP=lny_router BUILD=large` |
-
-The targets themselves are stated for larger meshes: scheduled traffic
-over 10,000 flits on an 8x8 mesh at L = 4 and 16, all 64 counters of an
-8x8 mesh within one cycle, loss-free commits on 4x4 and 8x8 meshes, and
-saturation throughput with three dead tiles at 70 % or more of the
-fault-free figure. None of these has been measured yet (see below).
+| worst slack, `lny_cfg` large | 0 or better at 384 MHz | +702 ps | `make synth SYNTH_TOP=lny_cfg BUILD=large` |
+| worst slack, `lny_router` large, whole tile | 0 or better at 384 MHz | -120 ps (529,769 cells), all failing endpoints in the switch's allocate stage | `make synth SYNTH_TOP=lny_router BUILD=large` |
+| worst slack, `lny_router` small, whole tile | 0 or better at 384 MHz | -70 ps (313,312 cells), all failing endpoints in the switch's allocate stage | `make synth SYNTH_TOP=lny_router BUILD=small` |
 
 ## Known issues
 
 | item | reason |
 |---|---|
-| 8x8 mesh runs are not in CI, and the targets measured on them are not measured | the hierarchical 8x8 small build took about 18 minutes on a loaded machine and one flat 8x8 compile crashed in the C++ compiler. The 8x8 runs (time base after sync and after a retrain, commits under traffic, scheduled traffic over 10,000 flits at L = 4 and 16, `sched_commit`, saturation) are in `dv/tb/mesh/runs.long` and have not been run to the end. `make test BUILD=small MESH=8x8 FAULTS=tests/maps/dead3_link2.map SEED=11`, `make sim` and `make saturation` have not been seen to finish |
-| 8x8 time-base target may be missed | the error bound of `doc/time.rst` needs a gap of about 1/8 cycle around the root's cut, and 64 random tile phases leave a widest gap of about 0.07 cycle. The mesh tests also keep the two directions of a link within 20 ps of flight (`+flight_skew=20`), because the bound grows with half their difference at every hop |
-| mesh test `drift` (4x4) fails, kept as a known run | past about 1,300 ps of drift at 1 ps per cycle, requests over the drifting link end with SLVERR. Both ends retrained after the codes moved about 30 steps, below the 32 that the specification gives. Not yet investigated |
-| mesh test `sched_reset` fails, kept as a known run in `runs.long` | the reset tile's sender in the testbench reports flits held during the reset as handed over late |
-| switch misses 384 MHz by 365 ps before placement | the worst path is still the allocate stage, from `out_ready_i` through switch allocation into the popped VC's `second_q`. A re-pipelined switch (grants registered, front flits and their routing fields held in flops, one-hot output requests) met the clock on its own (+16 ps, -68 ps with the slot unit) and passed the switch testbench, but in the 2x2 mesh test `link_kill` a write was never answered, so it was not kept. Two restructuring attempts (`make synth SYNTH_TOP=lny_switch BUILD=large`, `doc/timing.rst`) |
-| tile top misses 384 MHz by 386 ps before placement | the worst paths are the switch's allocate stage (from the reservation registers through switch allocation into `second_q`, see the switch row). With the re-pipelined switch the tile top's worst path was in the error log (`u_cfg.u_global.u_log`, -264 ps), from its registered event flags through the per-cycle slot choice for up to 14 event sources, so the log needs splitting too. The small build was synthesized whole only before the last merges (-109 ps, also in the log) (`make synth SYNTH_TOP=lny_router BUILD=large`) |
-| a packet on a released bank is dropped and logged, but not answered | the requester sees its timeout (SLVERR), not an error response |
+| 8x8 targets not measured: time base, scheduled traffic over 10,000 flits at L = 4 and 16, commits under traffic | an 8x8 small mesh with a clock phase per tile runs at about 13 cycles a second (`+progress`, loaded machine), so these runs (`dv/tb/mesh/runs.long`) outlast CI. The first 8x8 `time_sync` run stopped on a testbench sampling fault, since fixed, and was not repeated to the end |
+| 8x8 time-base target may be missed | the error bound of `doc/time.rst` needs a gap of about 1/8 cycle around the root's cut, and random tile phases leave widest gaps of 0.06 to 0.09 cycle in seeds 31 to 35, so a largest difference of 2 is possible. The mesh tests also keep the two directions of a link within 20 ps of flight (`+flight_skew=20`), because the bound grows with half their difference at every hop |
+| saturation throughput with three dead tiles is 52 % of the fault-free figure, against 70 % | after two attempts (root of the escape tree chosen by table size, 29.6 %; by the load of the busiest escape link, 52.0 %). Ordered requests (writes and atomics, about half the mix) take only the up*/down* escape route, whose busiest link carries 310 routes against 128 for XY on the fault-free mesh. The test runs in `make saturation`, not in `make test`, because it takes about 14 minutes after the build |
+| `make saturation` and `make sim` use four tile phases and one wire flight | with a phase per tile the 8x8 mesh ran too slowly to finish. `make sim` was run as its binary with the target's options, not through the make target as typed |
+| the requirements' command `make test BUILD=small MESH=8x8 FAULTS=tests/maps/dead3_link2.map SEED=11` has not been seen to finish | CI runs the same map and seed with 10 requests per tile (`+txns=10`); the command's default of 50 requests per tile was not run to the end |
+| switch misses 384 MHz by 44 ps before placement, the tile top by 120 ps (large) and 70 ps (small) | every failing endpoint is in the allocate stage, from the input's registered pick through switch allocation to the send and grant registers. The re-pipelined switch (registered grants, front flits and routing fields in flops, one-hot output requests, VC allocation only for picked heads) took it from -365 ps, and the figure moves by about 100 ps between runs of nearly the same RTL (`doc/timing.rst`) |
+| `lny_ni` alone misses by 278 ps in `u_sched.ahead_q` | a 64-bit add fed straight from the `time_i` port, which the port constraint takes 30 % of the period from. Inside the tile `time_i` comes from a register and the NI meets the clock (+152 ps). Registering `time_i` on entry would move the cycle in which a time load suppresses the launch check, so it was not done |
+| the time unit meets the clock inside the large tile by 0.6 ps | `u_sync.stage_q` from `u_regs.load_q` |
+| mesh test `stuck_retrain` (2x2, seed 27) fails, kept as a known run | with the cores' stalls drawn from the run's seed, a write or read over a link that is retraining for a stuck wire can end with SLVERR (seeds 27 and 28; 29 to 31 pass). Not yet traced to the RTL or the test |
+| the flat 2x2 build does not delay the data wires and does not move the phase codes | the drift test therefore runs on the 4x4 build only |
+| mesh test `dr1` (4x4) is outside CI | it takes about 7 minutes. Each run sees only 3 to 7 fall-backs at a masked turn, so other seeds may see none |
+| flows that share a source NI with a flow through a reset tile may arrive late | `doc/slots.rst` allows it (marked late, never lost). The `sched_reset` test pauses such senders, so the late path through a source NI is not exercised |
+| the two documents disagree on the per-hop clock-offset error | `doc/link.rst` gives 1/64 cycle, `doc/time.rst` and the testbench's time model 1/128 |
+| the testbench's scheduled reservation check uses windows of L + 8 slots | `doc/slots.rst` gives L + 9. The ring schedules are not affected |
 | the NI's release of the old bank is local to its router | a timed-out old-epoch write can still land after a newer write if a router on its path has not released yet (`doc/time.rst`) |
 | the fix of table-commit counterexample M-6 rests on an assumption | the 64-cycle commit lead must cover a link flight and the wait before a guard check. The model assumes this rather than counting cycles |
-| mutants: two rows are waived and one survives | m24 (NI) and m36 (switch) are waived, argued by reading the RTL and not proved. m31 (slot unit) and m33 (TAP) are proved equal to the design by a bounded equivalence check of depth 5 (`dv/scripts/prove_mutant`). m32 (TAP) survives the TAP testbench, so the TAP's rows are not in CI. The link and meso rows are drawn, but their kill run was not repeated after the link changes, so they are not in CI |
-| the 2x2 mesh runs are the only simulation of `lny_mesh` itself | the 4x4 and 8x8 builds wire parameter-free tile wrappers around the router in the testbench, because a hierarchical block cannot take `lny_router`'s type parameters |
+| mutants: two rows are waived, and four are marked equivalent | m24 (NI) and m42 (input buffer read address default) are waived, argued by reading the RTL and not proved. m31 (slot unit) and m33 (TAP) are proved equal by a bounded equivalence check of depth 5, m15 and m23 (link, meso) by a bounded check of depth 5 from reset (`dv/scripts/prove_mutant`), with an argument in the table. Depth 5 proves little for m15, whose counter matters only after 64 cycles. m32 (TAP) survives the TAP testbench, so the TAP's rows are not in CI |
+| the 2x2 mesh runs are the only simulation of `lny_mesh` itself | the 4x4 and 8x8 builds wire parameter-free tile wrappers around the router in the testbench, because a hierarchical block cannot take `lny_router`'s type parameters. The TAP mesh bench keeps a wrapper of its own |
 | `tap_mesh` in CI runs TCK at half the core clock and stops the clocks of the three other rows | the bring-up command must arm the commit before time 0x9C40, and at a TCK near 50 MHz the session outlasts it. The run at the real TCK is in `runs.long` and was not run |
 | an Update-DR that arrives while the TAP side of the handshake is still in core reset is dropped | the next capture answers OK with zero data, so a debugger cannot tell that the access was lost |
 | counters are compared with the mesh testbench's own counts only for flits, drops, time-outs and demotions, on a 2x2 mesh | CRC errors, rewinds and retrains have no independent count in the testbench. `doc/regs_count.rst` counts a mesh flit on `tx_valid` and `tx_ready`, while the link accepts flits for two cycles after `tx_ready` falls, and the test counts every presented flit, so the two could differ under back-pressure |
 | scheduled densities of the small build at L = 16 | the bypass credit loop is L + 9, so the small build holds a full-rate schedule only up to L = 13 and 88 % at L = 16. Derived in `doc/slots.rst`, not measured |
 | demotion events go to the error log | a stream of demoted flits can fill the 16-entry log |
-| a keep retrain over a fully dead direction has no time-out | the link waits for training words that never come |
-| `lny_in` holds about 600 lines of logic | at the split threshold. Moving the candidate choice into a module of its own is the next step |
+| the error log stamps entries with a local 32-bit cycle count | not with the 64-bit time base |
+| `lny_in` holds about 750 lines of logic | above the split threshold, after the output choice moved to `lny_in_choice` |
+| the hierarchical mesh build can race on a block's precompiled header or archive | `dv/scripts/run_tests` builds once more on exactly those failures |
 | register-file macro behaviour is assumed | `lny_ram` relies on the macro holding its read data between reads, an active-high write mask and old data on a read-write collision, which the Liberty files do not state |
 | `make pnr`, `make coverage` and `make formal` fail with "not built yet" | not written |
