@@ -164,6 +164,7 @@ because they have not been measured (see the known issues).
 | `lny_ni` alone misses by 278 ps in `u_sched.ahead_q` | a 64-bit add fed straight from the `time_i` port, which the port constraint takes 30 % of the period from. Inside the tile `time_i` comes from a register and the NI meets the clock (+152 ps). Registering `time_i` on entry would move the cycle in which a time load suppresses the launch check, so it was not done |
 | the time unit meets the clock inside the large tile by 0.6 ps | `u_sync.stage_q` from `u_regs.load_q` |
 | mesh test `stuck_retrain` (2x2, seed 27) fails, kept as a known run | with the cores' stalls drawn from the run's seed, a write or read over a link that is retraining for a stuck wire can end with SLVERR (seeds 27 and 28; 29 to 31 pass). Not yet traced to the RTL or the test |
+| switch test `slot_wrap` fails on both builds, kept as a known run | since the switch re-pipelining a bypassed scheduled flit can leave before an earlier flit of the same input that was demoted, and the switch model checks per-VC order. Whether `doc/slots.rst` allows that order has not been settled |
 | the flat 2x2 build does not delay the data wires and does not move the phase codes | the drift test therefore runs on the 4x4 build only |
 | mesh test `dr1` (4x4) is outside CI | it takes about 7 minutes. Each run sees only 3 to 7 fall-backs at a masked turn, so other seeds may see none |
 | flows that share a source NI with a flow through a reset tile may arrive late | `doc/slots.rst` allows it (marked late, never lost). The `sched_reset` test pauses such senders, so the late path through a source NI is not exercised |
