@@ -337,7 +337,10 @@ A flit is late when it is at the front of the queue and T is less than
 the time two cycles ahead, or when the local scheduled VC has no credit in
 the cycle it is due. A late flit is injected as soon as it can be, with
 the late mark set, and is counted in SCHED_LATE. It then travels as best
-effort. While ``time_valid_i`` is low every flit is late. To be on time a
+effort. While ``time_valid_i`` is low every flit is late. In the two
+cycles after a time load (``time_load_i`` high and the cycle after) no
+flit is due or late, because the NI's copy of the time two cycles ahead
+is being rebuilt from the new value. To be on time a
 flit must be taken at least four cycles before T, and flits must be
 presented in increasing order of T, at most one per cycle of T.
 

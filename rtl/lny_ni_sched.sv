@@ -50,6 +50,7 @@ module lny_ni_sched
 );
 
   localparam logic [TimeBits-1:0] AheadNext = 3;
+  localparam logic [TimeBits-1:0] AheadFromRegister = AheadNext + 1;
 
   // Injection queue
   logic                          queue_full;
@@ -57,6 +58,8 @@ module lny_ni_sched
   logic                          queue_push;
   logic                          queue_pop;
   sched_tx_t                     queue_head;
+  logic      [TimeBits-1:0]      time_q;
+  logic                          load_q;
   logic      [TimeBits-1:0]      ahead_q;
   logic                          ahead_valid_q;
   logic                          ahead_valid;
@@ -85,18 +88,24 @@ module lny_ni_sched
   );
 
   // The time two cycles ahead, from a register so the compares start at a
-  // flop. It is wrong in the cycle the time is loaded, so we wait then.
+  // flop. The time is registered on entry first, which keeps the 64-bit add
+  // off the time port, so the sum lags by one more cycle. It is wrong in the
+  // two cycles after the time is loaded, so we wait then.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      time_q        <= '0;
+      load_q        <= 1'b0;
       ahead_q       <= '0;
       ahead_valid_q <= 1'b0;
     end else begin
-      ahead_q       <= time_i + AheadNext;
+      time_q        <= time_i;
+      load_q        <= time_load_i;
+      ahead_q       <= time_q + AheadFromRegister;
       ahead_valid_q <= time_valid_i;
     end
   end
 
-  assign ahead_valid = ahead_valid_q && time_valid_i && !time_load_i;
+  assign ahead_valid = ahead_valid_q && time_valid_i && !time_load_i && !load_q;
   assign due = ahead_valid && (queue_head.launch_time == ahead_q);
   assign late = !time_valid_i || (ahead_valid && (queue_head.launch_time < ahead_q));
 
