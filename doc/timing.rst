@@ -352,15 +352,18 @@ which is harmless because it cannot be done that soon. In
 ``make synth SYNTH_TOP=lny_ni BUILD=large`` the link endpoints went from
 +113 ps to +453 ps.
 
-The same run still misses the clock by 278 ps (363 ps in the run before
-the change, which does not touch this path) in ``u_sched.ahead_q``. That
-register adds a constant to the 64-bit ``time_i``, which arrives at the
-port with 30% of the period gone. In the tile top ``time_i`` comes from
-the time unit's register, and the path met the clock with 9 ps to spare
-in the small build, also with the re-pipelined switch. The fix would be
-to register ``time_i`` on entry and add one more to the constant, which
-also moves the cycle in which a time load suppresses the launch
-check. That is a change to scheduled injection and was not made here.
+The same run missed the clock by 278 ps (363 ps in the run before the
+change, which does not touch this path) in ``u_sched.ahead_q``. That
+register added a constant to the 64-bit ``time_i``, which arrives at the
+port with 30% of the period gone. Scheduled injection now registers
+``time_i`` on entry and adds one more to the constant, and it skips the
+launch check for two cycles after a time load instead of one
+(:doc:`slots`). ``make synth SYNTH_TOP=lny_ni BUILD=large`` then gives
+-174 ps (133,707 cells), on a path that starts at the scheduled queue's
+read pointer, compares the front flit's launch time, goes through the
+injection arbiter and ends in the shared credit count
+(``u_inject.shared_used_q``). Inside the tile top the NI meets the clock
+(+152 ps large, +220 ps small).
 
 Configuration unit timing
 =========================

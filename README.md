@@ -144,7 +144,7 @@ because they have not been measured (see the known issues).
 | table-commit model | no error | no error, 1,356,786 states, 20 s on four threads (loaded) | `make model` |
 | worst slack, `lny_link` large | 0 or better at 384 MHz | +221 ps | `make synth SYNTH_TOP=lny_link BUILD=large` |
 | worst slack, `lny_switch` large, with the slot unit | 0 or better at 384 MHz | -44 ps | `make synth SYNTH_TOP=lny_switch BUILD=large` |
-| worst slack, `lny_ni` large | 0 or better at 384 MHz | -278 ps alone (`u_sched.ahead_q` from the `time_i` port); +152 ps inside the tile | `make synth SYNTH_TOP=lny_ni BUILD=large` |
+| worst slack, `lny_ni` large | 0 or better at 384 MHz | -174 ps alone (scheduled launch compare into the shared credit count); +152 ps inside the tile | `make synth SYNTH_TOP=lny_ni BUILD=large` |
 | worst slack, `lny_time` large | 0 or better at 384 MHz | +30 ps | `make synth SYNTH_TOP=lny_time BUILD=large` |
 | worst slack, `lny_tdm` large | 0 or better at 384 MHz | +426 ps | `make synth SYNTH_TOP=lny_tdm BUILD=large` |
 | worst slack, `lny_cfg` large | 0 or better at 384 MHz | +702 ps | `make synth SYNTH_TOP=lny_cfg BUILD=large` |
@@ -161,7 +161,7 @@ because they have not been measured (see the known issues).
 | `make saturation` and `make sim` use four tile phases and one wire flight | with a phase per tile the 8x8 mesh ran too slowly to finish. `make sim` was run as its binary with the target's options, not through the make target as typed |
 | the requirements' command `make test BUILD=small MESH=8x8 FAULTS=tests/maps/dead3_link2.map SEED=11` has not been seen to finish | CI runs the same map and seed with 10 requests per tile (`+txns=10`); the command's default of 50 requests per tile was not run to the end |
 | switch misses 384 MHz by 44 ps before placement, the tile top by 120 ps (large) and 70 ps (small) | every failing endpoint is in the allocate stage, from the input's registered pick through switch allocation to the send and grant registers. The re-pipelined switch (registered grants, front flits and routing fields in flops, one-hot output requests, VC allocation only for picked heads) took it from -365 ps, and the figure moves by about 100 ps between runs of nearly the same RTL (`doc/timing.rst`) |
-| `lny_ni` alone misses by 278 ps in `u_sched.ahead_q` | a 64-bit add fed straight from the `time_i` port, which the port constraint takes 30 % of the period from. Inside the tile `time_i` comes from a register and the NI meets the clock (+152 ps). Registering `time_i` on entry would move the cycle in which a time load suppresses the launch check, so it was not done |
+| `lny_ni` alone misses by 174 ps | from the scheduled queue's read pointer through the 64-bit launch-time compare and the injection arbiter into the shared credit count (`u_inject.shared_used_q`). Inside the tile the NI meets the clock (+152 ps large). The earlier worst path, the add on the `time_i` port (-278 ps), was removed by registering the time on entry |
 | the time unit meets the clock inside the large tile by 0.6 ps | `u_sync.stage_q` from `u_regs.load_q` |
 | mesh test `stuck_retrain` (2x2, seed 27) fails, kept as a known run | with the cores' stalls drawn from the run's seed, a write or read over a link that is retraining for a stuck wire can end with SLVERR (seeds 27 and 28; 29 to 31 pass). Not yet traced to the RTL or the test |
 | switch test `slot_wrap` fails on both builds, kept as a known run | since the switch re-pipelining a bypassed scheduled flit can leave before an earlier flit of the same input that was demoted, and the switch model checks per-VC order. Whether `doc/slots.rst` allows that order has not been settled |
