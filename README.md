@@ -122,8 +122,8 @@ outside CI. `make pnr`, `make coverage` and `make formal` are not built.
 Only figures measured by a make target are listed. Synthesis figures are
 from the synthesis tool's own timing at the ASAP7 slow corner with ideal
 clocks, before placement (see `doc/timing.rst`). The 8x8 targets of the
-time base, the scheduled class and reconfiguration are not in this table
-because they have not been measured (see the known issues).
+scheduled class and of reconfiguration are not in this table because
+they have not been measured (see the known issues).
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -135,6 +135,7 @@ because they have not been measured (see the known issues).
 | scheduled hop latency, 2x2 mesh at L = 4 under full best-effort load | exactly 2 + L | 6 cycles on all 636 hops of 424 flits, no variation | `make test TEST=mesh` (test `sched_exact`) |
 | scheduled hop latency, 8x8 small mesh, L = 8, uniform best effort at load 0.9, four tile phases | exactly 2 + L | 10 cycles on all 11,808 hops of 4,608 flits, none demoted | `make sim MESH=8x8 TRAFFIC=uniform LOAD=0.9 SCHED=tests/sched/ring64.slt` (run as the binary with the target's options) |
 | largest counter difference, 2x2 mesh, after sync and after a retrain | at most one cycle | one cycle | `make test TEST=mesh` (test `time_sync`) |
+| largest counter difference, 8x8 small mesh with a random clock phase per tile, after sync and after a forced retrain of inner link 9 E | at most one cycle | one cycle over 64,000 samples in 1,000 cycles, both times | `make test TEST=mesh RUNS=long` (`time_sync`, seed 31) |
 | commit at T, 2x2 mesh | same time value at every router | every router flips its epoch in the cycle whose time is T | `make test TEST=mesh` (test `commit_time`) |
 | commit under best-effort traffic, 4x4 large mesh | no loss, duplicate or misdelivery | scoreboard clean, 16 routers flip at T, 2 packets straddle T, 4 same-ID write pairs in order, a timed-out write answered | `make test TEST=mesh RUNS=long` (`commit_straddle`, seed 36, run before the testbench restructuring) |
 | phase drift past half a cycle, 4x4 large mesh | retrain, scoreboard clean | one keep retrain on each end at 33 steps, nothing lost | `make test TEST=mesh` (test `drift`) |
@@ -155,8 +156,8 @@ because they have not been measured (see the known issues).
 
 | item | reason |
 |---|---|
-| 8x8 targets not measured: time base, scheduled traffic over 10,000 flits at L = 4 and 16, commits under traffic | an 8x8 small mesh with a clock phase per tile runs at about 13 cycles a second (`+progress`, loaded machine), so these runs (`dv/tb/mesh/runs.long`) outlast CI. The first 8x8 `time_sync` run stopped on a testbench sampling fault, since fixed, and was not repeated to the end |
-| 8x8 time-base target may be missed | the error bound of `doc/time.rst` needs a gap of about 1/8 cycle around the root's cut, and random tile phases leave widest gaps of 0.06 to 0.09 cycle in seeds 31 to 35, so a largest difference of 2 is possible. The mesh tests also keep the two directions of a link within 20 ps of flight (`+flight_skew=20`), because the bound grows with half their difference at every hop |
+| 8x8 targets not measured: scheduled traffic over 10,000 flits at L = 4 and 16 with a phase per tile, commits under traffic | an 8x8 small mesh with a clock phase per tile runs at about 13 cycles a second (`+progress`, loaded machine), so these runs (`dv/tb/mesh/runs.long`) outlast CI and were not run to the end. The 8x8 time-base run (`time_sync`, seed 31) was, and passed, but only one seed |
+| 8x8 time-base target may be missed on other seeds | seed 31 gives a largest difference of one cycle. The error bound of `doc/time.rst` needs a gap of about 1/8 cycle around the root's cut, and random tile phases leave widest gaps of 0.06 to 0.09 cycle in seeds 31 to 35, so a largest difference of 2 is possible. The mesh tests also keep the two directions of a link within 20 ps of flight (`+flight_skew=20`), because the bound grows with half their difference at every hop |
 | saturation throughput with three dead tiles is 52 % of the fault-free figure, against 70 % | after two attempts (root of the escape tree chosen by table size, 29.6 %; by the load of the busiest escape link, 52.0 %). Ordered requests (writes and atomics, about half the mix) take only the up*/down* escape route, whose busiest link carries 310 routes against 128 for XY on the fault-free mesh. The test runs in `make saturation`, not in `make test`, because it takes about 14 minutes after the build |
 | `make saturation` and `make sim` use four tile phases and one wire flight | with a phase per tile the 8x8 mesh ran too slowly to finish. `make sim` was run as its binary with the target's options, not through the make target as typed |
 | the requirements' command `make test BUILD=small MESH=8x8 FAULTS=tests/maps/dead3_link2.map SEED=11` has not been seen to finish | CI runs the same map and seed with 10 requests per tile (`+txns=10`); the command's default of 50 requests per tile was not run to the end |
