@@ -132,7 +132,7 @@ target is not in this table, because its run fails (see the known issues).
 | NI read round trip covered at full rate by 1,024 beats | about 1,080 cycles | 1,083 cycles (99 % at 1,093) | `make test TEST=ni` (test `throughput`) |
 | NI manager throughput with one request in five an atomic | | 96.9 % (large) and 92.2 % (small) of the same stream without atomics | `make test TEST=ni` (test `mixed`) |
 | scheduled hop latency, 2x2 mesh at L = 4 under full best-effort load | exactly 2 + L | 6 cycles on all 636 hops of 424 flits, no variation | `make test TEST=mesh` (test `sched_exact`) |
-| scheduled hop latency, 8x8 small mesh, L = 8, uniform best effort at load 0.9, four tile phases | exactly 2 + L | 10 cycles on all 11,808 hops of 4,608 flits, none demoted | `make sim MESH=8x8 TRAFFIC=uniform LOAD=0.9 SCHED=tests/sched/ring64.slt` (run as the binary with the target's options) |
+| scheduled hop latency, 8x8 small mesh, L = 8, uniform best effort at load 0.9, four tile phases | exactly 2 + L | 10 cycles on all 11,808 hops of 4,608 flits, none demoted | `make sim MESH=8x8 TRAFFIC=uniform LOAD=0.9 SCHED=tests/sched/ring64.slt` (as typed, 21 minutes with the build) |
 | scheduled hop latency, 8x8 small mesh at L = 4, best effort offered at the full injection rate, four tile phases and one wire flight | exactly 2 + L over at least 10,000 flits | 6 cycles on all 26,896 hops of 10,496 flits, 0 deviations | `make sim MESH=8x8 TRAFFIC=uniform LOAD=1.0 SCHED=tests/sched/ring64.slt SEED=41`, run as its binary with `+latency=4 +sched_flits=10000` added |
 | the same at L = 16 | exactly 2 + L over at least 10,000 flits | 18 cycles on all 27,224 hops of 10,624 flits, 0 deviations | as above, `SEED=42`, `+latency=16 +sched_flits=10000` |
 | the requirements' 8x8 command, three dead tiles and two dead links | passes | 3,050 transactions on 61 tiles with the scoreboard and memory check clean, 7,907 cycles, 18 minutes on a loaded machine | `make test BUILD=small MESH=8x8 FAULTS=tests/maps/dead3_link2.map SEED=11` (run as its binary with the same options) |
@@ -163,7 +163,7 @@ target is not in this table, because its run fails (see the known issues).
 | the 8x8 mesh targets are measured outside `make test` | they take 18 to 30 minutes each on this machine. CI runs one 8x8 small AXI run |
 | 8x8 time-base target may be missed on other seeds | seed 31 gives a largest difference of one cycle. The error bound of `doc/time.rst` needs a gap of about 1/8 cycle around the root's cut, and random tile phases leave widest gaps of 0.06 to 0.09 cycle in seeds 31 to 35, so a largest difference of 2 is possible. The mesh tests also keep the two directions of a link within 20 ps of flight (`+flight_skew=20`), because the bound grows with half their difference at every hop |
 | saturation throughput with three dead tiles is 52 % of the fault-free figure, against 70 % | after two attempts (root of the escape tree chosen by table size, 29.6 %; by the load of the busiest escape link, 52.0 %). Ordered requests (writes and atomics, about half the mix) take only the up*/down* escape route, whose busiest link carries 310 routes against 128 for XY on the fault-free mesh. The test runs in `make saturation`, not in `make test`, because it takes about 14 minutes after the build |
-| `make saturation` and `make sim` use four tile phases and one wire flight | with a phase per tile the 8x8 mesh ran too slowly to finish. `make sim` was run as its binary with the target's options, not through the make target as typed |
+| `make saturation` and `make sim` use four tile phases and one wire flight | with a phase per tile the 8x8 mesh ran too slowly to finish. A phase per tile needs the `sim` test's `+tile_phases` plusarg, which the make target does not pass |
 | switch misses 384 MHz by 44 ps before placement, the tile top by 120 ps (large) and 70 ps (small) | every failing endpoint is in the allocate stage, from the input's registered pick through switch allocation to the send and grant registers. The re-pipelined switch (registered grants, front flits and routing fields in flops, one-hot output requests, VC allocation only for picked heads) took it from -365 ps, and the figure moves by about 100 ps between runs of nearly the same RTL (`doc/timing.rst`) |
 | `lny_ni` alone misses by 174 ps | from the scheduled queue's read pointer through the 64-bit launch-time compare and the injection arbiter into the shared credit count (`u_inject.shared_used_q`). Inside the tile the NI meets the clock (+152 ps large). The earlier worst path, the add on the `time_i` port (-278 ps), was removed by registering the time on entry |
 | the time unit meets the clock inside the large tile by 0.6 ps | `u_sync.stage_q` from `u_regs.load_q` |
