@@ -1,9 +1,8 @@
-// Input port: shared flit buffer, per-VC queues and the input stage
+// Input port: packet state, input stage and allocation requests
 //
-// Flits go into a 1R1W RAM at a slot taken from a free list, and each VC
-// links its slots in arrival order. The first three entries of every VC are
-// kept in flops with their routing fields, so neither stage reads the slot
-// arrays. The switch grant is registered and the queue, held choices and
+// Flits are stored by lny_in_buffer, which keeps the first three entries of
+// every VC in flops with their routing fields, so neither stage reads the
+// slot arrays. The switch grant is registered and the queue, held choices and
 // packet state take it one cycle later, while the VC's next flit is already
 // served from its second entry. The input stage runs the guard and output
 // choice for every VC's candidate head beside the route arbiter, and the
@@ -78,12 +77,9 @@ module lny_in
 
   localparam int SlotIndexBits = BufferBits;
   localparam int CountBits = OccBits;
-  localparam int StoreBits = DataBits + 2;
   localparam int RouteBits = $bits(route_t);
   localparam int Positions = 3;
-  localparam logic [CountBits-1:0] FullCount = CountBits'(BufferFlits);
   localparam logic [7:0] AgeMax = 8'hFF;
-  localparam vc_t VcLimit = vc_t'(VcCount);
 
   typedef logic [SlotIndexBits-1:0] slot_t;
   typedef logic [CountBits-1:0] count_t;
@@ -130,53 +126,25 @@ module lny_in
   } offer_t;
 
   // Arrival
-  logic                                             arrive;
-  vc_t                                              arrive_vc;
-  logic                                             arrive_open;
-  logic          [      VcCount-1:0]                arrived;
   logic          [      VcCount-1:0]                offered;
-  logic                                             arrive_first;
-  logic                                             arrive_last;
-  slot_t                                            arrive_slot;
   // Only the routing fields of an arriving head are kept here
   /* verilator lint_off UNUSEDSIGNAL */
   head_t                                            arrive_head;
   /* verilator lint_on UNUSEDSIGNAL */
   meta_t                                            arrive_meta;
-  entry_t                                           arrive_entry;
-  stored_t                                          arrive_store;
 
-  // Free list
-  slot_t                                            free_slots_q      [BufferFlits];
-  slot_t                                            free_read_q;
-  slot_t                                            free_write_q;
-  count_t                                           free_count_q;
-  logic                                             release_any;
-  slot_t                                            release_slot;
-
-  // Slot arrays, read only when an entry moves up to the third position
-  slot_t                                            next_q            [BufferFlits];
-  logic          [  BufferFlits-1:0]                first_q;
-  logic          [  BufferFlits-1:0]                last_q;
-  meta_t                                            meta_q            [BufferFlits];
-  slot_t                                            deep_tail;
-  slot_t                                            deep_slot;
-  entry_t                                           deep_entry;
-
-  // Per-VC queues: the first three entries in flops, and a pop granted in
-  // the previous cycle that the pointers have not taken yet
-  count_t        [      VcCount-1:0]                count_q;
-  entry_t        [      VcCount-1:0][Positions-1:0] position_q;
-  slot_t         [      VcCount-1:0]                back_q;
+  // Per-VC queues: the first three entries, and a pop granted in the
+  // previous cycle that the queue has not taken yet
+  entry_t        [      VcCount-1:0][Positions-1:0] entry;
+  logic          [      VcCount-1:0]                packet_open;
   logic          [      VcCount-1:0]                moving;
   count_t        [      VcCount-1:0]                held;
-  logic          [      VcCount-1:0][  Positions:0] filled_q;
+  logic          [      VcCount-1:0][  Positions:0] filled;
   logic          [      VcCount-1:0][Positions-1:0] present;
   entry_t        [      VcCount-1:0]                view_front;
   entry_t        [      VcCount-1:0]                view_second;
 
   // Packet state and held choices
-  logic          [      VcCount-1:0]                open_q;
   logic          [      VcCount-1:0]                active_q;
   logic          [      VcCount-1:0]                dropping_q;
   logic          [      VcCount-1:0]                active;
@@ -248,18 +216,10 @@ module lny_in
   stored_t                                          read_data;
   data_t                                            trav_data;
 
-  // Arrival decode. On a best-effort VC a head inside an open packet is a
-  // poisoned tail. Every scheduled flit is a packet of its own.
-  // A flit that the scheduled bypass takes in this cycle is offered to the
-  // input stage but not stored. The cancel comes late, so it only gates
-  // writes at the end of the cycle.
-  assign arrive = in_valid_i && !in_cancel_i;
-  assign arrive_vc = in_flit_i.vc;
-  assign arrive_open = (arrive_vc < VcLimit) ? open_q[arrive_vc] : 1'b0;
-  assign arrive_first = vc_is_sched(arrive_vc) || (in_flit_i.head && !arrive_open);
-  assign arrive_last = vc_is_sched(arrive_vc) || in_flit_i.tail || (in_flit_i.head && arrive_open);
+  // Arrival: the routing fields of a head, and the VC the flit is offered
+  // on. A flit that the scheduled bypass takes in this cycle is offered to
+  // the input stage but not stored.
   assign arrive_head = unpack_head(in_flit_i.data);
-  assign arrive_slot = free_slots_q[free_read_q];
 
   always_comb begin
     arrive_meta.dst     = arrive_head.base.dst;
@@ -269,32 +229,33 @@ module lny_in
     arrive_meta.route   = arrive_head.base.route;
   end
 
-  assign arrive_entry = '{
-          slot: arrive_slot,
-          first: arrive_first,
-          last: arrive_last,
-          meta: arrive_meta
-      };
-  assign arrive_store = '{head: in_flit_i.head, tail: in_flit_i.tail, data: in_flit_i.data};
-
-  for (genvar vc = 0; vc < VcCount; vc++) begin : g_arrived
-    assign offered[vc] = in_valid_i && (arrive_vc == vc_t'(vc));
-    assign arrived[vc] = offered[vc] && !in_cancel_i;
+  for (genvar vc = 0; vc < VcCount; vc++) begin : g_offered
+    assign offered[vc] = in_valid_i && (in_flit_i.vc == vc_t'(vc));
   end
 
-  // Buffer
-  lny_ram #(
-      .Depth(BufferFlits),
-      .Width(StoreBits)
+  // Buffer, free list and queues
+  lny_in_buffer #(
+      .flit_t  (flit_t),
+      .meta_t  (meta_t),
+      .entry_t (entry_t),
+      .stored_t(stored_t),
+      .InPort  (InPort)
   ) u_buffer (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .write_enable_i (arrive),
-      .write_address_i(arrive_slot),
-      .write_data_i   (arrive_store),
-      .read_enable_i  (pick_valid_i),
-      .read_address_i (read_slot),
-      .read_data_o    (read_data)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .in_valid_i   (in_valid_i),
+      .in_flit_i    (in_flit_i),
+      .in_cancel_i  (in_cancel_i),
+      .arrive_meta_i(arrive_meta),
+      .read_enable_i(pick_valid_i),
+      .read_slot_i  (read_slot),
+      .read_data_o  (read_data),
+      .pop_i        (grant_q),
+      .pop_vc_i     (pick_q),
+      .held_o       (held),
+      .filled_o     (filled),
+      .entry_o      (entry),
+      .open_o       (packet_open)
   );
 
   // Queue view: a VC granted in the previous cycle is served from its
@@ -302,117 +263,11 @@ module lny_in
   assign moving = grant_q ? pick_q : '0;
 
   for (genvar vc = 0; vc < VcCount; vc++) begin : g_view
-    assign held[vc] = count_q[vc] - count_t'(moving[vc]);
-    assign present[vc] = moving[vc] ? filled_q[vc][Positions:1] : filled_q[vc][Positions-1:0];
-    assign view_front[vc] = moving[vc] ? position_q[vc][1] : position_q[vc][0];
-    assign view_second[vc] = moving[vc] ? position_q[vc][2] : position_q[vc][1];
+    assign present[vc] = moving[vc] ? filled[vc][Positions:1] : filled[vc][Positions-1:0];
+    assign view_front[vc] = moving[vc] ? entry[vc][1] : entry[vc][0];
+    assign view_second[vc] = moving[vc] ? entry[vc][2] : entry[vc][1];
     assign dropping[vc] = moving[vc] ? (front_drop_q[vc] && !front_last_q[vc]) : dropping_q[vc];
     assign active[vc] = (moving[vc] && !front_drop_q[vc]) ? !front_last_q[vc] : active_q[vc];
-  end
-
-  // Pending pop: the slot it frees and the entry that moves up to third
-  always_comb begin
-    release_slot = '0;
-    deep_tail    = '0;
-    for (int vc = 0; vc < VcCount; vc++) begin
-      release_slot |= pick_q[vc] ? position_q[vc][0].slot : slot_t'(0);
-      deep_tail |= pick_q[vc] ? position_q[vc][2].slot : slot_t'(0);
-    end
-  end
-
-  assign release_any = grant_q;
-  assign deep_slot = next_q[deep_tail];
-  assign deep_entry = '{
-          slot: deep_slot,
-          first: first_q[deep_slot],
-          last: last_q[deep_slot],
-          meta: meta_q[deep_slot]
-      };
-
-  // Free list
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int slot = 0; slot < BufferFlits; slot++) begin
-        free_slots_q[slot] <= slot_t'(slot);
-      end
-      free_read_q  <= '0;
-      free_write_q <= '0;
-      free_count_q <= FullCount;
-    end else begin
-      if (release_any) begin
-        free_slots_q[free_write_q] <= release_slot;
-        free_write_q <= free_write_q + 1'b1;
-      end
-      if (arrive) begin
-        free_read_q <= free_read_q + 1'b1;
-      end
-      if (release_any && !arrive) begin
-        free_count_q <= free_count_q + 1'b1;
-      end else if (arrive && !release_any) begin
-        free_count_q <= free_count_q - 1'b1;
-      end
-    end
-  end
-
-  // Slot arrays
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int slot = 0; slot < BufferFlits; slot++) begin
-        next_q[slot] <= '0;
-        meta_q[slot] <= '0;
-      end
-      first_q <= '0;
-      last_q  <= '0;
-    end else if (arrive) begin
-      first_q[arrive_slot] <= arrive_first;
-      last_q[arrive_slot]  <= arrive_last;
-      meta_q[arrive_slot]  <= arrive_meta;
-      for (int vc = 0; vc < VcCount; vc++) begin
-        if (arrived[vc] && (count_q[vc] != '0)) next_q[back_q[vc]] <= arrive_slot;
-      end
-    end
-  end
-
-  // Queues. The pop granted in the previous cycle moves the entries up here.
-  // The arriving flit is written into every empty position whether it
-  // arrives or not, which keeps the arrival decode off these flops, and the
-  // count tells which entries hold flits. filled_q[k] is count_q > k.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      count_q    <= '0;
-      filled_q   <= '0;
-      position_q <= '0;
-      back_q     <= '0;
-      open_q     <= '0;
-    end else begin
-      for (int vc = 0; vc < VcCount; vc++) begin
-        entry_t [Positions-1:0] moved;
-        count_t                 count;
-        moved = position_q[vc];
-        if (moving[vc]) begin
-          moved[0] = position_q[vc][1];
-          moved[1] = position_q[vc][2];
-          moved[2] = deep_entry;
-        end
-        for (int position = 0; position < Positions; position++) begin
-          if (!present[vc][position]) moved[position] = arrive_entry;
-        end
-        position_q[vc] <= moved;
-
-        count = held[vc] + count_t'(arrived[vc]);
-        count_q[vc] <= count;
-        for (int position = 0; position <= Positions; position++) begin
-          filled_q[vc][position] <= count > count_t'(position);
-        end
-
-        if (arrived[vc]) begin
-          back_q[vc] <= arrive_slot;
-          if (!vc_is_sched(vc_t'(vc))) begin
-            open_q[vc] <= !arrive_last && (arrive_first || open_q[vc]);
-          end
-        end
-      end
-    end
   end
 
   // Input stage candidates: a new head at the front, a new head behind a
@@ -428,7 +283,7 @@ module lny_in
     assign front_valid = present[vc][0] || offered[vc];
     // The arriving flit's head test uses this VC's own open flag, not the
     // one selected by the arrival's VC, to keep the decode off the arbiter
-    assign arrival_first = vc_is_sched(vc_t'(vc)) || (in_flit_i.head && !open_q[vc]);
+    assign arrival_first = vc_is_sched(vc_t'(vc)) || (in_flit_i.head && !packet_open[vc]);
     assign front_is_first = present[vc][0] ? view_front[vc].first : arrival_first;
     assign second_valid = present[vc][1] || (present[vc][0] && offered[vc]);
     assign second_is_first = present[vc][1] ? view_second[vc].first : arrival_first;
@@ -662,9 +517,9 @@ module lny_in
         };
 
     assign still = request_from(
-        filled_q[vc][0],
-        position_q[vc][0].first,
-        position_q[vc][0].last,
+        filled[vc][0],
+        entry[vc][0].first,
+        entry[vc][0].last,
         front_held,
         active_q[vc],
         dropping_q[vc],
@@ -672,9 +527,9 @@ module lny_in
         error_busy
     );
     assign moved = request_from(
-        filled_q[vc][1],
-        position_q[vc][1].first,
-        position_q[vc][1].last,
+        filled[vc][1],
+        entry[vc][1].first,
+        entry[vc][1].last,
         second_held,
         front_drop_q[vc] ? active_q[vc] : !front_last_q[vc],
         front_drop_q[vc] && !front_last_q[vc],
@@ -852,17 +707,6 @@ module lny_in
   end
 
   // Assertions
-  assert property (@(posedge clk_i) disable iff (!rst_ni) arrive |-> (free_count_q != '0))
-  else $error("lny_in %0d: flit arrived with no free slot", InPort);
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) arrive |-> (int'(arrive_vc) < VcCount))
-  else $error("lny_in %0d: flit on VC %0d", InPort, arrive_vc);
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (arrive && !vc_is_sched(
-      arrive_vc
-  )) |-> (in_flit_i.head || open_q[arrive_vc]))
-  else $error("lny_in %0d: body flit outside a packet on VC %0d", InPort, arrive_vc);
-
   assert property (@(posedge clk_i) disable iff (!rst_ni) grant_i |-> pick_valid_i)
   else $error("lny_in %0d: grant without a pick", InPort);
 
@@ -874,64 +718,9 @@ module lny_in
   assert property (@(posedge clk_i) disable iff (!rst_ni) (pick_i & ~req_valid_o & ~req_drop_o) == '0)
   else $error("lny_in %0d: pick of a VC without a request", InPort);
 
-  for (genvar vc = 0; vc < VcCount; vc++) begin : g_check_vc
-
-    assert property (@(posedge clk_i) disable iff (!rst_ni) moving[vc] |-> (count_q[vc] != '0))
-    else $error("lny_in %0d: pending pop of empty VC %0d", InPort, vc);
-
-    for (genvar position = 0; position <= Positions; position++) begin : g_filled
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-          filled_q[vc][position] == (count_q[vc] > count_t'(position)))
-      else $error("lny_in %0d: fill flag %0d of VC %0d is wrong", InPort, position, vc);
-    end
-
-    // The entry flops must match the slot arrays they copy
-    for (genvar position = 0; position < Positions; position++) begin : g_position
-      assert property (@(posedge clk_i) disable iff (!rst_ni) (count_q[vc] > count_t'(position))
-          |-> ((position_q[vc][position].meta == meta_q[position_q[vc][position].slot]) &&
-          (position_q[vc][position].first == first_q[position_q[vc][position].slot]) &&
-          (position_q[vc][position].last == last_q[position_q[vc][position].slot])))
-      else $error("lny_in %0d: entry %0d of VC %0d differs from its slot", InPort, position, vc);
-
-      if (position > 0) begin : g_link
-        assert property (@(posedge clk_i) disable iff (!rst_ni) (count_q[vc] > count_t'(position))
-            |-> (position_q[vc][position].slot == next_q[position_q[vc][position-1].slot]))
-        else $error("lny_in %0d: entry %0d of VC %0d is not linked", InPort, position, vc);
-      end
-    end
-  end
-
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (grant_i && ((pick_i & req_spec_o) != '0)) |-> ((pick_i & va_grant_i) != '0))
   else $error("lny_in %0d: speculative grant without a VC", InPort);
 
-`ifndef SYNTHESIS
-  // Free list model: every slot is either free or held by one VC
-  logic [BufferFlits-1:0] slot_used_q;
-  int                     held_total;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_used_q <= '0;
-    end else begin
-      if (release_any) slot_used_q[release_slot] <= 1'b0;
-      if (arrive) slot_used_q[arrive_slot] <= 1'b1;
-    end
-  end
-
-  always_comb begin
-    held_total = int'(free_count_q);
-    for (int vc = 0; vc < VcCount; vc++) held_total += int'(count_q[vc]);
-  end
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) held_total == BufferFlits)
-  else $error("lny_in %0d: free %0d plus held slots is %0d", InPort, free_count_q, held_total);
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) arrive |-> !slot_used_q[arrive_slot])
-  else $error("lny_in %0d: slot %0d handed out twice", InPort, arrive_slot);
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) release_any |-> slot_used_q[release_slot])
-  else $error("lny_in %0d: freed slot %0d was not held", InPort, release_slot);
-`endif
 
 endmodule

@@ -15,6 +15,7 @@ rtl/lny_link_train.sv
 rtl/lny_link_regs.sv
 rtl/lny_link.sv
 rtl/lny_in_choice.sv
+rtl/lny_in_buffer.sv
 rtl/lny_in.sv
 rtl/lny_route.sv
 rtl/lny_guard.sv
