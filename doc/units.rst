@@ -106,6 +106,62 @@ Router and network interface
      - ``logic``
      - epoch stamped on new packets
 
+Switch input
+------------
+
+Each input port of ``lny_switch`` has one ``lny_in``, which keeps the
+packet state of every VC, runs the input stage and forms the allocation
+requests. It contains ``lny_in_buffer`` (the flit RAM with its free list,
+slot arrays and per-VC queues), ``lny_guard`` and ``lny_in_choice`` (the
+guard and the output choice for every candidate head). The buffer takes a
+pop one cycle after the switch grant, and in that cycle ``lny_in`` already
+serves the VC's next flit from its second entry. The entry and routing
+field types are ``lny_in``'s own and reach the buffer as type parameters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - direction
+     - type
+     - meaning
+   * - ``in_valid_i``, ``in_flit_i``, ``in_cancel_i``
+     - input port to buffer
+     - ``logic``, ``flit_t``, ``logic``
+     - the arriving flit. One cancelled late in the cycle (taken by the
+       scheduled bypass) is not stored.
+   * - ``arrive_meta_i``
+     - ``lny_in`` to buffer
+     - ``meta_t``
+     - the routing fields of the arriving flit, read as a head
+   * - ``read_enable_i``, ``read_slot_i``
+     - ``lny_in`` to buffer
+     - ``logic``, slot index
+     - the RAM read of the picked flit, in the allocate stage
+   * - ``read_data_o``
+     - buffer to ``lny_in``
+     - ``stored_t``
+     - the picked flit, one cycle after the read
+   * - ``pop_i``, ``pop_vc_i``
+     - ``lny_in`` to buffer
+     - ``logic``, one bit per VC
+     - the registered grant and pick. The slot is freed and the entries
+       move up at the end of the cycle.
+   * - ``held_o``
+     - buffer to ``lny_in``
+     - count per VC
+     - flits held after the pending pop, also the occupancy sent
+       upstream
+   * - ``filled_o``, ``entry_o``
+     - buffer to ``lny_in``
+     - flags and ``entry_t`` per VC
+     - fill flags and the first three entries (slot, first, last,
+       routing fields), before the pending pop
+   * - ``open_o``
+     - buffer to ``lny_in``
+     - one bit per VC
+     - the best-effort VC is inside a packet
+
 Configuration
 -------------
 
