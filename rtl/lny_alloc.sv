@@ -88,7 +88,8 @@ module lny_alloc
   logic          [PortCount-1:0][  VcCount-1:0] credit_ok;
   logic          [PortCount-1:0][  VcCount-1:0] vc_ready;
   logic          [PortCount-1:0]                out_open;
-  logic          [PortCount-1:0]                out_open_q;
+  logic          [PortCount-1:0]                out_ready_q;
+  logic          [PortCount-1:0]                request_open;
 
   // Head targets
   vc_t           [PortCount-1:0][  VcCount-1:0] target_vc;
@@ -147,15 +148,18 @@ module lny_alloc
   end
 
   // Outputs that best-effort flits may take. The requests see last cycle's
-  // state, to keep the late out_ready_i out of the input arbiters, and the
-  // output arbiters mask with this cycle's.
+  // out_ready_i, to keep it out of the input arbiters, and the output
+  // arbiters mask with this cycle's. The scheduled mask comes from flops, so
+  // the requests take this cycle's. Last cycle's would hold a demoted flit
+  // back a second cycle after every bypass to its output.
   assign out_open = out_ready_i & ~sched_out_mask_i;
+  assign request_open = out_ready_q & ~sched_out_mask_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_open_q <= '0;
+      out_ready_q <= '0;
     end else begin
-      out_open_q <= out_open;
+      out_ready_q <= out_ready_i;
     end
   end
 
@@ -192,7 +196,7 @@ module lny_alloc
           target_ok[in_port][vc];
       assign sa_nonspec[in_port][vc] = req_drop_i[in_port][vc] ||
           (req_valid_i[in_port][vc] && !req_spec_i[in_port][vc]);
-      assign port_ready = (req_port_i[in_port][vc] & out_open_q) != '0;
+      assign port_ready = (req_port_i[in_port][vc] & request_open) != '0;
 
       always_comb begin
         held_credit = 1'b0;
