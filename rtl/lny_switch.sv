@@ -116,8 +116,8 @@ module lny_switch
   logic          [ PortCount-1:0]                               port_valid;
   flit_t         [ PortCount-1:0]                               port_flit;
   credit_t       [ PortCount-1:0]                               port_credit;
-  // The NI keeps its own account of the local input, so this occupancy is
-  // not sent anywhere
+  // The NI keeps its own account of the local input, so of this occupancy
+  // only the scheduled VC's count is read, by the bypass
   /* verilator lint_off UNUSEDSIGNAL */
   vc_occupancy_t [ PortCount-1:0]                               port_occupancy;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -172,6 +172,7 @@ module lny_switch
   logic          [ PortCount-1:0]                               bypass_out;
   port_e         [ PortCount-1:0]                               bypass_from;
   logic          [ PortCount-1:0]                               credit_hold;
+  logic          [ PortCount-1:0]                               sched_waiting;
   logic          [ PortCount-1:0]                               bypass_valid_q;
   flit_t         [ PortCount-1:0]                               bypass_flit_q;
   flit_t         [ PortCount-1:0]                               bypass_flit;
@@ -328,10 +329,15 @@ module lny_switch
     );
   end
 
-  // Slot unit and bypass decision
+  // Slot unit and bypass decision. No flit may bypass an older flit of its
+  // input that still waits in the scheduled VC for a grant.
   assign early_valid = {inject_valid_i, in_early_valid_i};
   assign early_flit[MeshPorts-1:0] = in_early_flit_i;
   assign early_flit[PORT_L] = inject_routed;
+
+  for (genvar port = 0; port < PortCount; port++) begin : g_waiting
+    assign sched_waiting[port] = port_occupancy[port][VcSched] != '0;
+  end
 
   lny_tdm #(
       .flit_t   (flit_t),
@@ -349,6 +355,7 @@ module lny_switch
       .early_valid_i    (early_valid),
       .early_flit_i     (early_flit),
       .arrive_valid_i   (port_valid),
+      .waiting_i        (sched_waiting),
       .out_ready_i      (out_ready),
       .dead_i           (dead),
       .reservation_i    (reservation[VcSched]),
@@ -544,6 +551,9 @@ module lny_switch
   for (genvar port = 0; port < PortCount; port++) begin : g_check_bypass
     assert property (@(posedge clk_i) disable iff (!rst_ni) bypass_in[port] |-> port_valid[port])
     else $error("lny_switch: bypass from input %0d without a flit", port);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) bypass_in[port] |-> !sched_waiting[port])
+    else $error("lny_switch: bypass from input %0d overtook a waiting scheduled flit", port);
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         pending_q[port] < occupancy_t'(BufferFlits))

@@ -4,9 +4,9 @@
 // two cycles ahead of the time so the owner of the next cycle's slot is
 // registered before the early-arrival flits are seen. From the early flits
 // we register a claim per output, and in the arrival cycle the claim becomes
-// a bypass when the output has a bypass credit and its TX is ready. Counters
-// are started by a bit-serial remainder unit on a time load and on a length
-// write.
+// a bypass when the output has a bypass credit, its TX is ready and no older
+// flit of the same input waits in lny_in. Counters are started by a
+// bit-serial remainder unit on a time load and on a length write.
 
 module lny_tdm
   import lny_pkg::*;
@@ -35,6 +35,7 @@ module lny_tdm
 
     // Arrivals at the input boundary and output state
     input logic    [PortCount-1:0] arrive_valid_i,
+    input logic    [PortCount-1:0] waiting_i,
     input logic    [PortCount-1:0] out_ready_i,
     input logic    [MeshPorts-1:0] dead_i,
     input occupancy_t              reservation_i,
@@ -342,10 +343,13 @@ module lny_tdm
   // Allocator masks come from flops, so the output mask also holds a cycle
   // in which the TX turns out not ready. The allocator gives that output no
   // grant then anyway. The bypass itself also needs the TX and the flit.
+  // A claim from an input whose scheduled VC holds a flit not yet granted
+  // is dropped, masks included, because the bypass would overtake that flit
+  // and the flit may be granted in this cycle.
   assign bypass_limit = (reservation_i > AllocReserve) ? reservation_i - AllocReserve : '0;
 
   for (genvar port = 0; port < PortCount; port++) begin : g_go
-    assign claimed[port] = claim_q[port] && credit_ok_q[port];
+    assign claimed[port] = claim_q[port] && credit_ok_q[port] && !waiting_i[claim_from_q[port]];
     assign go[port] = claimed[port] && out_ready_i[port] && arrive_valid_i[claim_from_q[port]];
     assign hold[port] = credit_in_i[port].valid && vc_is_sched(credit_in_i[port].vc) &&
         (count_q[port] != '0);
