@@ -278,6 +278,11 @@ fixed as follows, or stated to be free.
        :doc:`slots`)
    * - two scheduled flits from the core with the same launch time
      - the first is on time and the second is late
+   * - a demoted scheduled flit and a later scheduled flit of the same
+       router input
+     - they leave in arrival order. The later flit is demoted too when the
+       earlier one still waits for its switch grant in the cycle in which
+       the later one arrives (see :doc:`slots`)
 
 .. include:: regs_global.rst
 .. include:: regs_link.rst

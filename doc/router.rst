@@ -503,7 +503,8 @@ Ordering
 --------
 
 Flits of one packet leave in order on one output VC, and packets on one
-input VC that go to one output VC leave in arrival order. An ordered request
+input VC that go to one output VC leave in arrival order. Scheduled flits
+keep this order across the bypass (see :doc:`slots`). An ordered request
 uses only the escape VC on the primary port of each hop, so ordered requests
 between two tiles that enter on the same VC and use the same epoch keep their
 order end to end. The NI must therefore inject ordered requests on the

@@ -173,6 +173,8 @@ claim. The flit takes the bypass when all of the following hold:
 #. the bypass count of ``o`` is below its limit (see `Credits`_) in
    cycle t;
 #. ``out_ready_i`` of ``o`` is high in cycle t (always true for L);
+#. no earlier flit of input ``i`` waits in the scheduled VC of ``lny_in``
+   for its switch grant in cycle t (see `Order`_);
 #. the flit is really there in cycle t (``in_valid_i``). The link's
    early signal can announce a word that then fails its CRC.
 
@@ -187,17 +189,52 @@ In cycle t the switch drives ``sched_in_mask`` bit ``i`` and
 ``sched_out_mask`` bit ``o`` of ``lny_alloc``, so no best-effort flit is
 granted from that input or to that output in that cycle. The flit that
 such a grant would have moved is the one that would traverse in cycle
-t+1. The masks follow from conditions 1 to 7 alone, from registers, so
-they are also set in a cycle in which the TX is not ready (the allocator
-gives that output nothing then anyway) or in which the early-arrival
-signal was not followed by a flit. In both cases no flit takes the
-bypass and best effort loses that one cycle.
+t+1. The masks follow from conditions 1 to 7 and 9 alone, from
+registers, so they are also set in a cycle in which the TX is not ready
+(the allocator gives that output nothing then anyway) or in which the
+early-arrival signal was not followed by a flit. In both cases no flit
+takes the bypass and best effort loses that one cycle. When condition 9
+fails the masks are not set, so the waiting flit can be granted in that
+cycle.
 
 Two flits can claim one output in one slot only when they name
 different banks. The flit whose epoch differs from ``epoch_i`` (the old
 one) wins, and the other is demoted. The compiler leaves a guard window
 as long as its longest scheduled path around a commit, so this only
 happens when a schedule breaks that rule.
+
+Order
+-----
+
+A demoted flit stays on the scheduled VC, and the router keeps the
+packets of one input VC that go to one output VC in arrival order (see
+Ordering in :doc:`router`). This holds for the bypass too, so the flits
+of one flow reach every router and the destination NI in slot order. A
+flit that arrives while a demoted flit of the same input still waits is
+held back behind it and arrives late, rather than overtaking it. The tile
+core receives scheduled flits with no sequence number, so it can place a
+late flit only by its position in the flow.
+
+Condition 9 keeps that order. A flit granted in cycle t-1 leaves in
+cycle t+1, one cycle ahead of a bypass flit that arrived in cycle t, so
+only a flit still waiting for its grant in cycle t would be overtaken. The
+scheduled VC holds flits in arrival order, so we demote the new flit
+whenever that VC holds any flit not yet granted, whatever its output.
+
+Example: input L owns N in every other slot, and its flit arriving in
+cycle 368 loses a clash with an old-epoch flit from E, so it is demoted.
+With the allocator free it is granted in cycle 369 and leaves in cycle
+371, and the next flit from L, arriving on its slot in cycle 370, takes
+the bypass and leaves in cycle 372. Had best-effort traffic held the
+demoted flit until cycle 370, the flit of cycle 370 would have been
+demoted as well and would leave after it.
+
+Note that a demoted flit needs at least three cycles and a bypass flit
+two. When one input owns an output in consecutive slots, one demotion
+therefore demotes the flits behind it until the scheduled VC of that
+input has drained, which needs a slot in which the input receives no
+flit. Every one of them is counted as a demotion and leaves with the late
+mark.
 
 Credits
 -------
