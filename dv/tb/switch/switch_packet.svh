@@ -28,10 +28,12 @@ class switch_packet;
   int            out_port;
   vc_t           out_vc;
   longint        out_cycle[$];
+  longint        done_cycle;
 
   function new();
     drop = EVENT_NONE;
     out_port = -1;
+    done_cycle = -1;
   endfunction
 
   function int length();

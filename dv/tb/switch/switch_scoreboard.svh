@@ -141,6 +141,7 @@ class switch_scoreboard;
     pkt.out_cycle.push_back(cycle);
     pkt.received++;
     if (pkt.received == pkt.length()) begin
+      pkt.done_cycle = cycle;
       if (open_packet[output_port][flit.vc] == pkt) open_packet[output_port][flit.vc] = null;
       live.delete(id);
       delivered++;
@@ -160,6 +161,7 @@ class switch_scoreboard;
       return;
     end
     pkt = expected_events[port][vc].pop_front();
+    pkt.done_cycle = now;
     check(event_value.reason == pkt.drop && event_value.port == port_e'(port) &&
           event_value.head == pkt.seen_head.base,
           $sformatf("input %s: event reason %0d port %0d vc %0d head %h, expected reason %0d head %h for %s",

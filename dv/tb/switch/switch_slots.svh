@@ -30,6 +30,12 @@ class switch_slots;
   switch_packet        local_now;
   switch_packet        local_next;
 
+  // Scheduled flits that entered the input buffer, per input in arrival
+  // order, and per output a flit whose bypass waits on one of them
+  switch_packet        stored[PortCount][$];
+  switch_packet        held_back[PortCount];
+  switch_packet        blocker[PortCount];
+
   // Demotion events expected per input, in order
   longint              event_cycle[PortCount][$];
   head_base_t          event_head[PortCount][$];
@@ -37,6 +43,7 @@ class switch_slots;
   int                  bypasses;
   int                  demotions;
   int                  late_arrivals;
+  int                  held_behind;
 
   function new(virtual tb_switch_if vif_value, switch_model model_value);
     vif = vif_value;
@@ -58,6 +65,11 @@ class switch_slots;
     foreach (bypass_count[o]) bypass_count[o] = 0;
     local_now = null;
     local_next = null;
+    foreach (stored[p]) stored[p].delete();
+    foreach (held_back[o]) begin
+      held_back[o] = null;
+      blocker[o] = null;
+    end
     foreach (event_cycle[p]) begin
       event_cycle[p].delete();
       event_head[p].delete();
@@ -138,6 +150,47 @@ class switch_slots;
     return head;
   endfunction
 
+  // A flit that does not take the bypass enters the input buffer, and a
+  // demoted one raises its event in the next cycle
+  function void enter_buffer(int port, switch_packet pkt, bit late, bit released, longint cycle);
+    pkt.demoted = 1'b1;
+    stored[port].push_back(pkt);
+    if (late) begin
+      late_arrivals++;
+    end else if (!released) begin
+      event_cycle[port].push_back(cycle + 1);
+      event_head[port].push_back(arriving_head(pkt));
+      demotions++;
+    end
+  endfunction
+
+  // Earlier flits of the input still in the switch. One that leaves, or is
+  // dropped, in the next cycle was granted before this one.
+  function int waiting(int port);
+    int count = 0;
+    while (stored[port].size() != 0 && stored[port][0].done_cycle >= 0) void'(stored[port].pop_front());
+    foreach (stored[port][index]) count += stored[port][index].done_cycle < 0;
+    return count;
+  endfunction
+
+  // Verdicts of the previous cycle that waited on one earlier flit
+  function void settle(longint cycle);
+    for (int output_port = 0; output_port < PortCount; output_port++) begin
+      switch_packet pkt;
+      pkt = held_back[output_port];
+      if (pkt == null) continue;
+      held_back[output_port] = null;
+      if (blocker[output_port].done_cycle >= 0) begin
+        pkt.bypass = 1'b1;
+        bypass_count[output_port]++;
+        bypasses++;
+      end else begin
+        enter_buffer(pkt.port, pkt, 1'b0, 1'b0, cycle - 1);
+        held_behind++;
+      end
+    end
+  endfunction
+
   // The bypass decision for the arrivals of this cycle
   function void decide(longint cycle);
     bit  want[PortCount];
@@ -149,6 +202,7 @@ class switch_slots;
     bit  won[PortCount];
     int  winner[PortCount];
 
+    settle(cycle);
     foreach (bypass_now[o]) bypass_now[o] = 1'b0;
     local_now = local_next;
     foreach (old_claim[o]) begin
@@ -188,26 +242,35 @@ class switch_slots;
       end
     end
 
+    // A flit must not overtake an earlier one of its input. With two of them
+    // still in the switch at least one leaves after the bypass would, and
+    // with one the next cycle tells.
     for (int port = 0; port < PortCount; port++) begin
       switch_packet pkt;
       int           output_port;
       bit           ready;
+      bit           free;
+      int           ahead;
       pkt = arrival(port);
       if (pkt == null) continue;
       output_port = target[port];
       ready = output_port == PORT_L ? 1'b1 : vif.out_ready[output_port];
-      pkt.bypass = winner[output_port] == port && bypass_count[output_port] < limit(output_port) &&
-          ready;
-      pkt.demoted = !pkt.bypass;
-      if (pkt.bypass) begin
+      free = winner[output_port] == port && bypass_count[output_port] < limit(output_port) && ready;
+      ahead = waiting(port);
+      pkt.bypass = 1'b0;
+      pkt.demoted = 1'b0;
+      if (free && ahead == 0) begin
+        pkt.bypass = 1'b1;
         bypass_now[output_port] = 1'b1;
         bypasses++;
-      end else if (late[port]) begin
-        late_arrivals++;
-      end else if (!released[port]) begin
-        event_cycle[port].push_back(cycle + 1);
-        event_head[port].push_back(arriving_head(pkt));
-        demotions++;
+      end else if (free && ahead == 1) begin
+        held_back[output_port] = pkt;
+        foreach (stored[port][index]) begin
+          if (stored[port][index].done_cycle < 0) blocker[output_port] = stored[port][index];
+        end
+      end else begin
+        enter_buffer(port, pkt, late[port], released[port], cycle);
+        held_behind += free;
       end
     end
   endfunction
@@ -258,6 +321,7 @@ class switch_slots;
     int count = 0;
     foreach (event_cycle[p]) count += event_cycle[p].size();
     if (local_now != null || local_next != null) count++;
+    foreach (held_back[o]) count += held_back[o] != null;
     return count;
   endfunction
 endclass
