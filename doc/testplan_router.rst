@@ -225,7 +225,11 @@ The scheduled tests were added by the designer of the slot logic, from
 of the RTL. A slot model in the testbench (``switch_slots.svh``) keeps the
 time, the tables, lengths and offsets, the counter starts, the bypass
 counts per output and the expected demotion events, and decides for every
-scheduled arrival whether it takes the bypass. The scoreboard then requires
+scheduled arrival whether it takes the bypass. It also keeps the flits that
+entered each input's buffer on the scheduled VC, and a flit that would
+overtake one of them is demoted. Where exactly one of them is still in the
+switch, the verdict waits a cycle, because that flit may leave in the next
+cycle and then the bypass keeps the order. The scoreboard then requires
 a bypassed flit to leave exactly two cycles after it arrived, with its
 late mark clear and the next router's route, and a demoted flit to leave
 later with its late mark set. Every source now chooses its flit one cycle
@@ -255,7 +259,14 @@ ahead and drives it on the early-arrival inputs.
    * - ``slot_wrap``
      - Time just below the 64-bit wrap with length 100 (29 small), then a
        commit to a new bank of length 64 (16 small) in the cycle where the
-       old counter wraps
+       old counter wraps. A new-epoch flit that loses a clash is demoted,
+       and the flits of its input that follow on their slots must leave
+       after it
+   * - ``sched_order``
+     - One input owns an output in every slot. A flit demoted because the
+       output is not ready, and a late flit, are each followed by flits on
+       the next slots, which are demoted and leave after them. The bypass
+       resumes one free slot after the last of them
    * - ``slot_regs``
      - Reset values, refused lengths, offsets and entries, read-only and
        unmapped addresses, lengths 1 and the largest, and writes refused

@@ -279,6 +279,53 @@ task automatic test_bypass_credit();
   foreach (flits[index]) check(flits[index].bypass, "bypass refused with credits back");
 endtask
 
+// Order across the bypass: flits on consecutive slots behind a demoted flit
+// of the same input must not overtake it, and the bypass resumes after a
+// free slot
+task automatic test_sched_order();
+  int           output_port;
+  int           port;
+  int           held;
+  longint       cycle;
+  switch_packet flits[$];
+  switch_packet after;
+
+  set_sinks(100, 0);
+  sched_setup();
+  output_port = $urandom_range(MeshPorts - 1);
+  port = $urandom_range(1) ? PORT_L : (output_port + 1 + $urandom_range(2)) % MeshPorts;
+  slot_length(0, output_port, 16, 0);
+  cycles(env.slots.StartCycles + 2);
+  for (int slot = 0; slot < 16; slot++) slot_entry(0, output_port, slot, port);
+
+  // The output is not ready for the first flit
+  held = env.slots.held_behind;
+  cycle = env.cycle + 8;
+  for (int index = 0; index < 5; index++) flits.push_back(plan_sched(port, output_port, cycle + index));
+  after = plan_sched(port, output_port, cycle + 10);
+  wait_cycle(cycle - 1);
+  env.sinks[output_port].ready_low = 1'b1;
+  wait_cycle(cycle + 1);
+  env.sinks[output_port].ready_low = 1'b0;
+  wait_quiet(5000);
+  check(!flits[0].bypass && !flits[1].bypass, "flit bypassed a demoted flit of its input");
+  check(env.slots.held_behind >= held + 2,
+        $sformatf("only %0d flits held behind a demoted flit", env.slots.held_behind - held));
+  check(after.bypass, "no bypass after the input's scheduled VC drained");
+
+  // A late flit first, then flits on the next slots, a free slot and one more
+  flits.delete();
+  held = env.slots.held_behind;
+  cycle = env.cycle + 8;
+  flits.push_back(plan_sched(port, output_port, cycle, 1'b0, 1'b1));
+  for (int index = 1; index < 4; index++) flits.push_back(plan_sched(port, output_port, cycle + index));
+  after = plan_sched(port, output_port, cycle + 5);
+  wait_quiet(5000);
+  check(env.slots.held_behind == held + 3,
+        $sformatf("%0d flits held behind a late flit, expected 3", env.slots.held_behind - held));
+  check(after.bypass, "no bypass one free slot after the held flits");
+endtask
+
 // Time loaded just below the 64-bit wrap with length 100, then a commit that
 // changes the length to 64 in the cycle where the old counter wraps
 task automatic test_slot_wrap();

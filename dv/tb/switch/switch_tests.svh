@@ -119,6 +119,10 @@ task automatic finish_test();
   env.sb.report_pending();
   $display("test %s: %0d packets delivered, %0d dropped, %0d flits checked, %0d cycles", test_name,
            env.sb.delivered, env.sb.drops, env.sb.flits_checked, env.cycle);
+  if (env.slots.bypasses != 0) begin
+    $display("scheduled: %0d bypasses, %0d demotions, %0d of them behind an earlier flit",
+             env.slots.bypasses, env.slots.demotions, env.slots.held_behind);
+  end
   if (failures == 0) $display("TEST PASSED");
   else $display("TEST FAILED: %0d failures", failures);
   $finish;
@@ -1113,6 +1117,7 @@ initial begin
     "demote":       test_demote();
     "bypass_credit": test_bypass_credit();
     "slot_wrap":    test_slot_wrap();
+    "sched_order":  test_sched_order();
     "slot_regs":    test_slot_regs();
     "slot_check":   test_slot_check();
     default:        fail($sformatf("unknown test %s", test_name));
