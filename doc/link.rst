@@ -617,10 +617,17 @@ and the local code:
 
    offset = (f - p) wrapped to [-32, 32) sixty-fourths of a cycle
 
-and ``clock_offset_o`` is 4 x offset, in 1/256 cycle. Each code is
-floor-quantized, so the offset is within 1/64 cycle of the true one,
-plus half the difference between the flights of the two directions,
-which the method cannot see. The pad uses r - t = f + 32 + D.
+and ``clock_offset_o`` is 4 x offset, in 1/256 cycle. The pad uses
+r - t = f + 32 + D.
+
+Each code is rounded down by some e below one step (1/64 cycle). The
+computed f comes out low by half the sum of both ends' e, and p is low
+by the local e, so the offset is off by half the difference of the two
+e. That is the same as taking half the difference of the two codes,
+and it keeps the error below 1/128 cycle, of either sign. Half the
+difference between the flights of the two directions adds to it,
+because the method cannot see it. The time base's error bound is built
+on these two terms (see :doc:`time`).
 
 Both codes round down, so the computed 2f is up to two 1/128 steps
 below the true one and, being whole, at most one step below it. A link

@@ -285,7 +285,8 @@ Error bound
 -----------
 
 The link's offset comes from the two ends' phase codes and the
-measured round trip. The floor quantization of the two codes gives an
+measured round trip. Each code is low by less than 1/64 cycle, and the
+offset takes half the difference of the two, so their rounding gives an
 error below 1/128 cycle, of either sign. Any difference between the
 wire flights of the two directions adds half that difference (a). The
 errors of the hops on a router's path from the root add up, so a router
