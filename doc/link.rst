@@ -346,10 +346,12 @@ repaired, and a group with more fails training.
 The map changes only at a training. A wire that fails on a running link
 corrupts only the words whose bit on it differs from the stuck level,
 so the words that pass keep the link up and every corrupted word is
-replayed. The link retrains only when the errors meet a link-down rule
-(see `Link-down`_). Software that sees CRC_ERRORS grow on an up link
-writes CONTROL.retrain, and the keep retrain maps the wire onto a spare
-without losing a flit or a credit.
+replayed. With CRC_LIMIT set, a window of CRC_WINDOW cycles that holds
+CRC_LIMIT errors starts a keep retrain (see `Training`_), and software
+can start one by writing CONTROL.retrain. Either way the retrain maps
+the wire onto a spare without losing a flit or a credit. With CRC_LIMIT
+at its reset value of 0, only the link-down rules end the errors (see
+`Link-down`_).
 
 Normal operation
 ----------------
@@ -484,17 +486,25 @@ A wire that sticks on a running link is not remapped until the next
 training, and until then it shows only as CRC errors and replays, which
 cut the rate. The link counts CRC errors over windows of CRC_WINDOW
 cycles while it is up and not training, and when a window reaches
-CRC_LIMIT errors it starts a keep retrain in the next cycle, which finds
-the wire and moves it to a spare without losing a word. A window in
-which no word passed its CRC after the first error does not start it,
-because a dead direction cannot finish a keep retrain, and is left to
-the link-down rule below. CRC_LIMIT resets to 0, which turns the limit
-off, because with a limit set a link whose wires fail while some words
-still pass can keep retraining instead of going down after RETRY_LIMIT
-rewinds (link test ``link_down`` with ``+mode=retry``). Software that
-wants the keep retrain writes CRC_LIMIT below RETRY_LIMIT (8), because a
-stuck wire that corrupts a word on every replay makes no progress and the
-rewinds would otherwise take the link down first. The link test uses 4.
+CRC_LIMIT errors it starts a keep retrain in the next cycle, which
+finds the wire and moves it to a spare without losing a word. Every
+window counts, whether or not a word in it passed. Idle words carry
+zero data, so a data wire stuck at 1 fails every one of them, and on a
+quiet link almost no word passes. Waiting for one would let the
+64-in-a-row rule take the link down first, and every packet open on it
+would end with a poisoned tail.
+
+A direction that has died starts the keep retrain as well. No valid
+training message reaches its receiver, so the retrain stalls in PATTERN
+and takes the link down after 1,024 cycles (see `Link-down`_), about a
+thousand cycles later than the 64-in-a-row rule would. CRC_LIMIT resets
+to 0, which turns the limit off, because with a limit set a link whose
+wires fail while some words still pass can keep retraining instead of
+going down after RETRY_LIMIT rewinds (link test ``link_down`` with
+``+mode=retry``). Software that wants the keep retrain writes CRC_LIMIT
+below RETRY_LIMIT (8), because a stuck wire that corrupts a word on
+every replay makes no progress and the rewinds would otherwise take the
+link down first. The link test uses 4.
 
 An up link notices that the neighbour has started training when four
 valid training messages arrive in a row. With the keep flag it starts a

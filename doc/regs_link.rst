@@ -210,11 +210,11 @@ cycle after ``valid``.
      - read-write
      - 0
      - CRC errors within one window that start a keep retrain, as a
-       write to CONTROL.retrain would, provided a word with a good CRC
-       arrived in the window after its first error. 0 turns the limit
-       off. It must be below RETRY_LIMIT to catch a wire stuck under a
-       word that every replay repeats, because that word's rewinds
-       otherwise take the link down first.
+       write to CONTROL.retrain would, whether or not any word in the
+       window passed. 0 turns the limit off. It must be below
+       RETRY_LIMIT to catch a wire stuck under a word that every replay
+       repeats, because that word's rewinds otherwise take the link down
+       first.
 
 A write to a counter clears it whatever the data. An increment in the
 same cycle as the clearing write is lost. Like every register, the

@@ -168,10 +168,13 @@ CONTROL.retrain on A. The status column gives the result of the last
        ``+mode=retry`` sets RETRY_LIMIT to 2 and corrupts 90 % of B to A
        words, so the link goes down on rewinds. ``+mode=keep`` writes
        CONTROL.retrain on A and kills B to A ten cycles later, so the
-       keep retrain cannot finish. Both sides must go down between 960
-       and 1,088 cycles after the kill, by the step time-out.
+       keep retrain cannot finish. ``+mode=limit`` sets CRC_LIMIT to 4 on
+       both sides and kills B to A, so the limit starts a keep retrain
+       that cannot finish. In both modes both sides must go down between
+       960 and 1,088 cycles after the kill, by the step time-out.
      - DR-9, retry count, keep retrain time-out
-     - passes (all three modes, both builds)
+     - passes (kill, retry and keep in both builds, limit in the large
+       build)
    * - ``tail``
      - A sends only VC 0 packets and the A to B wires die on the fourth
        tail, after the head and bodies went through. B must close the
@@ -198,15 +201,20 @@ CONTROL.retrain on A. The status column gives the result of the last
    * - ``crc_limit``
      - CRC_LIMIT is set to 4 on both sides. One of the CRC wires of the
        sideband group into B sticks on the running link under traffic,
-       and no software retrain is written. B must retrain by the CRC
-       error limit within 4,000 cycles, with no link-down and no reload,
-       REMAP must show the wire, and over the next 2,000 cycles of
-       traffic B must count no CRC error and A no rewind. Then drain and
+       and no software retrain is written. With ``+mode=idle`` a data
+       wire of group 0 sticks at 1 instead while traffic runs at 3 %, so
+       nearly every word into B fails. B must retrain by the CRC error
+       limit within 4,000 cycles, with no link-down and no reload, REMAP
+       must show the wire, and over the next 2,000 cycles of traffic at
+       70 % B must count no CRC error and A no rewind. Then drain and
        check.
      - CRC error limit
-     - passes at L = 4, 8, 12 and 16 (large, seeds 40 to 43). With the
-       reset CRC_LIMIT of 32, two of these seeds went down by the retry
-       count first (see :doc:`regs_link`, CRC_LIMIT).
+     - passes at L = 4, 8, 12 and 16 (large, seeds 40 to 43), and in
+       idle mode (large seed 55, small seed 56). With the reset
+       CRC_LIMIT of 32, two of these seeds went down by the retry count
+       first (see :doc:`regs_link`, CRC_LIMIT). While the limit waited
+       for a word that passed, idle mode went down by the 64-in-a-row
+       rule and lost three flits.
    * - ``train_fail``
      - training that cannot succeed. ``+mode=room`` trains at the reset L
        of 8 over a wire flight of six cycles, which leaves no pad, and

@@ -126,7 +126,6 @@ module lny_link
   logic                             rewind;
   logic                             retry_exceeded;
   logic                             crc_error;
-  logic                             crc_good;
 
   assign tx_clk_o = clk_i;
 
@@ -161,7 +160,6 @@ module lny_link
       .rx_map_i         (rx_map),
       .tx_map_i         (tx_map),
       .crc_error_i      (crc_error),
-      .crc_good_i       (crc_good),
       .rewind_i         (rewind),
       .retrain_event_i  (event_retrain)
   );
@@ -335,7 +333,6 @@ module lny_link
   // Events, most severe first. Training messages from a neighbour that has
   // started a retrain are not CRC errors.
   assign crc_error  = rx_bad && !rx_train_valid && rx_run;
-  assign crc_good   = peer_good && rx_run;
 
   always_comb begin
     event_o = '0;

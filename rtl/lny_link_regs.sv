@@ -34,7 +34,6 @@ module lny_link_regs
     input  wire_map_t                       rx_map_i,
     input  wire_map_t                       tx_map_i,
     input  logic                            crc_error_i,
-    input  logic                            crc_good_i,
     input  logic                            rewind_i,
     input  logic                            retrain_event_i
 );
@@ -89,7 +88,6 @@ module lny_link_regs
   logic        [              15:0] window_cycles_q;
   logic        [               7:0] window_errors_q;
   logic        [               7:0] window_errors;
-  logic                             window_good_q;
   logic                             window_end;
   logic                             crc_retrain;
   logic                             crc_retrain_q;
@@ -211,14 +209,15 @@ module lny_link_regs
 
   // CRC errors per window. A stuck wire on a running link shows only as CRC
   // errors, so past the limit we ask for a keep retrain, which finds the
-  // wire and moves it to a spare without losing a word. A window with no
-  // good word after its first error is a dead direction, which a keep
-  // retrain could not finish, so that case is left to the link-down rule.
+  // wire and moves it to a spare without losing a word. Every window counts,
+  // even one in which no word passed, because a data wire stuck at 1 fails
+  // every idle word and a quiet link would otherwise go down by the
+  // 64-in-a-row rule. A dead direction stalls that keep retrain, which then
+  // takes the link down.
   assign window_errors = (crc_error_i && window_errors_q != '1) ? window_errors_q + 1'b1 :
       window_errors_q;
   assign window_end = (window_cycles_q >= crc_window_q - 1'b1);
-  assign crc_retrain = up_i && !training_i && (crc_limit_q != '0) &&
-      (window_errors >= crc_limit_q) && (window_good_q || crc_good_i);
+  assign crc_retrain = up_i && !training_i && (crc_limit_q != '0) && (window_errors >= crc_limit_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -226,7 +225,6 @@ module lny_link_regs
       crc_limit_q     <= CrcLimitReset;
       window_cycles_q <= '0;
       window_errors_q <= '0;
-      window_good_q   <= 1'b0;
       crc_retrain_q   <= 1'b0;
     end else begin
       if (access && write_ok && offset == ADDR_CRC_WINDOW) crc_window_q <= reg_req_i.wdata[15:0];
@@ -235,11 +233,9 @@ module lny_link_regs
       if (!up_i || training_i || crc_retrain || window_end) begin
         window_cycles_q <= '0;
         window_errors_q <= '0;
-        window_good_q   <= 1'b0;
       end else begin
         window_cycles_q <= window_cycles_q + 1'b1;
         window_errors_q <= window_errors;
-        window_good_q   <= (window_good_q || crc_good_i) && (window_errors != '0);
       end
     end
   end

@@ -235,6 +235,13 @@
       cycles(10);
       $display("tb_link: B->A wires killed during a keep retrain at %0t", $time);
       wire_into[0].kill();
+    end else if (mode == "limit") begin
+      // The dead direction reaches the CRC limit at once, and the keep
+      // retrain it starts must give up like any stalled one
+      reg_write(0, RegCrcLimit, 32'd4);
+      reg_write(1, RegCrcLimit, 32'd4);
+      $display("tb_link: CRC_LIMIT 4, B->A wires killed at %0t", $time);
+      wire_into[0].kill();
     end else begin
       $display("tb_link: B->A wires killed at %0t", $time);
       wire_into[0].kill();
@@ -245,7 +252,7 @@
       waited++;
     end
     if (port_a.link_up || port_b.link_up) board.fail("link still up 3000 cycles after its wires failed");
-    if (mode == "keep") begin
+    if (mode == "keep" || mode == "limit") begin
       $display("tb_link: down %0d cycles after the kill", waited);
       if (waited < StepTimeout - 64 || waited > StepTimeout + 64) begin
         board.fail($sformatf("keep retrain gave up %0d cycles after the kill, the step time-out is %0d", waited, StepTimeout));
@@ -443,6 +450,8 @@
     logic [31:0] errors_after;
     logic [31:0] rewinds_before;
     logic [31:0] rewinds_after;
+    string       mode;
+    if (!$value$plusargs("mode=%s", mode)) mode = "crc";
 
     random_clocks(0.3);
     bring_up("after reset");
@@ -458,14 +467,22 @@
     for (int s = 0; s < 2; s++) up_fell_once[s] = 1'b0;
     retrains_before = event_count[1][EVENT_RETRAIN];
     reloads_before = board.seen("credit reload");
-    // The wire is one of the CRC wires of the sideband group, which change
-    // in every word whatever the payload, so about half the words fail and
-    // the rest pass. A payload bit that the traffic never sets would give
-    // no error at all, or, stuck the other way, fail every word like a dead
-    // direction.
-    group = WireGroups - 1;
-    position = 16 + $urandom_range(15);
-    value = $urandom_range(1);
+    // By default the wire is one of the CRC wires of the sideband group,
+    // which change in every word whatever the payload, so about half the
+    // words fail and the rest pass. In idle mode a data wire sticks at 1
+    // under light traffic. Idle words carry zero data, so nearly every word
+    // fails, as on a dead direction, and the limit must still retrain.
+    if (mode == "idle") begin
+      set_traffic(3, 75);
+      cycles(200);
+      group = 0;
+      position = $urandom_range(SpareGroup - 1);
+      value = 1;
+    end else begin
+      group = WireGroups - 1;
+      position = 16 + $urandom_range(15);
+      value = $urandom_range(1);
+    end
     wire_into[1].stick(tb_link_wire::group_base(group) + position, 1'(value));
     $display("tb_link: wire %0d of group %0d into B stuck at %0d on the running link at %0t",
              position, group, value, $time);
@@ -485,7 +502,8 @@
     if (board.seen("credit reload") != reloads_before) board.fail("credits reloaded after a keep retrain");
     check_remap("after the CRC limit retrain");
 
-    // Back at full rate: no CRC errors and no rewinds from here on
+    // Back at full rate, with no CRC errors and no rewinds from here on
+    set_traffic(70, 75);
     reg_read(1, RegCrcErrors, errors_before);
     reg_read(0, RegRewinds, rewinds_before);
     cycles(2000);
