@@ -442,9 +442,10 @@ Mesh tests
      - see the runs table
    * - ``stuck_retrain``
      - data wire 5 of one live link stuck at 1 under traffic, with no
-       software retrain: the receiver's CRC-error limit starts a keep
-       retrain, REMAP names the wire, the link never goes down, CRC_ERRORS
-       stop growing and every transaction completes with OKAY
+       software retrain. The receiver's CRC-error limit must start a keep
+       retrain, REMAP must name the wire and the link must never go down.
+       Over the next 2,000 cycles the receiver counts no CRC error and the
+       sender no rewind, and every transaction completes with OKAY.
      - Training (:doc:`link`)
      - see the runs table
    * - ``sim``

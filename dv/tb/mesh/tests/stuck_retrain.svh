@@ -29,6 +29,8 @@ class stuck_retrain_test extends timed_test;
     reg_data_t status;
     reg_data_t errors_before;
     reg_data_t errors_after;
+    reg_data_t rewinds_before;
+    reg_data_t rewinds_after;
     int        waited = 0;
     // The limit resets to off, and must sit below RETRY_LIMIT for a stuck wire
     write_register(tile, link_register(port, 16'h14), 32'd4);
@@ -53,14 +55,20 @@ class stuck_retrain_test extends timed_test;
       fail($sformatf("REMAP %h does not name wire %0d", remap, bad_wire));
     if (status[3]) fail("the link went down instead of retraining");
 
-    // No more CRC errors once the wire is mapped out
+    // Back at full rate once the wire is mapped out, with no CRC errors at
+    // the receiver and no rewinds at the sender
     wait_cycles(200);
     read_register(receiver, link_register(inbound, 16'h10), errors_before);
+    read_register(tile, link_register(port, 16'h11), rewinds_before);
     wait_cycles(2000);
     read_register(receiver, link_register(inbound, 16'h10), errors_after);
+    read_register(tile, link_register(port, 16'h11), rewinds_after);
     $display("stuck_retrain: CRC_ERRORS %0d, then %0d 2,000 cycles later", errors_before,
              errors_after);
+    $display("stuck_retrain: REWINDS %0d, then %0d 2,000 cycles later", rewinds_before,
+             rewinds_after);
     if (errors_after != errors_before) fail("CRC errors still grow after the retrain");
+    if (rewinds_after != rewinds_before) fail("the sender still rewinds after the retrain");
     done = 1;
   endtask
 endclass
