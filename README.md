@@ -145,8 +145,8 @@ target is not in this table, because its run fails (see the known issues).
 | OpenOCD bring-up command on a four-router chain | works as typed | four IDCODEs read, router 2's shadow bank holds the file's table, all four routers commit at 0x9C40 | `make test TEST=tap_mesh` |
 | link retry model | no error | no error, 901,705 states, 68 s on four threads (166 s loaded) | `make model` |
 | table-commit model | no error | no error, 1,356,786 states, 20 s on four threads (loaded) | `make model` |
-| worst slack, `lny_link` large | 0 or better at 384 MHz | +221 ps | `make synth SYNTH_TOP=lny_link BUILD=large` |
-| worst slack, `lny_switch` large, with the slot unit | 0 or better at 384 MHz | -44 ps | `make synth SYNTH_TOP=lny_switch BUILD=large` |
+| worst slack, `lny_link` large | 0 or better at 384 MHz | +30 ps | `make synth SYNTH_TOP=lny_link BUILD=large` |
+| worst slack, `lny_switch` large, with the slot unit | 0 or better at 384 MHz | -102.5 ps | `make synth SYNTH_TOP=lny_switch BUILD=large` |
 | worst slack, `lny_ni` large | 0 or better at 384 MHz | -174 ps alone (scheduled launch compare into the shared credit count); +152 ps inside the tile | `make synth SYNTH_TOP=lny_ni BUILD=large` |
 | worst slack, `lny_time` large | 0 or better at 384 MHz | +30 ps | `make synth SYNTH_TOP=lny_time BUILD=large` |
 | worst slack, `lny_tdm` large | 0 or better at 384 MHz | +426 ps | `make synth SYNTH_TOP=lny_tdm BUILD=large` |
@@ -164,15 +164,14 @@ target is not in this table, because its run fails (see the known issues).
 | 8x8 time-base target may be missed on other seeds | seed 31 gives a largest difference of one cycle. The error bound of `doc/time.rst` needs a gap of about 1/8 cycle around the root's cut, and random tile phases leave widest gaps of 0.06 to 0.09 cycle in seeds 31 to 35, so a largest difference of 2 is possible. The mesh tests also keep the two directions of a link within 20 ps of flight (`+flight_skew=20`), because the bound grows with half their difference at every hop |
 | saturation throughput with three dead tiles is 52 % of the fault-free figure, against 70 % | after two attempts (root of the escape tree chosen by table size, 29.6 %; by the load of the busiest escape link, 52.0 %). Ordered requests (writes and atomics, about half the mix) take only the up*/down* escape route, whose busiest link carries 310 routes against 128 for XY on the fault-free mesh. The test runs in `make saturation`, not in `make test`, because it takes about 14 minutes after the build |
 | `make saturation` and `make sim` use four tile phases and one wire flight | with a phase per tile the 8x8 mesh ran too slowly to finish. A phase per tile needs the `sim` test's `+tile_phases` plusarg, which the make target does not pass |
-| switch misses 384 MHz by 44 ps before placement, the tile top by 120 ps (large) and 70 ps (small) | every failing endpoint is in the allocate stage, from the input's registered pick through switch allocation to the send and grant registers. The re-pipelined switch (registered grants, front flits and routing fields in flops, one-hot output requests, VC allocation only for picked heads) took it from -365 ps, and the figure moves by about 100 ps between runs of nearly the same RTL (`doc/timing.rst`) |
+| switch misses 384 MHz by 102.5 ps before placement, the tile top by 120 ps (large) and 70 ps (small, both measured before the scheduled-order fix) | every failing endpoint is in the allocate stage, from the input's registered pick through switch allocation to the send and grant registers. The re-pipelined switch (registered grants, front flits and routing fields in flops, one-hot output requests, VC allocation only for picked heads) took it from -365 ps to -44 ps. The scheduled-order fix (allocation sees the scheduled mask of its own cycle, and a claim drops while an older scheduled flit of its input waits) took it to -102.5 ps. The figure moves by about 100 ps between runs of nearly the same RTL (`doc/timing.rst`) |
+| the switch's scheduled tests are not independent of the RTL | the slot model in the switch testbench, with its order rule, was written by the slot unit's designers. No mesh run demotes a flit, and the mesh testbench does not check the delivery order of scheduled flits, so the order rule of `doc/slots.rst` is checked only in the switch testbench |
+| a dead link direction under a CRC-error limit goes down about 1,000 cycles late | every window of CRC errors now counts toward the limit (so that a wire stuck at 1 on a quiet link retrains), so a direction that has really died first starts a keep retrain, which stalls until the 1,024-cycle step time-out (`doc/link.rst`) |
 | `lny_ni` alone misses by 174 ps | from the scheduled queue's read pointer through the 64-bit launch-time compare and the injection arbiter into the shared credit count (`u_inject.shared_used_q`). Inside the tile the NI meets the clock (+152 ps large). The earlier worst path, the add on the `time_i` port (-278 ps), was removed by registering the time on entry |
 | the time unit meets the clock inside the large tile by 0.6 ps | `u_sync.stage_q` from `u_regs.load_q` |
-| mesh test `stuck_retrain` (2x2, seed 27) fails, kept as a known run | with the cores' stalls drawn from the run's seed, a write or read over a link that is retraining for a stuck wire can end with SLVERR (seeds 27 and 28; 29 to 31 pass). Not yet traced to the RTL or the test |
-| switch test `slot_wrap` fails on both builds, kept as a known run | since the switch re-pipelining a bypassed scheduled flit can leave before an earlier flit of the same input that was demoted, and the switch model checks per-VC order. Whether `doc/slots.rst` allows that order has not been settled |
 | the flat 2x2 build does not delay the data wires and does not move the phase codes | the drift test therefore runs on the 4x4 build only |
 | mesh test `dr1` (4x4) is outside CI | it takes about 7 minutes. Each run sees only 3 to 7 fall-backs at a masked turn, so other seeds may see none |
 | flows that share a source NI with a flow through a reset tile may arrive late | `doc/slots.rst` allows it (marked late, never lost). The `sched_reset` test pauses such senders, so the late path through a source NI is not exercised |
-| the two documents disagree on the per-hop clock-offset error | `doc/link.rst` gives 1/64 cycle, `doc/time.rst` and the testbench's time model 1/128 |
 | the testbench's scheduled reservation check uses windows of L + 8 slots | `doc/slots.rst` gives L + 9. The ring schedules are not affected |
 | the NI's release of the old bank is local to its router | a timed-out old-epoch write can still land after a newer write if a router on its path has not released yet (`doc/time.rst`) |
 | the fix of table-commit counterexample M-6 rests on an assumption | the 64-cycle commit lead must cover a link flight and the wait before a guard check. The model assumes this rather than counting cycles |
@@ -184,7 +183,6 @@ target is not in this table, because its run fails (see the known issues).
 | scheduled densities of the small build at L = 16 | the bypass credit loop is L + 9, so the small build holds a full-rate schedule only up to L = 13 and 88 % at L = 16. Derived in `doc/slots.rst`, not measured |
 | demotion events go to the error log | a stream of demoted flits can fill the 16-entry log |
 | the error log stamps entries with a local 32-bit cycle count | not with the 64-bit time base |
-| `lny_in` holds about 750 lines of logic | above the split threshold, after the output choice moved to `lny_in_choice` |
 | the hierarchical mesh build can race on a block's precompiled header or archive | `dv/scripts/run_tests` builds once more on exactly those failures |
 | register-file macro behaviour is assumed | `lny_ram` relies on the macro holding its read data between reads, an active-high write mask and old data on a read-write collision, which the Liberty files do not state |
 | `make pnr`, `make coverage` and `make formal` fail with "not built yet" | not written |
