@@ -173,6 +173,10 @@ module lny_switch
   port_e         [ PortCount-1:0]                               bypass_from;
   logic          [ PortCount-1:0]                               credit_hold;
   logic          [ PortCount-1:0]                               sched_waiting;
+  logic          [ PortCount-1:0]                               sched_arrive;
+  logic          [ PortCount-1:0]                               sched_next_empty;
+  logic          [ PortCount-1:0]                               sched_next_single;
+  logic          [ PortCount-1:0]                               sched_grant;
   logic          [ PortCount-1:0]                               bypass_valid_q;
   flit_t         [ PortCount-1:0]                               bypass_flit_q;
   flit_t         [ PortCount-1:0]                               bypass_flit;
@@ -336,7 +340,17 @@ module lny_switch
   assign early_flit[PORT_L] = inject_routed;
 
   for (genvar port = 0; port < PortCount; port++) begin : g_waiting
-    assign sched_waiting[port] = port_occupancy[port][VcSched] != '0;
+    occupancy_t held;
+
+    assign held = port_occupancy[port][VcSched];
+    assign sched_waiting[port] = held != '0;
+
+    // Scheduled VC of the next cycle, before that cycle's pop
+    assign sched_arrive[port] = port_valid[port] && vc_is_sched(port_flit[port].vc) &&
+        !bypass_in[port];
+    assign sched_next_empty[port] = (held == '0) && !sched_arrive[port];
+    assign sched_next_single[port] = sched_arrive[port] ? (held == '0) : (held == occupancy_t'(1));
+    assign sched_grant[port] = grant[port] && pick[port][VcSched];
   end
 
   lny_tdm #(
@@ -356,6 +370,9 @@ module lny_switch
       .early_flit_i     (early_flit),
       .arrive_valid_i   (port_valid),
       .waiting_i        (sched_waiting),
+      .next_empty_i     (sched_next_empty),
+      .next_single_i    (sched_next_single),
+      .sched_grant_i    (sched_grant),
       .out_ready_i      (out_ready),
       .dead_i           (dead),
       .reservation_i    (reservation[VcSched]),

@@ -36,6 +36,9 @@ module lny_tdm
     // Arrivals at the input boundary and output state
     input logic    [PortCount-1:0] arrive_valid_i,
     input logic    [PortCount-1:0] waiting_i,
+    input logic    [PortCount-1:0] next_empty_i,
+    input logic    [PortCount-1:0] next_single_i,
+    input logic    [PortCount-1:0] sched_grant_i,
     input logic    [PortCount-1:0] out_ready_i,
     input logic    [MeshPorts-1:0] dead_i,
     input occupancy_t              reservation_i,
@@ -135,7 +138,14 @@ module lny_tdm
   occupancy_t                                                bypass_limit;
   occupancy_t [PortCount-1:0]                                count_q;
   occupancy_t [PortCount-1:0]                                count_next;
+  logic       [PortCount-1:0]                                credit_ok_next;
   logic       [PortCount-1:0]                                credit_ok_q;
+  logic       [PortCount-1:0][PortCount-1:0]                 claim_onehot;
+  logic       [PortCount-1:0][PortCount-1:0]                 claim_onehot_q;
+  logic       [PortCount-1:0]                                claim_empty_q;
+  logic       [PortCount-1:0]                                claim_single_q;
+  logic       [PortCount-1:0]                                sched_grant_q;
+  logic       [PortCount-1:0]                                drained;
   logic       [PortCount-1:0]                                claimed;
   logic       [PortCount-1:0]                                go;
   logic       [PortCount-1:0]                                hold;
@@ -348,8 +358,37 @@ module lny_tdm
   // and the flit may be granted in this cycle.
   assign bypass_limit = (reservation_i > AllocReserve) ? reservation_i - AllocReserve : '0;
 
+  // The waiting test is registered a cycle ahead for both outcomes of the
+  // claiming input's scheduled grant in that cycle, and the registered grant
+  // only selects. The masks then stay off the queue counts, which follow the
+  // late pop.
+  for (genvar port = 0; port < PortCount; port++) begin : g_claim_onehot
+    for (genvar in_port = 0; in_port < PortCount; in_port++) begin : g_in
+      assign claim_onehot[port][in_port] = claim_from[port] == port_e'(in_port);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      claim_onehot_q <= '0;
+      claim_empty_q  <= '0;
+      claim_single_q <= '0;
+      sched_grant_q  <= '0;
+    end else begin
+      claim_onehot_q <= claim_onehot;
+      sched_grant_q  <= sched_grant_i;
+      for (int port = 0; port < PortCount; port++) begin
+        claim_empty_q[port] <= claim[port] && credit_ok_next[port] &&
+            ((claim_onehot[port] & next_empty_i) != '0);
+        claim_single_q[port] <= claim[port] && credit_ok_next[port] &&
+            ((claim_onehot[port] & next_single_i) != '0);
+      end
+    end
+  end
+
   for (genvar port = 0; port < PortCount; port++) begin : g_go
-    assign claimed[port] = claim_q[port] && credit_ok_q[port] && !waiting_i[claim_from_q[port]];
+    assign drained[port] = (claim_onehot_q[port] & sched_grant_q) != '0;
+    assign claimed[port] = drained[port] ? claim_single_q[port] : claim_empty_q[port];
     assign go[port] = claimed[port] && out_ready_i[port] && arrive_valid_i[claim_from_q[port]];
     assign hold[port] = credit_in_i[port].valid && vc_is_sched(credit_in_i[port].vc) &&
         (count_q[port] != '0);
@@ -388,11 +427,14 @@ module lny_tdm
       count_q     <= '0;
       credit_ok_q <= '0;
     end else begin
-      count_q <= count_next;
-      for (int port = 0; port < PortCount; port++) begin
-        credit_ok_q[port] <= count_next[port] < ((port == int'(PORT_L)) ? EjectLimit : bypass_limit);
-      end
+      count_q     <= count_next;
+      credit_ok_q <= credit_ok_next;
     end
+  end
+
+  for (genvar port = 0; port < PortCount; port++) begin : g_credit_ok
+    assign credit_ok_next[port] = count_next[port] <
+        ((port == int'(PORT_L)) ? EjectLimit : bypass_limit);
   end
 
   // Demotions
@@ -451,6 +493,10 @@ module lny_tdm
 
     assert property (@(posedge clk_i) disable iff (!rst_ni) go[port] |-> arrived_q[claim_from_q[port]])
     else $error("lny_tdm: bypass on output %0d without an early arrival", port);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        claimed[port] == (claim_q[port] && credit_ok_q[port] && !waiting_i[claim_from_q[port]]))
+    else $error("lny_tdm: registered claim of output %0d differs from the waiting test", port);
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q[PORT_L] <= EjectLimit)
