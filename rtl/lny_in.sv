@@ -74,7 +74,6 @@ module lny_in
     input  logic       error_take_i
 );
 
-
   localparam int SlotIndexBits = BufferBits;
   localparam int CountBits = OccBits;
   localparam int RouteBits = $bits(route_t);
@@ -206,6 +205,7 @@ module lny_in
   logic                                             grant_q;
   logic          [      VcCount-1:0]                pick_q;
   vc_t                                              pick_vc_q;
+  logic          [      VcCount-1:0]                request_moved_q;
   offer_t        [      VcCount-1:0]                offer_q;
   offer_t                                           granted;
   logic                                             granted_drop;
@@ -445,8 +445,8 @@ module lny_in
   end
 
   // Allocation requests. Each VC's request is formed twice from flops, as if
-  // the previous cycle's grant took the VC or not, and that grant only
-  // selects at the end, so its wide fan-out stays off the request logic.
+  // the previous cycle's grant took the VC or not, and a copy of that grant
+  // only selects at the end, so the pop's wide fan-out stays off the requests.
   typedef struct packed {
     logic      valid;
     logic      spec;
@@ -536,7 +536,7 @@ module lny_in
         out_onehot_q[vc],
         error_busy
     );
-    assign request = moving[vc] ? moved : still;
+    assign request = request_moved_q[vc] ? moved : still;
 
     assign req_valid_o[vc] = request.valid;
     assign req_spec_o[vc] = request.spec;
@@ -704,6 +704,16 @@ module lny_in
   assign credit_o = '{valid: grant_q, vc: pick_vc_q};
   for (genvar vc = 0; vc < VcCount; vc++) begin : g_occupancy
     assign occupancy_o[vc] = held[vc];
+  end
+
+  // Grant per VC for the request select. It equals moving, but a flop of
+  // its own keeps the select off the queues' fan-out.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      request_moved_q <= '0;
+    end else begin
+      request_moved_q <= grant_i ? pick_i : '0;
+    end
   end
 
   // Assertions
