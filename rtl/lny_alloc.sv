@@ -87,6 +87,7 @@ module lny_alloc
   logic          [MeshPorts-1:0]                grown;
   logic          [PortCount-1:0][  VcCount-1:0] credit_ok;
   logic          [PortCount-1:0][  VcCount-1:0] vc_ready;
+  logic          [PortCount-1:0][ClassCount-1:0] adaptive_ready;
   logic          [PortCount-1:0]                out_open;
   logic          [PortCount-1:0]                out_ready_q;
   logic          [PortCount-1:0]                request_open;
@@ -163,6 +164,20 @@ module lny_alloc
     end
   end
 
+  // Whether any adaptive VC of a class is ready, per output, so that a
+  // head's target test needs no priority pick of its VC
+  always_comb begin
+    for (int port = 0; port < PortCount; port++) begin
+      for (int class_index = 0; class_index < ClassCount; class_index++) begin
+        adaptive_ready[port][class_index] = 1'b0;
+        for (int index = 0; index < AdaptiveVcs; index++) begin
+          adaptive_ready[port][class_index] |=
+              vc_ready[port][vc_adaptive(msg_class_e'(class_index), index)];
+        end
+      end
+    end
+  end
+
   // Output VC each head asks for
   for (genvar in_port = 0; in_port < PortCount; in_port++) begin : g_target
     for (genvar vc = 0; vc < VcCount; vc++) begin : g_vc
@@ -189,7 +204,21 @@ module lny_alloc
               target_vc[in_port][vc] = vc_adaptive(Class, index);
           end
         end
-        target_ok[in_port][vc] = ready[target_vc[in_port][vc]];
+      end
+
+      always_comb begin
+        target_ok[in_port][vc] = 1'b0;
+        for (int port = 0; port < PortCount; port++) begin
+          logic port_ok;
+          if (Sched) begin
+            port_ok = vc_ready[port][VcSched];
+          end else if (req_escape_i[in_port][vc]) begin
+            port_ok = vc_ready[port][vc_escape(Class)];
+          end else begin
+            port_ok = adaptive_ready[port][Class];
+          end
+          target_ok[in_port][vc] |= req_port_i[in_port][vc][port] && port_ok;
+        end
       end
 
       assign va_request[in_port][vc] = req_valid_i[in_port][vc] && req_spec_i[in_port][vc] &&
