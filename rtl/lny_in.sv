@@ -679,8 +679,16 @@ module lny_in
     end
   end
 
-  // Traverse and the dropped head's capture, one cycle after the grant
-  assign capture = grant_q && granted_drop && granted.first;
+  // Traverse and the dropped head's capture, one cycle after the grant. The
+  // capture also holds the drop requests back, so it is taken from the
+  // per-VC grant flops rather than through the pick's select.
+  logic [VcCount-1:0] offer_first;
+
+  for (genvar vc = 0; vc < VcCount; vc++) begin : g_offer_first
+    assign offer_first[vc] = offer_q[vc].first;
+  end
+
+  assign capture = (request_moved_q & front_drop_q & offer_first) != '0;
 
   // Traverse: a head leaving on a mesh port takes the next router's route
   always_comb begin
