@@ -201,8 +201,13 @@ the work is arranged around it:
   as if it had already moved, and its next flit requests from the second
   entry, so a VC still moves one flit per cycle.
 * Each input VC forms its request twice, once for "granted last cycle"
-  and once for "not granted", and the registered grant only selects
-  between them.
+  and once for "not granted", and a copy of the registered grant per VC
+  only selects between them. The copy keeps the select off the queue
+  view's fan-out.
+* A head's target test reads, per output, whether any adaptive VC of its
+  class is ready, so it needs no priority pick of the VC.
+* The output requests are decoded per input VC before the input pick,
+  which then only selects them.
 * VC allocation takes only the head that the input arbiter picked, so each
   output VC arbitrates among five inputs rather than among every head of
   the switch. The output VC of every head is laid out as a grid of output
@@ -220,7 +225,11 @@ the work is arranged around it:
   the checks follow a reservation write up to two cycles later. That is
   harmless because reservations only change while no traffic is in flight.
 * ``out_ready_i`` and the scheduled masks are applied at the output
-  arbiters. The input arbiters see ``out_ready_i`` of the previous cycle.
+  arbiters. The input arbiters see ``out_ready_i`` of the previous cycle
+  and the scheduled masks of this cycle, which come from flops. The slot
+  unit registers the waiting test of the bypass (see :doc:`slots`, Order)
+  a cycle ahead for both outcomes of the claiming input's scheduled grant,
+  and the registered grant only selects.
 * The next-hop lookup runs entirely in the allocate stage, against the
   chosen output's table only, in parallel with the allocators. Only the
   route it produces is stored, so it never delays a grant.

@@ -41,17 +41,33 @@ NPROC=2``. A negative slack misses the clock.
      - 235,523
      - ``u_alloc.send_q`` through the credit check, VC allocation over
        every head and the speculative grant into ``pending_q``
-   * - now
+   * - with the slot unit, before the scheduled order fix
      - -44
      - -194
      - 232,144
      - the registered grant (``pick_q`` of the local input) through the
        queue view, the requests, the input arbiter, VC allocation of the
        picked heads and the speculative grant into ``u_alloc.send_q``
+   * - scheduled order fix
+     - -102
+     - -1,343
+     - 233,229
+     - ``pick_q`` through the queue view (fan-out about 80), the requests
+       and both arbiters into ``u_in.active_q``
+   * - now
+     - -84
+     - -2,114
+     - 232,108
+     - ``u_alloc.send_q`` through the credit view, the requests and both
+       arbiters into the request select ``u_in.request_moved_q``
 
-The switch still misses the clock with the slot unit in place, by 44 ps
-(1.7% of the period) on ten endpoints, all of them flops of the switch
-grant. The allocate stage is a loop: the registered grant of one cycle selects the
+The switch misses the clock by 84 ps (3.2% of the period) on 58
+endpoints. Of these, 50 are flops of the switch grant and of the VC grant
+(``request_moved_q``, ``active_q``, ``send_q``, ``success_q``), 6 are the
+credit summary ``u_alloc.level_o`` (from the reservation registers, -23
+ps) and 2 are the registered waiting test of the slot unit
+(``u_tdm.claim_empty_q`` and ``claim_single_q``, from ``inject_flit_i``,
+-25 ps). The allocate stage is a loop: the registered grant of one cycle selects the
 credit state and the requests of the next, which run through the input
 arbiter, VC allocation and the output arbiters into the next registered
 grant. Small changes of the RTL move the result by about 100 ps either way
@@ -86,9 +102,18 @@ as first written, these changes did most:
 * The credit reload is registered before it replaces the counts, which
   took the reload port (the worst path of an earlier run) off the
   shared-pool sum.
-* The requests select between their two forms with the registered grant
-  that the queue view uses, rather than with a second copy of it. The copy
-  ended the longest path of the stage.
+* The requests select between their two forms with a copy of the
+  registered grant per VC. An earlier copy ended the longest path of the
+  stage, but with the scheduled order fix the queue view's grant also fed
+  the waiting test of the bypass, and its fan-out started the longest path.
+* The allocator masks come from flops. The slot unit registers the waiting
+  test a cycle ahead for both outcomes of the claiming input's scheduled
+  grant, and the registered grant only selects.
+* A head's target test reads a per-output summary of ready adaptive VCs
+  instead of picking its VC first.
+* The dropped head's capture, which holds back drop requests, is taken
+  from the per-VC grant flops.
+* The output requests are decoded per input VC before the input pick.
 
 Runs on the way
 ---------------
@@ -97,7 +122,12 @@ Each row is one run of the same target. The first restructuring counted
 every pick of the previous cycle as a send in the credit check, so that
 the check needed no grant. It was slower and was taken out again. The
 second restructuring is the VC allocation of the picked heads, in the
-steps shown.
+steps shown. The rows from the scheduled order fix on take the masks, the
+request select and the target test off the start of the allocate stage.
+The run at -2 ps had the allocate stage at +14 ps and its worst path in
+the slot unit. The next change touched only the slot unit's claim logic
+and moved the allocate stage to -72 ps, which shows how far runs of nearly
+the same RTL spread.
 
 .. list-table::
    :header-rows: 1
@@ -120,9 +150,33 @@ steps shown.
    * - the same, picked fields selected in traverse
      - -75
      - -1,635
-   * - the same, requests selected by the registered grant itself (now)
+   * - the same, requests selected by the registered grant itself
      - -44
      - -194
+   * - scheduled order fix: masks of the same cycle, waiting test in the
+       slot unit
+     - -102
+     - -1,343
+   * - waiting test registered a cycle ahead, requests selected by a grant
+       copy
+     - -96
+     - -2,525
+   * - credit and ready view registered a cycle ahead, with the grant in
+       last (taken out)
+     - -224
+     - -10,561
+   * - target test from a per-output summary, capture from the grant copies
+     - -2
+     - -3
+   * - claim one-hot in the claim loop
+     - -72
+     - -1,709
+   * - output requests decoded per VC (now)
+     - -84
+     - -2,114
+   * - a second send flop for packet ends (taken out)
+     - -191
+     - -8,684
 
 Worst path per stage
 --------------------
