@@ -91,13 +91,10 @@ module lny_sw_alloc
     logic [PortCount-1:0] nonspec_requests;
 
     for (genvar in_port = 0; in_port < PortCount; in_port++) begin : g_in
-      logic [VcCount-1:0] open;
-      for (genvar vc = 0; vc < VcCount; vc++) begin : g_vc
-        assign open[vc] = port_i[in_port][vc][out_port] && !drop_i[in_port][vc] &&
-            out_open_i[out_port] && !in_block_i[in_port];
-      end
-      assign output_request[out_port][in_port] = (pick_o[in_port] & open) != '0;
-      assign output_nonspec[out_port][in_port] = (pick_o[in_port] & open & nonspec_i[in_port]) != '0;
+      assign output_request[out_port][in_port] = pick_valid_o[in_port] && !pick_drop[in_port] &&
+          pick_port[in_port][out_port] && out_open_i[out_port] && !in_block_i[in_port];
+      assign output_nonspec[out_port][in_port] = output_request[out_port][in_port] &&
+          pick_nonspec[in_port];
     end
 
     assign nonspec_requests = output_nonspec[out_port];
@@ -145,16 +142,6 @@ module lny_sw_alloc
         output_grant[out_port] & success_o & ~pick_drop
     ))
     else $error("lny_sw_alloc: two flits to output %0d", out_port);
-  end
-
-  // The output requests are decoded per VC ahead of the pick
-  for (genvar out_port = 0; out_port < PortCount; out_port++) begin : g_decode
-    for (genvar in_port = 0; in_port < PortCount; in_port++) begin : g_in
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-          output_request[out_port][in_port] == (pick_valid_o[in_port] && !pick_drop[in_port] &&
-          pick_port[in_port][out_port] && out_open_i[out_port] && !in_block_i[in_port]))
-      else $error("lny_sw_alloc: output request %0d from input %0d misdecoded", out_port, in_port);
-    end
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) (success_o & ~pick_valid_o) == '0)
