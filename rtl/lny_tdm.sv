@@ -138,6 +138,7 @@ module lny_tdm
   occupancy_t                                                bypass_limit;
   occupancy_t [PortCount-1:0]                                count_q;
   occupancy_t [PortCount-1:0]                                count_next;
+  logic       [PortCount-1:0]                                credit_ok_next;
   logic       [PortCount-1:0]                                credit_ok_q;
   logic       [PortCount-1:0][PortCount-1:0]                 claim_onehot;
   logic       [PortCount-1:0][PortCount-1:0]                 claim_onehot_q;
@@ -317,16 +318,13 @@ module lny_tdm
           old_claim = 1'b1;
         end
       end
-      claim[out_port]        = 1'b0;
-      claim_from[out_port]   = PORT_N;
-      claim_onehot[out_port] = '0;
+      claim[out_port]      = 1'b0;
+      claim_from[out_port] = PORT_N;
       for (int in_port = PortCount - 1; in_port >= 0; in_port--) begin
         if (want[in_port] && early_head[in_port].route.primary == port_e'(out_port) &&
             (!old_claim || early_head[in_port].epoch != epoch_i)) begin
-          claim[out_port]                 = 1'b1;
-          claim_from[out_port]            = port_e'(in_port);
-          claim_onehot[out_port]          = '0;
-          claim_onehot[out_port][in_port] = 1'b1;
+          claim[out_port]      = 1'b1;
+          claim_from[out_port] = port_e'(in_port);
         end
       end
     end
@@ -364,6 +362,12 @@ module lny_tdm
   // claiming input's scheduled grant in that cycle, and the registered grant
   // only selects. The masks then stay off the queue counts, which follow the
   // late pop.
+  for (genvar port = 0; port < PortCount; port++) begin : g_claim_onehot
+    for (genvar in_port = 0; in_port < PortCount; in_port++) begin : g_in
+      assign claim_onehot[port][in_port] = claim_from[port] == port_e'(in_port);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       claim_onehot_q <= '0;
@@ -374,16 +378,17 @@ module lny_tdm
       claim_onehot_q <= claim_onehot;
       sched_grant_q  <= sched_grant_i;
       for (int port = 0; port < PortCount; port++) begin
-        claim_empty_q[port]  <= (claim_onehot[port] & next_empty_i) != '0;
-        claim_single_q[port] <= (claim_onehot[port] & next_single_i) != '0;
+        claim_empty_q[port] <= claim[port] && credit_ok_next[port] &&
+            ((claim_onehot[port] & next_empty_i) != '0);
+        claim_single_q[port] <= claim[port] && credit_ok_next[port] &&
+            ((claim_onehot[port] & next_single_i) != '0);
       end
     end
   end
 
   for (genvar port = 0; port < PortCount; port++) begin : g_go
     assign drained[port] = (claim_onehot_q[port] & sched_grant_q) != '0;
-    assign claimed[port] = claim_q[port] && credit_ok_q[port] &&
-        (drained[port] ? claim_single_q[port] : claim_empty_q[port]);
+    assign claimed[port] = drained[port] ? claim_single_q[port] : claim_empty_q[port];
     assign go[port] = claimed[port] && out_ready_i[port] && arrive_valid_i[claim_from_q[port]];
     assign hold[port] = credit_in_i[port].valid && vc_is_sched(credit_in_i[port].vc) &&
         (count_q[port] != '0);
@@ -422,11 +427,14 @@ module lny_tdm
       count_q     <= '0;
       credit_ok_q <= '0;
     end else begin
-      count_q <= count_next;
-      for (int port = 0; port < PortCount; port++) begin
-        credit_ok_q[port] <= count_next[port] < ((port == int'(PORT_L)) ? EjectLimit : bypass_limit);
-      end
+      count_q     <= count_next;
+      credit_ok_q <= credit_ok_next;
     end
+  end
+
+  for (genvar port = 0; port < PortCount; port++) begin : g_credit_ok
+    assign credit_ok_next[port] = count_next[port] <
+        ((port == int'(PORT_L)) ? EjectLimit : bypass_limit);
   end
 
   // Demotions
