@@ -204,12 +204,12 @@ package lny_ref_sched_pkg;
     endfunction
 
     // RESERVATION of the scheduled VC: 2 plus the largest mesh-output peak
-    // over windows of L + 8 slots
+    // over windows of L + 9 slots, the longest scheduled credit loop
     function int reservation(int bank);
       int peak = 0;
       for (int tile = 0; tile < rows * cols; tile++)
         for (int output_port = 0; output_port < MeshPorts; output_port++) begin
-          int here = peak_in_window(bank, tile, output_port, latency + 8);
+          int here = peak_in_window(bank, tile, output_port, latency + 9);
           if (here > peak) peak = here;
         end
       return 2 + peak;
