@@ -622,10 +622,14 @@ them: a ring through every tile (row by row and back up the first
 column), each tile sending to the tiles 1 and 5 steps ahead, with slots
 free of clashes at L = 4, 8 and 16. ``ring64.slt`` is the 8x8 file
 (128 flows, length 32), ``ring16.slt`` the 4x4 one and ``ring4.slt`` the
-2x2 one. The testbench derives the tables from the flows and the run's
-L, and each core hands its flits over 12 cycles before their launch
-times. A flit carries a serial number in its payload, so each hop is
-measured between two router input boundaries in the two routers' own
+2x2 one. ``alternate4.slt`` is written by hand for the 2x2 mesh. Tile
+(0, 0) sends to (1, 0) in every other slot, so a window of L + 9 slots
+holds exactly as many of its flits as the bypass of its E output has
+credits, and a credit loop longer than L + 9 cycles can demote some of
+them. The testbench derives the tables from the flows and the run's L,
+and each core hands its flits over 12 cycles before their launch times.
+A flit carries a serial number in its payload, so each hop is measured
+between two router input boundaries in the two routers' own
 times, and again in ps against the time model.
 
 Not covered yet
