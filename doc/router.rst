@@ -206,8 +206,6 @@ the work is arranged around it:
   view's fan-out.
 * A head's target test reads, per output, whether any adaptive VC of its
   class is ready, so it needs no priority pick of the VC.
-* The output requests are decoded per input VC before the input pick,
-  which then only selects them.
 * VC allocation takes only the head that the input arbiter picked, so each
   output VC arbitrates among five inputs rather than among every head of
   the switch. The output VC of every head is laid out as a grid of output

@@ -54,20 +54,19 @@ NPROC=2``. A negative slack misses the clock.
      - 233,229
      - ``pick_q`` through the queue view (fan-out about 80), the requests
        and both arbiters into ``u_in.active_q``
-   * - now
-     - -84
-     - -2,114
-     - 232,108
-     - ``u_alloc.send_q`` through the credit view, the requests and both
-       arbiters into the request select ``u_in.request_moved_q``
+   * - now: registered masks and waiting test, request select by a grant
+       copy, target test from a per-output summary
+     - -2
+     - -3
+     - 231,759
+     - ``inject_flit_i`` through the slot unit's claim into its registered
+       waiting test (``u_tdm.claim_empty_q``)
 
-The switch misses the clock by 84 ps (3.2% of the period) on 58
-endpoints. Of these, 50 are flops of the switch grant and of the VC grant
-(``request_moved_q``, ``active_q``, ``send_q``, ``success_q``), 6 are the
-credit summary ``u_alloc.level_o`` (from the reservation registers, -23
-ps) and 2 are the registered waiting test of the slot unit
-(``u_tdm.claim_empty_q`` and ``claim_single_q``, from ``inject_flit_i``,
--25 ps). The allocate stage is a loop: the registered grant of one cycle selects the
+The switch misses the clock by 1.6 ps on two endpoints, the registered
+waiting test of the slot unit (``u_tdm.claim_empty_q[3]`` and
+``claim_single_q[3]``), from the local input's early flit
+(``inject_flit_i``) at the full port delay. The allocate stage meets the
+clock with 14.6 ps to spare (``u_in.request_moved_q``). It is a loop: the registered grant of one cycle selects the
 credit state and the requests of the next, which run through the input
 arbiter, VC allocation and the output arbiters into the next registered
 grant. Small changes of the RTL move the result by about 100 ps either way
@@ -113,7 +112,6 @@ as first written, these changes did most:
   instead of picking its VC first.
 * The dropped head's capture, which holds back drop requests, is taken
   from the per-VC grant flops.
-* The output requests are decoded per input VC before the input pick.
 
 Runs on the way
 ---------------
@@ -127,7 +125,8 @@ request select and the target test off the start of the allocate stage.
 The run at -2 ps had the allocate stage at +14 ps and its worst path in
 the slot unit. The next change touched only the slot unit's claim logic
 and moved the allocate stage to -72 ps, which shows how far runs of nearly
-the same RTL spread.
+the same RTL spread. Both later changes were taken out again, which gave
+back the run at -2 ps.
 
 .. list-table::
    :header-rows: 1
@@ -171,12 +170,15 @@ the same RTL spread.
    * - claim one-hot in the claim loop
      - -72
      - -1,709
-   * - output requests decoded per VC (now)
+   * - output requests decoded per VC
      - -84
      - -2,114
    * - a second send flop for packet ends (taken out)
      - -191
      - -8,684
+   * - the claim loop and decoded output requests taken out again (now)
+     - -2
+     - -3
 
 Worst path per stage
 --------------------
