@@ -36,9 +36,9 @@ of their code serves every tile.
 Built with the define ``LNY_TB_FLAT_MESH`` (``-DLNY_TB_FLAT_MESH`` in a runs
 line), the testbench instantiates ``lny_mesh`` itself instead, so the mesh top
 is simulated too. This flat build is used for the 2x2 runs, which are in
-``runs.long`` because every build compiles the routers anew. The 8x8 runs
-are in ``runs.long`` too until their build has been seen to finish within
-the CI budget.
+CI. Most 8x8 runs are in ``runs.long``, because an 8x8 mesh with a clock
+phase per tile makes only about 12 cycles a second. CI runs one short 8x8
+run.
 
 Each test is a class in ``tb_mesh_test_NAME.svh``, chosen with
 ``+test=NAME`` and listed in ``tb_mesh_tests.svh``. The base class

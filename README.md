@@ -135,9 +135,12 @@ target is not in this table, because its run fails (see the known issues).
 | scheduled hop latency, 8x8 small mesh, L = 8, uniform best effort at load 0.9, four tile phases | exactly 2 + L | 10 cycles on all 11,808 hops of 4,608 flits, none demoted | `make sim MESH=8x8 TRAFFIC=uniform LOAD=0.9 SCHED=tests/sched/ring64.slt` (as typed, 21 minutes with the build) |
 | scheduled hop latency, 8x8 small mesh at L = 4, best effort offered at the full injection rate, four tile phases and one wire flight | exactly 2 + L over at least 10,000 flits | 6 cycles on all 26,896 hops of 10,496 flits, 0 deviations | `make sim MESH=8x8 TRAFFIC=uniform LOAD=1.0 SCHED=tests/sched/ring64.slt SEED=41`, run as its binary with `+latency=4 +sched_flits=10000` added |
 | the same at L = 16 | exactly 2 + L over at least 10,000 flits | 18 cycles on all 27,224 hops of 10,624 flits, 0 deviations | as above, `SEED=42`, `+latency=16 +sched_flits=10000` |
+| scheduled hop latency, 8x8 small mesh at L = 4, a random clock phase per tile, wire flights of 60 to 300 ps, best-effort requests offered every cycle | exactly 2 + L over at least 10,000 flits | 6 cycles on all 26,896 hops of 10,496 flits, 0 deviations, none demoted (10,365 cycles, 883 s) | `make test TEST=mesh RUNS=long` (`sched_exact`, seed 41) |
+| the same at L = 16 | exactly 2 + L over at least 10,000 flits | 18 cycles on all 27,224 hops of 10,624 flits, 0 deviations (11,573 cycles, 1,021 s) | `make test TEST=mesh RUNS=long` (`sched_exact`, seed 42) |
+| scheduled flits across a commit, 8x8 small mesh, a phase per tile | every hop 2 + L, each flit on its own epoch's bank | 15,220 flits with 0 deviations, 100 of them crossing the commit, first new-epoch launch at T + 3 | `make test TEST=mesh RUNS=long` (`sched_commit`, seed 43) |
 | the requirements' 8x8 command, three dead tiles and two dead links | passes | 3,050 transactions on 61 tiles with the scoreboard and memory check clean, 7,907 cycles, 18 minutes on a loaded machine | `make test BUILD=small MESH=8x8 FAULTS=tests/maps/dead3_link2.map SEED=11` (run as its binary with the same options) |
 | largest counter difference, 2x2 mesh, after sync and after a retrain | at most one cycle | one cycle | `make test TEST=mesh` (test `time_sync`) |
-| largest counter difference, 8x8 small mesh with a random clock phase per tile, after sync and after a forced retrain of inner link 9 E | at most one cycle | one cycle over 64,000 samples in 1,000 cycles, both times | `make test TEST=mesh RUNS=long` (`time_sync`, seed 31) |
+| largest counter difference, 8x8 small mesh with a random clock phase per tile, after sync and after a forced retrain of inner link 9 E | at most one cycle | one cycle over 64,000 samples in 1,000 cycles, both times, on seeds 31 and 32, and over 61,000 samples on seed 33 with `dead3.map` | `make test TEST=mesh RUNS=long` (`time_sync`, seeds 31 to 33) |
 | commit at T, 2x2 mesh | same time value at every router | every router flips its epoch in the cycle whose time is T | `make test TEST=mesh` (test `commit_time`) |
 | commit under best-effort traffic, 4x4 large mesh | no loss, duplicate or misdelivery | scoreboard clean, 16 routers flip at T, 2 packets straddle T, 4 same-ID write pairs in order, a timed-out write answered | `make test TEST=mesh RUNS=long` (`commit_straddle`, seed 36, run before the testbench restructuring) |
 | phase drift past half a cycle, 4x4 large mesh | retrain, scoreboard clean | one keep retrain on each end at 33 steps, nothing lost | `make test TEST=mesh` (test `drift`) |
@@ -158,10 +161,11 @@ target is not in this table, because its run fails (see the known issues).
 
 | item | reason |
 |---|---|
+| 8x8 tile-reset runs fail, kept as known runs in `runs.long` | `sched_reset` (seed 44, 12,000 flits): a read from the reset tile 11 to tile 27, issued 180 cycles after the reset, returned OKAY with wrong data, which may be a response to a read issued before the reset matching a reused tag. With 4,000 flits the run ends before the tile is set up again. `time_reset` (seed 34): tile 20's bring-up after its reset still waited for its links at cycle 62,000 (the same seed passes on 4x4). Neither is traced yet, so data corruption after a tile reset is not ruled out |
+| the scheduled target's best-effort load is not measured | each tile offers a request every cycle, up to 24 outstanding, but the rate that the NIs inject is not counted, and `sched_exact` would not fail if best-effort traffic stalled |
 | 8x8 reconfiguration run `commit_straddle` (seed 37) fails, kept as a known run in `runs.long` | an atomic from tile 15 to tile 49, issued before the commit is armed, ends by the 1,500-cycle timeout with SLVERR. Not traced to the RTL or the test. It may be a lost request, so the 8x8 reconfiguration target is not met |
-| 8x8 scheduled-traffic runs with a phase per tile (`sched_exact`, `sched_commit`, `sched_reset`) have not been run to the end | an 8x8 small mesh with a clock phase per tile makes about 13 cycles a second (`+progress`, loaded machine). The scheduled target was measured instead by the `sim` test with four tile phases and one wire flight (see the results). The 8x8 time-base run (`time_sync`, seed 31) was run to the end with a phase per tile, but only one seed |
 | the 8x8 mesh targets are measured outside `make test` | they take 18 to 30 minutes each on this machine. CI runs one 8x8 small AXI run |
-| 8x8 time-base target may be missed on other seeds | seed 31 gives a largest difference of one cycle. The error bound of `doc/time.rst` needs a gap of about 1/8 cycle around the root's cut, and random tile phases leave widest gaps of 0.06 to 0.09 cycle in seeds 31 to 35, so a largest difference of 2 is possible. The mesh tests also keep the two directions of a link within 20 ps of flight (`+flight_skew=20`), because the bound grows with half their difference at every hop |
+| 8x8 time-base target may be missed on other seeds | seeds 31 to 33 give a largest difference of one cycle. The error bound of `doc/time.rst` needs a gap of about 1/8 cycle around the root's cut, and random tile phases leave widest gaps of 0.06 to 0.09 cycle in seeds 31 to 35, so a largest difference of 2 is possible. The mesh tests also keep the two directions of a link within 20 ps of flight (`+flight_skew=20`), because the bound grows with half their difference at every hop |
 | saturation throughput with three dead tiles is 52 % of the fault-free figure, against 70 % | after two attempts (root of the escape tree chosen by table size, 29.6 %; by the load of the busiest escape link, 52.0 %). Ordered requests (writes and atomics, about half the mix) take only the up*/down* escape route, whose busiest link carries 310 routes against 128 for XY on the fault-free mesh. The test runs in `make saturation`, not in `make test`, because it takes about 14 minutes after the build |
 | `make saturation` and `make sim` use four tile phases and one wire flight | with a phase per tile the 8x8 mesh ran too slowly to finish. A phase per tile needs the `sim` test's `+tile_phases` plusarg, which the make target does not pass |
 | switch misses 384 MHz by 102.5 ps before placement, the tile top by 120 ps (large) and 70 ps (small, both measured before the scheduled-order fix) | every failing endpoint is in the allocate stage, from the input's registered pick through switch allocation to the send and grant registers. The re-pipelined switch (registered grants, front flits and routing fields in flops, one-hot output requests, VC allocation only for picked heads) took it from -365 ps to -44 ps. The scheduled-order fix (allocation sees the scheduled mask of its own cycle, and a claim drops while an older scheduled flit of its input waits) took it to -102.5 ps. The figure moves by about 100 ps between runs of nearly the same RTL (`doc/timing.rst`) |
@@ -172,7 +176,6 @@ target is not in this table, because its run fails (see the known issues).
 | the flat 2x2 build does not delay the data wires and does not move the phase codes | the drift test therefore runs on the 4x4 build only |
 | mesh test `dr1` (4x4) is outside CI | it takes about 7 minutes. Each run sees only 3 to 7 fall-backs at a masked turn, so other seeds may see none |
 | flows that share a source NI with a flow through a reset tile may arrive late | `doc/slots.rst` allows it (marked late, never lost). The `sched_reset` test pauses such senders, so the late path through a source NI is not exercised |
-| the testbench's scheduled reservation check uses windows of L + 8 slots | `doc/slots.rst` gives L + 9. The ring schedules are not affected |
 | the NI's release of the old bank is local to its router | a timed-out old-epoch write can still land after a newer write if a router on its path has not released yet (`doc/time.rst`) |
 | the fix of table-commit counterexample M-6 rests on an assumption | the 64-cycle commit lead must cover a link flight and the wait before a guard check. The model assumes this rather than counting cycles |
 | mutants: two rows are waived, and four are marked equivalent | m24 (NI) and m42 (input buffer read address default) are waived, argued by reading the RTL and not proved. m31 (slot unit) and m33 (TAP) are proved equal by a bounded equivalence check of depth 5, m15 and m23 (link, meso) by a bounded check of depth 5 from reset (`dv/scripts/prove_mutant`), with an argument in the table. Depth 5 proves little for m15, whose counter matters only after 64 cycles. m32 (TAP) survives the TAP testbench, so the TAP's rows are not in CI |
