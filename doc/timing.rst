@@ -253,13 +253,34 @@ the clock, and every failing endpoint lies in the switch's allocate stage.
      - 313,312
      - ``u_in.pick_q`` to ``u_sw_alloc.success_q``
 
-On the RTL with the registered allocator masks, the large build gives
--115 ps (total -2,525 ps, 44 failing endpoints, 531,065 cells). Its worst
-path runs from ``u_alloc.send_q`` through the credit view, the requests and
-both arbiters back into ``u_alloc.send_q``. Besides 42 grant flops of the
-switch it fails at ``u_time.time_q`` (-15 ps) and at
-``u_ni.u_inject.shared_used_q`` (-5 ps). The small build was not run on
-that RTL.
+The scheduled order fix and the registered allocator masks followed. With
+the decoded output requests the large build gave -115 ps (total -2,525 ps,
+44 failing endpoints, 531,065 cells), failing also at ``u_time.time_q``
+(-15 ps) and at ``u_ni.u_inject.shared_used_q`` (-5 ps). With the decoded
+output requests and the claim loop taken out again (the RTL now), both
+builds fail only in the switch's allocate stage:
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - worst slack (ps)
+     - total negative slack (ps)
+     - failing endpoints
+     - cells
+     - worst path
+   * - large
+     - -33
+     - -644
+     - 23
+     - 531,102
+     - ``u_alloc.send_q`` to the request select ``u_in.request_moved_q``
+   * - small
+     - -42
+     - -329
+     - 12
+     - 315,140
+     - ``u_alloc.send_q`` to the request select ``u_in.request_moved_q``
 
 The worst endpoint of each unit, read from ``endpoints.rpt`` of the same
 runs as the table, is given below. A negative slack misses the clock.

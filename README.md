@@ -149,13 +149,13 @@ target is not in this table, because its run fails (see the known issues).
 | link retry model | no error | no error, 901,705 states, 68 s on four threads (166 s loaded) | `make model` |
 | table-commit model | no error | no error, 1,356,786 states, 20 s on four threads (loaded) | `make model` |
 | worst slack, `lny_link` large | 0 or better at 384 MHz | +30 ps | `make synth SYNTH_TOP=lny_link BUILD=large` |
-| worst slack, `lny_switch` large, with the slot unit | 0 or better at 384 MHz | -102.5 ps | `make synth SYNTH_TOP=lny_switch BUILD=large` |
+| worst slack, `lny_switch` large, with the slot unit | 0 or better at 384 MHz | -1.6 ps (two endpoints of the slot unit's registered waiting test, from the local input's early flit at the full port delay); the allocate stage +14.6 ps | `make synth SYNTH_TOP=lny_switch BUILD=large` |
 | worst slack, `lny_ni` large | 0 or better at 384 MHz | -174 ps alone (scheduled launch compare into the shared credit count); +152 ps inside the tile | `make synth SYNTH_TOP=lny_ni BUILD=large` |
 | worst slack, `lny_time` large | 0 or better at 384 MHz | +30 ps | `make synth SYNTH_TOP=lny_time BUILD=large` |
 | worst slack, `lny_tdm` large | 0 or better at 384 MHz | +426 ps | `make synth SYNTH_TOP=lny_tdm BUILD=large` |
 | worst slack, `lny_cfg` large | 0 or better at 384 MHz | +702 ps | `make synth SYNTH_TOP=lny_cfg BUILD=large` |
-| worst slack, `lny_router` large, whole tile | 0 or better at 384 MHz | -120 ps (529,769 cells), all failing endpoints in the switch's allocate stage | `make synth SYNTH_TOP=lny_router BUILD=large` |
-| worst slack, `lny_router` small, whole tile | 0 or better at 384 MHz | -70 ps (313,312 cells), all failing endpoints in the switch's allocate stage | `make synth SYNTH_TOP=lny_router BUILD=small` |
+| worst slack, `lny_router` large, whole tile | 0 or better at 384 MHz | -33 ps (531,102 cells, 23 failing endpoints), all in the switch's allocate stage | `make synth SYNTH_TOP=lny_router BUILD=large` |
+| worst slack, `lny_router` small, whole tile | 0 or better at 384 MHz | -42 ps (315,140 cells, 12 failing endpoints), all in the switch's allocate stage | `make synth SYNTH_TOP=lny_router BUILD=small` |
 
 ## Known issues
 
@@ -168,11 +168,11 @@ target is not in this table, because its run fails (see the known issues).
 | 8x8 time-base target may be missed on other seeds | seeds 31 to 33 give a largest difference of one cycle. The error bound of `doc/time.rst` needs a gap of about 1/8 cycle around the root's cut, and random tile phases leave widest gaps of 0.06 to 0.09 cycle in seeds 31 to 35, so a largest difference of 2 is possible. The mesh tests also keep the two directions of a link within 20 ps of flight (`+flight_skew=20`), because the bound grows with half their difference at every hop |
 | saturation throughput with three dead tiles is 52 % of the fault-free figure, against 70 % | after two attempts (root of the escape tree chosen by table size, 29.6 %; by the load of the busiest escape link, 52.0 %). Ordered requests (writes and atomics, about half the mix) take only the up*/down* escape route, whose busiest link carries 310 routes against 128 for XY on the fault-free mesh. The test runs in `make saturation`, not in `make test`, because it takes about 14 minutes after the build |
 | `make saturation` and `make sim` use four tile phases and one wire flight | with a phase per tile the 8x8 mesh ran too slowly to finish. A phase per tile needs the `sim` test's `+tile_phases` plusarg, which the make target does not pass |
-| switch misses 384 MHz by 102.5 ps before placement, the tile top by 120 ps (large) and 70 ps (small, both measured before the scheduled-order fix) | every failing endpoint is in the allocate stage, from the input's registered pick through switch allocation to the send and grant registers. The re-pipelined switch (registered grants, front flits and routing fields in flops, one-hot output requests, VC allocation only for picked heads) took it from -365 ps to -44 ps. The scheduled-order fix (allocation sees the scheduled mask of its own cycle, and a claim drops while an older scheduled flit of its input waits) took it to -102.5 ps. The figure moves by about 100 ps between runs of nearly the same RTL (`doc/timing.rst`) |
+| the switch misses 384 MHz by 1.6 ps before placement, the tile top by 33 ps (large) and 42 ps (small) | the switch alone fails only at the slot unit's registered waiting test, from the local input's early flit at the full port delay. In the tile every failing endpoint is in the allocate stage, from the registered send through the credit view, the requests and both arbiters to the request select (`u_in.request_moved_q`). The re-pipelined switch took it from -365 ps to -44 ps, the scheduled-order fix to -102.5 ps, and registering the allocator masks and the waiting test back to -1.6 ps. The figure moves by up to 100 ps between runs of nearly the same RTL (`doc/timing.rst`) |
 | the switch's scheduled tests are not independent of the RTL | the slot model in the switch testbench, with its order rule, was written by the slot unit's designers. No mesh run demotes a flit, and the mesh testbench does not check the delivery order of scheduled flits, so the order rule of `doc/slots.rst` is checked only in the switch testbench |
 | a dead link direction under a CRC-error limit goes down about 1,000 cycles late | every window of CRC errors now counts toward the limit (so that a wire stuck at 1 on a quiet link retrains), so a direction that has really died first starts a keep retrain, which stalls until the 1,024-cycle step time-out (`doc/link.rst`) |
-| `lny_ni` alone misses by 174 ps | from the scheduled queue's read pointer through the 64-bit launch-time compare and the injection arbiter into the shared credit count (`u_inject.shared_used_q`). Inside the tile the NI meets the clock (+152 ps large). The earlier worst path, the add on the `time_i` port (-278 ps), was removed by registering the time on entry |
-| the time unit meets the clock inside the large tile by 0.6 ps | `u_sync.stage_q` from `u_regs.load_q` |
+| `lny_ni` alone misses by 174 ps | from the scheduled queue's read pointer through the 64-bit launch-time compare and the injection arbiter into the shared credit count (`u_inject.shared_used_q`). Inside the tile the NI meets the clock (+114 ps large, +21 ps small). The earlier worst path, the add on the `time_i` port (-278 ps), was removed by registering the time on entry |
+| the time unit meets the clock inside the small tile by only 8.7 ps (+38.8 ps large) | `u_sync.stage_q` from `u_regs.load_q` |
 | the flat 2x2 build does not delay the data wires and does not move the phase codes | the drift test therefore runs on the 4x4 build only |
 | mesh test `dr1` (4x4) is outside CI | it takes about 7 minutes. Each run sees only 3 to 7 fall-backs at a masked turn, so other seeds may see none |
 | flows that share a source NI with a flow through a reset tile may arrive late | `doc/slots.rst` allows it (marked late, never lost). The `sched_reset` test pauses such senders, so the late path through a source NI is not exercised |
