@@ -289,7 +289,9 @@ Plusargs
      - cycles over which ``time_sync`` samples the counters (at least
        1,000)
    * - ``+trace=N``
-     - print the AXI handshakes of tile N
+     - print the AXI handshakes of tile N, and the heads of the packets
+       it sends or receives at every router boundary they cross (tests
+       with tile views only)
    * - ``+drift=N``
      - total drift of the drift test in ps
    * - ``+saturation_map=PATH``, ``+loads=A,B,...``, ``+warm=N``,
@@ -359,6 +361,14 @@ Mesh tests
    * - ``link_kill``
      - a live link killed under traffic, every request still answered
      - Link-down (:doc:`link`), R2-2, DR-9
+     - see the runs table
+   * - ``late_answer``
+     - random traffic with TIMEOUT at 200 cycles, below a loaded round
+       trip, and every request allowed to fail. Every SLVERR must match
+       a timeout in the NIs' TIMEOUTS (at least one), the late answers
+       must complete nothing else, and the data of the other requests is
+       checked as in ``random``
+     - Timeout and generations (:doc:`ni`)
      - see the runs table
    * - ``tap_reset``
      - TRST_N pulsed under traffic, nothing else disturbed

@@ -663,7 +663,36 @@ package tb_mesh_agent_pkg;
       tile_view[tile].sched_rx_valid = sched_rx_valid;
       tile_view[tile].sched_rx = sched_rx;
       tile_view[tile].sched_rx_ready = sched_rx_ready;
+      if (trace_tile >= 0 && rst_n) trace_heads(tile);
       if (test != null && test.tile_views && rst_n && map.tile_alive(tile)) test.tile_edge(tile);
+    endfunction
+
+    // Heads of the traced tile's packets at every router boundary, for debugging
+    static function void trace_head(int tile, string where, flit_t flit);
+      head_t head;
+      int    src;
+      int    dst;
+      if (!flit.head || vc_is_sched(flit.vc)) return;
+      head = unpack_head(flit.data);
+      if (head == '0) return;
+      src = map.tile_index(int'(head.base.src.x), int'(head.base.src.y));
+      dst = map.tile_index(int'(head.base.dst.x), int'(head.base.dst.y));
+      if (src != trace_tile && dst != trace_tile) return;
+      $display("cycle %0d time %0d tile %0d %s vc %0d: kind %0d %0d->%0d epoch %0d id %0d tag %0d gen %0d op %0d resp %0d route %b/%s tail %0d",
+               cycle, tile_view[tile].time_value, tile, where, flit.vc, head.base.kind, src, dst,
+               head.base.epoch, head.id, head.tag, head.gen, head.atomic_op, head.resp,
+               head.base.route.port_set, port_name(int'(head.base.route.primary)), flit.tail);
+    endfunction
+
+    static function void trace_heads(int tile);
+      for (int p = 0; p < MeshPorts; p++) begin
+        if (tile_view[tile].rx_valid[p])
+          trace_head(tile, $sformatf("in %s", port_name(p)), tile_view[tile].rx_flit[p]);
+        if (tile_view[tile].tx_valid[p])
+          trace_head(tile, $sformatf("out %s", port_name(p)), tile_view[tile].tx_flit[p]);
+      end
+      if (tile_view[tile].inject_valid) trace_head(tile, "inject", tile_view[tile].inject_flit);
+      if (tile_view[tile].eject_valid) trace_head(tile, "eject", tile_view[tile].eject_flit);
     endfunction
 
     // CRC-16/CCITT over sideband bits 15:0 and the data, MSB first

@@ -233,6 +233,8 @@ package tb_mesh_pkg;
     int        issued       [int];
     int        completed;
     longint    beats_completed;
+    longint    longest_wait;
+    string     longest_text;
     int        failed_allowed;
     int        kind_count   [int];
     int        pending_write[longint];
@@ -585,6 +587,10 @@ package tb_mesh_pkg;
       end
       outstanding[txn.src]--;
       completed++;
+      if (cycle - txn.issue_cycle > longest_wait) begin
+        longest_wait = cycle - txn.issue_cycle;
+        longest_text = txn.describe();
+      end
       beats_completed += (txn.write && txn.op == ATOMIC_NONE) ? txn.wdata.size() : txn.rdata.size();
       kind_count[int'(txn.kind)] = kind_count.exists(int'(txn.kind)) ?
           kind_count[int'(txn.kind)] + 1 : 1;
@@ -702,6 +708,9 @@ package tb_mesh_pkg;
       foreach (kind_count[k]) text = {text, $sformatf(" %s %0d", txn_kind_e'(k), kind_count[k])};
       $display("scoreboard: %0d completed (%0d answered with an allowed error),%s", completed,
                failed_allowed, text);
+      if (completed > 0)
+        $display("scoreboard: longest wait for an answer %0d cycles, %s", longest_wait,
+                 longest_text);
     endfunction
   endclass
 
@@ -809,6 +818,7 @@ package tb_mesh_pkg;
   `include "tests/sched_reset.svh"
   `include "tests/sim.svh"
   `include "tests/counters.svh"
+  `include "tests/late_answer.svh"
   `include "tb_mesh_tests.svh"
 
   mesh_test test;

@@ -102,6 +102,10 @@ function automatic mesh_test make_test(string name);
       counters_test test = new();
       return test;
     end
+    "late_answer": begin
+      late_answer_test test = new();
+      return test;
+    end
     default: return null;
   endcase
 endfunction
