@@ -412,7 +412,10 @@ Mesh tests
        more inner link, so primary paths move. Packets straddle T,
        same-ID writes to one address are issued 40 cycles before and 2
        cycles after T, and a write times out across T at a stalled SRAM
-       before a same-ID write to its address in the new epoch.
+       before a same-ID write to its address in the new epoch. TIMEOUT
+       is 1,500 cycles up to 16 tiles and 6,000 above. The test's load
+       saturates the 8x8 small mesh, where a random request can wait
+       longer than 1,500 cycles for its answer and must not time out.
      - DR-6, R2-6, reconfiguration target
      - see the runs table
    * - ``released_bank``

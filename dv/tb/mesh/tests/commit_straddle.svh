@@ -13,10 +13,14 @@ class commit_straddle_test extends time_base_test;
   mesh_txn        timed_out;
   mesh_txn        after_timeout;
 
+  // This load saturates the 8x8 small mesh, where a random request's
+  // answer can take longer than 1,500 cycles and would end by the timeout
+  // that only the test's own write may meet. Larger meshes therefore get a
+  // longer timeout.
   virtual function void configure();
     txns_per_tile = 120;
     load_permille = 300;
-    timeout_cycles = 1500;
+    timeout_cycles = (tiles > 16) ? 6000 : 1500;
   endfunction
 
   // Bank 1 routes around one more inner link, so many primary paths move.
