@@ -289,7 +289,9 @@ Plusargs
      - cycles over which ``time_sync`` samples the counters (at least
        1,000)
    * - ``+trace=N``
-     - print the AXI handshakes of tile N
+     - print the AXI handshakes of tile N, and the heads of the packets
+       it sends or receives at every router boundary they cross (tests
+       with tile views only)
    * - ``+drift=N``
      - total drift of the drift test in ps
    * - ``+saturation_map=PATH``, ``+loads=A,B,...``, ``+warm=N``,
@@ -360,6 +362,14 @@ Mesh tests
      - a live link killed under traffic, every request still answered
      - Link-down (:doc:`link`), R2-2, DR-9
      - see the runs table
+   * - ``late_answer``
+     - random traffic with TIMEOUT at 200 cycles, below a loaded round
+       trip, and every request allowed to fail. Every SLVERR must match
+       a timeout in the NIs' TIMEOUTS (at least one), the late answers
+       must complete nothing else, and the data of the other requests is
+       checked as in ``random``
+     - Timeout and generations (:doc:`ni`)
+     - see the runs table
    * - ``tap_reset``
      - TRST_N pulsed under traffic, nothing else disturbed
      - Clocks and resets
@@ -402,7 +412,10 @@ Mesh tests
        more inner link, so primary paths move. Packets straddle T,
        same-ID writes to one address are issued 40 cycles before and 2
        cycles after T, and a write times out across T at a stalled SRAM
-       before a same-ID write to its address in the new epoch.
+       before a same-ID write to its address in the new epoch. TIMEOUT
+       is 1,500 cycles up to 16 tiles and 6,000 above. The test's load
+       saturates the 8x8 small mesh, where a random request can wait
+       longer than 1,500 cycles for its answer and must not time out.
      - DR-6, R2-6, reconfiguration target
      - see the runs table
    * - ``released_bank``
