@@ -103,9 +103,11 @@ builds. At the mesh level it runs:
 - a 2x2 large mesh built flat from `lny_mesh`: AXI traffic, bit flips,
   stuck wires, a killed link, a tile reset, time sync, commits at T with
   packets straddling it, a released bank (dropped, answered and logged), a
-  tile reset in mid-flood, scheduled traffic at L = 4, scheduled flits
-  across a commit, a core reset in mid-schedule, and the flit counters
-  against the testbench's own counts;
+  tile reset in mid-flood, scheduled traffic at L = 4 and 16 (also with a
+  schedule that leaves the scheduled reservation no slack), scheduled flits
+  across a commit, a core reset in mid-schedule, a wire stuck in mid-traffic
+  that the CRC-error limit retrains, answers arriving after the NI's
+  timeout, and the flit counters against the testbench's own counts;
 - a 4x4 large mesh built with a testbench tile as a hierarchical block:
   AXI traffic, ordering, bit flips, stuck wires, a killed link, and phase
   drift past half a cycle with a keep retrain on both ends;
@@ -121,8 +123,7 @@ outside CI. `make pnr`, `make coverage` and `make formal` are not built.
 
 Only figures measured by a make target are listed. Synthesis figures are
 from the synthesis tool's own timing at the ASAP7 slow corner with ideal
-clocks, before placement (see `doc/timing.rst`). The 8x8 reconfiguration
-target is not in this table, because its run fails (see the known issues).
+clocks, before placement (see `doc/timing.rst`).
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -142,7 +143,9 @@ target is not in this table, because its run fails (see the known issues).
 | largest counter difference, 2x2 mesh, after sync and after a retrain | at most one cycle | one cycle | `make test TEST=mesh` (test `time_sync`) |
 | largest counter difference, 8x8 small mesh with a random clock phase per tile, after sync and after a forced retrain of inner link 9 E | at most one cycle | one cycle over 64,000 samples in 1,000 cycles, both times, on seeds 31 and 32, and over 61,000 samples on seed 33 with `dead3.map` | `make test TEST=mesh RUNS=long` (`time_sync`, seeds 31 to 33) |
 | commit at T, 2x2 mesh | same time value at every router | every router flips its epoch in the cycle whose time is T | `make test TEST=mesh` (test `commit_time`) |
-| commit under best-effort traffic, 4x4 large mesh | no loss, duplicate or misdelivery | scoreboard clean, 16 routers flip at T, 2 packets straddle T, 4 same-ID write pairs in order, a timed-out write answered | `make test TEST=mesh RUNS=long` (`commit_straddle`, seed 36, run before the testbench restructuring) |
+| commit under best-effort traffic, 4x4 large mesh | no loss, duplicate or misdelivery | scoreboard clean, 16 routers flip at T, 2 packets straddle T, 4 same-ID write pairs in order, a timed-out write answered | `make test TEST=mesh RUNS=long` (`commit_straddle`, seed 36) |
+| commit under best-effort traffic, 8x8 small mesh, a phase per tile | no loss, duplicate or misdelivery | scoreboard and memory check clean on seeds 37, 46 and 47: 64 routers flip at T, 15 to 32 packets straddle T, 4 same-ID write pairs in order (about 24,000 cycles and 31 to 40 minutes each) | `make test TEST=mesh RUNS=long` (`commit_straddle`, seeds 37, 46, 47) |
+| commit at T, 8x8 small mesh, a phase per tile | same time value at every router | all 64 routers flip at T, largest counter difference 1 across the commit | `make test TEST=mesh RUNS=long` (`commit_time`, seed 35) |
 | phase drift past half a cycle, 4x4 large mesh | retrain, scoreboard clean | one keep retrain on each end at 33 steps, nothing lost | `make test TEST=mesh` (test `drift`) |
 | saturation throughput with `dead3.map` against the fault-free mesh, 8x8 small | 70 % or more | 52.0 % (seed 21: 1.100 against 2.115 transactions per cycle), 53.3 % (seed 22) | `make saturation` |
 | OpenOCD bring-up command on a four-router chain | works as typed | four IDCODEs read, router 2's shadow bank holds the file's table, all four routers commit at 0x9C40 | `make test TEST=tap_mesh` |
@@ -163,7 +166,7 @@ target is not in this table, because its run fails (see the known issues).
 |---|---|
 | 8x8 tile-reset runs fail, kept as known runs in `runs.long` | `sched_reset` (seed 44, 12,000 flits): a read from the reset tile 11 to tile 27, issued 180 cycles after the reset, returned OKAY with wrong data, which may be a response to a read issued before the reset matching a reused tag. With 4,000 flits the run ends before the tile is set up again. `time_reset` (seed 34): tile 20's bring-up after its reset still waited for its links at cycle 62,000 (the same seed passes on 4x4). Neither is traced yet, so data corruption after a tile reset is not ruled out |
 | the scheduled target's best-effort load is not measured | each tile offers a request every cycle, up to 24 outstanding, but the rate that the NIs inject is not counted, and `sched_exact` would not fail if best-effort traffic stalled |
-| 8x8 reconfiguration run `commit_straddle` (seed 37) fails, kept as a known run in `runs.long` | an atomic from tile 15 to tile 49, issued before the commit is armed, ends by the 1,500-cycle timeout with SLVERR. Not traced to the RTL or the test. It may be a lost request, so the 8x8 reconfiguration target is not met |
+| the 8x8 reconfiguration runs use a 6,000-cycle NI timeout | their own load saturates the 8x8 small mesh, and with the 1,500-cycle timeout of the smaller meshes an atomic was answered, two hops short of its source, after the timeout had ended it (traced hop by hop). After a timeout across a commit a core's writes and atomics are held until the old bank is released, so one write waited about 7,000 cycles from its creation |
 | the 8x8 mesh targets are measured outside `make test` | they take 18 to 30 minutes each on this machine. CI runs one 8x8 small AXI run |
 | 8x8 time-base target may be missed on other seeds | seeds 31 to 33 give a largest difference of one cycle. The error bound of `doc/time.rst` needs a gap of about 1/8 cycle around the root's cut, and random tile phases leave widest gaps of 0.06 to 0.09 cycle in seeds 31 to 35, so a largest difference of 2 is possible. The mesh tests also keep the two directions of a link within 20 ps of flight (`+flight_skew=20`), because the bound grows with half their difference at every hop |
 | saturation throughput with three dead tiles is 52 % of the fault-free figure, against 70 % | after two attempts (root of the escape tree chosen by table size, 29.6 %; by the load of the busiest escape link, 52.0 %). Ordered requests (writes and atomics, about half the mix) take only the up*/down* escape route, whose busiest link carries 310 routes against 128 for XY on the fault-free mesh. The test runs in `make saturation`, not in `make test`, because it takes about 14 minutes after the build |
