@@ -103,8 +103,7 @@ builds. At the mesh level it runs:
 - a 2x2 large mesh built flat from `lny_mesh`: AXI traffic, bit flips,
   stuck wires, a killed link, a tile reset, time sync, commits at T with
   packets straddling it, a released bank (dropped, answered and logged), a
-  tile reset in mid-flood, scheduled traffic at L = 4 and 16 (also with a
-  schedule that leaves the scheduled reservation no slack), scheduled flits
+  tile reset in mid-flood, scheduled traffic at L = 4 and 16, scheduled flits
   across a commit, a core reset in mid-schedule, a wire stuck in mid-traffic
   that the CRC-error limit retrains, answers arriving after the NI's
   timeout, and the flit counters against the testbench's own counts;
@@ -165,6 +164,7 @@ clocks, before placement (see `doc/timing.rst`).
 | item | reason |
 |---|---|
 | 8x8 tile-reset runs fail, kept as known runs in `runs.long` | `sched_reset` (seed 44, 12,000 flits): a read from the reset tile 11 to tile 27, issued 180 cycles after the reset, returned OKAY with wrong data, which may be a response to a read issued before the reset matching a reused tag. With 4,000 flits the run ends before the tile is set up again. `time_reset` (seed 34): tile 20's bring-up after its reset still waited for its links at cycle 62,000 (the same seed passes on 4x4). Neither is traced yet, so data corruption after a tile reset is not ruled out |
+| the schedule without reservation slack fails on the 2x2 mesh, kept as known runs (`alternate4.slt`, seeds 47 and 48) | it passed before the scheduled order rule. Since then a flit leaves tile 0 E 9 cycles after it arrived instead of 6, so an output owned in every other slot with no spare bypass credit can lose the exact hop latency. Not traced yet |
 | the scheduled target's best-effort load is not measured | each tile offers a request every cycle, up to 24 outstanding, but the rate that the NIs inject is not counted, and `sched_exact` would not fail if best-effort traffic stalled |
 | the 8x8 reconfiguration runs use a 6,000-cycle NI timeout | their own load saturates the 8x8 small mesh, and with the 1,500-cycle timeout of the smaller meshes an atomic was answered, two hops short of its source, after the timeout had ended it (traced hop by hop). After a timeout across a commit a core's writes and atomics are held until the old bank is released, so one write waited about 7,000 cycles from its creation |
 | the 8x8 mesh targets are measured outside `make test` | they take 18 to 30 minutes each on this machine. CI runs one 8x8 small AXI run |
