@@ -167,7 +167,7 @@ run at L = 16 (seed 45, 2,144 flits, every hop 18 cycles) pass.
 
 | item | reason |
 |---|---|
-| data corruption after a tile's core reset | after a core reset the NI starts every tag's generation at zero and hands out tags from tag 0 again, while the mask bit that `doc/ni.rst` (Reset) counted on is only a status bit, so traffic reaches the tile as soon as its links retrain. A response to a request issued before the reset can then complete a new request with old data and OKAY. Seen once in the 8x8 `sched_reset` run (seed 44, 12,000 flits, a read from tile 11 to tile 27), and pre-reset responses 2,341 cycles after the reset were seen in a trace. A unit test that shows it and a fix (no new requests for a quiet period after reset) exist but are not merged, because the fix adds 4,096 cycles to every run after power-on and bounds the age of a response only by that period. Both 8x8 tile-reset runs stay known in `runs.long` |
+| data corruption after a tile's core reset | after a core reset the NI starts every tag's generation at zero and hands out tags from tag 0 again, while the mask bit that `doc/ni.rst` (Reset) counted on is only a status bit, so traffic reaches the tile as soon as its links retrain. A response to a request issued before the reset can then complete a new request with old data and OKAY. Seen once in the 8x8 `sched_reset` run (seed 44, 12,000 flits, a read from tile 11 to tile 27), and pre-reset responses 2,341 cycles after the reset were seen in a trace. A fix that takes no new request for 4,096 cycles after a reset was tried and not taken in, because it delays every run after power-on by that much and bounds the age of a late response only by that period. Both 8x8 tile-reset runs stay known in `runs.long` |
 | 8x8 `time_reset` (seed 34) does not finish, kept as a known run | tile 20's bring-up after its reset still waited for its links at cycle 62,000, while the same seed passes on 4x4. Not traced |
 | the schedule without reservation slack fails on the 2x2 mesh, kept as known runs (`alternate4.slt`, seeds 47 and 48) | it passed before the scheduled order rule. Since then a flit leaves tile 0 E 9 cycles after it arrived instead of 6, so an output owned in every other slot with no spare bypass credit can lose the exact hop latency. Not traced yet |
 | the scheduled target's best-effort load is not measured | each tile offers a request every cycle, up to 24 outstanding, but the rate that the NIs inject is not counted, and `sched_exact` would not fail if best-effort traffic stalled |
