@@ -247,7 +247,9 @@ downstream buffer. We split it between them:
   shared pool beyond it as for any VC;
 * the bypass may have ``R - min(R, 2)`` flits outstanding per mesh
   output, and ``NiEjectDepth`` (4) on L. The NI's scheduled ejection
-  buffer holds 8 flits, 4 for each path.
+  buffer holds 8 flits, 4 for each path. The NI returns a scheduled credit
+  on ``eject_credit_o`` ahead of those of the other VCs, so best-effort
+  ejections never lengthen the loop on L.
 
 The switch counts bypass flits per output. The count grows in the bypass
 cycle t. A scheduled-VC credit on ``credit_in_i`` (``eject_credit_i`` for

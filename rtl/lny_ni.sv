@@ -168,13 +168,16 @@ module lny_ni
     assign pending_any[vc] = pending_q[vc] != '0;
   end
 
+  // The scheduled VC's credit goes first, because the bypass to L has only
+  // NiEjectDepth flits outstanding and a credit held back by the other VCs
+  // demotes the next scheduled flit
   lny_rr_arb #(
       .Count(VcCount)
   ) u_credit_arb (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .request_i (pending_any),
-      .priority_i('0),
+      .priority_i(VcCount'(1) << VcSched),
       .advance_i (1'b1),
       .grant_o   (credit_grant),
       .granted_o (credit_granted)
