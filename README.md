@@ -103,7 +103,8 @@ builds. At the mesh level it runs:
 - a 2x2 large mesh built flat from `lny_mesh`: AXI traffic, bit flips,
   stuck wires, a killed link, a tile reset, time sync, commits at T with
   packets straddling it, a released bank (dropped, answered and logged), a
-  tile reset in mid-flood, scheduled traffic at L = 4 and 16, scheduled flits
+  tile reset in mid-flood, scheduled traffic at L = 4 and 16 (also with a
+  schedule that leaves the scheduled reservation no slack), scheduled flits
   across a commit, a core reset in mid-schedule, a wire stuck in mid-traffic
   that the CRC-error limit retrains, answers arriving after the NI's
   timeout, and the flit counters against the testbench's own counts;
@@ -170,7 +171,7 @@ every hop 18 cycles) and the 8x8 `sched_exact` run at L = 4 pass.
 |---|---|
 | data corruption after a tile's core reset | after a core reset the NI starts every tag's generation at zero and hands out tags from tag 0 again, while the mask bit that `doc/ni.rst` (Reset) counted on is only a status bit, so traffic reaches the tile as soon as its links retrain. A response to a request issued before the reset can then complete a new request with old data and OKAY. Seen once in the 8x8 `sched_reset` run (seed 44, 12,000 flits, a read from tile 11 to tile 27), and pre-reset responses 2,341 cycles after the reset were seen in a trace. A fix that takes no new request for 4,096 cycles after a reset was tried and not taken in, because it delays every run after power-on by that much and bounds the age of a late response only by that period. Both 8x8 tile-reset runs stay known in `runs.long` |
 | 8x8 `time_reset` (seed 34) does not finish, kept as a known run | tile 20's bring-up after its reset still waited for its links at cycle 62,000, while the same seed passes on 4x4. Not traced |
-| the schedule without reservation slack fails on the 2x2 mesh, kept as known runs (`alternate4.slt`, seeds 47 and 48) | it passed before the scheduled order rule. Since then a flit leaves tile 0 E 9 cycles after it arrived instead of 6, so an output owned in every other slot with no spare bypass credit can lose the exact hop latency. Not traced yet |
+| under the scheduled order rule one demotion holds back the later scheduled flits of its input until it leaves | on an output whose reservation has no slack, a single missed bypass credit can then demote a run of flits. The no-slack schedule (`alternate4.slt`) failed this way until the NI returned the scheduled VC's ejection credit first, and now passes. Why the demoted flits of that run waited over 15 cycles for their grant was not traced |
 | the scheduled target's best-effort load is not measured | each tile offers a request every cycle, up to 24 outstanding, but the rate that the NIs inject is not counted, and `sched_exact` would not fail if best-effort traffic stalled |
 | the 8x8 reconfiguration runs use a 6,000-cycle NI timeout | their own load saturates the 8x8 small mesh, and with the 1,500-cycle timeout of the smaller meshes an atomic was answered, two hops short of its source, after the timeout had ended it (traced hop by hop). After a timeout across a commit a core's writes and atomics are held until the old bank is released, so one write waited about 7,000 cycles from its creation |
 | the 8x8 mesh targets are measured outside `make test` | they take 18 to 30 minutes each on this machine. CI runs one 8x8 small AXI run |
