@@ -158,7 +158,7 @@ every hop 18 cycles) and the 8x8 `sched_exact` run at L = 4 pass.
 | table-commit model | no error | no error, 1,356,786 states, 20 s on four threads (loaded) | `make model` |
 | worst slack, `lny_link` large | 0 or better at 384 MHz | +30 ps | `make synth SYNTH_TOP=lny_link BUILD=large` |
 | worst slack, `lny_switch` large, with the slot unit | 0 or better at 384 MHz | -1.6 ps (two endpoints of the slot unit's registered waiting test, from the local input's early flit at the full port delay); the allocate stage +14.6 ps | `make synth SYNTH_TOP=lny_switch BUILD=large` |
-| worst slack, `lny_ni` large | 0 or better at 384 MHz | -174 ps alone (scheduled launch compare into the shared credit count); +152 ps inside the tile | `make synth SYNTH_TOP=lny_ni BUILD=large` |
+| worst slack, `lny_ni` large | 0 or better at 384 MHz | +24.1 ps alone; -174 ps on the same RTL before the scheduled credit priority (one constant), so the margin is within the spread of runs | `make synth SYNTH_TOP=lny_ni BUILD=large` |
 | worst slack, `lny_time` large | 0 or better at 384 MHz | +30 ps | `make synth SYNTH_TOP=lny_time BUILD=large` |
 | worst slack, `lny_tdm` large | 0 or better at 384 MHz | +426 ps | `make synth SYNTH_TOP=lny_tdm BUILD=large` |
 | worst slack, `lny_cfg` large | 0 or better at 384 MHz | +702 ps | `make synth SYNTH_TOP=lny_cfg BUILD=large` |
@@ -181,7 +181,7 @@ every hop 18 cycles) and the 8x8 `sched_exact` run at L = 4 pass.
 | the switch misses 384 MHz by 1.6 ps before placement, the tile top by 33 ps (large) and 42 ps (small) | the switch alone fails only at the slot unit's registered waiting test, from the local input's early flit at the full port delay. In the tile every failing endpoint is in the allocate stage, from the registered send through the credit view, the requests and both arbiters to the request select (`u_in.request_moved_q`). The re-pipelined switch took it from -365 ps to -44 ps, the scheduled-order fix to -102.5 ps, and registering the allocator masks and the waiting test back to -1.6 ps. The figure moves by up to 100 ps between runs of nearly the same RTL (`doc/timing.rst`) |
 | the switch's scheduled tests are not independent of the RTL | the slot model in the switch testbench, with its order rule, was written by the slot unit's designers. No mesh run demotes a flit, and the mesh testbench does not check the delivery order of scheduled flits, so the order rule of `doc/slots.rst` is checked only in the switch testbench |
 | a dead link direction under a CRC-error limit goes down about 1,000 cycles late | every window of CRC errors now counts toward the limit (so that a wire stuck at 1 on a quiet link retrains), so a direction that has really died first starts a keep retrain, which stalls until the 1,024-cycle step time-out (`doc/link.rst`) |
-| `lny_ni` alone misses by 174 ps | from the scheduled queue's read pointer through the 64-bit launch-time compare and the injection arbiter into the shared credit count (`u_inject.shared_used_q`). Inside the tile the NI meets the clock (+114 ps large, +21 ps small). The earlier worst path, the add on the `time_i` port (-278 ps), was removed by registering the time on entry |
+| `lny_ni` alone meets the clock by a margin smaller than the spread of runs | +24.1 ps now, -174 ps one constant earlier (the scheduled credit priority), from the scheduled queue's read pointer through the 64-bit launch-time compare and the injection arbiter into the shared credit count (`u_inject.shared_used_q`). Inside the tile the NI meets the clock (+114 ps large, +21 ps small, before that change) |
 | the time unit meets the clock inside the small tile by only 8.7 ps (+38.8 ps large) | `u_sync.stage_q` from `u_regs.load_q` |
 | the flat 2x2 build does not delay the data wires and does not move the phase codes | the drift test therefore runs on the 4x4 build only |
 | mesh test `dr1` (4x4) is outside CI | it takes about 7 minutes. Each run sees only 3 to 7 fall-backs at a masked turn, so other seeds may see none |
