@@ -450,6 +450,11 @@ injection arbiter and ends in the shared credit count
 (``u_inject.shared_used_q``). Inside the tile top the NI meets the clock
 (+152 ps large, +220 ps small).
 
+The NI later gave the scheduled VC's ejection credit priority, which
+changes one constant. The same target then gave +24.1 ps with no failing
+endpoint, so the NI meets the clock on its own, by less than the spread of
+runs of nearly the same RTL.
+
 Configuration unit timing
 =========================
 
