@@ -282,6 +282,14 @@ builds fail only in the switch's allocate stage:
      - 315,140
      - ``u_alloc.send_q`` to the request select ``u_in.request_moved_q``
 
+After the NI gave the scheduled VC's ejection credit priority (one
+constant), the same targets gave -10.3 ps large (total -98 ps, 15 failing
+endpoints, 530,617 cells: 14 request selects of the allocate stage and
+``u_ni.u_inject.shared_used_q`` at -0.7 ps) and -13.0 ps small (total
+-16 ps, 314,347 cells). In the small build the allocate stage met, and only
+the time unit failed: its 64-bit count ``u_time.time_q[63]`` from
+``time_q[2]`` and the sync stage ``u_sync.stage_q`` (-2.9 ps).
+
 The worst endpoint of each unit, read from ``endpoints.rpt`` of the same
 runs as the table, is given below. A negative slack misses the clock.
 

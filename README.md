@@ -162,8 +162,8 @@ every hop 18 cycles) and the 8x8 `sched_exact` run at L = 4 pass.
 | worst slack, `lny_time` large | 0 or better at 384 MHz | +30 ps | `make synth SYNTH_TOP=lny_time BUILD=large` |
 | worst slack, `lny_tdm` large | 0 or better at 384 MHz | +426 ps | `make synth SYNTH_TOP=lny_tdm BUILD=large` |
 | worst slack, `lny_cfg` large | 0 or better at 384 MHz | +702 ps | `make synth SYNTH_TOP=lny_cfg BUILD=large` |
-| worst slack, `lny_router` large, whole tile | 0 or better at 384 MHz | -33 ps (531,102 cells, 23 failing endpoints), all in the switch's allocate stage | `make synth SYNTH_TOP=lny_router BUILD=large` |
-| worst slack, `lny_router` small, whole tile | 0 or better at 384 MHz | -42 ps (315,140 cells, 12 failing endpoints), all in the switch's allocate stage | `make synth SYNTH_TOP=lny_router BUILD=small` |
+| worst slack, `lny_router` large, whole tile | 0 or better at 384 MHz | -10.3 ps (530,617 cells, 15 failing endpoints): 14 in the switch's allocate stage and the NI's shared credit count (-0.7 ps) | `make synth SYNTH_TOP=lny_router BUILD=large` |
+| worst slack, `lny_router` small, whole tile | 0 or better at 384 MHz | -13.0 ps (314,347 cells, 2 failing endpoints): the time unit's 64-bit count (`u_time.time_q`) and its sync stage (-2.9 ps); the allocate stage meets | `make synth SYNTH_TOP=lny_router BUILD=small` |
 
 ## Known issues
 
@@ -178,11 +178,11 @@ every hop 18 cycles) and the 8x8 `sched_exact` run at L = 4 pass.
 | 8x8 time-base target may be missed on other seeds | seeds 31 to 33 give a largest difference of one cycle. The error bound of `doc/time.rst` needs a gap of about 1/8 cycle around the root's cut, and random tile phases leave widest gaps of 0.06 to 0.09 cycle in seeds 31 to 35, so a largest difference of 2 is possible. The mesh tests also keep the two directions of a link within 20 ps of flight (`+flight_skew=20`), because the bound grows with half their difference at every hop |
 | saturation throughput with three dead tiles is 52 % of the fault-free figure, against 70 % | after two attempts (root of the escape tree chosen by table size, 29.6 %; by the load of the busiest escape link, 52.0 %). Ordered requests (writes and atomics, about half the mix) take only the up*/down* escape route, whose busiest link carries 310 routes against 128 for XY on the fault-free mesh. The test runs in `make saturation`, not in `make test`, because it takes about 14 minutes after the build |
 | `make saturation` and `make sim` use four tile phases and one wire flight | with a phase per tile the 8x8 mesh ran too slowly to finish. A phase per tile needs the `sim` test's `+tile_phases` plusarg, which the make target does not pass |
-| the switch misses 384 MHz by 1.6 ps before placement, the tile top by 33 ps (large) and 42 ps (small) | the switch alone fails only at the slot unit's registered waiting test, from the local input's early flit at the full port delay. In the tile every failing endpoint is in the allocate stage, from the registered send through the credit view, the requests and both arbiters to the request select (`u_in.request_moved_q`). The re-pipelined switch took it from -365 ps to -44 ps, the scheduled-order fix to -102.5 ps, and registering the allocator masks and the waiting test back to -1.6 ps. The figure moves by up to 100 ps between runs of nearly the same RTL (`doc/timing.rst`) |
+| the switch misses 384 MHz by 1.6 ps before placement, the tile top by 10.3 ps (large) and 13.0 ps (small) | the switch alone fails only at the slot unit's registered waiting test, from the local input's early flit at the full port delay. In the large tile 14 failing endpoints are in the allocate stage, from the registered send through the credit view, the requests and both arbiters to the request select (`u_in.request_moved_q`), and one in the NI. In the small tile the allocate stage meets, and the time unit's 64-bit count and sync stage fail. The re-pipelined switch took the switch from -365 ps to -44 ps, the scheduled-order fix to -102.5 ps, and registering the allocator masks and the waiting test back to -1.6 ps. Runs of nearly the same RTL spread by up to 200 ps (`doc/timing.rst`) |
 | the switch's scheduled tests are not independent of the RTL | the slot model in the switch testbench, with its order rule, was written by the slot unit's designers. No mesh run demotes a flit, and the mesh testbench does not check the delivery order of scheduled flits, so the order rule of `doc/slots.rst` is checked only in the switch testbench |
 | a dead link direction under a CRC-error limit goes down about 1,000 cycles late | every window of CRC errors now counts toward the limit (so that a wire stuck at 1 on a quiet link retrains), so a direction that has really died first starts a keep retrain, which stalls until the 1,024-cycle step time-out (`doc/link.rst`) |
-| `lny_ni` alone meets the clock by a margin smaller than the spread of runs | +24.1 ps now, -174 ps one constant earlier (the scheduled credit priority), from the scheduled queue's read pointer through the 64-bit launch-time compare and the injection arbiter into the shared credit count (`u_inject.shared_used_q`). Inside the tile the NI meets the clock (+114 ps large, +21 ps small, before that change) |
-| the time unit meets the clock inside the small tile by only 8.7 ps (+38.8 ps large) | `u_sync.stage_q` from `u_regs.load_q` |
+| `lny_ni` alone meets the clock by a margin smaller than the spread of runs | +24.1 ps now, -174 ps one constant earlier (the scheduled credit priority), from the scheduled queue's read pointer through the 64-bit launch-time compare and the injection arbiter into the shared credit count (`u_inject.shared_used_q`). Inside the tile the NI misses by 0.7 ps (large) and meets (small) |
+| the time unit misses inside the small tile by 13.0 ps | the 64-bit count (`u_time.time_q[63]` from `time_q[2]`) and the sync stage (`u_sync.stage_q` from `u_regs.load_q`, -2.9 ps). On its own the unit gave +30 ps, and in the large tile it meets |
 | the flat 2x2 build does not delay the data wires and does not move the phase codes | the drift test therefore runs on the 4x4 build only |
 | mesh test `dr1` (4x4) is outside CI | it takes about 7 minutes. Each run sees only 3 to 7 fall-backs at a masked turn, so other seeds may see none |
 | flows that share a source NI with a flow through a reset tile may arrive late | `doc/slots.rst` allows it (marked late, never lost). The `sched_reset` test pauses such senders, so the late path through a source NI is not exercised |
