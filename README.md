@@ -125,10 +125,11 @@ Only figures measured by a make target are listed. Synthesis figures are
 from the synthesis tool's own timing at the ASAP7 slow corner with ideal
 clocks, before placement (see `doc/timing.rst`). The scheduled order rule (a
 scheduled flit never bypasses an older one of its input) came late, so
-`make sim` and the 8x8 scheduled figures except `sched_exact` at L = 4
-were measured on the RTL before it. On the RTL with it, the 2x2 scheduled
-runs in CI, the 4x4 `sched_exact` run at L = 16 (seed 45, 2,144 flits,
-every hop 18 cycles) and the 8x8 `sched_exact` run at L = 4 pass.
+`make sim` and the 8x8 `sched_commit` figures were measured on the RTL
+before it. On the RTL with it (before the NI's scheduled credit priority),
+the 2x2 scheduled runs in CI, the 4x4 `sched_exact` run at L = 16 (seed
+45, 2,144 flits, every hop 18 cycles) and the 8x8 `sched_exact` runs at
+L = 4 and 16 pass.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -142,7 +143,7 @@ every hop 18 cycles) and the 8x8 `sched_exact` run at L = 4 pass.
 | scheduled hop latency, 8x8 small mesh at L = 4, best effort offered at the full injection rate, four tile phases and one wire flight | exactly 2 + L over at least 10,000 flits | 6 cycles on all 26,896 hops of 10,496 flits, 0 deviations | `make sim MESH=8x8 TRAFFIC=uniform LOAD=1.0 SCHED=tests/sched/ring64.slt SEED=41`, run as its binary with `+latency=4 +sched_flits=10000` added |
 | the same at L = 16 | exactly 2 + L over at least 10,000 flits | 18 cycles on all 27,224 hops of 10,624 flits, 0 deviations | as above, `SEED=42`, `+latency=16 +sched_flits=10000` |
 | scheduled hop latency, 8x8 small mesh at L = 4, a random clock phase per tile, wire flights of 60 to 300 ps, best-effort requests offered every cycle | exactly 2 + L over at least 10,000 flits | 6 cycles on all 26,896 hops of 10,496 flits, 0 deviations, none demoted, none late (10,365 cycles before the order rule; repeated with the same figures on the RTL with it, 1,696 s on a loaded machine) | `make test TEST=mesh RUNS=long` (`sched_exact`, seed 41) |
-| the same at L = 16 | exactly 2 + L over at least 10,000 flits | 18 cycles on all 27,224 hops of 10,624 flits, 0 deviations (11,573 cycles, 1,021 s), on the RTL before the scheduled order rule | `make test TEST=mesh RUNS=long` (`sched_exact`, seed 42) |
+| the same at L = 16 | exactly 2 + L over at least 10,000 flits | 18 cycles on all 27,224 hops of 10,624 flits, 0 deviations (11,573 cycles before the order rule; repeated with the same figures on the RTL with it) | `make test TEST=mesh RUNS=long` (`sched_exact`, seed 42) |
 | scheduled flits across a commit, 8x8 small mesh, a phase per tile | every hop 2 + L, each flit on its own epoch's bank | 15,220 flits with 0 deviations, 100 of them crossing the commit, first new-epoch launch at T + 3, on the RTL before the scheduled order rule | `make test TEST=mesh RUNS=long` (`sched_commit`, seed 43) |
 | the requirements' 8x8 command, three dead tiles and two dead links | passes | 3,050 transactions on 61 tiles with the scoreboard and memory check clean, 7,907 cycles, 18 minutes on a loaded machine | `make test BUILD=small MESH=8x8 FAULTS=tests/maps/dead3_link2.map SEED=11` (run as its binary with the same options) |
 | largest counter difference, 2x2 mesh, after sync and after a retrain | at most one cycle | one cycle | `make test TEST=mesh` (test `time_sync`) |
