@@ -17,6 +17,7 @@ module lny_link_regs
     output logic         [             4:0] latency_o,
     output logic         [             7:0] retry_limit_o,
     input  logic                            mask_set_i,
+    output logic                            mask_o,
     input  logic                            up_i,
     input  logic                            training_i,
     input  logic                            reloading_i,
@@ -206,6 +207,8 @@ module lny_link_regs
       end
     end
   end
+
+  assign mask_o = mask_q;
 
   // CRC errors per window. A stuck wire on a running link shows only as CRC
   // errors, so past the limit we ask for a keep retrain, which finds the

@@ -60,6 +60,7 @@ module lny_router
   logic          [ MeshPorts-1:0] reload;
   vc_occupancy_t [ MeshPorts-1:0] reload_occupancy;
   logic          [ MeshPorts-1:0] link_up;
+  logic          [ MeshPorts-1:0] link_masked;
   logic          [ MeshPorts-1:0] port_present;
   logic          [ MeshPorts-1:0] rx_early_valid;
   flit_t         [ MeshPorts-1:0] rx_early_flit;
@@ -157,6 +158,7 @@ module lny_router
         .reload_o          (reload[port]),
         .reload_occupancy_o(reload_occupancy[port]),
         .link_up_o         (link_up[port]),
+        .masked_o          (link_masked[port]),
         .sync_tx_valid_i   (sync_tx_valid[port]),
         .sync_tx_msg_i     (sync_tx_msg[port]),
         .sync_tx_ready_o   (sync_tx_ready[port]),
@@ -194,6 +196,7 @@ module lny_router
       .reload_i           (reload),
       .reload_occupancy_i (reload_occupancy),
       .link_up_i          (link_up),
+      .link_masked_i      (link_masked),
       .in_early_valid_i   (rx_early_valid),
       .in_early_flit_i    (rx_early_flit),
       .inject_valid_i     (inject_valid),

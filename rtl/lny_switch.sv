@@ -32,6 +32,7 @@ module lny_switch
     input  logic          [MeshPorts-1:0] reload_i,
     input  vc_occupancy_t [MeshPorts-1:0] reload_occupancy_i,
     input  logic          [MeshPorts-1:0] link_up_i,
+    input  logic          [MeshPorts-1:0] link_masked_i,
     input  logic          [MeshPorts-1:0] in_early_valid_i,
     input  flit_t         [MeshPorts-1:0] in_early_flit_i,
 
@@ -188,12 +189,15 @@ module lny_switch
   occupancy_t    [ PortCount-1:0]                               pending_next;
   credit_t       [ PortCount-1:0]                               merged_credit;
 
-  // Dead neighbours: software, link down, or off the mesh
+  // Dead neighbours: software, link down, a link mask not yet cleared, or
+  // off the mesh. A mask bit fences the port after a link-down, so that
+  // packets from before the neighbour's reset are dropped here until
+  // software clears it.
   // W, S, E, N
   assign absent = {
     tile_xy_i.x == '0, tile_xy_i.y == mesh_max_i.y, tile_xy_i.x == mesh_max_i.x, tile_xy_i.y == '0
   };
-  assign dead = dead_software | ~link_up_i | absent;
+  assign dead = dead_software | ~link_up_i | link_masked_i | absent;
 
   lny_switch_regs #(
       .reg_req_t(reg_req_t),

@@ -24,6 +24,7 @@ interface tb_link_port_if
 
   // Status
   logic          link_up;
+  logic          masked;
   log_event_t    link_event;
 
 endinterface

@@ -50,6 +50,7 @@ task automatic start_test(tile_xy_t tile = DefaultTile, tile_xy_t mesh_max = Def
   bus.tile_xy = tile;
   bus.mesh_max = mesh_max;
   bus.link_up = '1;
+  bus.link_masked = '0;
   bus.bank_live = 2'b00;
   bus.bank_released = 2'b00;
   bus.early_valid = '0;
@@ -1092,6 +1093,7 @@ initial begin
   bus.tile_xy = DefaultTile;
   bus.mesh_max = DefaultMax;
   bus.link_up = '1;
+  bus.link_masked = '0;
   bus.bank_live = 2'b00;
   bus.bank_released = 2'b00;
   env = new(bus);

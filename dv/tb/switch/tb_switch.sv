@@ -42,6 +42,7 @@ module tb_switch;
       .reload_i           (bus.reload),
       .reload_occupancy_i (bus.reload_occupancy),
       .link_up_i          (bus.link_up),
+      .link_masked_i      (bus.link_masked),
       .in_early_valid_i   (bus.early_valid),
       .in_early_flit_i    (bus.early_flit),
       .inject_valid_i     (bus.inject_valid),

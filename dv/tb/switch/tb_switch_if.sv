@@ -21,6 +21,7 @@ interface tb_switch_if (
   logic [MeshPorts-1:0] reload;
   vc_occupancy_t [MeshPorts-1:0] reload_occupancy;
   logic [MeshPorts-1:0] link_up;
+  logic [MeshPorts-1:0] link_masked;
 
   // Local port
   logic inject_valid;
