@@ -289,9 +289,13 @@ Plusargs
      - cycles over which ``time_sync`` samples the counters (at least
        1,000)
    * - ``+trace=N``
-     - print the AXI handshakes of tile N, and the heads of the packets
-       it sends or receives at every router boundary they cross (tests
-       with tile views only)
+     - print the AXI handshakes of tile N and the heads of the packets
+       it sends or receives, at every router boundary they cross in tests
+       with tile views and at its NI's inject and eject ports in the rest
+   * - ``+sram_latency=N``
+     - longest SRAM latency. Each request is answered 1 to N + 1 cycles
+       after it arrives, and answers keep their order (20 unless the
+       test sets it).
    * - ``+drift=N``
      - total drift of the drift test in ps
    * - ``+saturation_map=PATH``, ``+loads=A,B,...``, ``+warm=N``,

@@ -232,6 +232,7 @@ module tb_mesh
     if ($value$plusargs("load=%s", text)) load_permille = int'(text.atoreal() * 1000.0);
     if ($value$plusargs("latency=%d", value)) link_latency = value;
     if ($value$plusargs("timeout=%d", value)) timeout_cycles = value;
+    if ($value$plusargs("sram_latency=%d", value)) sram_latency = value;
     if ($value$plusargs("bank=%d", value)) table_bank = value;
     if ($value$plusargs("adaptive=%d", value)) adaptive = value != 0;
     if ($value$plusargs("flip_interval=%d", value)) flip_interval = value;
@@ -340,6 +341,26 @@ module tb_mesh
                               probe_tx_flit[t], probe_inject_valid[t], probe_inject_flit[t],
                               probe_eject_valid[t], probe_eject_flit[t], sched_tx_ready[t],
                               sched_rx_valid[t], sched_rx[t], sched_rx_ready[t]);
+      end
+    end
+
+    // Packet heads in and out of the traced tile's NI, where the tile views do not trace them
+    always @(posedge clk[t]) begin
+      if (trace_tile == t && rst_n[t] && !(test != null && test.tile_views)) begin
+        head_t head;
+        if (probe_inject_valid[t] && probe_inject_flit[t].head) begin
+          head = unpack_head(probe_inject_flit[t].data);
+          $display("cycle %0d: tile %0d inject %s dst %0d,%0d id %0d tag %0d gen %0d len %0d op %0d resp %0d epoch %0d",
+                   cycle, t, head.base.kind.name(), head.base.dst.x, head.base.dst.y, head.id,
+                   head.tag, head.gen, head.len, head.atomic_op, head.resp, head.base.epoch);
+        end
+        if (probe_eject_valid[t] && probe_eject_flit[t].head) begin
+          head = unpack_head(probe_eject_flit[t].data);
+          $display("cycle %0d: tile %0d eject %s src %0d,%0d vc %0d tail %0d id %0d tag %0d gen %0d len %0d op %0d resp %0d epoch %0d",
+                   cycle, t, head.base.kind.name(), head.base.src.x, head.base.src.y,
+                   probe_eject_flit[t].vc, probe_eject_flit[t].tail, head.id, head.tag, head.gen,
+                   head.len, head.atomic_op, head.resp, head.base.epoch);
+        end
       end
     end
 
