@@ -250,6 +250,18 @@ an AR and its APB driver starts a read of TIMEOUT. The AR must not be
 taken in that cycle and must complete later, and the read must return
 the reset value 0x10000. The tile is then brought up again.
 
+The neighbours of the reset tile set the mask bits of their links toward
+it when those links went down, and drop every packet toward it until
+software clears them (Reset in :doc:`ni`). The testbench writes 0x5
+(enable and clear mask) to CONTROL of each of those links on every live
+neighbour once the fence interval has passed since the end of the tile's
+bring-up. The interval is TIMEOUT, the smallest drain interval that the
+time unit accepts, unless the test or ``+fence=N`` sets it. Until the
+masks are cleared, a request to, from or through the tile may end with
+SLVERR, but none may complete with OKAY and wrong data. After that the
+tile counts as undisturbed, and every live core issues 20 more random
+requests, which must all succeed.
+
 The TAP is not built, so a TAP reset under traffic can only check that
 nothing else is disturbed. The forwarded-clock write side of each
 crossing takes the tile's core reset, so it has no reset of its own.
@@ -292,6 +304,9 @@ Plusargs
      - print the AXI handshakes of tile N and the heads of the packets
        it sends or receives, at every router boundary they cross in tests
        with tile views and at its NI's inject and eject ports in the rest
+   * - ``+fence=N``
+     - cycles from the end of a reset tile's bring-up to the clearing of
+       its neighbours' masks (TIMEOUT unless the test sets it)
    * - ``+sram_latency=N``
      - longest SRAM latency. Each request is answered 1 to N + 1 cycles
        after it arrives, and answers keep their order (20 unless the
@@ -359,7 +374,8 @@ Mesh tests
      - see the runs table
    * - ``tile_reset``
      - core reset of one tile under traffic and an access in the first
-       cycle after it
+       cycle after it, then traffic through the tile once its
+       neighbours' masks are cleared
      - Reset (:doc:`ni`, :doc:`link`, :doc:`cfg`)
      - see the runs table
    * - ``link_kill``
@@ -453,8 +469,10 @@ Mesh tests
        core drops the flits it had not handed over, and tiles that send
        through it stop sending until it is set up again. Flows that share
        no input with a flow through the tile stay exact, the others may
-       arrive late and are exact again once the tile is set up, with at
-       least one flit through it delivered after that.
+       arrive late and are exact again once the tile is set up, after
+       its neighbours' masks are cleared, with at least one flit through
+       it delivered after that. The run lasts until then and on for a
+       quarter of its flit count.
      - Reset (:doc:`slots`)
      - see the runs table
    * - ``stuck_retrain``

@@ -555,6 +555,12 @@ module tb_mesh
     finish_run();
   end
 
+  // Masks cleared after a tile reset
+  initial begin
+    wait (clocks_ready);
+    test.unfence();
+  end
+
   task automatic finish_run();
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);

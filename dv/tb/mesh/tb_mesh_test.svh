@@ -26,6 +26,56 @@ class mesh_test;
     check();
   endtask
 
+  // Fence after a tile reset. The neighbours drop packets toward the reset
+  // tile while the mask bits of their links toward it are set, and software
+  // clears them fence_cycles after the tile's bring-up has ended (TIMEOUT
+  // unless the test or +fence sets it). Every tile then issues fence_txns
+  // more requests, which must all succeed.
+  int fence_cycles = -1;
+  int fence_txns = 20;
+  bit masks_cleared;
+
+  function bit fence_pending();
+    return reset_tile >= 0 && !masks_cleared;
+  endfunction
+
+  task unfence();
+    register_op writes[$];
+    longint     ready;
+    if (reset_tile < 0) return;
+    if (fence_cycles < 0) fence_cycles = timeout_cycles;
+    void'($value$plusargs("fence=%d", fence_cycles));
+    while (!tile_in_reset.exists(reset_tile)) wait_cycles(1);
+    while (tile_in_reset.exists(reset_tile)) wait_cycles(1);
+    ready = cycle;
+    wait_cycles(fence_cycles);
+
+    // CONTROL = enable | clear mask, on the link that faces the reset tile
+    for (int port = 0; port < MeshPorts; port++) begin
+      int         next = map.neighbour(reset_tile, port);
+      register_op operation;
+      if (next < 0 || !map.tile_alive(next) || !map.link_alive(reset_tile, port)) continue;
+      operation = new();
+      operation.write = 1'b1;
+      operation.addr = link_register(port ^ 2, 0);
+      operation.data = 32'h5;
+      register_ops[next].push_back(operation);
+      writes.push_back(operation);
+    end
+    foreach (writes[i]) begin
+      while (!writes[i].done) wait_cycles(1);
+      if (writes[i].error)
+        fail($sformatf("write of %h to link CONTROL %h answered with an error", writes[i].data,
+                       writes[i].addr));
+    end
+
+    disturbed.delete(reset_tile);
+    masks_cleared = 1;
+    if (txns_per_tile < (1 << 30)) txns_per_tile += fence_txns;
+    $display("cycle %0d: masks toward tile %0d cleared on %0d neighbours, %0d cycles after its bring-up",
+             cycle, reset_tile, writes.size(), cycle - ready);
+  endtask
+
   // Every live tile configured over APB
   virtual task bring_up();
     configured = 0;
@@ -44,6 +94,7 @@ class mesh_test;
       for (int t = 0; t < tiles; t++)
         if (map.tile_alive(t) && scoreboard.issued[t] < txns_per_tile) done = 0;
       if (reset_tile >= 0 && tile_in_reset.exists(reset_tile)) done = 0;
+      if (fence_pending()) done = 0;
       if (done) break;
     end
     $display("cycle %0d: every tile has issued its requests, draining", cycle);

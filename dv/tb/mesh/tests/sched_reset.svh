@@ -1,7 +1,6 @@
 // Core reset of one tile in mid-schedule
 
 class sched_reset_test extends sched_base_test;
-  int settle = 3000;
   bit touches   [int];
   bit shares    [int];
   bit held_inputs [int];
@@ -105,15 +104,10 @@ class sched_reset_test extends sched_base_test;
     super.tile_edge(tile);
   endfunction
 
-  // The tile is back: its links, slot tables, lengths and reservation, and
-  // the mask bits that its neighbours set when the links went down
+  // The tile is back once its neighbours' masks are cleared: its slot
+  // tables, lengths and reservation
   task restore();
     write_register(reset_tile, RegRouterBase + reg_addr_t'(VcSched), reg_data_t'(reservation));
-    for (int port = 0; port < MeshPorts; port++) begin
-      int next = map.neighbour(reset_tile, port);
-      if (next < 0 || !map.link_alive(reset_tile, port)) continue;
-      write_register(next, link_register(port ^ 2, 0), 32'h5);
-    end
     for (int bank = 0; bank < 2; bank++)
       for (int output_port = 0; output_port < OutputCount; output_port++) begin
         for (int slot = 0; slot < SlotEntries; slot++) begin
@@ -151,16 +145,24 @@ class sched_reset_test extends sched_base_test;
   endfunction
 
   // The reset starts once half the flits have arrived, and the tile is set
-  // up again between two periods once it is back
+  // up again between two periods once the fence interval has passed. The
+  // run lasts until then, and on until a quarter of the target more has
+  // been delivered, so that flows through the tile are checked after it is
+  // back.
+  int target;
+
   virtual task between_periods();
     if (!reset_now && delivered >= flit_target / 2) begin
       $display("cycle %0d: tile %0d reset in mid-schedule", cycle, reset_tile);
       reset_now = 1;
+      target = flit_target;
+      flit_target = 1 << 30;
     end
     if (reset_now && !restored) forget_queued();
     if (reset_now && !restored && !tile_in_reset.exists(reset_tile) && first_cycle_checked) begin
-      wait_cycles(settle);
+      while (!masks_cleared) wait_cycles(1);
       restore();
+      flit_target = (target > delivered + target / 4) ? target : delivered + target / 4;
       excuse_until = time_of(root) + 200;
       restored = 1;
       $display("cycle %0d: tile %0d set up again, flows through it exact from time %0d", cycle,

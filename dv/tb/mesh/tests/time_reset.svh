@@ -39,6 +39,10 @@ class time_reset_test extends time_base_test;
       fail($sformatf("tile %0d has no time %0d cycles after its reset, STATUS %h", reset_tile,
                      settle, status));
     sample_window(window, "after the tile reset", seen_largest);
+
+    // Traffic goes on until the masks are cleared and the requests that
+    // follow have been issued
+    while (fence_pending()) wait_cycles(16);
     done = 1;
   endtask
 endclass
