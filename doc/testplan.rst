@@ -390,6 +390,16 @@ Mesh tests
        checked as in ``random``
      - Timeout and generations (:doc:`ni`)
      - see the runs table
+   * - ``stale_response``
+     - eight 16-beat reads from one tile wait at the farthest tile's
+       SRAM, held not ready, while the reader is reset and brought up
+       again. It then issues eight reads on the same IDs, which take the
+       same tags and generation, and the SRAM lets go. The old answers
+       must be dropped at the neighbours, the new reads must end with
+       SLVERR because their answers are dropped too, and no read may
+       complete with OKAY and other data than memory's.
+     - Reset (:doc:`ni`), Link-down (:doc:`link`)
+     - see the runs table
    * - ``tap_reset``
      - TRST_N pulsed under traffic, nothing else disturbed
      - Clocks and resets

@@ -106,6 +106,10 @@ function automatic mesh_test make_test(string name);
       late_answer_test test = new();
       return test;
     end
+    "stale_response": begin
+      stale_response_test test = new();
+      return test;
+    end
     default: return null;
   endcase
 endfunction
