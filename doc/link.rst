@@ -118,6 +118,10 @@ the type parameters ``reg_req_t`` and ``reg_rsp_t``.
      - ``logic``
      - the link carries traffic. It stays high through a drift or
        requested retrain.
+   * - ``masked_o``
+     - out
+     - ``logic``
+     - STATUS.mask. The router treats the port as dead while it is high.
    * - ``sync_tx_valid_i``, ``sync_tx_msg_i``
      - in
      - ``logic``, ``sync_msg_t``
@@ -655,7 +659,8 @@ its state), when a retrain fails, when a keep retrain spends 1,024
 cycles in one step, or when CONTROL.enable is cleared.
 ``link_up_o`` falls, the mask bit in STATUS is set and a LINK_DOWN
 event is raised. The mask bit stays set until software clears it, even
-after the link comes back. A full retrain then starts.
+after the link comes back, and the router treats the port as dead while
+it is set (``masked_o``). A full retrain then starts.
 
 While the link is not up after a link-down:
 
@@ -798,7 +803,11 @@ A reset of one tile alone takes its links down. The neighbour sees
 CRC failures or training messages without the keep flag, goes down,
 raises LINK_DOWN and sets its mask bit, and retrains when the reset
 tile starts training. The neighbour's mask bit stays set until software
-clears it, because a reset tile has empty tables and no time.
+clears it, because a reset tile has empty tables and no time, and
+because packets from before the reset must not reach it (see the reset
+rules in :doc:`ni`). The reset tile's own mask bits are clear after its
+reset, so it can send at once. Its requests are answered only once the
+neighbours' masks are cleared.
 
 Throughput
 ----------

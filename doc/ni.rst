@@ -552,7 +552,14 @@ Transactions in flight are forgotten. A W burst cut by reset is not
 completed on the manager port, and SRAM may hold part of it. The NI
 does not answer any request it took before reset, and a response that
 arrives after reset for a request issued before it would match a reused
-tag with generation zero. This is prevented at the system level: a tile
-reset takes the tile's links down, they come back masked, and software
-must not clear the masks before the drain interval has passed, by which
-time no response to the old requests is left in the mesh.
+tag with generation zero. This is prevented at the system level. A tile
+reset takes the tile's links down, and each neighbour sets the mask bit
+of its link to the tile. The router treats a masked port as dead, so a
+packet that would leave toward the reset tile is dropped at the
+neighbour (a response is dropped and logged, a request is answered with
+an error). Software must not clear those mask bits before the drain
+interval has passed since the reset, by which time no packet from before
+the reset is left in the mesh. The mesh tests clear them one NI TIMEOUT
+after the reset tile's bring-up ends. A packet that already holds the
+neighbour's output VC when the link goes down is discarded by the link
+to its tail, even after the link comes back (see :doc:`link`).

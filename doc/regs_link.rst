@@ -76,7 +76,8 @@ cycle after ``valid``.
      - read-only
      - 0
      - mask, sticky. Set by every link-down, cleared only through
-       CONTROL bit 2.
+       CONTROL bit 2. The router treats the port as dead while it is
+       set.
    * -
      -
      - 5:4

@@ -77,6 +77,11 @@ types.
      - ``logic``
      - the link carries traffic. Low marks the neighbour dead, and the
        output's credit state is cleared until the next reload.
+   * - ``link_masked_i``
+     - in ``[4]``
+     - ``logic``
+     - the link's mask bit (STATUS.mask). High marks the neighbour dead
+       and leaves the credit state alone.
    * - ``inject_valid_i``, ``inject_flit_i``
      - in
      - ``logic``, ``flit_t``
@@ -321,8 +326,9 @@ arriving at. On arrival the port set is masked with the dead mask, and the
 input port itself is removed because U-turns are never taken.
 
 The dead mask has a bit per mesh port. A port is dead when its software bit
-is set (``DEAD_MASK``), when ``link_up_i`` is low, or when the port leads off
-the mesh: N when ``tile_xy_i.y`` is 0, E when ``tile_xy_i.x`` equals
+is set (``DEAD_MASK``), when ``link_up_i`` is low, when the link's mask bit is
+set (``link_masked_i``, STATUS.mask in :doc:`regs_link`), or when the port
+leads off the mesh: N when ``tile_xy_i.y`` is 0, E when ``tile_xy_i.x`` equals
 ``mesh_max_i.x``, S when ``tile_xy_i.y`` equals ``mesh_max_i.y``, and W when
 ``tile_xy_i.x`` is 0. L is never dead.
 
