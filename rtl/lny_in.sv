@@ -740,5 +740,7 @@ module lny_in
       (grant_i && ((pick_i & req_spec_o) != '0)) |-> ((pick_i & va_grant_i) != '0))
   else $error("lny_in %0d: speculative grant without a VC", InPort);
 
+  assert property (@(posedge clk_i) disable iff (!rst_ni) request_moved_q == moving)
+  else $error("lny_in %0d: request select copy differs from the queue pop", InPort);
 
 endmodule
