@@ -127,6 +127,8 @@ module lny_link_tx
   logic                               credit_granted;
   logic          [       VcSlots-1:0] open_q;
   logic          [       VcSlots-1:0] cut_q;
+  logic          [       VcSlots-1:0] open_next;
+  logic          [       VcSlots-1:0] cut_next;
   logic          [       GapBits-1:0] gap_q;
   logic                               sync_ready_q;
 
@@ -405,23 +407,32 @@ module lny_link_tx
   assign rewind_o = rewind;
   assign retry_exceeded_o = (retry_count_q > retry_limit_i);
 
-  // Packets cut by a link-down are discarded to their tail
+  // Packets cut by a link-down are discarded to their tail. A flit sent in
+  // the cycle of the clear is lost with the replay buffer, so the clear
+  // takes the packet state after that flit.
+  always_comb begin
+    open_next = open_q;
+    cut_next  = cut_q;
+    if (send_flit && best_effort) begin
+      if (candidate.tail) open_next[candidate.vc] = 1'b0;
+      else if (candidate.head) open_next[candidate.vc] = 1'b1;
+    end
+    if (discard_flit && queue_best_effort) begin
+      if (queue_flit.tail) cut_next[queue_flit.vc] = 1'b0;
+      else if (queue_flit.head) cut_next[queue_flit.vc] = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_q <= '0;
       cut_q  <= '0;
     end else if (clear_i) begin
       open_q <= '0;
-      cut_q  <= cut_q | open_q;
+      cut_q  <= cut_next | open_next;
     end else begin
-      if (send_flit && best_effort) begin
-        if (candidate.tail) open_q[candidate.vc] <= 1'b0;
-        else if (candidate.head) open_q[candidate.vc] <= 1'b1;
-      end
-      if (discard_flit && queue_best_effort) begin
-        if (queue_flit.tail) cut_q[queue_flit.vc] <= 1'b0;
-        else if (queue_flit.head) cut_q[queue_flit.vc] <= 1'b1;
-      end
+      open_q <= open_next;
+      cut_q  <= cut_next;
     end
   end
 
