@@ -47,10 +47,15 @@ module lny_time
 );
 
   localparam int CountStepBits = $clog2(PortCount + 1);
+  localparam int HalfBits = TimeBits / 2;
+  localparam logic [HalfBits-1:0] LowLastStep = {{(HalfBits - 1) {1'b1}}, 1'b0};
   localparam logic [RegDataBits-1:0] DrainLast = RegDataBits'(1'b1);
 
   // Time
   logic        [      TimeBits-1:0]                    time_q;
+  logic        [      HalfBits-1:0]                    time_low_q;
+  logic        [      HalfBits-1:0]                    time_high_q;
+  logic                                                low_full_q;
   logic                                                time_valid_q;
   logic                                                time_load_q;
   logic                                                sync_load;
@@ -59,6 +64,8 @@ module lny_time
   logic                                                register_load;
   logic        [      TimeBits-1:0]                    register_load_value;
   logic                                                any_load;
+  logic                                                register_load_full;
+  logic                                                sync_load_full;
 
   // Registers and flood
   logic                                                root;
@@ -163,18 +170,36 @@ module lny_time
   );
 
   // Time. A register load wins over a sync load in the same cycle.
+  // The count is kept in two halves, and the high half steps on a registered
+  // flag that says the low half is all ones, so no carry crosses all 64 bits
+  // in one cycle. Every load sets the flag from the value it loads.
   assign any_load = register_load || sync_load;
+  assign register_load_full = register_load_value[HalfBits-1:0] == '1;
+  assign sync_load_full = sync_load_value[HalfBits-1:0] == '1;
+  assign time_q = {time_high_q, time_low_q};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      time_q       <= '0;
+      time_low_q   <= '0;
+      time_high_q  <= '0;
+      low_full_q   <= 1'b0;
       time_valid_q <= 1'b0;
       time_load_q  <= 1'b0;
     end else begin
       time_load_q <= any_load;
-      if (register_load) time_q <= register_load_value;
-      else if (sync_load) time_q <= sync_load_value;
-      else time_q <= time_q + 1'b1;
+      if (register_load) begin
+        time_low_q  <= register_load_value[HalfBits-1:0];
+        time_high_q <= register_load_value[TimeBits-1:HalfBits];
+        low_full_q  <= register_load_full;
+      end else if (sync_load) begin
+        time_low_q  <= sync_load_value[HalfBits-1:0];
+        time_high_q <= sync_load_value[TimeBits-1:HalfBits];
+        low_full_q  <= sync_load_full;
+      end else begin
+        time_low_q <= time_low_q + 1'b1;
+        if (low_full_q) time_high_q <= time_high_q + 1'b1;
+        low_full_q <= time_low_q == LowLastStep;
+      end
       if (register_load || sync_adopt || flood) time_valid_q <= 1'b1;
     end
   end
@@ -267,6 +292,25 @@ module lny_time
   end
 
   // Assertions
+  assert property (@(posedge clk_i) disable iff (!rst_ni) low_full_q == (time_low_q == '1))
+  else $error("lny_time: carry flag does not match the low half");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !any_load |=> time_q == $past(
+      time_q
+  ) + 1'b1)
+  else $error("lny_time: time did not step by one");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) register_load |=> time_q == $past(
+      register_load_value
+  ))
+  else $error("lny_time: register load lost");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sync_load && !register_load |=>
+      time_q == $past(
+      sync_load_value
+  ))
+  else $error("lny_time: sync load lost");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(arm && (armed_q || draining_q)))
   else $error("lny_time: commit armed over an armed commit or a drain");
 
