@@ -1,10 +1,12 @@
 // Sync flood: receive, compute, load, forward and pad steps
 //
 // Each link's sync waits in its own holding register, and one per cycle is
-// taken round robin. Stage one works out the phase, the whole-cycle choice
-// and the distance between our time and the sender's; stage two decides
-// whether the sync starts a new flood, loads the time, and which way the
-// link's pad should move. Syncs are forwarded on every link that is up.
+// taken round robin. The phase and the whole-cycle choice are worked out as
+// the sync enters its holding register. Stage one adds the wait to the
+// link's delay and takes the distance between our time and the sender's;
+// stage two decides whether the sync starts a new flood, loads the time, and
+// which way the link's pad should move. Syncs are forwarded on every link
+// that is up.
 
 module lny_time_sync
   import lny_pkg::*;
@@ -51,12 +53,15 @@ module lny_time_sync
   localparam logic signed [PhaseFineBits:0] CycleFine = (PhaseFineBits + 1)'(256);
 
   typedef struct packed {
-    sync_msg_t                     message;
-    logic [AgeBits-1:0]            age;
-    logic [7:0]                    offset;
-    logic signed [PadStepBits-1:0] step;
-    logic [4:0]                    latency;
-    logic                          fresh;
+    logic [TimeBits-1:0]             time_value;
+    logic [PhaseFineBits-1:0]        cut;
+    logic [GenerationBits-1:0]       generation;
+    logic signed [PhaseFineBits-1:0] phase;
+    logic signed [ExpectBits-1:0]    settled;
+    logic signed [ExpectBits-1:0]    delay;
+    logic [AgeBits-1:0]              age;
+    logic [4:0]                      latency;
+    logic                            fresh;
   } held_t;
 
   typedef struct packed {
@@ -75,8 +80,14 @@ module lny_time_sync
   } stage_t;
 
   // Holding registers
+  logic signed [   PhaseFineBits:0]      reach          [MeshPorts];
+  logic        [     MeshPorts-1:0]      wrap;
+  logic signed [    ExpectBits-1:0]      settled        [MeshPorts];
   logic        [     MeshPorts-1:0]      held_valid_q;
   held_t       [     MeshPorts-1:0]      held_q;
+  logic        [     MeshPorts-1:0]      choice;
+  logic                                  waiting;
+  logic                                  stall;
   logic        [     MeshPorts-1:0]      grant;
   logic                                  granted;
   logic        [     MeshPorts-1:0]      fresh_q;
@@ -84,8 +95,7 @@ module lny_time_sync
   logic        [      PortBits-1:0]      pick_port;
 
   // Stage one
-  logic signed [   PhaseFineBits:0]      reach;
-  logic                                  wrap;
+  logic signed [    ExpectBits-1:0]      expected;
   logic                                  stage_valid_q;
   stage_t                                stage_q;
 
@@ -136,15 +146,29 @@ module lny_time_sync
     end
   end
 
+  // Phase in the root's window, taken on arrival so that it stays off the
+  // path from the pick into stage one
+  always_comb begin
+    for (int port = 0; port < MeshPorts; port++) begin
+      reach[port] = (PhaseFineBits + 1)'(sync_rx_msg_i[port].phase) +
+          signed'({9'd0, unsigned'(clock_offset_i[port][7:0])});
+      wrap[port] = reach[port] >= signed'({1'b0, sync_rx_msg_i[port].cut});
+      settled[port] = signed'(ExpectBits'(wrap[port])) + ExpectBits'(signed'(pad_step_i[port]));
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     for (int port = 0; port < MeshPorts; port++) begin
       if (sync_rx_valid_i[port] && (!held_valid_q[port] || grant[port])) begin
-        held_q[port].message <= sync_rx_msg_i[port];
-        held_q[port].age     <= AgeBits'(1);
-        held_q[port].offset  <= unsigned'(clock_offset_i[port][7:0]);
-        held_q[port].step    <= pad_step_i[port];
+        held_q[port].time_value <= sync_rx_msg_i[port].time_value;
+        held_q[port].cut <= sync_rx_msg_i[port].cut;
+        held_q[port].generation <= sync_rx_msg_i[port].generation;
+        held_q[port].phase <= PhaseFineBits'(wrap[port] ? reach[port] - CycleFine : reach[port]);
+        held_q[port].settled <= settled[port];
+        held_q[port].delay <= settled[port] + signed'(ExpectBits'(latency_i[port]));
+        held_q[port].age <= AgeBits'(1);
         held_q[port].latency <= latency_i[port];
-        held_q[port].fresh   <= fresh_q[port];
+        held_q[port].fresh <= fresh_q[port];
       end else if (held_q[port].age != '1) begin
         held_q[port].age <= held_q[port].age + 1'b1;
       end
@@ -157,33 +181,40 @@ module lny_time_sync
   // Pick one. A load at the end of this cycle would make the distance stale,
   // so nothing is taken while stage two decides or a register load is due.
   // Waiting on the stage itself rather than on its decision keeps the 64-bit
-  // compare out of the pick, at the cost of one sync every two cycles.
+  // compare out of the pick, at the cost of one sync every two cycles. The
+  // stall applies to every link alike, so the arbiter chooses among the held
+  // syncs alone and the stall only gates the grant. The pick then does not
+  // wait for the stall.
+  assign stall      = stage_valid_q || other_load_i;
+
   lny_rr_arb #(
       .Count(MeshPorts)
   ) u_arb (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .request_i (held_valid_q & {MeshPorts{!stage_valid_q && !other_load_i}}),
+      .request_i (held_valid_q),
       .priority_i('0),
-      .advance_i (granted),
-      .grant_o   (grant),
-      .granted_o (granted)
+      .advance_i (!stall),
+      .grant_o   (choice),
+      .granted_o (waiting)
   );
+
+  assign grant   = choice & {MeshPorts{!stall}};
+  assign granted = waiting && !stall;
 
   always_comb begin
     pick      = '0;
     pick_port = '0;
     for (int port = 0; port < MeshPorts; port++) begin
-      if (grant[port]) begin
+      if (choice[port]) begin
         pick      = held_q[port];
         pick_port = PortBits'(unsigned'(port));
       end
     end
   end
 
-  // Stage one: phase in the root's window and the sender's distance
-  assign reach = (PhaseFineBits + 1)'(pick.message.phase) + signed'({9'd0, pick.offset});
-  assign wrap  = reach >= signed'({1'b0, pick.message.cut});
+  // Stage one: expected arrival and the sender's distance
+  assign expected = pick.delay + signed'(ExpectBits'(pick.age));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -196,18 +227,16 @@ module lny_time_sync
   always_ff @(posedge clk_i) begin
     if (granted) begin
       stage_q.port <= pick_port;
-      stage_q.time_low <= pick.message.time_value[LowBits-1:0];
-      stage_q.time_high <= pick.message.time_value[TimeBits-1:LowBits];
-      stage_q.load_offset <= signed'(ExpectBits'(pick.latency)) + signed'(ExpectBits'(pick.age)) +
-          signed'(ExpectBits'(wrap)) + ExpectBits'(signed'(pick.step)) + ExpectBits'(3'sd2);
-      stage_q.distance <= time_i - pick.message.time_value;
+      stage_q.time_low <= pick.time_value[LowBits-1:0];
+      stage_q.time_high <= pick.time_value[TimeBits-1:LowBits];
+      stage_q.load_offset <= expected + ExpectBits'(3'sd2);
+      stage_q.distance <= time_i - pick.time_value;
       stage_q.arrival <= (AgeBits + 1)'(pick.latency) + (AgeBits + 1)'(pick.age);
-      stage_q.expected   <= signed'(ExpectBits'(pick.latency)) + signed'(ExpectBits'(pick.age)) +
-          signed'(ExpectBits'(wrap)) + ExpectBits'(signed'(pick.step));
-      stage_q.settled <= signed'(ExpectBits'(wrap)) + ExpectBits'(signed'(pick.step));
-      stage_q.phase <= PhaseFineBits'(wrap ? reach - CycleFine : reach);
-      stage_q.cut <= pick.message.cut;
-      stage_q.generation <= pick.message.generation;
+      stage_q.expected <= expected;
+      stage_q.settled <= pick.settled;
+      stage_q.phase <= pick.phase;
+      stage_q.cut <= pick.cut;
+      stage_q.generation <= pick.generation;
       stage_q.fresh <= pick.fresh;
     end
   end
