@@ -267,6 +267,11 @@ stale. A sync that arrives while its link's holding register is
 full is lost and counted. The sender's eight idle words keep this from
 happening on one link.
 
+A software load (COMMAND) can still show in the same cycle as the load of
+a sync that was taken just before it. The software load then wins, so
+``time_o`` shows LOAD_HI:LOAD_LO and the sync's load is dropped, while the
+sync's generation, parent and forwarding take effect as usual.
+
 Retrain
 ~~~~~~~
 

@@ -996,6 +996,262 @@ module tb_time;
     end
   endtask
 
+  // Count through the low-half wrap: every cycle without a load must show the
+  // previous time plus one, and a load must show the value that software
+  // wrote or the value that the sync arithmetic gives for that cycle
+  bit    count_checking;
+  bit    count_started;
+  time_t count_last;
+  time_t register_value;
+  int    register_cycle;
+  time_t sync_base;
+  int    sync_arrival;
+  int    wraps_seen;
+  int    loads_checked;
+  int    loads_on_full;
+
+  always @(posedge clk) begin
+    if (count_checking && rst_n) begin
+      if (count_started) begin
+        if (time_load) begin
+          time_t expected;
+          expected = '0;
+          if (cycle == register_cycle) begin
+            expected = register_value;
+          end else if (sync_arrival >= 0) begin
+            expected = sync_base + time_t'(cycle - sync_arrival);
+          end else begin
+            fail($sformatf("count: load of %h in cycle %0d, none expected", time_value, cycle));
+          end
+          if (time_value !== expected) begin
+            fail($sformatf(
+                 "count: load shows %h in cycle %0d, expected %h", time_value, cycle, expected));
+          end
+          if (count_last[31:0] == '1) loads_on_full++;
+          loads_checked++;
+        end else begin
+          if (cycle == register_cycle) begin
+            fail($sformatf("count: register load missing in cycle %0d", cycle));
+          end
+          if (time_value !== count_last + 1) begin
+            fail($sformatf("count: %h after %h in cycle %0d", time_value, count_last, cycle));
+          end
+          if (time_value[31:0] == '0) wraps_seen++;
+        end
+      end
+      count_last    = time_value;
+      count_started = 1'b1;
+    end
+  end
+
+  // Software load whose COMMAND write is sent in the current cycle
+  task automatic command_load(time_t value);
+    write_ok(AddrLoadLo, value[31:0]);
+    write_ok(AddrLoadHi, value[63:32]);
+    command_load_now(value);
+  endtask
+
+  task automatic command_load_now(time_t value);
+    reg_req = '{valid: 1'b1, write: 1'b1, addr: AddrCommand, wdata: 32'h2};
+    do @(negedge clk); while (!reg_rsp.ready);
+    if (reg_rsp.error) fail("COMMAND load refused");
+    register_value = value;
+    register_cycle = cycle + 1;
+    reg_req = '0;
+    @(negedge clk);
+  endtask
+
+  task automatic wait_for_time(time_t value);
+    int waited;
+    waited = 0;
+    while (time_value != value && waited < 5000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (time_value != value) fail($sformatf("time %h never reached", value));
+  endtask
+
+  // A sync from link 0 that the model places at base in the arrival cycle
+  function automatic sync_msg_t sync_for(time_t base, int generation, output time_t launch);
+    placement_t placed;
+    int sender_phase;
+    sender_phase = 128 - $urandom_range(1, 256);
+    placed = place(sender_phase, int'(clock_offset[0]), 128);
+    launch = base - time_t'(int'(latency[0]) + placed.wrap + int'(pad_step[0]));
+    return make_sync(launch, sender_phase, 128, generation);
+  endfunction
+
+  task automatic test_wrap();
+    time_t value;
+    time_t launch;
+    time_t commit_time;
+    sync_msg_t message;
+    int generation;
+    logic [31:0] low;
+    logic [31:0] high;
+    placement_t placed;
+    int distances[5] = '{0, 1, 2, 3, 7};
+
+    register_cycle = -1;
+    sync_arrival = -1;
+    count_checking = 1'b1;
+    wait_cycles(2);
+
+    // Register loads just below the wrap, the last one wrapping all 64 bits
+    foreach (distances[index]) begin
+      value = {$urandom, 32'hFFFF_FFFF - distances[index]};
+      if (index == 0) value[63:32] = '1;
+      if (index == 1) value[63:32] = '0;
+      command_load(value);
+      wait_cycles(distances[index] + 4);
+    end
+    value = 64'hFFFF_FFFF_FFFF_FFFF;
+    command_load(value);
+    wait_cycles(4);
+    value = 64'h0000_0001_FFFF_FFF0;
+    command_load(value);
+    wait_for_time(value + 20);
+    read(AddrTimeLo, low);
+    read(AddrTimeHi, high);
+    if (high != 32'h2 || low > 32'h40) fail($sformatf("TIME %h:%h after the wrap", high, low));
+
+    // A load that shows in the cycles around the wrap, of values around it
+    for (int shift = -3; shift <= 3; shift++) begin
+      value = {$urandom, 32'hFFFF_FFF0};
+      command_load(value);
+      value = {$urandom, 32'hFFFF_FFFF - 32'($urandom_range(0, 2))};
+      if (shift == 0) value[31:0] = 32'h0;
+      write_ok(AddrLoadLo, value[31:0]);
+      write_ok(AddrLoadHi, value[63:32]);
+      // The COMMAND write set in cycle n shows its value in cycle n + 2
+      wait_for_time({register_value[63:32], 32'hFFFF_FFFF} - 1 + time_t'(shift));
+      command_load_now(value);
+      wait_cycles(6);
+    end
+
+    // Commit at T around the wrap, the last one at the 64-bit wrap
+    ni_timeout_write(24'h000040);
+    write_ok(AddrDrain, 32'h40);
+    for (int shift = -1; shift <= 2; shift++) begin
+      int commits;
+      commit_time = {$urandom, 32'h0} + time_t'(shift);
+      if (shift == 2) commit_time = '0;
+      command_load(commit_time - 300);
+      write_ok(AddrCommitLo, commit_time[31:0]);
+      write_ok(AddrCommitHi, commit_time[63:32]);
+      write_ok(AddrCommitArm, 32'h1);
+      commits = 0;
+      while (time_value != commit_time + 10) begin
+        if (commit !== (time_value == commit_time)) begin
+          fail($sformatf("commit %b at time %h, T %h", commit, time_value, commit_time));
+        end
+        if (commit) commits++;
+        @(negedge clk);
+      end
+      if (commits != 1) fail($sformatf("%0d commits at T %h", commits, commit_time));
+      while (bank_released[!epoch] !== 1'b1) @(negedge clk);
+    end
+
+    // Sync loads just below the wrap
+    generation = 10;
+    foreach (distances[index]) begin
+      randomize_links();
+      link_up = 4'b0001;
+      generation++;
+      value = {$urandom, 32'hFFFF_FFFF - distances[index]};
+      if (index == 0) value[63:32] = '1;
+      message = sync_for(value - 3, generation, launch);
+      @(negedge clk);
+      sync_base = value - 3;
+      sync_arrival = cycle;
+      send_sync(0, message);
+      expect_sync_result(0, message, int'(clock_offset[0]), int'(pad_step[0]), int'(latency[0]),
+                         1'b1, 0, generation);
+      sync_arrival = -1;
+      wait_cycles(10);
+    end
+
+    // Sync loads whose add carries into the high part next to the wrap
+    for (int round = 0; round < 4; round++) begin
+      randomize_links();
+      generation++;
+      message = make_sync({$urandom, 32'hFFFF_FFF0 + 32'($urandom_range(0, 15))}, 0, 128,
+                          generation);
+      placed = place(0, int'(clock_offset[0]), 128);
+      @(negedge clk);
+      sync_base = arrival_time(message.time_value, int'(latency[0]), placed.wrap, int'(pad_step[0]));
+      sync_arrival = cycle;
+      send_sync(0, message);
+      expect_sync_result(0, message, int'(clock_offset[0]), int'(pad_step[0]), int'(latency[0]),
+                         1'b1, 0, generation);
+      sync_arrival = -1;
+      wait_cycles(10);
+    end
+
+    // A sync load that shows in the cycles around the wrap
+    for (int shift = -2; shift <= 2; shift++) begin
+      randomize_links();
+      generation++;
+      command_load({$urandom, 32'hFFFF_FFC0});
+      value = {$urandom, 32'hFFFF_FFFF - 32'($urandom_range(0, 3))};
+      message = sync_for(value - 3, generation, launch);
+      wait_for_time({register_value[63:32], 32'hFFFF_FFFF} - 3 + time_t'(shift));
+      sync_base = value - 3;
+      sync_arrival = cycle;
+      send_sync(0, message);
+      expect_sync_result(0, message, int'(clock_offset[0]), int'(pad_step[0]), int'(latency[0]),
+                         1'b1, 0, generation);
+      sync_arrival = -1;
+      wait_cycles(10);
+    end
+
+    // A software load and a sync load close together. The software load
+    // shows in the cycle after its answer, and the sync's load in any other
+    // cycle with the sync arithmetic of that cycle. In the cycle of the
+    // software load the sync's load is dropped.
+    for (int early = 0; early <= 6; early++) begin
+      int loads_before;
+      logic [31:0] high_load;
+      randomize_links();
+      generation++;
+      command_load({$urandom, 32'hFFFF_FFD0});
+      high_load = $urandom;
+      write_ok(AddrLoadLo, 32'hFFFF_FFFF);
+      write_ok(AddrLoadHi, high_load);
+      value = {$urandom, 32'hFFFF_FFFF - 32'($urandom_range(0, 3))};
+      message = sync_for(value - 3, generation, launch);
+      wait_for_time({register_value[63:32], 32'hFFFF_FFFF} - 8);
+      loads_before = loads_checked;
+      fork
+        begin
+          wait_cycles(early);
+          sync_base = value - 3;
+          sync_arrival = cycle;
+          send_sync(0, message);
+          @(negedge clk);
+          sync_rx_valid[0] = 1'b0;
+        end
+        begin
+          wait_cycles(3);
+          command_load_now({high_load, 32'hFFFF_FFFF});
+        end
+      join
+      wait_cycles(12);
+      sync_arrival = -1;
+      if (loads_checked - loads_before != (early == 2 ? 1 : 2)) begin
+        fail($sformatf("%0d loads with the sync %0d cycles ahead of the software load",
+                       loads_checked - loads_before, 3 - early));
+      end
+    end
+
+    count_checking = 1'b0;
+    link_up = '1;
+    $display("count: %0d wraps, %0d loads checked, %0d in a cycle after all ones", wraps_seen,
+             loads_checked, loads_on_full);
+    if (wraps_seen < 20) fail($sformatf("only %0d low-half wraps seen", wraps_seen));
+    if (loads_on_full < 2) fail($sformatf("only %0d loads over an all-ones low half", loads_on_full));
+  endtask
+
   // Watchdog
   initial begin
     wait (cycle >= CycleLimit);
@@ -1021,6 +1277,7 @@ module tb_time;
       "reset": test_reset();
       "grid": test_grid();
       "race": test_race();
+      "wrap": test_wrap();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
