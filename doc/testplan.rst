@@ -742,6 +742,15 @@ commit, drain and release with the head events of that cycle.
        while a write to the shadow bank before the arm and to the
        released bank after the release lands
      - table-write race
+   * - ``wrap``
+     - the time in every cycle against the previous one plus one, through
+       the wrap of the low 32 bits: software loads and sync loads of
+       values 0 to 7 below it (and of all ones in 64 bits), loads that
+       show in the cycles around it, sync loads whose add carries next to
+       it, a software and a sync load close together (the software load
+       wins in a shared cycle), and commits at T from one before to one
+       after it and at T = 0
+     - registers, per-hop arithmetic, commit target
 
 TAP testbench
 -------------
