@@ -430,10 +430,23 @@ Mesh tests
      - see the runs table
    * - ``sched_exact``
      - the schedule's flows under best-effort traffic at the full
-       injection rate. Every hop is measured and must take exactly
+       injection rate (every core keeps two requests queued, with no
+       stalls of its own). Every hop is measured and must take exactly
        2 + L cycles, every flit must leave each router two cycles after
-       it arrived and be delivered without the late mark.
+       it arrived and be delivered without the late mark. The log gives
+       the share of cycles in which each core presented a request and the
+       requests taken per cycle, as mean and lowest over the tiles.
      - :doc:`slots`, DR-3, scheduled-traffic target
+     - see the runs table
+   * - ``sched_demote``
+     - ``sched_exact`` with one flow's slot withheld at the first router
+       after its source, and another flow handed to the NI one cycle
+       before its launch time in every other period. Those flits and every
+       other demoted flit must be delivered with the late mark, every
+       demotion must be explained (see below), DEMOTIONS, SCHED_LATE,
+       SCHED_INJECTED and SCHED_DELIVERED of every router must match the
+       flits seen, and every other flit must stay exact.
+     - Demotion, Order, Scheduled injection (:doc:`slots`)
      - see the runs table
    * - ``sched_commit``
      - bank 1 moves every flow by half a table. Flits launched before T
@@ -645,6 +658,21 @@ and each core hands its flits over 12 cycles before their launch times.
 A flit carries a serial number in its payload, so each hop is measured
 between two router input boundaries in the two routers' own
 times, and again in ps against the time model.
+
+Every scheduled test also checks order. The flits of one flow (source
+and destination) must reach every router and the destination core in
+the order of their launch times, and the scheduled flits of one router
+input must leave it in arrival order, the bypass included. A flit that
+arrives without the late mark and leaves later than two cycles after
+arrival was demoted there. The demotion is explained when its slot was
+withheld, when an earlier flit of the same input left two or more cycles
+after this one arrived (condition 9 of the bypass), or when the flits
+sent on its output whose credits may still be out reach the bypass limit
+(condition 7). A credit counts as out until one scheduled credit loop
+(L + 9 cycles) after the flit took the bypass downstream or left the
+downstream router, so this last test only bounds the demotion from
+above. A bypass taken while an earlier flit of the input waited fails
+the run.
 
 Not covered yet
 ~~~~~~~~~~~~~~~

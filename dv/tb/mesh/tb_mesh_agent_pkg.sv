@@ -110,11 +110,23 @@ package tb_mesh_agent_pkg;
       if (rsp.r_valid && req.r_ready) scoreboard.r_beat(tile, rsp.r);
       if (rsp.b_valid && req.b_ready) scoreboard.b_taken(tile, rsp.b);
 
+      // Injection figures
+      if (rate_window) begin
+        rate_cycles[tile] = rate_cycles.exists(tile) ? rate_cycles[tile] + 1 : 1;
+        if (!rate_offered.exists(tile)) rate_offered[tile] = 0;
+        if (!rate_accepted.exists(tile)) rate_accepted[tile] = 0;
+        if (req.ar_valid || req.aw_valid) rate_offered[tile]++;
+        rate_accepted[tile] += longint'(req.ar_valid && rsp.ar_ready) +
+            longint'(req.aw_valid && rsp.aw_ready);
+      end
+
       // Directed requests of a test, then new random ones
       if (phase == PhaseTraffic && directed.exists(tile) && directed[tile].size() > 0)
         queue_txn(directed[tile].pop_front());
       else if (phase == PhaseTraffic && !stop_traffic && scoreboard.issued[tile] < txns_per_tile &&
-          scoreboard.outstanding[tile] < max_outstanding && chance(load_permille)) begin
+          scoreboard.outstanding[tile] < max_outstanding &&
+          (core_queue_limit == 0 || ar_queue.size() + aw_queue.size() < core_queue_limit) &&
+          chance(load_permille)) begin
         mesh_txn txn;
         txn = scoreboard.make(tile);
         if (txn != null) queue_txn(txn);
@@ -613,14 +625,16 @@ package tb_mesh_agent_pkg;
         if (ready) begin
           next.valid = 1'b0;
           busy = 0;
-          if (now + 4 > send.launch)
+          if (send.lead == 0 && now + 4 > send.launch)
             fail($sformatf("tile %0d: scheduled flit %0d taken %0d cycles before its launch time",
                            tile, send.serial, longint'(send.launch - now)));
         end
         return next;
       end
       if (!sched_sends.exists(tile) || sched_sends[tile].size() == 0) return next;
-      if (now + SchedLead < sched_sends[tile][0].launch) return next;
+      if (now + ((sched_sends[tile][0].lead != 0) ? sched_sends[tile][0].lead : SchedLead) <
+          sched_sends[tile][0].launch)
+        return next;
       send = sched_sends[tile].pop_front();
       next.valid = 1'b1;
       next.tx.launch_time = send.launch;

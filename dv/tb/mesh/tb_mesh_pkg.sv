@@ -108,16 +108,28 @@ package tb_mesh_pkg;
   bit          reset_now;
   int          flight_skew = -1;
 
-  // Scheduled flits that a test hands to a tile's core
+  // Scheduled flits that a test hands to a tile's core. A nonzero lead
+  // hands the flit over that many cycles before its launch time, too late
+  // to be on time when below four.
   typedef struct {
     longint unsigned launch;
     int              dst;
     int              serial;
+    int              lead;
   } sched_send_t;
 
   localparam int SchedLead = 12;
 
   sched_send_t sched_sends [int][$];
+
+  // Best-effort injection figures of the cores: a bound on the requests a
+  // core keeps queued (0 for none), and per tile the cycles counted, the
+  // cycles with a request presented and the requests taken
+  int          core_queue_limit;
+  bit          rate_window;
+  longint      rate_cycles   [int];
+  longint      rate_offered  [int];
+  longint      rate_accepted [int];
 
   // What a test sees of a tile, taken 1 ps after each of its rising edges
   typedef struct {

@@ -15,11 +15,37 @@ virtual class sched_base_test extends time_base_test;
     int              dst;
     longint unsigned launch;
     int              here;
+    int              input_port;
+    bit              late_mark;
     longint unsigned arrival;
     longint          arrival_ps;
     int              hops;
     bit              delivered;
+    bit              delivered_late;
+    bit              handed_late;
+    bit              injected_late;
+    int              from_tile;
+    int              from_output;
+    bit              marked;
   } sched_flit_t;
+
+  // Scheduled flits of one router input in arrival order, until they and
+  // every flit ahead of them have left
+  typedef struct {
+    int              serial;
+    longint unsigned arrival;
+    longint unsigned departure;
+    bit              left;
+    bit              behind;
+  } input_entry_t;
+
+  // Scheduled flits sent on one output, until their credit is surely back
+  typedef struct {
+    int              serial;
+    longint unsigned departure;
+    bit              released;
+    longint unsigned release_time;
+  } output_entry_t;
 
   sched_flit_t flits     [int];
   int          injected;
@@ -34,15 +60,31 @@ virtual class sched_base_test extends time_base_test;
   int          best_effort_seen;
   longint      head_arrival[longint];
 
+  // Order of every flow and every router input, and the demotions seen
+  longint unsigned last_launch [longint];
+  input_entry_t    input_queue [int][$];
+  output_entry_t   output_queue[int][$];
+  int              credit_demotions;
+  int              order_checks;
+  int              order_errors;
+  int              demotions_at   [int];
+  int              injected_at    [int];
+  int              late_at        [int];
+  int              delivered_at   [int];
+  int              cascades;
+
   localparam int ClassScheduled = 0;
   localparam int ClassRequest = 1;
   localparam int ClassResponse = 2;
+
+  bit          trace_sched;
 
   virtual function void configure();
     load_permille = 1000;
     txns_per_tile = 1 << 30;
     void'($value$plusargs("sched=%s", schedule_path));
     void'($value$plusargs("sched_flits=%d", flit_target));
+    trace_sched = $test$plusargs("sched_trace");
   endfunction
 
   virtual function void prepare();
@@ -114,10 +156,13 @@ virtual class sched_base_test extends time_base_test;
       flit.dst = flow.dst;
       flit.launch = launch;
       flit.here = -1;
-      flits[next_serial] = flit;
+      flit.from_tile = -1;
       send.launch = launch;
       send.dst = flow.dst;
       send.serial = next_serial;
+      send.lead = handover_lead(bank, flow, launch);
+      flit.handed_late = send.lead != 0;
+      flits[next_serial] = flit;
       begin
         int place = sched_sends[flow.src].size();
         while (place > 0 && sched_sends[flow.src][place-1].launch > launch) place--;
@@ -147,6 +192,12 @@ virtual class sched_base_test extends time_base_test;
     return 1;
   endfunction
 
+  // Cycles before its launch time that the core hands a flit to the NI, or
+  // 0 for the sender's usual lead
+  virtual function int handover_lead(int bank, sched_flow_t flow, longint unsigned launch);
+    return 0;
+  endfunction
+
   // Flits that a test allows to miss their schedule
   virtual function bit excused_flit(int serial);
     return 0;
@@ -168,13 +219,23 @@ virtual class sched_base_test extends time_base_test;
 
   // A scheduled flit seen at a router input boundary: one hop after its
   // previous boundary, in the two routers' own times
-  function void arrive(int serial, int tile, longint unsigned now, longint now_ps, string where);
-    sched_flit_t flit;
+  function void arrive(int serial, int tile, int input_port, bit late_mark, longint unsigned now,
+                       longint now_ps, string where);
+    sched_flit_t  flit;
+    input_entry_t entry;
     if (!flits.exists(serial)) begin
       fail($sformatf("tile %0d %s: scheduled flit with unknown serial %0d", tile, where, serial));
       return;
     end
     flit = flits[serial];
+    if (trace_sched)
+      $display("cycle %0d: flit %0d (flow %0d, tile %0d to %0d, launch %0d) arrives at tile %0d %s at %0d%s",
+               cycle, serial, flit.flow, flit.src, flit.dst, flit.launch, tile, where, now,
+               late_mark ? ", late" : "");
+    check_order(flit, serial, tile, $sformatf("reached tile %0d", tile));
+    entry.serial = serial;
+    entry.arrival = now;
+    input_queue[tile*PortCount+input_port].push_back(entry);
     if (flit.here >= 0) begin
       longint hop = longint'(now - flit.arrival);
       hops_measured++;
@@ -195,25 +256,171 @@ virtual class sched_base_test extends time_base_test;
       deviation(serial, $sformatf("flit %0d (tile %0d to %0d) entered tile %0d at time %0d, its launch time is %0d",
                                   serial, flit.src, flit.dst, tile, now, flit.launch));
     end
+    if (flit.here < 0) flit.injected_late = late_mark;
     flit.here = tile;
+    flit.input_port = input_port;
+    flit.late_mark = late_mark;
     flit.arrival = now;
     flit.arrival_ps = now_ps;
     flit.hops++;
     flits[serial] = flit;
   endfunction
 
-  // A scheduled flit leaving a router must leave two cycles after it came
-  function void leave(int serial, int tile, longint unsigned now, string where);
+  // Flits of one flow (source, destination) reach every router and the
+  // destination core in launch order. Place -1 is the core.
+  function void check_order(sched_flit_t flit, int serial, int place, string what);
+    longint key = (longint'(flit.src) * 65536 + longint'(flit.dst)) * 65536 + longint'(place + 1);
+    order_checks++;
+    if (last_launch.exists(key) && flit.launch <= last_launch[key]) begin
+      order_errors++;
+      if (order_errors <= 10)
+        fail($sformatf("flit %0d (tile %0d to %0d, launch %0d) %s after a flit of its flow launched at %0d",
+                       serial, flit.src, flit.dst, flit.launch, what, last_launch[key]));
+    end else begin
+      last_launch[key] = flit.launch;
+    end
+  endfunction
+
+  // Scheduled flits of one router input leave in arrival order, the bypass
+  // included. A flit that leaves while a flit that arrived after it has
+  // already left was overtaken.
+  function void input_departure(int serial, int tile, int input_port, longint unsigned now,
+                                output bit behind_waiting);
+    int index = tile * PortCount + input_port;
+    int found = -1;
+    behind_waiting = 0;
+    foreach (input_queue[index][i])
+      if (input_queue[index][i].serial == serial && !input_queue[index][i].left) found = i;
+    if (found < 0) return;
+    for (int i = found + 1; i < input_queue[index].size(); i++)
+      if (input_queue[index][i].left) begin
+        order_errors++;
+        if (order_errors <= 10)
+          fail($sformatf("tile %0d input %s: flit %0d (arrived at %0d) left at %0d, after flit %0d that arrived at %0d and left at %0d",
+                         tile, port_name(input_port), serial, input_queue[index][found].arrival, now,
+                         input_queue[index][i].serial, input_queue[index][i].arrival,
+                         input_queue[index][i].departure));
+        break;
+      end
+
+    // This flit arrived behind one still waiting for its grant when a flit
+    // ahead leaves two or more cycles after that arrival (condition 9).
+    // Each departure marks the flits behind it that it held up.
+    behind_waiting = input_queue[index][found].behind;
+    for (int i = 0; i < found; i++) if (!input_queue[index][i].left) behind_waiting = 1;
+    input_queue[index][found].left = 1;
+    input_queue[index][found].departure = now;
+    for (int i = found + 1; i < input_queue[index].size(); i++)
+      if (now >= input_queue[index][i].arrival + BypassCycles) input_queue[index][i].behind = 1;
+
+    // Entries that left behind everything ahead of them are done. A flit
+    // that never leaves (lost in a reset) is let go after a long wait.
+    while (input_queue[index].size() > 0 &&
+           (input_queue[index][0].left || now > input_queue[index][0].arrival + 20000))
+      void'(input_queue[index].pop_front());
+  endfunction
+
+  // Flits sent on an output whose credit may still be out. The credit of
+  // such a flit is released downstream at its arrival when it takes the
+  // bypass there, and otherwise when it leaves that router, and it is back
+  // within one scheduled credit loop (L + 9 cycles) after that.
+  function void output_departure(int serial, int tile, int output_port, longint unsigned now,
+                                 longint unsigned arrival);
+    int            index = tile * PortCount + output_port;
+    output_entry_t entry;
+    entry.serial = serial;
+    entry.departure = now;
+
+    // The NI frees a slot of its ejection buffer as the core takes the
+    // flit, at once here
+    entry.released = output_port == int'(PORT_L);
+    entry.release_time = now + 1;
+    output_queue[index].push_back(entry);
+    while (output_queue[index].size() > 0 &&
+           ((output_queue[index][0].released &&
+             now > output_queue[index][0].release_time + longint'(link_latency + 9)) ||
+            now > output_queue[index][0].departure + 20000))
+      void'(output_queue[index].pop_front());
+  endfunction
+
+  function void credit_release(int serial, int tile, int output_port,
+                              longint unsigned release_time);
+    int index = tile * PortCount + output_port;
+    foreach (output_queue[index][i])
+      if (output_queue[index][i].serial == serial) begin
+        output_queue[index][i].released = 1;
+        output_queue[index][i].release_time = release_time;
+      end
+  endfunction
+
+  // Condition 7 can fail for a flit arriving in cycle t only when the
+  // flits sent on its output with credits possibly still out reach the
+  // bypass limit (R - min(R, 2) on a mesh output, the NI's four on L)
+  function bit credits_short(int tile, int output_port, longint unsigned t);
+    int index = tile * PortCount + output_port;
+    int limit = (output_port == int'(PORT_L)) ? 4 : reservation - ((reservation < 2) ? reservation : 2);
+    int out = 0;
+    foreach (output_queue[index][i]) begin
+      output_entry_t entry = output_queue[index][i];
+      if (entry.departure > t + 1) continue;
+      if (!entry.released || t <= entry.release_time + longint'(link_latency + 9)) out++;
+    end
+    return out >= limit;
+  endfunction
+
+  // A scheduled flit leaving a router must leave two cycles after it came.
+  // One that arrived without the late mark and leaves later was demoted
+  // there, which the router counts.
+  function void leave(int serial, int tile, int output_port, longint unsigned now, string where);
+    sched_flit_t flit;
+    bit          behind_waiting;
+    bit          credit_short;
     if (!flits.exists(serial) || flits[serial].here != tile) begin
       deviation(serial, $sformatf("tile %0d %s: scheduled flit %0d leaves without having arrived",
                                   tile, where, serial));
       return;
     end
-    if (now != flits[serial].arrival + BypassCycles) begin
-      demoted++;
-      deviation(serial, $sformatf("flit %0d left tile %0d %s %0d cycles after it arrived", serial,
-                                  tile, where, now - flits[serial].arrival));
+    flit = flits[serial];
+    if (trace_sched)
+      $display("cycle %0d: flit %0d leaves tile %0d %s at %0d", cycle, serial, tile, where, now);
+    input_departure(serial, tile, flit.input_port, now, behind_waiting);
+    credit_short = credits_short(tile, output_port, flit.arrival);
+    output_departure(serial, tile, output_port, now, flit.arrival);
+    if (flit.from_tile >= 0)
+      credit_release(serial, flit.from_tile, flit.from_output,
+                     (now == flit.arrival + BypassCycles) ? flit.arrival + 1 : now);
+    flits[serial].from_tile = tile;
+    flits[serial].from_output = output_port;
+    if (now == flit.arrival + BypassCycles) begin
+      if (must_demote(serial, tile))
+        fail($sformatf("flit %0d took the bypass at tile %0d, where its slot is withheld", serial,
+                       tile));
+      if (behind_waiting)
+        fail($sformatf("flit %0d took the bypass at tile %0d while an earlier flit of input %s waited",
+                       serial, tile, port_name(flit.input_port)));
+      return;
     end
+    if (!flit.late_mark) begin
+      demoted++;
+      demotions_at[tile] = demotions_at.exists(tile) ? demotions_at[tile] + 1 : 1;
+      if (!must_demote(serial, tile)) begin
+        if (behind_waiting) cascades++;
+        else if (credit_short) credit_demotions++;
+      end
+      demotion(serial, tile, must_demote(serial, tile) || behind_waiting || credit_short);
+    end
+    deviation(serial, $sformatf("flit %0d left tile %0d %s %0d cycles after it arrived%s", serial,
+                                tile, where, now - flit.arrival,
+                                flit.late_mark ? " with the late mark" : ""));
+  endfunction
+
+  // Demotions that a test plans, by flit and router
+  virtual function bit must_demote(int serial, int tile);
+    return 0;
+  endfunction
+
+  // A demotion that the schedule or the order rule explains
+  virtual function void demotion(int serial, int tile, bit explained);
   endfunction
 
   function int serial_of(flit_t flit);
@@ -241,7 +448,10 @@ virtual class sched_base_test extends time_base_test;
   virtual function void tile_edge(int tile);
     longint unsigned now = tile_view[tile].time_value;
     super.tile_edge(tile);
-    if (!tile_view[tile].rst_n) return;
+    if (!tile_view[tile].rst_n) begin
+      for (int port = 0; port < PortCount; port++) input_queue.delete(tile * PortCount + port);
+      return;
+    end
     if (last_time.exists(tile) && tile_view[tile].time_valid && now != last_time[tile] + 1)
       $display("cycle %0d: tile %0d time moved from %0d to %0d", cycle, tile, last_time[tile], now);
     last_time[tile] = tile_view[tile].time_valid ? now : '1;
@@ -250,8 +460,11 @@ virtual class sched_base_test extends time_base_test;
     if (tile_view[tile].inject_valid) begin
       if (vc_is_sched(tile_view[tile].inject_flit.vc)) begin
         injected++;
-        arrive(serial_of(tile_view[tile].inject_flit), tile, now + 1, longint'($time) + Period,
-               "local input");
+        injected_at[tile] = injected_at.exists(tile) ? injected_at[tile] + 1 : 1;
+        if (tile_view[tile].inject_flit.tail)
+          late_at[tile] = late_at.exists(tile) ? late_at[tile] + 1 : 1;
+        arrive(serial_of(tile_view[tile].inject_flit), tile, int'(PORT_L),
+               tile_view[tile].inject_flit.tail, now + 1, longint'($time) + Period, "local input");
       end else if (tile_view[tile].inject_flit.head) begin
         best_effort(tile, tile_view[tile].inject_flit, now + 1);
       end
@@ -261,18 +474,18 @@ virtual class sched_base_test extends time_base_test;
     for (int port = 0; port < MeshPorts; port++) begin
       if (tile_view[tile].rx_valid[port]) begin
         if (vc_is_sched(tile_view[tile].rx_flit[port].vc))
-          arrive(serial_of(tile_view[tile].rx_flit[port]), tile, now, longint'($time),
-                 port_name(port));
+          arrive(serial_of(tile_view[tile].rx_flit[port]), tile, port,
+                 tile_view[tile].rx_flit[port].tail, now, longint'($time), port_name(port));
         else if (tile_view[tile].rx_flit[port].head)
           best_effort(tile, tile_view[tile].rx_flit[port], now);
       end
       if (tile_view[tile].tx_valid[port] && vc_is_sched(tile_view[tile].tx_flit[port].vc))
-        leave(serial_of(tile_view[tile].tx_flit[port]), tile, now, port_name(port));
+        leave(serial_of(tile_view[tile].tx_flit[port]), tile, port, now, port_name(port));
     end
 
     // Ejection and delivery to the core
     if (tile_view[tile].eject_valid && vc_is_sched(tile_view[tile].eject_flit.vc))
-      leave(serial_of(tile_view[tile].eject_flit), tile, now, "to the NI");
+      leave(serial_of(tile_view[tile].eject_flit), tile, int'(PORT_L), now, "to the NI");
     if (tile_view[tile].sched_rx_valid && tile_view[tile].sched_rx_ready) deliver(tile);
   endfunction
 
@@ -289,6 +502,9 @@ virtual class sched_base_test extends time_base_test;
     if (tile_view[tile].sched_rx.src != tile_xy_t'({coord_t'(map.tile_y(flit.src)),
                                                  coord_t'(map.tile_x(flit.src))}))
       fail($sformatf("flit %0d delivered with source %h", serial, tile_view[tile].sched_rx.src));
+    check_order(flit, serial, -1, "was delivered");
+    delivered_at[tile] = delivered_at.exists(tile) ? delivered_at[tile] + 1 : 1;
+    flit.delivered_late = tile_view[tile].sched_rx.late;
     if (tile_view[tile].sched_rx.late) begin
       late++;
       deviation(serial, $sformatf("flit %0d delivered with the late mark", serial));
@@ -310,6 +526,8 @@ virtual class sched_base_test extends time_base_test;
     foreach (flits[serial]) if (flits[serial].here >= 0) lost++;
     $display("scheduled: %0d injected, %0d delivered, %0d hops measured (%0d also in ps), %0d deviations, %0d demoted, %0d late, %0d in flight at the end",
              injected, delivered, hops_measured, model_checked, deviations, demoted, late, lost);
+    $display("scheduled order: %0d flow positions checked, %0d out of order, %0d demotions behind a waiting flit, %0d more with the output's bypass credits possibly out",
+             order_checks, order_errors, cascades, credit_demotions);
   endfunction
 
   function int min_hop();
