@@ -828,6 +828,7 @@ package tb_mesh_pkg;
   `include "tests/sched_exact.svh"
   `include "tests/sched_commit.svh"
   `include "tests/sched_reset.svh"
+  `include "tests/sched_demote.svh"
   `include "tests/sim.svh"
   `include "tests/counters.svh"
   `include "tests/late_answer.svh"

@@ -90,6 +90,10 @@ function automatic mesh_test make_test(string name);
       sched_commit_test test = new();
       return test;
     end
+    "sched_demote": begin
+      sched_demote_test test = new();
+      return test;
+    end
     "sched_reset": begin
       sched_reset_test test = new();
       return test;
