@@ -285,6 +285,9 @@ Plusargs
    * - ``+sched=PATH``, ``+sched_flits=N``
      - schedule file of the scheduled tests, and the scheduled flits to
        deliver before a scheduled test ends
+   * - ``+sched_trace``
+     - print every scheduled flit's arrival at and departure from every
+       router in the scheduled tests
    * - ``+window=N``
      - cycles over which ``time_sync`` samples the counters (at least
        1,000)
@@ -430,7 +433,7 @@ Mesh tests
      - see the runs table
    * - ``sched_exact``
      - the schedule's flows under best-effort traffic at the full
-       injection rate (every core keeps two requests queued, with no
+       injection rate (every core keeps four requests queued, with no
        stalls of its own). Every hop is measured and must take exactly
        2 + L cycles, every flit must leave each router two cycles after
        it arrived and be delivered without the late mark. The log gives

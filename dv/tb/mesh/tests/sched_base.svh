@@ -324,8 +324,7 @@ virtual class sched_base_test extends time_base_test;
   // such a flit is released downstream at its arrival when it takes the
   // bypass there, and otherwise when it leaves that router, and it is back
   // within one scheduled credit loop (L + 9 cycles) after that.
-  function void output_departure(int serial, int tile, int output_port, longint unsigned now,
-                                 longint unsigned arrival);
+  function void output_departure(int serial, int tile, int output_port, longint unsigned now);
     int            index = tile * PortCount + output_port;
     output_entry_t entry;
     entry.serial = serial;
@@ -385,7 +384,7 @@ virtual class sched_base_test extends time_base_test;
       $display("cycle %0d: flit %0d leaves tile %0d %s at %0d", cycle, serial, tile, where, now);
     input_departure(serial, tile, flit.input_port, now, behind_waiting);
     credit_short = credits_short(tile, output_port, flit.arrival);
-    output_departure(serial, tile, output_port, now, flit.arrival);
+    output_departure(serial, tile, output_port, now);
     if (flit.from_tile >= 0)
       credit_release(serial, flit.from_tile, flit.from_output,
                      (now == flit.arrival + BypassCycles) ? flit.arrival + 1 : now);
@@ -419,7 +418,7 @@ virtual class sched_base_test extends time_base_test;
     return 0;
   endfunction
 
-  // A demotion that the schedule or the order rule explains
+  // A demotion that the schedule, the order rule or the credits explain
   virtual function void demotion(int serial, int tile, bit explained);
   endfunction
 
@@ -449,7 +448,10 @@ virtual class sched_base_test extends time_base_test;
     longint unsigned now = tile_view[tile].time_value;
     super.tile_edge(tile);
     if (!tile_view[tile].rst_n) begin
-      for (int port = 0; port < PortCount; port++) input_queue.delete(tile * PortCount + port);
+      for (int port = 0; port < PortCount; port++) begin
+        input_queue.delete(tile * PortCount + port);
+        output_queue.delete(tile * PortCount + port);
+      end
       return;
     end
     if (last_time.exists(tile) && tile_view[tile].time_valid && now != last_time[tile] + 1)

@@ -3,13 +3,13 @@
 class sched_exact_test extends sched_base_test;
   int drain_cycles = 400;
 
-  // Full injection rate: every core keeps two requests queued and presents
+  // Full injection rate: every core keeps four requests queued and presents
   // one in every cycle, so only the NI's ready limits best effort
   virtual function void configure();
     super.configure();
     core_stall_permille = 0;
     max_outstanding = 1 << 20;
-    core_queue_limit = 2;
+    core_queue_limit = 4;
   endfunction
 
   // The rates are counted from the cycle after the cores' queues first
@@ -34,6 +34,7 @@ class sched_exact_test extends sched_base_test;
     int  offered_tile = -1;
     int  accepted_tile = -1;
     int  counted = 0;
+    longint idle = 0;
     for (int t = 0; t < tiles; t++) begin
       real offered;
       real accepted;
@@ -42,6 +43,7 @@ class sched_exact_test extends sched_base_test;
         fail($sformatf("tile %0d: no core cycles counted for the best-effort rates", t));
         continue;
       end
+      idle += rate_cycles[t] - rate_offered[t];
       offered = real'(rate_offered[t]) / real'(rate_cycles[t]);
       accepted = real'(rate_accepted[t]) / real'(rate_cycles[t]);
       offered_sum += offered;
@@ -57,9 +59,9 @@ class sched_exact_test extends sched_base_test;
       counted++;
     end
     if (counted == 0) return;
-    $display("sched_exact: best effort over %0d core cycles a tile: a request presented in %0.2f %% of cycles (lowest %0.2f %%, tile %0d), %0.4f requests taken a cycle (lowest %0.4f, tile %0d)",
+    $display("sched_exact: best effort over %0d core cycles a tile: a request presented in %0.2f %% of cycles (lowest %0.2f %%, tile %0d, %0d core cycles without one on all tiles), %0.4f requests taken a cycle (lowest %0.4f, tile %0d)",
              rate_cycles[first_live()], 100.0 * offered_sum / counted, 100.0 * offered_low,
-             offered_tile, accepted_sum / counted, accepted_low, accepted_tile);
+             offered_tile, idle, accepted_sum / counted, accepted_low, accepted_tile);
   endfunction
 
   virtual function void results();
