@@ -408,11 +408,14 @@ time is valid, the counters are started and R is raised.
 
 A reset of one tile also affects its neighbours' flows. Its links are
 down until they have trained again and software has cleared their mask
-bits, and scheduled flits that need those links wait where they are, in
-an NI's queue or in a router input's scheduled VC. Scheduled flits of
-other flows behind them in that queue or VC wait too, and arrive late
-with the late mark. They are not lost. Flows that share no input with a
-flow through the reset tile keep their exact timing throughout.
+bits, and the neighbours treat them as dead in that time. A scheduled
+flit whose primary port is dead when it reaches a router is dropped there
+(guard rule 4 in :doc:`router`), so flows through the reset tile lose
+flits until the masks are cleared. Scheduled flits of other flows that
+wait behind such a flit in an NI's queue or a router input's scheduled VC
+can arrive late with the late mark, but they are not lost. Flows that
+share no input with a flow through the reset tile keep their exact timing
+throughout.
 
 Schedule files
 --------------
