@@ -118,6 +118,11 @@ the type parameters ``reg_req_t`` and ``reg_rsp_t``.
      - ``logic``
      - the link carries traffic. It stays high through a drift or
        requested retrain.
+   * - ``masked_o``
+     - out
+     - ``logic``
+     - STATUS.mask. High from the cycle of a link-down until software
+       clears it through CONTROL bit 2, also after the link is up again.
    * - ``sync_tx_valid_i``, ``sync_tx_msg_i``
      - in
      - ``logic``, ``sync_msg_t``

@@ -53,7 +53,8 @@ Control registers
      - ``PORT_STATUS``
      - read-only
      - --
-     - [3:0] effective dead mask (software, link down or off the mesh),
+     - [3:0] effective dead mask (software, link down, link mask or off
+       the mesh),
        [5:4] ``bank_live_i``
    * - 0x020D
      - ``SHARED_SIZE``

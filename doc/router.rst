@@ -77,6 +77,12 @@ types.
      - ``logic``
      - the link carries traffic. Low marks the neighbour dead, and the
        output's credit state is cleared until the next reload.
+   * - ``link_masked_i``
+     - in ``[4]``
+     - ``logic``
+     - the link's sticky mask bit (link ``masked_o``). High marks the
+       neighbour dead while the link may be up again. It leaves the credit
+       state alone.
    * - ``inject_valid_i``, ``inject_flit_i``
      - in
      - ``logic``, ``flit_t``
@@ -321,10 +327,16 @@ arriving at. On arrival the port set is masked with the dead mask, and the
 input port itself is removed because U-turns are never taken.
 
 The dead mask has a bit per mesh port. A port is dead when its software bit
-is set (``DEAD_MASK``), when ``link_up_i`` is low, or when the port leads off
-the mesh: N when ``tile_xy_i.y`` is 0, E when ``tile_xy_i.x`` equals
+is set (``DEAD_MASK``), when ``link_up_i`` is low, when ``link_masked_i`` is
+high, or when the port leads off the mesh: N when ``tile_xy_i.y`` is 0, E when ``tile_xy_i.x`` equals
 ``mesh_max_i.x``, S when ``tile_xy_i.y`` equals ``mesh_max_i.y``, and W when
 ``tile_xy_i.x`` is 0. L is never dead.
+
+The mask input keeps a port dead after its link has come back from a
+link-down, until software clears the link's mask bit. A neighbour that was
+reset may still have packets from before its reset coming back, and we drop
+them here under the guard rules rather than let them complete a new request
+that reused their tag (see :doc:`ni`, Reset).
 
 The output and VC class are chosen as follows, for a packet that passed the
 guard:

@@ -169,7 +169,8 @@ claim. The flit takes the bypass when all of the following hold:
 #. the entry of slot s(t) in that table names input ``i``;
 #. ``o`` is not the input itself (the guard drops such a flit);
 #. no old-epoch flit claims ``o`` for the same cycle (see below);
-#. ``o`` is not dead (software mask, link down or off the mesh);
+#. ``o`` is not dead (software mask, link down, link mask or off the
+   mesh);
 #. the bypass count of ``o`` is below its limit (see `Credits`_) in
    cycle t;
 #. ``out_ready_i`` of ``o`` is high in cycle t (always true for L);
