@@ -328,9 +328,9 @@ input port itself is removed because U-turns are never taken.
 
 The dead mask has a bit per mesh port. A port is dead when its software bit
 is set (``DEAD_MASK``), when ``link_up_i`` is low, when ``link_masked_i`` is
-high, or when the port leads off the mesh: N when ``tile_xy_i.y`` is 0, E when ``tile_xy_i.x`` equals
-``mesh_max_i.x``, S when ``tile_xy_i.y`` equals ``mesh_max_i.y``, and W when
-``tile_xy_i.x`` is 0. L is never dead.
+high, or when the port leads off the mesh: N when ``tile_xy_i.y`` is 0, E
+when ``tile_xy_i.x`` equals ``mesh_max_i.x``, S when ``tile_xy_i.y`` equals
+``mesh_max_i.y``, and W when ``tile_xy_i.x`` is 0. L is never dead.
 
 The mask input keeps a port dead after its link has come back from a
 link-down, until software clears the link's mask bit. A neighbour that was

@@ -42,7 +42,8 @@ falling clock edge, from one process, so the order of the checks is fixed.
        a credit by the rule in Buffer and credits.
        The local output is checked against ``NiEjectDepth``.
    * - reference model
-     - Dead mask (register, ``link_up_i``, mesh edge), the guard rules in
+     - Dead mask (register, ``link_up_i``, ``link_masked_i``, mesh edge),
+       the guard rules in
        order, the allowed output ports and VCs (primary-only packets, the
        adaptive set, the escape fallback), the own-table route of injected
        heads, and the next-hop lookup in both banks with XY on a miss.
@@ -174,6 +175,23 @@ gives the state of the last run of both builds.
        pass.
      - Buffer and credits (``link_up_i``)
      - passes, both builds
+   * - ``masked``
+     - ``link_masked_i`` of one random mesh port rises and falls three
+       times under random traffic from every input, half of it with that
+       port as primary. Once masked, no flit may leave on the port, the
+       port must read dead in PORT_STATUS, adaptive packets whose set
+       holds it must leave on another port of the set, and packets that
+       can only use it must be dropped: ordered and escape packets with
+       ``EVENT_DEAD_OUTPUT``, adaptive ones with ``EVENT_EMPTY_SET``,
+       requests also passed to the NI and responses only logged. In the
+       second round ``link_up_i`` falls with the mask and comes back by a
+       reload while the mask stays set. After each clear an ordered
+       request must leave on the port again. A scheduled flit on its slot
+       must not take the bypass to the masked port (demoted and dropped),
+       the bypass to another output must still work, and the bypass to
+       the port must return once the mask is cleared.
+     - Routing (dead mask), Guard, Bypass condition 6
+     - passes, both builds
    * - ``reset``
      - Reset at a random point in random traffic, three times. No output
        may be active in the first two cycles, flits presented on all five
@@ -216,6 +234,14 @@ an aged request is served first. The round-robin order of error heads
 between inputs is not checked, only the order within an input VC. The
 exact adaptive choice is checked only in the directed ``adaptive`` test,
 and random runs accept any allowed port.
+
+The ``masked`` test changes the mask only while no packet that names the
+port (in its set or as primary) is in the switch or waits for its drop
+event. New packets that name it are held at the sources meanwhile, and the
+rest of the traffic goes on. The specification does not say what happens
+to a head that chose the port before the mask rose, or to a packet that
+already holds an output VC there, so neither case is tested. Drop counts
+are kept by the configuration unit, so here only the events are checked.
 
 Scheduled bypass
 ----------------

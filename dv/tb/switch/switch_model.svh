@@ -7,6 +7,7 @@ class switch_model;
   logic     [15:0] turn_mask[2];
   logic     [ 3:0] dead_software;
   logic     [ 3:0] link_up;
+  logic     [ 3:0] link_masked;
   logic     [ 1:0] bank_live;
   logic     [ 1:0] bank_released;
   logic     [31:0] table_word[2][TableCount][RectCount][2];
@@ -14,6 +15,7 @@ class switch_model;
   function new();
     reset_registers();
     link_up = '1;
+    link_masked = '0;
     bank_live = '0;
     bank_released = '0;
   endfunction
@@ -39,7 +41,7 @@ class switch_model;
 
   function logic [3:0] dead_mask();
     logic [3:0] dead;
-    dead = dead_software | ~link_up;
+    dead = dead_software | ~link_up | link_masked;
     if (here.y == 0) dead[PORT_N] = 1'b1;
     if (here.x == mesh_max.x) dead[PORT_E] = 1'b1;
     if (here.y == mesh_max.y) dead[PORT_S] = 1'b1;

@@ -9,6 +9,9 @@ class switch_source;
   int                  hold_at[VcCount];
   int                  rate;
   bit                  enable;
+
+  // New packets whose route names this output wait in the queue
+  int                  fence_port;
   int                  next_arrival[VcCount];
 
   // Scheduled flits that must arrive in a given cycle, and the flit chosen
@@ -35,6 +38,7 @@ class switch_source;
     sb = sb_value;
     rate = 100;
     enable = 1'b1;
+    fence_port = -1;
     reset();
   endfunction
 
@@ -64,6 +68,18 @@ class switch_source;
     pkt.planned_cycle = cycle;
     pkt.arrival_index = next_arrival[pkt.vc]++;
     planned[cycle] = pkt;
+  endfunction
+
+  // Injected heads take the own table's route, mesh heads carry theirs
+  function bit names_port(switch_packet pkt, int output_port);
+    route_t route;
+    route = port == PORT_L ? model.lookup(PORT_L, pkt.head.base.epoch, pkt.head.base.dst) :
+        pkt.head.base.route;
+    return route.port_set[output_port] || int'(route.primary) == output_port;
+  endfunction
+
+  function bit fenced(switch_packet pkt);
+    return fence_port >= 0 && pkt.sent == 0 && names_port(pkt, fence_port);
   endfunction
 
   function int queued();
@@ -110,7 +126,8 @@ class switch_source;
         fail($sformatf("input %s: planned flit without a credit", port_name(port)));
     end else if (enable && $urandom_range(99) < rate) begin
       foreach (queue[v]) begin
-        if (queue[v].size() != 0 && queue[v][0].sent != hold_at[v] && has_credit(v))
+        if (queue[v].size() != 0 && queue[v][0].sent != hold_at[v] && has_credit(v) &&
+            !fenced(queue[v][0]))
           choices.push_back(v);
       end
       if (choices.size() != 0) next_pkt = queue[choices[$urandom_range(choices.size() - 1)]][0];

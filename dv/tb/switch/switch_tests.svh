@@ -63,6 +63,7 @@ task automatic start_test(tile_xy_t tile = DefaultTile, tile_xy_t mesh_max = Def
   env.model.here = tile;
   env.model.mesh_max = mesh_max;
   env.model.link_up = '1;
+  env.model.link_masked = '0;
   env.model.bank_live = 2'b00;
   env.model.bank_released = 2'b00;
   apply_reset(4);
@@ -1083,6 +1084,7 @@ task automatic test_random(int packets);
 endtask
 
 `include "switch_sched_tests.svh"
+`include "switch_mask_tests.svh"
 
 initial begin
   if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1122,6 +1124,7 @@ initial begin
     "sched_order":  test_sched_order();
     "slot_regs":    test_slot_regs();
     "slot_check":   test_slot_check();
+    "masked":       test_masked();
     default:        fail($sformatf("unknown test %s", test_name));
   endcase
   finish_test();
