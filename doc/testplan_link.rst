@@ -62,7 +62,10 @@ against that model, never against another design output.
    * - delivery
      - every flit presented while the link is up arrives once, unchanged
        and in order. Flits still owed at a link-down may be lost, but only
-       as a run at the front of the queue.
+       as a run at the front of the queue. So may flits presented after
+       the receiving side went down and before it is up again, which
+       happens when that side is disabled or reset while the sender has
+       not yet seen the link go down.
    * - latency
      - a flit presented at edge t arrives at the first receiver edge at
        or after t + L x T. An edge within 2/64 cycle of t + L x T, plus
@@ -119,6 +122,15 @@ against that model, never against another design output.
      - at the end of every run, CRC_ERRORS, REWINDS and RETRAINS of each
        side read at least the events that side raised since its own last
        reset. On clean wires CRC_ERRORS and REWINDS read zero.
+   * - mask
+     - ``masked_o`` is low in reset and until the first link-down, high in
+       the cycle ``link_up_o`` falls and in the cycle after a LINK_DOWN
+       event, rises at no other time, falls only within two cycles after a
+       write of CONTROL bit 2 and is low two cycles after it unless a
+       link-down came between. Tests that read STATUS compare its mask bit
+       with ``masked_o``. The LINK_DOWN event comes one cycle before
+       ``link_up_o`` falls, and the specification does not fix that order,
+       so the mask may rise with either.
    * - watchdog
      - a run fails after its cycle limit (400,000 by default)
 
@@ -129,7 +141,8 @@ Each line of ``dv/tb/link/runs`` runs one test (``+test=``) at one build,
 seed and latency (``+latency=``). A latency other than the reset value 8 is
 written to LATENCY on both sides after the first training, followed by
 CONTROL.retrain on A. The status column gives the result of the last
-``make test TEST=link``, in which all 57 runs of both builds passed.
+``make test TEST=link``, in which all 62 runs of both builds passed and
+the two ``known`` runs failed as listed under Known failures.
 
 .. list-table::
    :header-rows: 1
@@ -175,6 +188,17 @@ CONTROL.retrain on A. The status column gives the result of the last
      - DR-9, retry count, keep retrain time-out
      - passes (kill, retry and keep in both builds, limit in the large
        build)
+   * - ``mask``
+     - A is disabled (CONTROL.enable cleared) under traffic and both sides
+       go down with their mask bits set. A clears its bit while still
+       disabled, and it must stay clear when A is enabled and the link
+       retrains. B must keep its bit through the retrain until software
+       clears it. Then B is disabled, both bits are set again and stay set
+       after the retrain, and a clear on each side ends them. Traffic runs
+       to a clean end.
+     - STATUS.mask, ``masked_o``
+     - passes (L = 8 large, L = 12 small). Two small-build seeds fail,
+       see Known failures.
    * - ``tail``
      - A sends only VC 0 packets and the A to B wires die on the fourth
        tail, after the head and bodies went through. B must close the
@@ -310,7 +334,25 @@ testbench, so most of that time is compilation. With more cores
 Known failures
 --------------
 
-No run is marked ``known`` at present.
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - run
+     - failure
+   * - ``known small +seed=58 +latency=8 +test=mask``,
+       ``known small +seed=61 +latency=13 +test=mask``
+     - CONTROL.enable of A is cleared under traffic. A raises LINK_DOWN
+       one cycle before ``link_up_o`` falls, and the router model presents
+       a best-effort head in that cycle. After the retrain the model
+       presents the rest of that packet. The specification (Link-down)
+       discards it to its tail, because the packet was open at the
+       link-down or its head was discarded, but the link sends it and B
+       presents bodies and a tail with no open packet. The two runs are
+       the seeds of ``mask`` that hit that cycle. The large-build seeds
+       tried (58 to 61) did not.
+
+The ``masked_o`` checks pass in both runs.
 
 Not covered
 -----------

@@ -186,6 +186,11 @@ module tb_link;
   longint keep_ready_from  [2];
   longint keep_ready_until [2];
   int     code_error       [2];
+  bit     mask_before      [2];
+  bit     up_before        [2];
+  longint clear_request    [2];
+  bit     down_since_clear [2];
+  bit     down_event_before[2];
 
   // Clock generators
   for (genvar s = 0; s < 2; s++) begin : g_clock
@@ -301,6 +306,7 @@ module tb_link;
     port      = port_of(s);
     edge_time = next_rise[s];
 
+    check_mask(s, port);
     if (rst_n[s]) begin
       monitor_status(s, port, edge_time);
       if (port.reload) begin
@@ -321,6 +327,56 @@ module tb_link;
     end
   endfunction
 
+  // masked_o is STATUS.mask: zero from reset, set in the cycle of every
+  // link-down and cleared only by a write of CONTROL bit 2, which lands by
+  // the cycle of its answer. The LINK_DOWN event may come a cycle before
+  // link_up_o falls, so the mask may rise with the event and must be high
+  // one cycle after it.
+  function automatic void check_mask(int s, virtual tb_link_port_if port);
+    bit masked;
+    bit down_now;
+    bit down_event;
+    masked = port.masked;
+    if (!rst_n[s]) begin
+      if (rises[s] > 2 && masked !== 1'b0) board.fail($sformatf("side %0d: masked_o %b in reset", s, masked));
+      mask_before[s]   = 1'b0;
+      up_before[s]     = 1'b0;
+      clear_request[s] = -1;
+      down_event_before[s] = 1'b0;
+      return;
+    end
+    if ($isunknown(port.masked)) begin
+      board.fail($sformatf("side %0d: masked_o unknown", s));
+      return;
+    end
+    down_event = port.link_event.valid && port.link_event.reason == EVENT_LINK_DOWN;
+    down_now = (up_before[s] && !port.link_up) || down_event_before[s];
+    if (down_now && !masked) begin
+      board.fail($sformatf("side %0d: masked_o low in the cycle of a link-down (link_up_o %b before %b, event %b reason %0d)",
+                           s, port.link_up, up_before[s], port.link_event.valid, port.link_event.reason));
+    end
+    if (verbose && (masked != mask_before[s] || port.link_up != up_before[s] || port.link_event.valid)) begin
+      $display("tb_link: side %0d cycle %0d link_up_o %b masked_o %b event %b reason %0d", s, rises[s], port.link_up,
+               masked, port.link_event.valid, port.link_event.reason);
+    end
+    if (masked && !mask_before[s] && !down_now && !down_event) board.fail($sformatf("side %0d: masked_o rose without a link-down", s));
+    if (!masked && mask_before[s] && !(clear_request[s] >= 0 && rises[s] - clear_request[s] <= 2)) begin
+      board.fail($sformatf("side %0d: masked_o fell without a write of CONTROL bit 2", s));
+    end
+    if (!masked && mask_before[s]) board.saw("mask cleared by software");
+    if (masked && !mask_before[s]) board.saw("mask set by a link-down");
+    if (clear_request[s] >= 0 && rises[s] - clear_request[s] >= 2) begin
+      if (masked && !down_since_clear[s]) begin
+        board.fail($sformatf("side %0d: masked_o high two cycles after a write of CONTROL bit 2", s));
+      end
+      clear_request[s] = -1;
+    end
+    if (down_now || down_event) down_since_clear[s] = 1'b1;
+    down_event_before[s] = down_event;
+    mask_before[s] = masked;
+    up_before[s]   = port.link_up;
+  endfunction
+
   function automatic void monitor_status(int s, virtual tb_link_port_if port, real edge_time);
     bit up;
     up = port.link_up;
@@ -335,7 +391,10 @@ module tb_link;
       direction[1-s].retrained(edge_time);
       open_training(edge_time);
     end
-    if (!was_up[s] && up) board.saw("link up");
+    if (!was_up[s] && up) begin
+      board.saw("link up");
+      direction[1-s].receiver_down = 1'b0;
+    end
     was_up[s] = up;
 
     // Events
@@ -469,6 +528,10 @@ module tb_link;
     reg_req[s].write = write;
     reg_req[s].addr  = reg_addr_t'(int'(RegLinkBase) + 64 * int'(PortOf[s]) + offset);
     reg_req[s].wdata = wdata;
+    if (write && offset == RegControl && wdata[ControlClearMask]) begin
+      clear_request[s]    = rises[s];
+      down_since_clear[s] = 1'b0;
+    end
     waited           = 0;
     do begin
       @(negedge clk[s]);
@@ -715,6 +778,11 @@ module tb_link;
       keep_ready_from[s]  = 0;
       keep_ready_until[s] = 0;
       code_error[s]       = 0;
+      mask_before[s]      = 1'b0;
+      up_before[s]        = 1'b0;
+      clear_request[s]    = -1;
+      down_since_clear[s] = 1'b0;
+      down_event_before[s] = 1'b0;
     end
     source[0] = new(0, port_a, direction[0], board);
     source[1] = new(1, port_b, direction[1], board);

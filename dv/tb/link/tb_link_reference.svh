@@ -18,6 +18,10 @@ class tb_link_reference;
   string              name;
   int                 sender;
   int                 receiver;
+
+  // The receiving side went down and has not come up since, so nothing
+  // presented now can reach it
+  bit                 receiver_down;
   tb_link_clock       clock;
   tb_link_scoreboard  board;
 
@@ -95,6 +99,7 @@ class tb_link_reference;
     end
     chain           = 1'b0;
     awaiting_reload = 1'b1;
+    receiver_down   = 1'b0;
   endfunction
 
   function void set_latency(int value);
@@ -183,7 +188,7 @@ class tb_link_reference;
       record.flit      = flit;
       record.index     = next_index++;
       record.presented = when;
-      record.losable   = 1'b0;
+      record.losable   = receiver_down;
       expected.push_back(record);
       in_flight[flit.vc]++;
     end
@@ -203,6 +208,7 @@ class tb_link_reference;
   function void link_down(int side);
     foreach (expected[i]) expected[i].losable = 1'b1;
     foreach (syncs[i]) syncs[i].losable = 1'b1;
+    if (side == receiver) receiver_down = 1'b1;
     if (side == sender) begin
       foreach (tx_open[v]) begin
         if (tx_open[v]) tx_discarding[v] = 1'b1;

@@ -269,6 +269,7 @@
       if (event_count[s][EVENT_LINK_DOWN] == 0) board.fail($sformatf("side %0d: no LINK_DOWN event", s));
       reg_read(s, RegStatus, status);
       if (!status[StatusMask]) board.fail($sformatf("side %0d: STATUS mask bit clear after a link-down", s));
+      if (!port_of(s).masked) board.fail($sformatf("side %0d: masked_o low after a link-down", s));
     end
 
     // Dead wires keep the link down while the router drains into it, and
@@ -290,12 +291,83 @@
     for (int s = 0; s < 2; s++) begin
       reg_read(s, RegStatus, status);
       if (!status[StatusMask]) board.fail($sformatf("side %0d: mask bit cleared without software", s));
+      if (!port_of(s).masked) board.fail($sformatf("side %0d: masked_o low after the retrain", s));
       reg_write(s, RegControl, (32'(1) << ControlEnable) | (32'(1) << ControlClearMask));
       reg_read(s, RegStatus, status);
       if (status[StatusMask]) board.fail($sformatf("side %0d: mask bit not cleared by software", s));
+      if (port_of(s).masked) board.fail($sformatf("side %0d: masked_o high after the clearing write", s));
     end
     cycles(1500);
     drain_and_check(20000);
+    board.need("LINK_DOWN event");
+    board.need("credit reload");
+  endtask
+
+  // STATUS.mask and masked_o agree and hold what software expects
+  task automatic expect_mask(int s, bit expected, string what);
+    logic [31:0] status;
+    reg_read(s, RegStatus, status);
+    if (status[StatusMask] != expected || port_of(s).masked !== expected) begin
+      board.fail($sformatf("side %0d %s: STATUS.mask %b and masked_o %b, expected %b", s, what,
+                           status[StatusMask], port_of(s).masked, expected));
+    end
+  endtask
+
+  // Side A is disabled under traffic and both sides go down. A clears its
+  // mask while still down, B keeps its own through the retrain until
+  // software clears it.
+  task automatic test_mask();
+    random_clocks(0.3);
+    bring_up("after reset");
+    expect_mask(0, 1'b0, "after training");
+    expect_mask(1, 1'b0, "after training");
+    set_traffic(80, 50);
+    cycles(400 + $urandom_range(200));
+
+    $display("tb_link: side 0 disabled at %0t", $time);
+    reg_write(0, RegControl, 32'd0);
+    wait_down(3000);
+    cycles(20);
+    expect_mask(0, 1'b1, "disabled");
+    expect_mask(1, 1'b1, "neighbour disabled");
+    reg_write(0, RegControl, 32'(1) << ControlClearMask);
+    expect_mask(0, 1'b0, "cleared while disabled");
+    cycles(300);
+    expect_mask(0, 1'b0, "cleared while disabled, later");
+    expect_mask(1, 1'b1, "still down");
+
+    reg_write(0, RegControl, 32'(1) << ControlEnable);
+    wait_both_up(8000, "after CONTROL.enable was set again");
+    if (latency != LatencyReset) program_latency(0);
+    cycles(300);
+    expect_mask(0, 1'b0, "retrained after the clear");
+    expect_mask(1, 1'b1, "retrained without a clear");
+    reg_write(1, RegControl, (32'(1) << ControlEnable) | (32'(1) << ControlClearMask));
+    expect_mask(1, 1'b0, "cleared after the retrain");
+
+    // A second link-down sets both bits again, and a clear of an already
+    // clear bit changes nothing
+    reg_write(1, RegControl, (32'(1) << ControlEnable) | (32'(1) << ControlClearMask));
+    expect_mask(1, 1'b0, "cleared twice");
+    cycles(200);
+    reg_write(1, RegControl, 32'd0);
+    wait_down(3000);
+    expect_mask(0, 1'b1, "neighbour disabled");
+    expect_mask(1, 1'b1, "disabled");
+    reg_write(1, RegControl, 32'(1) << ControlEnable);
+    wait_both_up(8000, "after CONTROL.enable was set again");
+    if (latency != LatencyReset) program_latency(1);
+    cycles(200);
+    expect_mask(0, 1'b1, "retrained");
+    expect_mask(1, 1'b1, "retrained");
+    for (int s = 0; s < 2; s++) begin
+      reg_write(s, RegControl, (32'(1) << ControlEnable) | (32'(1) << ControlClearMask));
+      expect_mask(s, 1'b0, "cleared");
+    end
+    cycles(500);
+    drain_and_check(20000);
+    board.need("mask set by a link-down");
+    board.need("mask cleared by software");
     board.need("LINK_DOWN event");
     board.need("credit reload");
   endtask
@@ -826,6 +898,7 @@
       "offset":       test_offset();
       "drift":        test_drift();
       "link_down":    test_link_down();
+      "mask":         test_mask();
       "tail":         test_tail();
       "spares":       test_spares();
       "crc_limit":    test_crc_limit();
