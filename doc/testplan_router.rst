@@ -43,10 +43,10 @@ falling clock edge, from one process, so the order of the checks is fixed.
        The local output is checked against ``NiEjectDepth``.
    * - reference model
      - Dead mask (register, ``link_up_i``, ``link_masked_i``, mesh edge),
-       the guard rules in
-       order, the allowed output ports and VCs (primary-only packets, the
-       adaptive set, the escape fallback), the own-table route of injected
-       heads, and the next-hop lookup in both banks with XY on a miss.
+       the guard rules in order, the allowed output ports and VCs
+       (primary-only packets, the adaptive set, the escape fallback), the
+       own-table route of injected heads, and the next-hop lookup in both
+       banks with XY on a miss.
    * - scoreboard
      - Each flit carries its packet id and index in the top 24 data bits.
        The scoreboard checks no loss, no duplicate, the output port and VC
@@ -242,6 +242,8 @@ rest of the traffic goes on. The specification does not say what happens
 to a head that chose the port before the mask rose, or to a packet that
 already holds an output VC there, so neither case is tested. Drop counts
 are kept by the configuration unit, so here only the events are checked.
+The scheduled part of the test decides the bypass with the slot model
+described below, which was not written independently of the RTL.
 
 Scheduled bypass
 ----------------
