@@ -141,8 +141,7 @@ Each line of ``dv/tb/link/runs`` runs one test (``+test=``) at one build,
 seed and latency (``+latency=``). A latency other than the reset value 8 is
 written to LATENCY on both sides after the first training, followed by
 CONTROL.retrain on A. The status column gives the result of the last
-``make test TEST=link``, in which all 62 runs of both builds passed and
-the two ``known`` runs failed as listed under Known failures.
+``make test TEST=link``, in which all 64 runs of both builds passed.
 
 .. list-table::
    :header-rows: 1
@@ -197,8 +196,10 @@ the two ``known`` runs failed as listed under Known failures.
        after the retrain, and a clear on each side ends them. Traffic runs
        to a clean end.
      - STATUS.mask, ``masked_o``
-     - passes (L = 8 large, L = 12 small). Two small-build seeds fail,
-       see Known failures.
+     - passes (L = 8 large, L = 8, 12 and 13 small). The small runs at
+       L = 8 and 13 caught a head sent in the link-down cycle whose
+       packet was not cut, so its rest arrived without a head after the
+       retrain. They pass since the link cuts that packet.
    * - ``tail``
      - A sends only VC 0 packets and the A to B wires die on the fourth
        tail, after the head and bodies went through. B must close the
@@ -334,25 +335,7 @@ testbench, so most of that time is compilation. With more cores
 Known failures
 --------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 36 64
-
-   * - run
-     - failure
-   * - ``known small +seed=58 +latency=8 +test=mask``,
-       ``known small +seed=61 +latency=13 +test=mask``
-     - CONTROL.enable of A is cleared under traffic. A raises LINK_DOWN
-       one cycle before ``link_up_o`` falls, and the router model presents
-       a best-effort head in that cycle. After the retrain the model
-       presents the rest of that packet. The specification (Link-down)
-       discards it to its tail, because the packet was open at the
-       link-down or its head was discarded, but the link sends it and B
-       presents bodies and a tail with no open packet. The two runs are
-       the seeds of ``mask`` that hit that cycle. The large-build seeds
-       tried (58 to 61) did not.
-
-The ``masked_o`` checks pass in both runs.
+No run is marked ``known`` at present.
 
 Not covered
 -----------
