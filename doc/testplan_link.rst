@@ -62,7 +62,10 @@ against that model, never against another design output.
    * - delivery
      - every flit presented while the link is up arrives once, unchanged
        and in order. Flits still owed at a link-down may be lost, but only
-       as a run at the front of the queue.
+       as a run at the front of the queue. So may flits presented after
+       the receiving side went down and before it is up again, which
+       happens when that side is disabled or reset while the sender has
+       not yet seen the link go down.
    * - latency
      - a flit presented at edge t arrives at the first receiver edge at
        or after t + L x T. An edge within 2/64 cycle of t + L x T, plus
@@ -119,6 +122,15 @@ against that model, never against another design output.
      - at the end of every run, CRC_ERRORS, REWINDS and RETRAINS of each
        side read at least the events that side raised since its own last
        reset. On clean wires CRC_ERRORS and REWINDS read zero.
+   * - mask
+     - ``masked_o`` is low in reset and until the first link-down, high in
+       the cycle ``link_up_o`` falls and in the cycle after a LINK_DOWN
+       event, rises at no other time, falls only within two cycles after a
+       write of CONTROL bit 2 and is low two cycles after it unless a
+       link-down came between. Tests that read STATUS compare its mask bit
+       with ``masked_o``. The LINK_DOWN event comes one cycle before
+       ``link_up_o`` falls, and the specification does not fix that order,
+       so the mask may rise with either.
    * - watchdog
      - a run fails after its cycle limit (400,000 by default)
 
@@ -129,7 +141,7 @@ Each line of ``dv/tb/link/runs`` runs one test (``+test=``) at one build,
 seed and latency (``+latency=``). A latency other than the reset value 8 is
 written to LATENCY on both sides after the first training, followed by
 CONTROL.retrain on A. The status column gives the result of the last
-``make test TEST=link``, in which all 57 runs of both builds passed.
+``make test TEST=link``, in which all 64 runs of both builds passed.
 
 .. list-table::
    :header-rows: 1
@@ -175,6 +187,19 @@ CONTROL.retrain on A. The status column gives the result of the last
      - DR-9, retry count, keep retrain time-out
      - passes (kill, retry and keep in both builds, limit in the large
        build)
+   * - ``mask``
+     - A is disabled (CONTROL.enable cleared) under traffic and both sides
+       go down with their mask bits set. A clears its bit while still
+       disabled, and it must stay clear when A is enabled and the link
+       retrains. B must keep its bit through the retrain until software
+       clears it. Then B is disabled, both bits are set again and stay set
+       after the retrain, and a clear on each side ends them. Traffic runs
+       to a clean end.
+     - STATUS.mask, ``masked_o``
+     - passes (L = 8 large, L = 8, 12 and 13 small). The small runs at
+       L = 8 and 13 caught a head sent in the link-down cycle whose
+       packet was not cut, so its rest arrived without a head after the
+       retrain. They pass since the link cuts that packet.
    * - ``tail``
      - A sends only VC 0 packets and the A to B wires die on the fourth
        tail, after the head and bodies went through. B must close the
