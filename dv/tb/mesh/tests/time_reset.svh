@@ -27,8 +27,11 @@ class time_reset_test extends time_base_test;
     write_register(root, RegTimeRoot, 32'h1);
     $display("cycle %0d: tile %0d reset in mid-flood", cycle, reset_tile);
     reset_now = 1;
-    wait_generation("with one tile in reset");
+
+    // On a large mesh the reset tile can be up and configured again before
+    // every other tile has been polled, so we see the reset start first
     while (!tile_in_reset.exists(reset_tile)) wait_cycles(1);
+    wait_generation("with one tile in reset");
     while (tile_in_reset.exists(reset_tile)) wait_cycles(16);
 
     // The neighbours send fresh syncs once the links have trained again
