@@ -169,7 +169,8 @@ claim. The flit takes the bypass when all of the following hold:
 #. the entry of slot s(t) in that table names input ``i``;
 #. ``o`` is not the input itself (the guard drops such a flit);
 #. no old-epoch flit claims ``o`` for the same cycle (see below);
-#. ``o`` is not dead (software mask, link down or off the mesh);
+#. ``o`` is not dead (software mask, link down, link mask or off the
+   mesh);
 #. the bypass count of ``o`` is below its limit (see `Credits`_) in
    cycle t;
 #. ``out_ready_i`` of ``o`` is high in cycle t (always true for L);
@@ -408,11 +409,14 @@ time is valid, the counters are started and R is raised.
 
 A reset of one tile also affects its neighbours' flows. Its links are
 down until they have trained again and software has cleared their mask
-bits, and scheduled flits that need those links wait where they are, in
-an NI's queue or in a router input's scheduled VC. Scheduled flits of
-other flows behind them in that queue or VC wait too, and arrive late
-with the late mark. They are not lost. Flows that share no input with a
-flow through the reset tile keep their exact timing throughout.
+bits, and the neighbours treat them as dead in that time. A scheduled
+flit whose primary port is dead when it reaches a router is dropped there
+(guard rule 4 in :doc:`router`), so flows through the reset tile lose
+flits until the masks are cleared. Scheduled flits of other flows that
+wait behind such a flit in an NI's queue or a router input's scheduled VC
+can arrive late with the late mark, but they are not lost. Flows that
+share no input with a flow through the reset tile keep their exact timing
+throughout.
 
 Schedule files
 --------------
