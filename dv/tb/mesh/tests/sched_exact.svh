@@ -2,6 +2,7 @@
 
 class sched_exact_test extends sched_base_test;
   int drain_cycles = 400;
+  real offered_floor = 0.99;
 
   // Full injection rate: every core keeps four requests queued and presents
   // one in every cycle, so only the NI's ready limits best effort
@@ -62,6 +63,11 @@ class sched_exact_test extends sched_base_test;
     $display("sched_exact: best effort over %0d core cycles a tile: a request presented in %0.2f %% of cycles (lowest %0.2f %%, tile %0d, %0d core cycles without one on all tiles), %0.4f requests taken a cycle (lowest %0.4f, tile %0d)",
              rate_cycles[first_live()], 100.0 * offered_sum / counted, 100.0 * offered_low,
              offered_tile, idle, accepted_sum / counted, accepted_low, accepted_tile);
+
+    // The target holds only with best effort offered at the full rate
+    if (offered_low < offered_floor)
+      fail($sformatf("tile %0d presented a best-effort request in only %0.2f %% of core cycles",
+                     offered_tile, 100.0 * offered_low));
   endfunction
 
   virtual function void results();
