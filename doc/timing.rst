@@ -54,19 +54,26 @@ NPROC=2``. A negative slack misses the clock.
      - 233,229
      - ``pick_q`` through the queue view (fan-out about 80), the requests
        and both arbiters into ``u_in.active_q``
-   * - now: registered masks and waiting test, request select by a grant
+   * - registered masks and waiting test, request select by a grant
        copy, target test from a per-output summary
      - -2
      - -3
      - 231,759
      - ``inject_flit_i`` through the slot unit's claim into its registered
        waiting test (``u_tdm.claim_empty_q``)
+   * - now: the link mask bit in the dead mask
+     - -37
+     - -508
+     - 231,981
+     - ``u_alloc.send_q`` through the credit view, the requests and both
+       arbiters into the request select ``u_in.request_moved_q``
 
-The switch misses the clock by 1.6 ps on two endpoints, the registered
-waiting test of the slot unit (``u_tdm.claim_empty_q[3]`` and
-``claim_single_q[3]``), from the local input's early flit
-(``inject_flit_i``) at the full port delay. The allocate stage meets the
-clock with 14.6 ps to spare (``u_in.request_moved_q``). It is a loop: the registered grant of one cycle selects the
+The switch misses the clock by 36.8 ps, in the allocate stage. The run
+before the link mask input met that stage with 14.6 ps to spare and
+failed by 1.6 ps only at the slot unit's registered waiting test. The
+mask input adds one term to the dead mask, which the allocate stage does
+not read, and the same RTL with the input left unused gave -68 ps, so the
+change is within the spread of runs. The allocate stage is a loop: the registered grant of one cycle selects the
 credit state and the requests of the next, which run through the input
 arbiter, VC allocation and the output arbiters into the next registered
 grant. Small changes of the RTL move the result by about 100 ps either way
@@ -289,6 +296,23 @@ endpoints, 530,617 cells: 14 request selects of the allocate stage and
 -16 ps, 314,347 cells). In the small build the allocate stage met, and only
 the time unit failed: its 64-bit count ``u_time.time_q[63]`` from
 ``time_q[2]`` and the sync stage ``u_sync.stage_q`` (-2.9 ps).
+
+The time count was then split into two halves with a registered carry,
+the sync's phase was worked out on arrival, the link mask bit joined the
+dead mask, and the link cut a packet sent in the cycle of a link-down.
+The large build gave -22.7 ps (total -32 ps, 4 failing endpoints, 530,611
+cells), all in the allocate stage (``u_alloc.level_o`` and
+``u_in.request_moved_q``). The small build, run before the link change,
+gave -26.3 ps (total -243 ps, 18 failing endpoints, 317,164 cells), all in
+the switch. Every time-unit endpoint now meets the clock inside both
+tiles (worst +186 ps small, +268 ps large).
+
+On its own, ``make synth SYNTH_TOP=lny_time BUILD=large`` gives -3.8 ps
+on one path, the 64-bit distance between our time and a sync's time
+behind the sync pick (+30 ps before the split). Writing that subtract in
+halves or 16-bit sections made it worse (-48 ps alone, -120 ps in the
+tile). ``make synth SYNTH_TOP=lny_link BUILD=large`` gives +211 ps after
+the link-down change.
 
 The worst endpoint of each unit, read from ``endpoints.rpt`` of the same
 runs as the table, is given below. A negative slack misses the clock.

@@ -101,10 +101,15 @@ pair, the time base, the network interface and its scheduled path, on both
 builds. At the mesh level it runs:
 
 - a 2x2 large mesh built flat from `lny_mesh`: AXI traffic, bit flips,
-  stuck wires, a killed link, a tile reset, time sync, commits at T with
+  stuck wires, a killed link, a tile reset with traffic through the tile
+  once its neighbours' link masks are cleared, reads answered after their
+  source's reset (dropped at the masked neighbours, never completing the
+  new reads that reuse their tags), time sync, commits at T with
   packets straddling it, a released bank (dropped, answered and logged), a
   tile reset in mid-flood, scheduled traffic at L = 4 and 16 (also with a
-  schedule that leaves the scheduled reservation no slack), scheduled flits
+  schedule that leaves the scheduled reservation no slack) with the
+  delivery order of every flow checked, demoted scheduled flits (a withheld
+  slot and late handovers) against the counters, scheduled flits
   across a commit, a core reset in mid-schedule, a wire stuck in mid-traffic
   that the CRC-error limit retrains, answers arriving after the NI's
   timeout, and the flit counters against the testbench's own counts;
@@ -123,13 +128,10 @@ outside CI. `make pnr`, `make coverage` and `make formal` are not built.
 
 Only figures measured by a make target are listed. Synthesis figures are
 from the synthesis tool's own timing at the ASAP7 slow corner with ideal
-clocks, before placement (see `doc/timing.rst`). The scheduled order rule (a
-scheduled flit never bypasses an older one of its input) came late, so
-`make sim` and the 8x8 `sched_commit` figures were measured on the RTL
-before it. On the RTL with it (before the NI's scheduled credit priority),
-the 2x2 scheduled runs in CI, the 4x4 `sched_exact` run at L = 16 (seed
-45, 2,144 flits, every hop 18 cycles) and the 8x8 `sched_exact` runs at
-L = 4 and 16 pass.
+clocks, before placement (see `doc/timing.rst`). In the scheduled runs the
+testbench also checks that every flow's flits reach each router and the
+destination in launch order, and counts the best-effort requests that the
+cores present and the NIs take while the scheduled flits run.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -138,16 +140,16 @@ L = 4 and 16 pass.
 | single-VC link throughput | full rate with the shared pool | 100 % at L = 4 and 16 with the shared pool; 18.2 % (L = 4) and 8.7 % (L = 16) with the two reserved credits alone, both builds | `make test TEST=link` (test `throughput`) |
 | NI read round trip covered at full rate by 1,024 beats | about 1,080 cycles | 1,083 cycles (99 % at 1,093) | `make test TEST=ni` (test `throughput`) |
 | NI manager throughput with one request in five an atomic | | 96.9 % (large) and 92.2 % (small) of the same stream without atomics | `make test TEST=ni` (test `mixed`) |
-| scheduled hop latency, 2x2 mesh at L = 4 under full best-effort load | exactly 2 + L | 6 cycles on all 636 hops of 424 flits, no variation | `make test TEST=mesh` (test `sched_exact`) |
-| scheduled hop latency, 8x8 small mesh, L = 8, uniform best effort at load 0.9, four tile phases | exactly 2 + L | 10 cycles on all 11,808 hops of 4,608 flits, none demoted | `make sim MESH=8x8 TRAFFIC=uniform LOAD=0.9 SCHED=tests/sched/ring64.slt` (as typed, 21 minutes with the build) |
-| scheduled hop latency, 8x8 small mesh at L = 4, best effort offered at the full injection rate, four tile phases and one wire flight | exactly 2 + L over at least 10,000 flits | 6 cycles on all 26,896 hops of 10,496 flits, 0 deviations | `make sim MESH=8x8 TRAFFIC=uniform LOAD=1.0 SCHED=tests/sched/ring64.slt SEED=41`, run as its binary with `+latency=4 +sched_flits=10000` added |
-| the same at L = 16 | exactly 2 + L over at least 10,000 flits | 18 cycles on all 27,224 hops of 10,624 flits, 0 deviations | as above, `SEED=42`, `+latency=16 +sched_flits=10000` |
-| scheduled hop latency, 8x8 small mesh at L = 4, a random clock phase per tile, wire flights of 60 to 300 ps, best-effort requests offered every cycle | exactly 2 + L over at least 10,000 flits | 6 cycles on all 26,896 hops of 10,496 flits, 0 deviations, none demoted, none late (10,365 cycles before the order rule; repeated with the same figures on the RTL with it, 1,696 s on a loaded machine) | `make test TEST=mesh RUNS=long` (`sched_exact`, seed 41) |
-| the same at L = 16 | exactly 2 + L over at least 10,000 flits | 18 cycles on all 27,224 hops of 10,624 flits, 0 deviations (11,573 cycles before the order rule; repeated with the same figures on the RTL with it) | `make test TEST=mesh RUNS=long` (`sched_exact`, seed 42) |
+| scheduled hop latency, 2x2 mesh at L = 4 under full best-effort load | exactly 2 + L | 6 cycles on all 636 hops of 424 flits, no variation; a best-effort request presented in every core cycle, 0.0731 taken a cycle per tile (lowest 0.0511) | `make test TEST=mesh` (test `sched_exact`) |
+| scheduled hop latency, 4x4 large mesh at L = 16 under full best-effort load | exactly 2 + L | 18 cycles on all 4,422 hops of 2,144 flits; a request presented in every core cycle, 0.0589 taken a cycle per tile (lowest 0.0368) | `make test TEST=mesh RUNS=long` (`sched_exact`, seed 45) |
+| scheduled hop latency, 8x8 small mesh, L = 8, uniform best effort at load 0.9, four tile phases | exactly 2 + L | 10 cycles on all 11,808 hops of 4,608 flits, none demoted; a request presented in 99.96 % of core cycles, 0.0248 taken a cycle per tile | `make sim MESH=8x8 TRAFFIC=uniform LOAD=0.9 SCHED=tests/sched/ring64.slt` (as typed, 9 minutes with the build) |
+| scheduled hop latency, 8x8 small mesh at L = 4, a random clock phase per tile, wire flights of 60 to 300 ps, best effort at the full injection rate | exactly 2 + L over at least 10,000 flits | 6 cycles on all 26,896 hops of 10,496 flits, 0 deviations, none demoted, none late, order kept; a request presented in 100 % of core cycles at every tile, 0.0227 taken a cycle per tile (lowest 0.0097), 796 s | `make test TEST=mesh RUNS=long` (`sched_exact`, seed 41) |
+| the same at L = 16 | exactly 2 + L over at least 10,000 flits | 18 cycles on all 27,224 hops of 10,624 flits, 0 deviations, order kept; a request presented in 100 % of core cycles, 0.0143 taken a cycle per tile (lowest 0.0054), 842 s | `make test TEST=mesh RUNS=long` (`sched_exact`, seed 42) |
 | scheduled flits across a commit, 8x8 small mesh, a phase per tile | every hop 2 + L, each flit on its own epoch's bank | 15,220 flits with 0 deviations, 100 of them crossing the commit, first new-epoch launch at T + 3, on the RTL before the scheduled order rule | `make test TEST=mesh RUNS=long` (`sched_commit`, seed 43) |
 | the requirements' 8x8 command, three dead tiles and two dead links | passes | 3,050 transactions on 61 tiles with the scoreboard and memory check clean, 7,907 cycles, 18 minutes on a loaded machine | `make test BUILD=small MESH=8x8 FAULTS=tests/maps/dead3_link2.map SEED=11` (run as its binary with the same options) |
 | largest counter difference, 2x2 mesh, after sync and after a retrain | at most one cycle | one cycle | `make test TEST=mesh` (test `time_sync`) |
-| largest counter difference, 8x8 small mesh with a random clock phase per tile, after sync and after a forced retrain of inner link 9 E | at most one cycle | one cycle over 64,000 samples in 1,000 cycles, both times, on seeds 31 and 32, and over 61,000 samples on seed 33 with `dead3.map` | `make test TEST=mesh RUNS=long` (`time_sync`, seeds 31 to 33) |
+| largest counter difference, 8x8 small mesh with a random clock phase per tile, after sync and after a forced retrain of inner link 9 E | at most one cycle | one cycle over 64,000 samples in 1,000 cycles, both times, on seeds 31 and 32, and over 61,000 samples on seed 33 with `dead3.map`; seed 31 repeated with the same figures after the time count was split into halves | `make test TEST=mesh RUNS=long` (`time_sync`, seeds 31 to 33) |
+| largest counter difference, 8x8 small mesh, after one tile's reset in mid-flood | at most one cycle | one cycle on seeds 34, 64 and 65 | `make test TEST=mesh RUNS=long` (`time_reset`, seed 34; seeds 64 and 65 run as the binary with `+seed`) |
 | commit at T, 2x2 mesh | same time value at every router | every router flips its epoch in the cycle whose time is T | `make test TEST=mesh` (test `commit_time`) |
 | commit under best-effort traffic, 4x4 large mesh | no loss, duplicate or misdelivery | scoreboard clean, 16 routers flip at T, 2 packets straddle T, 4 same-ID write pairs in order, a timed-out write answered | `make test TEST=mesh RUNS=long` (`commit_straddle`, seed 36) |
 | commit under best-effort traffic, 8x8 small mesh, a phase per tile | no loss, duplicate or misdelivery | scoreboard and memory check clean on seeds 37, 46 and 47: 64 routers flip at T, 15 to 32 packets straddle T, 4 same-ID write pairs in order (about 24,000 cycles and 31 to 40 minutes each) | `make test TEST=mesh RUNS=long` (`commit_straddle`, seeds 37, 46, 47) |
@@ -157,33 +159,32 @@ L = 4 and 16 pass.
 | OpenOCD bring-up command on a four-router chain | works as typed | four IDCODEs read, router 2's shadow bank holds the file's table, all four routers commit at 0x9C40 | `make test TEST=tap_mesh` |
 | link retry model | no error | no error, 901,705 states, 68 s on four threads (166 s loaded) | `make model` |
 | table-commit model | no error | no error, 1,356,786 states, 20 s on four threads (loaded) | `make model` |
-| worst slack, `lny_link` large | 0 or better at 384 MHz | +30 ps | `make synth SYNTH_TOP=lny_link BUILD=large` |
-| worst slack, `lny_switch` large, with the slot unit | 0 or better at 384 MHz | -1.6 ps (two endpoints of the slot unit's registered waiting test, from the local input's early flit at the full port delay); the allocate stage +14.6 ps | `make synth SYNTH_TOP=lny_switch BUILD=large` |
+| worst slack, `lny_link` large | 0 or better at 384 MHz | +211 ps | `make synth SYNTH_TOP=lny_link BUILD=large` |
+| worst slack, `lny_switch` large, with the slot unit | 0 or better at 384 MHz | -36.8 ps (231,981 cells), in the allocate stage into the request select `u_in.request_moved_q` | `make synth SYNTH_TOP=lny_switch BUILD=large` |
 | worst slack, `lny_ni` large | 0 or better at 384 MHz | +24.1 ps alone; -174 ps on the same RTL before the scheduled credit priority (one constant), so the margin is within the spread of runs | `make synth SYNTH_TOP=lny_ni BUILD=large` |
-| worst slack, `lny_time` large | 0 or better at 384 MHz | +30 ps | `make synth SYNTH_TOP=lny_time BUILD=large` |
+| worst slack, `lny_time` large | 0 or better at 384 MHz | -3.8 ps (one endpoint, the sync's 64-bit distance) | `make synth SYNTH_TOP=lny_time BUILD=large` |
 | worst slack, `lny_tdm` large | 0 or better at 384 MHz | +426 ps | `make synth SYNTH_TOP=lny_tdm BUILD=large` |
 | worst slack, `lny_cfg` large | 0 or better at 384 MHz | +702 ps | `make synth SYNTH_TOP=lny_cfg BUILD=large` |
-| worst slack, `lny_router` large, whole tile | 0 or better at 384 MHz | -10.3 ps (530,617 cells, 15 failing endpoints): 14 in the switch's allocate stage and the NI's shared credit count (-0.7 ps) | `make synth SYNTH_TOP=lny_router BUILD=large` |
-| worst slack, `lny_router` small, whole tile | 0 or better at 384 MHz | -13.0 ps (314,347 cells, 2 failing endpoints): the time unit's 64-bit count (`u_time.time_q`) and its sync stage (-2.9 ps); the allocate stage meets | `make synth SYNTH_TOP=lny_router BUILD=small` |
+| worst slack, `lny_router` large, whole tile | 0 or better at 384 MHz | -22.7 ps (530,611 cells, 4 failing endpoints, all in the switch's allocate stage) | `make synth SYNTH_TOP=lny_router BUILD=large` |
+| worst slack, `lny_router` small, whole tile | 0 or better at 384 MHz | -26.3 ps (317,164 cells, 18 failing endpoints, all in the switch), on the RTL before the link's link-down-cycle fix | `make synth SYNTH_TOP=lny_router BUILD=small` |
 
 ## Known issues
 
 | item | reason |
 |---|---|
-| data corruption after a tile's core reset | after a core reset the NI starts every tag's generation at zero and hands out tags from tag 0 again, while the mask bit that `doc/ni.rst` (Reset) counted on is only a status bit, so traffic reaches the tile as soon as its links retrain. A response to a request issued before the reset can then complete a new request with old data and OKAY. Seen once in the 8x8 `sched_reset` run (seed 44, 12,000 flits, a read from tile 11 to tile 27), and pre-reset responses 2,341 cycles after the reset were seen in a trace. A fix that takes no new request for 4,096 cycles after a reset was tried and not taken in, because it delays every run after power-on by that much and bounds the age of a late response only by that period. Both 8x8 tile-reset runs stay known in `runs.long` |
-| 8x8 `time_reset` (seed 34) does not finish, kept as a known run | tile 20's bring-up after its reset still waited for its links at cycle 62,000, while the same seed passes on 4x4. Not traced |
-| under the scheduled order rule one demotion holds back the later scheduled flits of its input until it leaves | on an output whose reservation has no slack, a single missed bypass credit can then demote a run of flits. The no-slack schedule (`alternate4.slt`) failed this way until the NI returned the scheduled VC's ejection credit first, and now passes. Why the demoted flits of that run waited over 15 cycles for their grant was not traced |
-| the scheduled target's best-effort load is not measured | each tile offers a request every cycle, up to 24 outstanding, but the rate that the NIs inject is not counted, and `sched_exact` would not fail if best-effort traffic stalled |
+| protection against responses from before a tile reset rests on software and on a packet lifetime bound | after a core reset the NI restarts its tags at generation zero, so a response to a request from before the reset could complete a new request with old data (seen in the 8x8 `sched_reset` run, seed 44, before the fix). The neighbours' link mask bits now make their ports toward the tile dead until software clears them (`doc/ni.rst`, Reset), and the 2x2 `stale_response` run fails without that and passes with it. Software must wait the drain interval before clearing the masks. The mesh tests wait TIMEOUT after the tile's bring-up and never program the drain interval, and nothing in the RTL makes a response leave the mesh within that time: an SRAM that held a read longer would defeat the fence |
+| under the scheduled order rule one demotion holds back the later scheduled flits of its input until it leaves | on an output whose reservation has no slack, a single missed bypass credit can then demote a run of flits. The no-slack schedule (`alternate4.slt`) failed this way until the NI returned the scheduled VC's ejection credit first, and now passes. Under full best-effort load a late flit waited about 30 cycles for its grant in a development run of `sched_demote` and demoted 18 on-time flits of other flows behind it, as `doc/slots.rst` allows. Why such flits wait that long was not traced |
+| the scheduled target's best-effort rate is printed, not checked | `sched_exact` counts the requests that the cores present and the NIs take, but no run fails on a low rate, because the requirements give no best-effort figure for it |
 | the 8x8 reconfiguration runs use a 6,000-cycle NI timeout | their own load saturates the 8x8 small mesh, and with the 1,500-cycle timeout of the smaller meshes an atomic was answered, two hops short of its source, after the timeout had ended it (traced hop by hop). After a timeout across a commit a core's writes and atomics are held until the old bank is released, so one write waited about 7,000 cycles from its creation |
 | the 8x8 mesh targets are measured outside `make test` | they take 18 to 30 minutes each on this machine. CI runs one 8x8 small AXI run |
 | 8x8 time-base target may be missed on other seeds | seeds 31 to 33 give a largest difference of one cycle. The error bound of `doc/time.rst` needs a gap of about 1/8 cycle around the root's cut, and random tile phases leave widest gaps of 0.06 to 0.09 cycle in seeds 31 to 35, so a largest difference of 2 is possible. The mesh tests also keep the two directions of a link within 20 ps of flight (`+flight_skew=20`), because the bound grows with half their difference at every hop |
 | saturation throughput with three dead tiles is 52 % of the fault-free figure, against 70 % | after two attempts (root of the escape tree chosen by table size, 29.6 %; by the load of the busiest escape link, 52.0 %). Ordered requests (writes and atomics, about half the mix) take only the up*/down* escape route, whose busiest link carries 310 routes against 128 for XY on the fault-free mesh. The test runs in `make saturation`, not in `make test`, because it takes about 14 minutes after the build |
 | `make saturation` and `make sim` use four tile phases and one wire flight | with a phase per tile the 8x8 mesh ran too slowly to finish. A phase per tile needs the `sim` test's `+tile_phases` plusarg, which the make target does not pass |
-| the switch misses 384 MHz by 1.6 ps before placement, the tile top by 10.3 ps (large) and 13.0 ps (small) | the switch alone fails only at the slot unit's registered waiting test, from the local input's early flit at the full port delay. In the large tile 14 failing endpoints are in the allocate stage, from the registered send through the credit view, the requests and both arbiters to the request select (`u_in.request_moved_q`), and one in the NI. In the small tile the allocate stage meets, and the time unit's 64-bit count and sync stage fail. The re-pipelined switch took the switch from -365 ps to -44 ps, the scheduled-order fix to -102.5 ps, and registering the allocator masks and the waiting test back to -1.6 ps. Runs of nearly the same RTL spread by up to 200 ps (`doc/timing.rst`) |
-| the switch's scheduled tests are not independent of the RTL | the slot model in the switch testbench, with its order rule, was written by the slot unit's designers. No mesh run demotes a flit, and the mesh testbench does not check the delivery order of scheduled flits, so the order rule of `doc/slots.rst` is checked only in the switch testbench |
+| the switch misses 384 MHz by 36.8 ps before placement, the tile top by 22.7 ps (large) and 26.3 ps (small) | every failing endpoint is in the switch's allocate stage, a loop from the registered send through the credit view, the requests and both arbiters to the request select (`u_in.request_moved_q`) and the allocator's level count. The re-pipelined switch took the switch from -365 ps to -44 ps, the scheduled-order fix to -102.5 ps, and registering the allocator masks and the waiting test back to -1.6 ps; the link mask input, which the stage does not read, then gave -36.8 ps, and the same RTL with that input unused -68 ps. Runs of nearly the same RTL spread by up to 200 ps (`doc/timing.rst`). Not attempted again |
+| the switch's scheduled tests are not independent of the RTL | the slot model in the switch testbench, with its order rule, was written by the slot unit's designers, and the switch test `masked` uses it too. The mesh checks of scheduled order and demotion were written from `doc/` alone, but were not tried against a planted fault |
 | a dead link direction under a CRC-error limit goes down about 1,000 cycles late | every window of CRC errors now counts toward the limit (so that a wire stuck at 1 on a quiet link retrains), so a direction that has really died first starts a keep retrain, which stalls until the 1,024-cycle step time-out (`doc/link.rst`) |
-| `lny_ni` alone meets the clock by a margin smaller than the spread of runs | +24.1 ps now, -174 ps one constant earlier (the scheduled credit priority), from the scheduled queue's read pointer through the 64-bit launch-time compare and the injection arbiter into the shared credit count (`u_inject.shared_used_q`). Inside the tile the NI misses by 0.7 ps (large) and meets (small) |
-| the time unit misses inside the small tile by 13.0 ps | the 64-bit count (`u_time.time_q[63]` from `time_q[2]`) and the sync stage (`u_sync.stage_q` from `u_regs.load_q`, -2.9 ps). On its own the unit gave +30 ps, and in the large tile it meets |
+| `lny_ni` alone meets the clock by a margin smaller than the spread of runs | +24.1 ps now, -174 ps one constant earlier (the scheduled credit priority), from the scheduled queue's read pointer through the 64-bit launch-time compare and the injection arbiter into the shared credit count (`u_inject.shared_used_q`). Inside the tile it met in the last runs of both builds, and missed by 0.7 ps (large) in the run before |
+| `lny_time` alone misses 384 MHz by 3.8 ps | one path, the 64-bit distance between our time and a sync's time behind the sync pick. The count is now two halves with a registered carry, and the sync's phase is worked out on arrival, so every time-unit endpoint meets inside both tiles (worst +186 ps small, +268 ps large). Splitting the subtract by hand made it worse (-48 ps alone, -120 ps in the tile). A registered pick would add a cycle to the sync path. The commit-time check in `lny_time_regs` also does a 64-bit subtract (+73 ps alone) |
 | the flat 2x2 build does not delay the data wires and does not move the phase codes | the drift test therefore runs on the 4x4 build only |
 | mesh test `dr1` (4x4) is outside CI | it takes about 7 minutes. Each run sees only 3 to 7 fall-backs at a masked turn, so other seeds may see none |
 | flows that share a source NI with a flow through a reset tile may arrive late | `doc/slots.rst` allows it (marked late, never lost). The `sched_reset` test pauses such senders, so the late path through a source NI is not exercised |
