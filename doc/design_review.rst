@@ -3,8 +3,8 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in
 it, working concrete cases through it step by step. A second reading of
-the plan added the cases R2-1 to R2-6, and the table-commit model added
-M-6. Every row names the test or run
+the plan added the cases R2-1 to R2-6, the table-commit model added
+M-6, and an 8x8 mesh run added T-1. Every row names the test or run
 that covers it. A row whose test is not yet written says so, and the
 README's known-issues list carries it.
 
@@ -256,3 +256,19 @@ README's known-issues list carries it.
        guard check, and need no bound on packet lifetime.
      - table-commit model (CE-6 runs), and time testbench, test
        ``commit``
+   * - T-1
+     - Tile 11's core is reset while its reads are in flight. Its links
+       retrain, and the neighbours forward traffic to it at once. A
+       response to a read from before the reset reaches the NI, which
+       restarted its tags at generation zero, and completes a new read
+       on the same tag with OKAY and old data.
+     - high
+     - A link's mask bit, set by every link-down, makes the port dead in
+       the router until software clears it. Software clears the
+       neighbours' mask bits only after the drain interval has passed
+       since the reset, so packets from before it are dropped at the
+       neighbours. The rule assumes that no packet stays in the mesh
+       longer than the drain interval.
+     - mesh test ``stale_response`` (2x2, fails with the mask input tied
+       off), ``tile_reset`` and the 8x8 ``sched_reset`` runs in
+       ``runs.long``; switch test ``masked``, link test ``mask``
