@@ -660,7 +660,12 @@ cycles in one step, or when CONTROL.enable is cleared.
 ``link_up_o`` falls, the mask bit in STATUS is set and a LINK_DOWN
 event is raised. The mask bit stays set until software clears it, even
 after the link comes back, and the router treats the port as dead while
-it is set (``masked_o``). A full retrain then starts.
+it is set (``masked_o``). A full retrain then starts. A link-down without
+a tile reset behind it (a retry limit, a CRC run or a failed retrain)
+therefore also leaves the port dead until software acts. Software handles
+every LINK_DOWN event the same way: it waits the drain interval, so that
+packets from before the link-down have left the mesh, and then clears
+the mask bit.
 
 While the link is not up after a link-down:
 
@@ -806,8 +811,11 @@ tile starts training. The neighbour's mask bit stays set until software
 clears it, because a reset tile has empty tables and no time, and
 because packets from before the reset must not reach it (see the reset
 rules in :doc:`ni`). The reset tile's own mask bits are clear after its
-reset, so it can send at once. Its requests are answered only once the
-neighbours' masks are cleared.
+reset, so it could send at once, but the answers to its requests are
+dropped at the neighbours until their masks are cleared, and the requests
+end by timeout with SLVERR. A write or atomic ended that way may still
+have been performed. Software therefore holds the tile's core traffic
+until the neighbours' masks are cleared.
 
 Throughput
 ----------

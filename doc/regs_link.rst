@@ -24,7 +24,8 @@ cycle after ``valid``.
      - read-write
      - 1
      - enable. Clearing it takes the link down and keeps it quiet.
-       Setting it starts a full training.
+       Changing it from 0 to 1 starts a full training. Writing 1 while it
+       is 1 has no effect.
    * -
      -
      - 1
@@ -76,8 +77,8 @@ cycle after ``valid``.
      - read-only
      - 0
      - mask, sticky. Set by every link-down, cleared only through
-       CONTROL bit 2. The router treats the port as dead while it is
-       set.
+       CONTROL bit 2. A link-down in the cycle of the clear wins. The
+       router treats the port as dead while it is set.
    * -
      -
      - 5:4

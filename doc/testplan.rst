@@ -718,8 +718,11 @@ are listed below, and the runs files say which of them run in CI. The
 slot-counter start after a sync near the 64-bit wrap (DR-15) is left to the
 switch testbench. The mesh test does not
 measure latency. After a tile reset, transactions that touch the tile may
-fail until the end of the run, which is weaker than needed once the tile is
-back.
+fail only until the neighbours' masks are cleared. The tests clear them
+one TIMEOUT after the tile's bring-up, which meets the rule of
+:doc:`ni` (Reset) only while the drain interval is no longer than
+TIMEOUT. No mesh test resets a tile during a keep retrain of one of its
+links, or brings a link down and back without a tile reset.
 
 Planned tests for parts not built
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -172,7 +172,9 @@ cores present and the NIs take while the scheduled flits run.
 
 | item | reason |
 |---|---|
-| protection against responses from before a tile reset rests on software and on a packet lifetime bound | after a core reset the NI restarts its tags at generation zero, so a response to a request from before the reset could complete a new request with old data (seen in the 8x8 `sched_reset` run, seed 44, before the fix). The neighbours' link mask bits now make their ports toward the tile dead until software clears them (`doc/ni.rst`, Reset), and the 2x2 `stale_response` run fails without that and passes with it. Software must wait the drain interval before clearing the masks. The mesh tests wait TIMEOUT after the tile's bring-up and never program the drain interval, and nothing in the RTL makes a response leave the mesh within that time: an SRAM that held a read longer would defeat the fence |
+| protection against packets from before a tile reset rests on software and on a packet lifetime bound | after a core reset the NI restarts its tags at generation zero, so a response to a request from before the reset could complete a new request with old data (seen in the 8x8 `sched_reset` run, seed 44, before the fix). The neighbours' link mask bits now make their ports toward the tile dead until software clears them (`doc/ni.rst`, Reset), and the 2x2 `stale_response` run fails without that and passes with it. Software must wait the drain interval before clearing the masks. The mesh tests wait TIMEOUT after the tile's bring-up and never program the drain interval, and nothing in the RTL makes a packet leave the mesh within that time: an SRAM that held a read longer, or a write from before the reset delivered late, would defeat the fence. A design review of the fix (from the documents, after it was built) rated this high and proposed a reset-proof tag check (an incarnation value in every head, or generations seeded at bring-up); not done |
+| a packet that chose a port before its mask bit rose can still leave on it | the dead mask is applied when a head arrives, so a head that chose the port earlier and waits for an output VC held by another packet can be granted after the link has retrained, while the mask is still set. Found by the design review, not reproduced; the switch test `masked` changes the mask only while no packet names the port |
+| a link-down without a tile reset leaves the port dead until software clears its mask | every link-down sets the mask, so a link that goes down on its retry limit and retrains carries no traffic until software waits the drain interval and clears the mask (`doc/link.rst`). No mesh test brings a link down and back, and no test resets a tile during a keep retrain of its links |
 | under the scheduled order rule one demotion holds back the later scheduled flits of its input until it leaves | on an output whose reservation has no slack, a single missed bypass credit can then demote a run of flits. The no-slack schedule (`alternate4.slt`) failed this way until the NI returned the scheduled VC's ejection credit first, and now passes. Under full best-effort load a late flit waited about 30 cycles for its grant in a development run of `sched_demote` and demoted 18 on-time flits of other flows behind it, as `doc/slots.rst` allows. Why such flits wait that long was not traced |
 | the scheduled target's best-effort rate is printed, not checked | `sched_exact` counts the requests that the cores present and the NIs take, but no run fails on a low rate, because the requirements give no best-effort figure for it |
 | the 8x8 reconfiguration runs use a 6,000-cycle NI timeout | their own load saturates the 8x8 small mesh, and with the 1,500-cycle timeout of the smaller meshes an atomic was answered, two hops short of its source, after the timeout had ended it (traced hop by hop). After a timeout across a commit a core's writes and atomics are held until the old bank is released, so one write waited about 7,000 cycles from its creation |
