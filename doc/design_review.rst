@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in
 it, working concrete cases through it step by step. A second reading of
 the plan added the cases R2-1 to R2-6, the table-commit model added
-M-6, and an 8x8 mesh run added T-1. Every row names the test or run
+M-6, and an 8x8 mesh run added T-1. A review of the fix of T-1, from
+the documents alone, added T-2 to T-6. Every row names the test or run
 that covers it. A row whose test is not yet written says so, and the
 README's known-issues list carries it.
 
@@ -268,7 +269,51 @@ README's known-issues list carries it.
        neighbours' mask bits only after the drain interval has passed
        since the reset, so packets from before it are dropped at the
        neighbours. The rule assumes that no packet stays in the mesh
-       longer than the drain interval.
+       longer than the drain interval. The review rated that assumption
+       high, because nothing in the design enforces it (an SRAM that holds
+       a read, a late write), and proposed a tag check that survives a
+       reset. Not done, listed in the README.
      - mesh test ``stale_response`` (2x2, fails with the mask input tied
        off), ``tile_reset`` and the 8x8 ``sched_reset`` runs in
        ``runs.long``; switch test ``masked``, link test ``mask``
+   * - T-2
+     - A stale response chose the output toward the reset tile before the
+       link went down and waits for an output VC held by another packet.
+       The link retrains, the other packet's tail frees the VC, and the
+       stale response is granted while the mask is still set.
+     - medium
+     - None yet. The dead mask is applied when a head arrives. Listed in
+       the README.
+     - not covered; switch test ``masked`` changes the mask only while no
+       packet names the port
+   * - T-3
+     - A tile is reset while one of its links is in a keep retrain, so the
+       neighbour might restart training without a link-down and set no
+       mask.
+     - medium
+     - A side in a keep retrain that receives a training message without
+       the keep flag goes down (:doc:`link`, Link-down), which sets the
+       mask.
+     - not covered by a test
+   * - T-4
+     - The reset tile sends requests at once. Their answers are dropped at
+       the masked neighbours and the requests end by timeout, possibly
+       after a write or atomic was performed, so a retry repeats it.
+     - medium
+     - Software holds the tile's core traffic until the neighbours' masks
+       are cleared (:doc:`link`, Reset).
+     - mesh test ``stale_response`` checks the SLVERR of such reads
+   * - T-5
+     - A link that goes down on its retry limit and retrains stays dead
+       until software clears its mask, which a user may not expect.
+     - medium
+     - Software waits the drain interval after every LINK_DOWN and then
+       clears the mask (:doc:`link`, Link-down).
+     - link test ``mask``; no mesh test brings a link down and back
+   * - T-6
+     - A link-down and a mask clear in the same cycle, and a write of 1 to
+       an enable that is already 1, had no stated outcome.
+     - low
+     - The link-down wins, and only a change of enable from 0 to 1 starts
+       a training (:doc:`regs_link`).
+     - not covered by a test
