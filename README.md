@@ -146,6 +146,7 @@ cores present and the NIs take while the scheduled flits run.
 | scheduled hop latency, 8x8 small mesh at L = 4, a random clock phase per tile, wire flights of 60 to 300 ps, best effort at the full injection rate | exactly 2 + L over at least 10,000 flits | 6 cycles on all 26,896 hops of 10,496 flits, 0 deviations, none demoted, none late, order kept; a request presented in 100 % of core cycles at every tile, 0.0227 taken a cycle per tile (lowest 0.0097), 796 s | `make test TEST=mesh RUNS=long` (`sched_exact`, seed 41) |
 | the same at L = 16 | exactly 2 + L over at least 10,000 flits | 18 cycles on all 27,224 hops of 10,624 flits, 0 deviations, order kept; a request presented in 100 % of core cycles, 0.0143 taken a cycle per tile (lowest 0.0054), 842 s | `make test TEST=mesh RUNS=long` (`sched_exact`, seed 42) |
 | scheduled flits across a commit, 8x8 small mesh, a phase per tile | every hop 2 + L, each flit on its own epoch's bank | 15,220 flits with 0 deviations and order kept, 100 of them crossing the commit, first new-epoch launch at T + 3, 64 routers flipping at T (1,303 s) | `make test TEST=mesh RUNS=long` (`sched_commit`, seed 43) |
+| core reset of one tile in mid-schedule, 8x8 small mesh, a phase per tile | passes: flows that avoid the tile exact, scoreboard clean, an access in the first cycle after reset | passes with 4,000 and 12,000 flits (28 and 30 minutes); 98 and 321 flits crossed the tile after its neighbours' masks were cleared; on the RTL before the link's link-down-cycle fix | `make test TEST=mesh RUNS=long` (`sched_reset`, seed 44) |
 | the requirements' 8x8 command, three dead tiles and two dead links | passes | 3,050 transactions on 61 tiles with the scoreboard and memory check clean, 7,907 cycles, 18 minutes on a loaded machine | `make test BUILD=small MESH=8x8 FAULTS=tests/maps/dead3_link2.map SEED=11` (run as its binary with the same options) |
 | largest counter difference, 2x2 mesh, after sync and after a retrain | at most one cycle | one cycle | `make test TEST=mesh` (test `time_sync`) |
 | largest counter difference, 8x8 small mesh with a random clock phase per tile, after sync and after a forced retrain of inner link 9 E | at most one cycle | one cycle over 64,000 samples in 1,000 cycles, both times, on seeds 31 and 32, and over 61,000 samples on seed 33 with `dead3.map`; seed 31 repeated with the same figures after the time count was split into halves | `make test TEST=mesh RUNS=long` (`time_sync`, seeds 31 to 33) |
