@@ -203,5 +203,5 @@ cores present and the NIs take while the scheduled flits run.
 | the error log stamps entries with a local 32-bit cycle count | not with the 64-bit time base |
 | the hierarchical mesh build can race on a block's precompiled header or archive | `dv/scripts/run_tests` builds once more on exactly those failures |
 | register-file macro behaviour is assumed | `lny_ram` relies on the macro holding its read data between reads, an active-high write mask and old data on a read-write collision, which the Liberty files do not state |
-| CI takes about 33 minutes, against the aim of ten | a fresh-clone `.ci/run` took 33 min 24 s (249 runs and 30 mutant rows, both builds) with two other simulations sharing the machine for part of it. The mesh builds and the mutant runs take most of it |
+| CI takes about 32 minutes, against the aim of ten | a fresh-clone `.ci/run` took 32 min 8 s on an otherwise idle machine (249 runs and 30 mutant rows, both builds). The mesh builds and the mutant runs take most of it |
 | `make pnr`, `make coverage` and `make formal` fail with "not built yet" | not written |
