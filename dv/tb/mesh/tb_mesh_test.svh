@@ -39,6 +39,25 @@ class mesh_test;
     return reset_tile >= 0 && !masks_cleared;
   endfunction
 
+  // A register write handed to a tile's APB driver, for the caller to wait on
+  function register_op queue_write(int tile, reg_addr_t addr, reg_data_t data);
+    register_op operation = new();
+    operation.write = 1'b1;
+    operation.addr = addr;
+    operation.data = data;
+    register_ops[tile].push_back(operation);
+    return operation;
+  endfunction
+
+  task wait_writes(register_op writes[$]);
+    foreach (writes[i]) begin
+      while (!writes[i].done) wait_cycles(1);
+      if (writes[i].error)
+        fail($sformatf("write of %h to %h answered with an error", writes[i].data,
+                       writes[i].addr));
+    end
+  endtask
+
   task unfence();
     register_op writes[$];
     longint     ready;
@@ -52,22 +71,11 @@ class mesh_test;
 
     // CONTROL = enable | clear mask, on the link that faces the reset tile
     for (int port = 0; port < MeshPorts; port++) begin
-      int         next = map.neighbour(reset_tile, port);
-      register_op operation;
+      int next = map.neighbour(reset_tile, port);
       if (next < 0 || !map.tile_alive(next) || !map.link_alive(reset_tile, port)) continue;
-      operation = new();
-      operation.write = 1'b1;
-      operation.addr = link_register(port ^ 2, 0);
-      operation.data = 32'h5;
-      register_ops[next].push_back(operation);
-      writes.push_back(operation);
+      writes.push_back(queue_write(next, link_register(port ^ 2, 0), 32'h5));
     end
-    foreach (writes[i]) begin
-      while (!writes[i].done) wait_cycles(1);
-      if (writes[i].error)
-        fail($sformatf("write of %h to link CONTROL %h answered with an error", writes[i].data,
-                       writes[i].addr));
-    end
+    wait_writes(writes);
 
     disturbed.delete(reset_tile);
     masks_cleared = 1;

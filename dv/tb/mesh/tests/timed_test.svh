@@ -119,21 +119,11 @@ virtual class timed_test extends mesh_test;
   register_op posted[$];
 
   function void post_write(int tile, reg_addr_t addr, reg_data_t data);
-    register_op operation = new();
-    operation.write = 1'b1;
-    operation.addr = addr;
-    operation.data = data;
-    register_ops[tile].push_back(operation);
-    posted.push_back(operation);
+    posted.push_back(queue_write(tile, addr, data));
   endfunction
 
   task wait_posted();
-    foreach (posted[i]) begin
-      while (!posted[i].done) wait_cycles(1);
-      if (posted[i].error)
-        fail($sformatf("write of %h to %h answered with an error", posted[i].data,
-                       posted[i].addr));
-    end
+    wait_writes(posted);
     posted.delete();
   endtask
 
