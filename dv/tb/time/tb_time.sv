@@ -1081,6 +1081,16 @@ module tb_time;
     return make_sync(launch, sender_phase, 128, generation);
   endfunction
 
+  // A sync on link 0 that must load the time, sent now and checked
+  task automatic sync_load_checked(sync_msg_t message, int generation);
+    sync_arrival = cycle;
+    send_sync(0, message);
+    expect_sync_result(0, message, int'(clock_offset[0]), int'(pad_step[0]), int'(latency[0]),
+                       1'b1, 0, generation);
+    sync_arrival = -1;
+    wait_cycles(10);
+  endtask
+
   task automatic test_wrap();
     time_t value;
     time_t launch;
@@ -1163,12 +1173,7 @@ module tb_time;
       message = sync_for(value - 3, generation, launch);
       @(negedge clk);
       sync_base = value - 3;
-      sync_arrival = cycle;
-      send_sync(0, message);
-      expect_sync_result(0, message, int'(clock_offset[0]), int'(pad_step[0]), int'(latency[0]),
-                         1'b1, 0, generation);
-      sync_arrival = -1;
-      wait_cycles(10);
+      sync_load_checked(message, generation);
     end
 
     // Sync loads whose add carries into the high part next to the wrap
@@ -1180,12 +1185,7 @@ module tb_time;
       placed = place(0, int'(clock_offset[0]), 128);
       @(negedge clk);
       sync_base = arrival_time(message.time_value, int'(latency[0]), placed.wrap, int'(pad_step[0]));
-      sync_arrival = cycle;
-      send_sync(0, message);
-      expect_sync_result(0, message, int'(clock_offset[0]), int'(pad_step[0]), int'(latency[0]),
-                         1'b1, 0, generation);
-      sync_arrival = -1;
-      wait_cycles(10);
+      sync_load_checked(message, generation);
     end
 
     // A sync load that shows in the cycles around the wrap
@@ -1197,12 +1197,7 @@ module tb_time;
       message = sync_for(value - 3, generation, launch);
       wait_for_time({register_value[63:32], 32'hFFFF_FFFF} - 3 + time_t'(shift));
       sync_base = value - 3;
-      sync_arrival = cycle;
-      send_sync(0, message);
-      expect_sync_result(0, message, int'(clock_offset[0]), int'(pad_step[0]), int'(latency[0]),
-                         1'b1, 0, generation);
-      sync_arrival = -1;
-      wait_cycles(10);
+      sync_load_checked(message, generation);
     end
 
     // A software load and a sync load close together. The software load
