@@ -97,9 +97,6 @@ widths.
      - timeouts and poisoned requests for the error log and counters.
        Driven from flops.
 
-Until the time unit is built, ``epoch_i`` is tied low and
-``old_bank_released_i`` is tied high at the router top.
-
 Address map
 -----------
 
@@ -362,6 +359,41 @@ arrive, so SETTLE only has to cover a write that had already reached
 its destination NI. It must be at least the time the destination takes
 to perform its queued requests.
 
+Quiet commit
+~~~~~~~~~~~~
+
+When the old and new tables together could close a cycle of escape
+channel dependencies, software sets CONTROL.quiet on every NI before it
+arms the commit (see :doc:`regs_ni`). The NI then keeps a drain flag,
+which it sets in the cycle its registered epoch changes and clears in
+the first cycle ``old_bank_released_i`` is high after that. While quiet
+is set and the flag is set (HOLD bit 4):
+
+* no request head is injected, so every request in the network during
+  the drain carries the old epoch. A write or atomic whose head left
+  before the change finishes its packet;
+* a response head keeps the epoch of the request it answers instead of
+  taking ``epoch_i``, so responses travel on the old tables as well.
+  An error response for a request dropped by the local guard also keeps
+  that request's epoch;
+* reads of the core are still accepted into the AR stage and the read
+  queue, and wait there.
+
+Responses are never held, so requests that were issued before the change
+are answered on the old tables and nothing waits for the release except
+new requests. With DRAIN at least TIMEOUT, a request still unanswered at
+the release has timed out at its source. Its late response carries the
+old epoch and is dropped by the first released router on its way, or by
+the source as stale (see `Packet lifetime`_). Outside the drain, and
+whenever quiet is clear, every head carries ``epoch_i`` as described in
+`Epoch hold`_.
+
+For example, with quiet set and a commit at T = 50,000 and DRAIN 0x800,
+a read accepted at 50,010 leaves the NI in the first cycle after the
+local release, at about 52,048, and carries the new epoch, while the
+write response for a write that arrived at 49,990 is injected at 50,030
+with the old epoch.
+
 Manager port
 ------------
 
@@ -464,8 +496,8 @@ Head fields sent by the NI:
      - ``KIND_ERROR_RSP``
    * - ``base.epoch``
      - ``epoch_i``
-     - ``epoch_i``
-     - ``epoch_i``
+     - ``epoch_i``, the request's during a quiet drain
+     - ``epoch_i``, the request's during a quiet drain
    * - ``base.src``
      - ``tile_xy_i``
      - ``tile_xy_i``

@@ -8,8 +8,8 @@ in the block that is not listed, ends with an error and has no effect.
 The NI samples ``valid`` on a clock edge and raises ``ready`` for one
 cycle after it, so a requester that drives ``valid`` after one edge
 sees ``ready`` on the second edge after that. The counters TIMEOUTS,
-ERRORS_IN and ERRORS_OUT register their events first and advance two
-cycles after the event.
+ERRORS_IN, ERRORS_OUT, STALE_REQUESTS and STALE_RESPONSES register their
+events first and advance two cycles after the event.
 
 .. list-table::
    :header-rows: 1
@@ -82,6 +82,14 @@ cycles after the event.
      - an ordered request is ready and held by bit 0 or bit 1
    * -
      -
+     - 4
+     - read-only
+     - 0
+     - quiet hold: CONTROL.quiet is set and the old bank has not been
+       released since the last epoch change, so no request head is
+       injected
+   * -
+     -
      - 14:8
      - read-only
      - 0
@@ -112,3 +120,25 @@ cycles after the event.
      - 0
      - error response packets sent, for guard drops and poisoned
        requests, wrapping
+   * - 0x0308
+     - CONTROL
+     - 0
+     - read-write
+     - 0
+     - quiet: from an epoch change until ``old_bank_released_i`` rises,
+       inject no request head and let responses keep their request's
+       epoch (see :doc:`ni`, Quiet commit)
+   * - 0x0309
+     - STALE_REQUESTS
+     - 31:0
+     - read-only
+     - 0
+     - requests from the network discarded unexecuted because their age
+       reached TIMEOUT - 64, wrapping
+   * - 0x030A
+     - STALE_RESPONSES
+     - 31:0
+     - read-only
+     - 0
+     - responses dropped because their stamp differs from their tag's or
+       their age reached TIMEOUT, wrapping

@@ -111,6 +111,7 @@ module lny_ni
   logic [TimeoutBits-2:0] timeout;
   logic [ SettleBits-1:0] settle;
   logic [ SharedBits-1:0] inject_shared;
+  logic                   quiet;
   logic [TimeoutBits-1:0] now_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -600,6 +601,19 @@ module lny_ni
     end
   end
 
+  // Quiet commit: after an epoch change no request head leaves until the
+  // old bank has been released, so old and new escape routes never meet
+  logic drain_pending_q;
+  logic quiet_hold;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) drain_pending_q <= 1'b0;
+    else if (epoch_i != epoch_q) drain_pending_q <= 1'b1;
+    else if (old_bank_released_i) drain_pending_q <= 1'b0;
+  end
+
+  assign quiet_hold = quiet && drain_pending_q;
+
   // Injection
   logic ordered_open;
 
@@ -636,6 +650,7 @@ module lny_ni
       .rst_ni             (rst_ni),
       .epoch_i            (epoch_q),
       .ordered_hold_i     (ordered_hold),
+      .quiet_hold_i       (quiet_hold),
       .inject_shared_i    (inject_shared),
       .rsp_valid_i        (rsp_valid),
       .rsp_flit_i         (rsp_flit),
@@ -746,9 +761,11 @@ module lny_ni
       .timeout_o(timeout),
       .settle_o(settle),
       .inject_shared_o(inject_shared),
+      .quiet_o(quiet),
       .read_tags_i(read_in_use),
       .write_tags_i(write_in_use),
       .hold_i({
+        quiet_hold,
         ordered_valid && !ordered_open && ordered_hold,
         stale_q[epoch_q],
         stale_q[!epoch_q],
@@ -758,7 +775,9 @@ module lny_ni
       .ordered_epoch1_i(ordered_count_q[1]),
       .timeout_event_i(read_timeout || write_timeout),
       .error_in_i(error_in),
-      .error_out_i(error_out)
+      .error_out_i(error_out),
+      .stale_request_i(1'b0),
+      .stale_response_i(1'b0)
   );
 
   // Assertions

@@ -16,6 +16,7 @@ module lny_ni_inject
     input  logic                     rst_ni,
     input  logic                     epoch_i,
     input  logic                     ordered_hold_i,
+    input  logic                     quiet_hold_i,
     input  logic    [SharedBits-1:0] inject_shared_i,
     // Packet sources
     input  logic                     rsp_valid_i,
@@ -106,8 +107,9 @@ module lny_ni_inject
   assign read_head_vc = pick_adaptive(CLASS_REQ, can_send, adaptive_pointer_q);
 
   assign rsp_ok = rsp_valid_i && (rsp_open_q ? can_send_slots[rsp_vc_q] : rsp_head_vc != VcNone);
-  assign ordered_ok = ordered_valid_i && can_send[VcReqEscape] && (req_open_q || !ordered_hold_i);
-  assign read_ok = read_valid_i && !req_open_q && read_head_vc != VcNone;
+  assign ordered_ok = ordered_valid_i && can_send[VcReqEscape] &&
+      (req_open_q || (!ordered_hold_i && !quiet_hold_i));
+  assign read_ok = read_valid_i && !req_open_q && !quiet_hold_i && read_head_vc != VcNone;
 
   assign sched_ok = sched_valid_i && can_send[VcSched];
   assign source_request[SourceRsp] = rsp_ok && !sched_ok;
@@ -145,8 +147,10 @@ module lny_ni_inject
       chosen = '{vc: read_head_vc, head: 1'b1, tail: 1'b1, data: pack_head(read_head_i)};
     end
     chosen_head = unpack_head(chosen.data);
+    // During a quiet drain a response keeps its request's epoch
     if (chosen.head && !(rsp_open_q && source_grant[SourceRsp]) &&
-        !(req_open_q && source_grant[SourceOrdered])) begin
+        !(req_open_q && source_grant[SourceOrdered]) &&
+        !(quiet_hold_i && source_grant[SourceRsp])) begin
       chosen_head.base.epoch    = epoch_i;
       chosen.data[HeadBits-1:0] = chosen_head;
     end

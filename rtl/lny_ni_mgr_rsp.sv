@@ -71,6 +71,7 @@ module lny_ni_mgr_rsp
                                           tile_xy_t tile);
     head_t head;
     head           = '0;
+    head.base.epoch = request.base.epoch;
     head.base.kind = kind;
     head.base.src  = tile;
     head.base.dst  = request.base.src;

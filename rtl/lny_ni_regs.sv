@@ -18,15 +18,18 @@ module lny_ni_regs
     output logic     [TimeoutBits-1:0] timeout_o,
     output logic     [ SettleBits-1:0] settle_o,
     output logic     [ SharedBits-1:0] inject_shared_o,
+    output logic                       quiet_o,
     // Status
     input  logic     [  CountBits-1:0] read_tags_i,
     input  logic     [  CountBits-1:0] write_tags_i,
-    input  logic     [            3:0] hold_i,
+    input  logic     [            4:0] hold_i,
     input  logic     [  CountBits-1:0] ordered_epoch0_i,
     input  logic     [  CountBits-1:0] ordered_epoch1_i,
     input  logic                       timeout_event_i,
     input  logic                       error_in_i,
-    input  logic                       error_out_i
+    input  logic                       error_out_i,
+    input  logic                       stale_request_i,
+    input  logic                       stale_response_i
 );
 
   localparam logic [TimeoutBits-1:0] TimeoutReset = TimeoutBits'('h1_0000);
@@ -43,10 +46,18 @@ module lny_ni_regs
   localparam logic [7:0] AddrTimeouts = 8'h05;
   localparam logic [7:0] AddrErrorsIn = 8'h06;
   localparam logic [7:0] AddrErrorsOut = 8'h07;
+  localparam logic [7:0] AddrControl = 8'h08;
+  localparam logic [7:0] AddrStaleRequests = 8'h09;
+  localparam logic [7:0] AddrStaleResponses = 8'h0A;
 
   logic [TimeoutBits-1:0] timeout_q;
   logic [SettleBits-1:0] settle_q;
   logic [SharedBits-1:0] shared_q;
+  logic quiet_q;
+  reg_data_t stale_requests_q;
+  reg_data_t stale_responses_q;
+  logic stale_request_seen_q;
+  logic stale_response_seen_q;
   reg_data_t timeouts_q;
   reg_data_t errors_in_q;
   reg_data_t errors_out_q;
@@ -88,14 +99,20 @@ module lny_ni_regs
         read_data[16+:CountBits] = write_tags_i;
       end
       AddrHold: begin
-        read_data[3:0]           = hold_i;
+        read_data[4:0]           = hold_i;
         read_data[8+:CountBits]  = ordered_epoch0_i;
         read_data[16+:CountBits] = ordered_epoch1_i;
       end
       AddrTimeouts:  read_data = timeouts_q;
       AddrErrorsIn:  read_data = errors_in_q;
       AddrErrorsOut: read_data = errors_out_q;
-      default:       known = 1'b0;
+      AddrControl: begin
+        read_data[0] = quiet_q;
+        writable     = 1'b1;
+      end
+      AddrStaleRequests:  read_data = stale_requests_q;
+      AddrStaleResponses: read_data = stale_responses_q;
+      default:            known = 1'b0;
     endcase
   end
 
@@ -104,6 +121,7 @@ module lny_ni_regs
       timeout_q <= TimeoutReset;
       settle_q  <= SettleReset;
       shared_q  <= SharedReset;
+      quiet_q   <= 1'b0;
       rsp_q     <= '0;
     end else begin
       rsp_q <= '0;
@@ -115,6 +133,7 @@ module lny_ni_regs
           case (offset)
             AddrTimeout: timeout_q <= reg_req_i.wdata[TimeoutBits-1:0];
             AddrSettle:  settle_q <= reg_req_i.wdata[SettleBits-1:0];
+            AddrControl: quiet_q <= reg_req_i.wdata[0];
             default:     shared_q <= reg_req_i.wdata[SharedBits-1:0];
           endcase
         end
@@ -132,6 +151,10 @@ module lny_ni_regs
       timeouts_q           <= '0;
       errors_in_q          <= '0;
       errors_out_q         <= '0;
+      stale_request_seen_q <= 1'b0;
+      stale_response_seen_q <= 1'b0;
+      stale_requests_q     <= '0;
+      stale_responses_q    <= '0;
     end else begin
       timeout_event_seen_q <= timeout_event_i;
       error_in_seen_q      <= error_in_i;
@@ -139,6 +162,10 @@ module lny_ni_regs
       timeouts_q           <= timeouts_q + reg_data_t'(timeout_event_seen_q);
       errors_in_q          <= errors_in_q + reg_data_t'(error_in_seen_q);
       errors_out_q         <= errors_out_q + reg_data_t'(error_out_seen_q);
+      stale_request_seen_q <= stale_request_i;
+      stale_response_seen_q <= stale_response_i;
+      stale_requests_q     <= stale_requests_q + reg_data_t'(stale_request_seen_q);
+      stale_responses_q    <= stale_responses_q + reg_data_t'(stale_response_seen_q);
     end
   end
 
@@ -146,6 +173,7 @@ module lny_ni_regs
   assign timeout_o       = timeout_q;
   assign settle_o        = settle_q;
   assign inject_shared_o = shared_q;
+  assign quiet_o         = quiet_q;
 
   // Assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_q.ready |-> $past(reg_req_i.valid))

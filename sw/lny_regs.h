@@ -74,6 +74,11 @@
 #define LNY_NI_TIMEOUTS       LNY_REG(0x0305)
 #define LNY_NI_ERRORS_IN      LNY_REG(0x0306)
 #define LNY_NI_ERRORS_OUT     LNY_REG(0x0307)
+#define LNY_NI_CONTROL        LNY_REG(0x0308)
+#define LNY_NI_STALE_REQUESTS LNY_REG(0x0309)
+#define LNY_NI_STALE_RESPONSES LNY_REG(0x030A)
+#define LNY_NI_CONTROL_QUIET  (1u << 0)
+#define LNY_NI_HOLD_QUIET     (1u << 4)
 
 /* Counter block. Flit counters wrap, event counters saturate. */
 #define LNY_CLASS_REQ   0u
