@@ -6,7 +6,7 @@ The switch decodes two blocks of word addresses: its control registers at
 (0x1000). Every access answers with one ``ready`` cycle, one cycle after
 ``valid`` is first seen. An address in either block that is not listed below
 answers with ``error``, as does a write to a read-only register, a write to a
-table entry in a live bank, and a reservation write that would make the
+table entry or turn mask of a live bank, and a reservation write that would make the
 reservations add up to more than the buffer. A refused write changes
 nothing. Bits not listed read as zero and ignore writes.
 
@@ -32,13 +32,13 @@ Control registers
      - ``TURN_MASK_REQ``
      - read-write
      - 0x0A0A
-     - [15:0] forbidden escape-to-escape turns of the request class, bit
-       ``4 * input + output``
+     - [15:0] forbidden escape-to-escape turns of the request class in
+       bank 0, bit ``4 * input + output``
    * - 0x0209
      - ``TURN_MASK_RSP``
      - read-write
      - 0x0A0A
-     - [15:0] the same for the response class
+     - [15:0] the same for the response class in bank 0
    * - 0x020A
      - ``DEAD_MASK``
      - read-write
@@ -62,9 +62,23 @@ Control registers
      - 50 large, 22 small
      - ``BufferFlits`` minus the sum of the reservations, in the same bits as
        ``RESERVE``
+   * - 0x020E
+     - ``TURN_MASK_REQ`` of bank 1
+     - read-write
+     - 0x0A0A
+     - [15:0] as in bank 0
+   * - 0x020F
+     - ``TURN_MASK_RSP`` of bank 1
+     - read-write
+     - 0x0A0A
+     - [15:0] as in bank 0
 
 The turn-mask bits with equal input and output are stored but have no
 effect, because U-turns are always refused.
+
+The turn masks belong to the table banks. A write to a turn mask of a bank
+for which ``bank_live_i`` is high answers with ``error`` and changes
+nothing, exactly as a table write does, and reads are always answered.
 
 Routing tables
 --------------

@@ -412,6 +412,7 @@ rule that applies drops the packet:
    * - 3
      - the packet arrived on an escape VC from a mesh port, and the turn
        from that input to ``primary`` is set in the turn mask of its class
+       and of the bank named by ``head.epoch``
      - ``EVENT_TURN_DENIED``
    * - 4
      - the packet uses only the primary port (escape VC, ordered or
@@ -428,6 +429,14 @@ port never takes part in a turn. The reset value 0x0A0A forbids the XY
 turns from a Y direction to an X direction: a packet arriving on N or S may
 not leave on E or W.
 
+The turn masks are banked like the routing tables. Each class has one mask
+in bank 0 and one in bank 1, and a head is checked against the mask of the
+bank that its epoch names, at every hop. During the drain after a commit
+both banks are in use, so an old-epoch packet keeps making a turn that
+only the new map forbids, while a new-epoch packet making it is dropped.
+Software writes the shadow bank's masks together with its tables, and a
+write to the mask of a live bank is refused like a table write.
+
 Examples with the reset turn mask:
 
 * A request arrives on input N on the request escape VC with primary E. Rule
@@ -438,6 +447,10 @@ Examples with the reset turn mask:
   The turn is allowed (X to Y).
 * A write (ordered) arrives with primary W while the W link is down. Rule 4
   drops it.
+* Bank 1's request mask is 0x0A4A, which adds the turn E to S, and both
+  banks are live. A write arriving on input E on the request escape VC with
+  primary S is forwarded if its epoch is 0 and dropped by rule 3 if its
+  epoch is 1.
 
 A dropped packet is removed from the buffer flit by flit as each flit
 reaches the front of its VC, up to and including the flit that ends it

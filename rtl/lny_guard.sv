@@ -17,18 +17,18 @@ module lny_guard
     input logic rst_ni,
 
     // Checks, for the front and second candidate of every VC
-    input  logic          [          1:0][VcCount-1:0] epoch_i,
-    input  logic          [          1:0][VcCount-1:0] ordered_i,
-    input  route_t        [          1:0][VcCount-1:0] route_i,
-    input  logic          [MeshPorts-1:0]              dead_i,
-    input  logic          [          1:0]              bank_released_i,
-    input  logic          [ TurnBits-1:0]              turn_mask_request_i,
-    input  logic          [ TurnBits-1:0]              turn_mask_response_i,
-    output logic          [          1:0][VcCount-1:0] drop_o,
-    output event_reason_e [          1:0][VcCount-1:0] reason_o,
-    output port_set_t     [          1:0][VcCount-1:0] port_set_o,
-    output logic          [          1:0][VcCount-1:0] primary_alive_o,
-    output logic          [          1:0][VcCount-1:0] primary_only_o,
+    input  logic          [          1:0][ VcCount-1:0] epoch_i,
+    input  logic          [          1:0][ VcCount-1:0] ordered_i,
+    input  route_t        [          1:0][ VcCount-1:0] route_i,
+    input  logic          [MeshPorts-1:0]               dead_i,
+    input  logic          [          1:0]               bank_released_i,
+    input  logic          [          1:0][TurnBits-1:0] turn_mask_request_i,
+    input  logic          [          1:0][TurnBits-1:0] turn_mask_response_i,
+    output logic          [          1:0][ VcCount-1:0] drop_o,
+    output event_reason_e [          1:0][ VcCount-1:0] reason_o,
+    output port_set_t     [          1:0][ VcCount-1:0] port_set_o,
+    output logic          [          1:0][ VcCount-1:0] primary_alive_o,
+    output logic          [          1:0][ VcCount-1:0] primary_only_o,
 
     // Dropped head from the buffer
     input logic          capture_i,
@@ -73,8 +73,9 @@ module lny_guard
         alive[route_i[position][vc].primary] : 1'b0;
       assign primary_only_o[position][vc] = PrimaryOnlyVc || ordered_i[position][vc];
 
-      // Turn rules
-      assign turn_mask = Response ? turn_mask_response_i : turn_mask_request_i;
+      // Turn rules, from the mask of the packet's own epoch
+      assign turn_mask = Response ? turn_mask_response_i[epoch_i[position][vc]] :
+          turn_mask_request_i[epoch_i[position][vc]];
       assign u_turn = FromMesh && (route_i[position][vc].primary == port_e'(InPort));
       assign turn_denied = FromMesh && Escape && (route_i[position][vc].primary != PORT_L) &&
         turn_mask[InPort*MeshPorts+int'(route_i[position][vc].primary[1:0])];

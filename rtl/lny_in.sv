@@ -28,11 +28,11 @@ module lny_in
     output vc_occupancy_t occupancy_o,
 
     // Configuration
-    input logic [MeshPorts-1:0] dead_i,
-    input logic [          1:0] bank_released_i,
-    input logic [ TurnBits-1:0] turn_mask_request_i,
-    input logic [ TurnBits-1:0] turn_mask_response_i,
-    input logic [          7:0] age_limit_i,
+    input logic [MeshPorts-1:0]               dead_i,
+    input logic [          1:0]               bank_released_i,
+    input logic [          1:0][TurnBits-1:0] turn_mask_request_i,
+    input logic [          1:0][TurnBits-1:0] turn_mask_response_i,
+    input logic [          7:0]               age_limit_i,
 
     // Previous cycle's output credit summary
     input logic [ClassCount-1:0][PortCount-1:0]                adaptive_free_i,

@@ -80,8 +80,8 @@ module lny_switch
   // Configuration
   occupancy_t    [   VcCount-1:0]                               reservation;
   occupancy_t                                                   shared_size;
-  logic          [  TurnBits-1:0]                               turn_mask_request;
-  logic          [  TurnBits-1:0]                               turn_mask_response;
+  logic          [           1:0][ TurnBits-1:0]                turn_mask_request;
+  logic          [           1:0][ TurnBits-1:0]                turn_mask_response;
   logic          [ MeshPorts-1:0]                               dead_software;
   logic          [ MeshPorts-1:0]                               absent;
   logic          [ MeshPorts-1:0]                               dead;

@@ -21,12 +21,12 @@ module lny_switch_regs
     input logic [          1:0] bank_live_i,
     input logic [MeshPorts-1:0] dead_status_i,
 
-    output occupancy_t [  VcCount-1:0] reservation_o,
-    output occupancy_t                 shared_size_o,
-    output logic       [ TurnBits-1:0] turn_mask_request_o,
-    output logic       [ TurnBits-1:0] turn_mask_response_o,
-    output logic       [MeshPorts-1:0] dead_mask_o,
-    output logic       [          7:0] age_limit_o,
+    output occupancy_t [  VcCount-1:0]               reservation_o,
+    output occupancy_t                               shared_size_o,
+    output logic       [          1:0][TurnBits-1:0] turn_mask_request_o,
+    output logic       [          1:0][TurnBits-1:0] turn_mask_response_o,
+    output logic       [MeshPorts-1:0]               dead_mask_o,
+    output logic       [          7:0]               age_limit_o,
 
     // Table read address, in the request cycle
     output logic                      table_bank_o,
@@ -52,6 +52,8 @@ module lny_switch_regs
   localparam logic [7:0] OffsetAgeLimit = 8'h0B;
   localparam logic [7:0] OffsetPortStatus = 8'h0C;
   localparam logic [7:0] OffsetSharedSize = 8'h0D;
+  localparam logic [7:0] OffsetTurnRequestBank1 = 8'h0E;
+  localparam logic [7:0] OffsetTurnResponseBank1 = 8'h0F;
 
   localparam logic [TurnBits-1:0] TurnMaskReset = 16'h0A0A;
   localparam logic [7:0] AgeLimitReset = 8'd32;
@@ -61,38 +63,41 @@ module lny_switch_regs
   localparam int TableGroupBits = 4;
   localparam logic [TableGroupBits-1:0] BankGroups = TableGroupBits'(PortCount);
 
-  reg_addr_t                       address;
-  logic                            request;
-  logic                            router_hit;
-  logic                            table_hit;
-  logic       [               7:0] offset;
-  logic       [              11:0] table_offset;
-  logic       [TableGroupBits-1:0] table_group;
-  logic                            table_mapped;
+  reg_addr_t                                     address;
+  logic                                          request;
+  logic                                          router_hit;
+  logic                                          table_hit;
+  logic       [               7:0]               offset;
+  logic       [              11:0]               table_offset;
+  logic       [TableGroupBits-1:0]               table_group;
+  logic                                          table_mapped;
 
-  occupancy_t [       VcCount-1:0] reservation_q;
-  logic       [      TurnBits-1:0] turn_request_q;
-  logic       [      TurnBits-1:0] turn_response_q;
-  logic       [     MeshPorts-1:0] dead_mask_q;
-  logic       [               7:0] age_limit_q;
-  occupancy_t                      shared_size;
-  occupancy_t                      shared_size_q;
-  logic                            table_write;
-  logic                            table_write_q;
-  logic                            table_write_bank_q;
-  logic       [     TableBits-1:0] table_write_select_q;
-  logic       [      RectBits-1:0] table_write_entry_q;
-  logic                            table_write_word_q;
-  reg_data_t                       table_wdata_q;
-  occupancy_t                      reserve_data;
-  logic                            reserve_fits;
+  occupancy_t [       VcCount-1:0]               reservation_q;
+  logic       [               1:0][TurnBits-1:0] turn_request_q;
+  logic       [               1:0][TurnBits-1:0] turn_response_q;
+  logic                                          turn_hit;
+  logic                                          turn_bank;
+  logic                                          turn_response;
+  logic       [     MeshPorts-1:0]               dead_mask_q;
+  logic       [               7:0]               age_limit_q;
+  occupancy_t                                    shared_size;
+  occupancy_t                                    shared_size_q;
+  logic                                          table_write;
+  logic                                          table_write_q;
+  logic                                          table_write_bank_q;
+  logic       [     TableBits-1:0]               table_write_select_q;
+  logic       [      RectBits-1:0]               table_write_entry_q;
+  logic                                          table_write_word_q;
+  reg_data_t                                     table_wdata_q;
+  occupancy_t                                    reserve_data;
+  logic                                          reserve_fits;
 
-  logic                            ready_q;
-  logic                            error_q;
-  reg_data_t                       rdata_q;
-  logic                            write_ok;
-  logic                            error;
-  reg_data_t                       rdata;
+  logic                                          ready_q;
+  logic                                          error_q;
+  reg_data_t                                     rdata_q;
+  logic                                          write_ok;
+  logic                                          error;
+  reg_data_t                                     rdata;
 
   assign address = reg_req_i.addr;
   assign request = reg_req_i.valid && !ready_q;
@@ -108,6 +113,12 @@ module lny_switch_regs
   assign table_mapped = int'(table_offset) < TableWords;
   assign table_bank_o = int'(table_group) >= PortCount;
   assign table_select_o = TableBits'(table_bank_o ? table_group - BankGroups : table_group);
+
+  // Turn masks, banked with the tables
+  assign turn_hit = offset inside {OffsetTurnRequest, OffsetTurnResponse, OffsetTurnRequestBank1,
+                                   OffsetTurnResponseBank1};
+  assign turn_bank = offset inside {OffsetTurnRequestBank1, OffsetTurnResponseBank1};
+  assign turn_response = offset inside {OffsetTurnResponse, OffsetTurnResponseBank1};
 
   // Reservations must fit in the buffer
   assign reserve_data = reg_req_i.wdata[OccBits-1:0];
@@ -140,12 +151,11 @@ module lny_switch_regs
             reservation_q[offset[VcBits-1:0]] : '0;
         write_ok = reserve_fits;
         error = reg_req_i.write && !reserve_fits;
-      end else if (offset == OffsetTurnRequest) begin
-        rdata[TurnBits-1:0] = turn_request_q;
-        write_ok = 1'b1;
-      end else if (offset == OffsetTurnResponse) begin
-        rdata[TurnBits-1:0] = turn_response_q;
-        write_ok = 1'b1;
+      end else if (turn_hit) begin
+        rdata[TurnBits-1:0] = turn_response ? turn_response_q[turn_bank] :
+            turn_request_q[turn_bank];
+        write_ok = !bank_live_i[turn_bank];
+        error = reg_req_i.write && bank_live_i[turn_bank];
       end else if (offset == OffsetDeadMask) begin
         rdata[MeshPorts-1:0] = dead_mask_q;
         write_ok = 1'b1;
@@ -207,16 +217,16 @@ module lny_switch_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int vc = 0; vc < VcCount; vc++) reservation_q[vc] <= ReserveReset;
-      turn_request_q  <= TurnMaskReset;
-      turn_response_q <= TurnMaskReset;
+      turn_request_q  <= '{default: TurnMaskReset};
+      turn_response_q <= '{default: TurnMaskReset};
       dead_mask_q     <= '0;
       age_limit_q     <= AgeLimitReset;
     end else if (request && reg_req_i.write && router_hit && write_ok) begin
       if (int'(offset) < VcCount) begin
         reservation_q[offset[VcBits-1:0]] <= reserve_data;
       end
-      if (offset == OffsetTurnRequest) turn_request_q <= reg_req_i.wdata[TurnBits-1:0];
-      if (offset == OffsetTurnResponse) turn_response_q <= reg_req_i.wdata[TurnBits-1:0];
+      if (turn_hit && !turn_response) turn_request_q[turn_bank] <= reg_req_i.wdata[TurnBits-1:0];
+      if (turn_hit && turn_response) turn_response_q[turn_bank] <= reg_req_i.wdata[TurnBits-1:0];
       if (offset == OffsetDeadMask) dead_mask_q <= reg_req_i.wdata[MeshPorts-1:0];
       if (offset == OffsetAgeLimit) age_limit_q <= reg_req_i.wdata[7:0];
     end
@@ -258,5 +268,9 @@ module lny_switch_regs
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(table_write && bank_live_i[table_bank_o]))
   else $error("lny_switch_regs: write to a live bank");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(request && reg_req_i.write && router_hit && turn_hit && write_ok && bank_live_i[turn_bank]))
+  else $error("lny_switch_regs: turn mask write to a live bank");
 
 endmodule

@@ -49,8 +49,9 @@
 
 /* Switch block */
 #define LNY_RESERVE(vc)       LNY_REG(0x0200 + (vc))
-#define LNY_TURN_MASK_REQ     LNY_REG(0x0208)
-#define LNY_TURN_MASK_RSP     LNY_REG(0x0209)
+/* Turn masks of table bank 0 or 1; a live bank refuses writes */
+#define LNY_TURN_MASK_REQ(bank) LNY_REG((bank) ? 0x020Eu : 0x0208u)
+#define LNY_TURN_MASK_RSP(bank) LNY_REG((bank) ? 0x020Fu : 0x0209u)
 #define LNY_DEAD_MASK         LNY_REG(0x020A)
 #define LNY_AGE_LIMIT         LNY_REG(0x020B)
 #define LNY_PORT_STATUS       LNY_REG(0x020C)

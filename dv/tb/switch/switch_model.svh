@@ -4,7 +4,7 @@ class switch_model;
   tile_xy_t        here;
   tile_xy_t        mesh_max;
   int              reserve[VcCount];
-  logic     [15:0] turn_mask[2];
+  logic     [15:0] turn_mask[2][2];
   logic     [ 3:0] dead_software;
   logic     [ 3:0] link_up;
   logic     [ 3:0] link_masked;
@@ -23,8 +23,7 @@ class switch_model;
   // Register and table reset values
   function void reset_registers();
     foreach (reserve[v]) reserve[v] = 2;
-    turn_mask[0] = 16'h0A0A;
-    turn_mask[1] = 16'h0A0A;
+    foreach (turn_mask[b, c]) turn_mask[b][c] = 16'h0A0A;
     dead_software = '0;
     foreach (table_word[b, t, e, w]) table_word[b][t][e][w] = '0;
   endfunction
@@ -113,7 +112,7 @@ class switch_model;
     if (bank_released[head.base.epoch]) pkt.drop = EVENT_RELEASED_BANK;
     else if (pkt.port != PORT_L && primary == pkt.port) pkt.drop = EVENT_TURN_DENIED;
     else if (escape && pkt.port != PORT_L && primary != PORT_L &&
-             turn_mask[cls][4*pkt.port+primary])
+             turn_mask[head.base.epoch][cls][4*pkt.port+primary])
       pkt.drop = EVENT_TURN_DENIED;
     else if (primary_only && !primary_alive) pkt.drop = EVENT_DEAD_OUTPUT;
     else if (masked == '0) pkt.drop = EVENT_EMPTY_SET;

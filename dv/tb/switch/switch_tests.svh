@@ -171,11 +171,16 @@ task automatic reg_expect(reg_addr_t addr, reg_data_t value, bit expect_error = 
   end
 endtask
 
-task automatic set_turn_masks(logic [15:0] request_mask, logic [15:0] response_mask);
-  reg_write(RegTurnReq, 32'(request_mask));
-  reg_write(RegTurnRsp, 32'(response_mask));
-  env.model.turn_mask[CLASS_REQ] = request_mask;
-  env.model.turn_mask[CLASS_RSP] = response_mask;
+// Both banks get the same masks unless one bank is named
+task automatic set_turn_masks(logic [15:0] request_mask, logic [15:0] response_mask,
+                              int only_bank = -1);
+  for (int bank = 0; bank < 2; bank++) begin
+    if (only_bank >= 0 && bank != only_bank) continue;
+    reg_write(turn_register(bank, CLASS_REQ), 32'(request_mask));
+    reg_write(turn_register(bank, CLASS_RSP), 32'(response_mask));
+    env.model.turn_mask[bank][CLASS_REQ] = request_mask;
+    env.model.turn_mask[bank][CLASS_RSP] = response_mask;
+  end
 endtask
 
 task automatic set_reserve(int vc, int flits);
@@ -685,6 +690,84 @@ task automatic test_guard();
   expect_drop(pkt, EVENT_NONE);
 endtask
 
+// Turn masks banked with the tables. Bank 1 forbids the escape turn E to
+// S, which bank 0 allows, and each packet is checked against its own
+// epoch's mask while both banks are live.
+
+task automatic test_turn_banks();
+  localparam logic [15:0] OldMask = 16'h0A0A;
+  localparam logic [15:0] NewMask = 16'h0A0A | (16'h1 << (4 * PORT_E + PORT_S));
+  switch_packet pkt;
+  switch_packet old_request;
+  switch_packet old_response;
+  switch_packet new_request;
+  switch_packet new_response;
+  int           drops_before;
+
+  set_turn_masks(NewMask, NewMask, 1);
+  reg_expect(RegTurnReq, 32'(OldMask));
+  reg_expect(RegTurnReqBank1, 32'(NewMask));
+  reg_expect(RegTurnRspBank1, 32'(NewMask));
+
+  // Live banks refuse mask writes, and a refused write changes nothing
+  set_banks(2'b11, 2'b00);
+  reg_write(RegTurnReq, 32'h0, 1'b1);
+  reg_write(RegTurnRsp, 32'h0, 1'b1);
+  reg_write(RegTurnReqBank1, 32'h0, 1'b1);
+  reg_write(RegTurnRspBank1, 32'h0, 1'b1);
+  reg_expect(RegTurnReq, 32'(OldMask));
+  reg_expect(RegTurnRsp, 32'(OldMask));
+  reg_expect(RegTurnReqBank1, 32'(NewMask));
+  reg_expect(RegTurnRspBank1, 32'(NewMask));
+
+  // Old-epoch packets make the turn, new-epoch ones are dropped
+  drops_before = env.sb.drops;
+  old_request = env.make_packet(PORT_E, VcReqEscape, env.model.destination_through(PORT_S),
+                                route_of(port_bit(PORT_S), PORT_S), 3, 1'b1, 1'b0);
+  env.sources[PORT_E].add(old_request);
+  old_response = env.make_packet(PORT_E, VcRspEscape, env.model.destination_through(PORT_S),
+                                 route_of(port_bit(PORT_S), PORT_S), 2, 1'b0, 1'b0);
+  env.sources[PORT_E].add(old_response);
+  new_request = env.make_packet(PORT_E, VcReqEscape, env.model.destination_through(PORT_S),
+                                route_of(port_bit(PORT_S), PORT_S), 3, 1'b1, 1'b1);
+  env.sources[PORT_E].add(new_request);
+  new_response = env.make_packet(PORT_E, VcRspEscape, env.model.destination_through(PORT_S),
+                                 route_of(port_bit(PORT_S), PORT_S), 2, 1'b0, 1'b1);
+  env.sources[PORT_E].add(new_response);
+  wait_quiet(2000);
+  check(old_request.drop == EVENT_NONE && old_response.drop == EVENT_NONE &&
+        old_request.received == old_request.length() &&
+        old_response.received == old_response.length(),
+        "turn banks: an old-epoch packet on a turn that only bank 1 forbids was not delivered");
+  check(new_request.drop == EVENT_TURN_DENIED && new_response.drop == EVENT_TURN_DENIED &&
+        new_request.received == 0 && new_response.received == 0,
+        "turn banks: a new-epoch packet on a turn that bank 1 forbids was not dropped");
+  check(env.sb.drops == drops_before + 2,
+        $sformatf("turn banks: %0d drops, expected 2", env.sb.drops - drops_before));
+
+  // A turn that both banks forbid, and one that neither does
+  pkt = env.make_packet(PORT_N, VcReqEscape, env.model.destination_through(PORT_E),
+                        route_of(port_bit(PORT_E), PORT_E), 2, 1'b1, 1'b0);
+  env.sources[PORT_N].add(pkt);
+  expect_drop(pkt, EVENT_TURN_DENIED);
+  pkt = env.make_packet(PORT_W, VcRspEscape, env.model.destination_through(PORT_S),
+                        route_of(port_bit(PORT_S), PORT_S), 2, 1'b0, 1'b1);
+  env.sources[PORT_W].add(pkt);
+  expect_drop(pkt, EVENT_NONE);
+
+  // After the release of bank 0 its mask can be written again
+  set_banks(2'b10, 2'b01);
+  reg_write(RegTurnReq, 32'(NewMask));
+  reg_write(RegTurnReqBank1, 32'h0, 1'b1);
+  reg_expect(RegTurnReq, 32'(NewMask));
+  env.model.turn_mask[0][CLASS_REQ] = NewMask;
+  set_banks(2'b00, 2'b00);
+  pkt = env.make_packet(PORT_E, VcReqEscape, env.model.destination_through(PORT_S),
+                        route_of(port_bit(PORT_S), PORT_S), 2, 1'b1, 1'b0);
+  env.sources[PORT_E].add(pkt);
+  expect_drop(pkt, EVENT_TURN_DENIED);
+endtask
+
 // Ordered requests stay on the primary escape VC and in order
 
 task automatic test_ordered();
@@ -699,7 +782,7 @@ task automatic test_ordered();
     // Escape hops may turn only where the reset mask allows
     do primary = $urandom_range(0, PortCount - 1);
     while (primary == port || (vc == VcReqEscape && port < MeshPorts && primary < MeshPorts &&
-                               env.model.turn_mask[CLASS_REQ][4*port+primary]));
+                               env.model.turn_mask[0][CLASS_REQ][4*port+primary]));
     ports = port_bit(primary) | (port_set_t'($urandom) & ~port_bit(port));
     void'(packet_with_route(port, vc, ports, primary, $urandom_range(1, 5), 1'b1));
     if ($urandom_range(0, 2) == 0) begin
@@ -729,11 +812,13 @@ task automatic test_tables();
   for (int vc = VcCount; vc < 8; vc++) reg_expect(RegReserve + reg_addr_t'(vc), 0, 1'b1);
   reg_expect(RegTurnReq, 32'h0A0A);
   reg_expect(RegTurnRsp, 32'h0A0A);
+  reg_expect(RegTurnReqBank1, 32'h0A0A);
+  reg_expect(RegTurnRspBank1, 32'h0A0A);
   reg_expect(RegDeadMask, 0);
   reg_expect(RegAgeLimit, 32);
   reg_expect(RegPortStatus, 32'h00);
   reg_expect(RegSharedSize, BufferFlits - 2 * VcCount);
-  reg_expect(RegRouterBase + 14'hE, 0, 1'b1);
+  reg_expect(RegRouterBase + 14'h10, 0, 1'b1);
   reg_expect(RegRouterBase + 14'hFF, 0, 1'b1);
   reg_write(RegPortStatus, 32'h5, 1'b1);
   reg_write(RegSharedSize, 32'h5, 1'b1);
@@ -750,6 +835,10 @@ task automatic test_tables();
   reg_write(RegTurnReq, 32'hFFFF_1234);
   reg_expect(RegTurnReq, 32'h1234);
   reg_write(RegTurnReq, 32'h0A0A);
+  reg_write(RegTurnRspBank1, 32'hFFFF_4321);
+  reg_expect(RegTurnRspBank1, 32'h4321);
+  reg_expect(RegTurnRsp, 32'h0A0A);
+  reg_write(RegTurnRspBank1, 32'h0A0A);
   reg_write(RegAgeLimit, 32'h1FF);
   reg_expect(RegAgeLimit, 32'hFF);
   reg_write(RegAgeLimit, 32);
@@ -869,7 +958,7 @@ task automatic test_poison();
       do output_port = $urandom_range(0, PortCount - 1); while (output_port == port);
       vc = $urandom_range(0, VcSched - 1);
       if (vc_is_escape(vc_t'(vc)) && port < MeshPorts && output_port < MeshPorts &&
-          env.model.turn_mask[vc_class(vc_t'(vc))][4*port+output_port])
+          env.model.turn_mask[0][vc_class(vc_t'(vc))][4*port+output_port])
         vc = vc_adaptive(vc_class(vc_t'(vc)), 0);
       void'(packet_to(port, vc, output_port, $urandom_range(2, 5), 1'b0, $urandom_range(0, 1)));
     end
@@ -976,7 +1065,7 @@ function automatic void random_traffic(int packets, bit sched = 1'b1);
     do output_port = $urandom_range(0, PortCount - 1); while (output_port == port);
     vc = $urandom_range(0, sched ? VcCount - 1 : VcSched - 1);
     if (vc_is_escape(vc_t'(vc)) && port < MeshPorts && output_port < MeshPorts &&
-        env.model.turn_mask[vc_class(vc_t'(vc))][4*port+output_port])
+        env.model.turn_mask[0][vc_class(vc_t'(vc))][4*port+output_port])
       vc = vc_adaptive(vc_class(vc_t'(vc)), 0);
     void'(packet_to(port, vc, output_port, vc_is_sched(vc_t'(vc)) ? 1 : $urandom_range(1, 6)));
   end
@@ -1109,6 +1198,7 @@ initial begin
     "adaptive":     test_adaptive();
     "fallback":     test_fallback();
     "guard":        test_guard();
+    "turn_banks":   test_turn_banks();
     "ordered":      test_ordered();
     "tables":       test_tables();
     "poison":       test_poison();

@@ -14,6 +14,13 @@ module tb_switch;
   localparam reg_addr_t RegAgeLimit = RegRouterBase + 14'hB;
   localparam reg_addr_t RegPortStatus = RegRouterBase + 14'hC;
   localparam reg_addr_t RegSharedSize = RegRouterBase + 14'hD;
+  localparam reg_addr_t RegTurnReqBank1 = RegRouterBase + 14'hE;
+  localparam reg_addr_t RegTurnRspBank1 = RegRouterBase + 14'hF;
+
+  function automatic reg_addr_t turn_register(int bank, msg_class_e cls);
+    if (bank == 0) return cls == CLASS_REQ ? RegTurnReq : RegTurnRsp;
+    return cls == CLASS_REQ ? RegTurnReqBank1 : RegTurnRspBank1;
+  endfunction
 
   logic      clk;
   longint    cycle_limit;
