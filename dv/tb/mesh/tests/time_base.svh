@@ -285,10 +285,14 @@ virtual class time_base_test extends timed_test;
       fail($sformatf("link %0d %s not up after the forced retrain", tile, port_name(port)));
   endtask
 
-  // Tables of one bank on every live tile: its own, then its neighbours'
+  // Tables of one bank on every live tile: its turn masks, its own table,
+  // then its neighbours'
   task write_bank(int bank, lny_route_model model);
     for (int tile = 0; tile < tiles; tile++) begin
       if (!map.tile_alive(tile)) continue;
+      post_write(tile, bank ? RegTurnRequestBank1 : RegTurnRequest, reg_data_t'(model.turn_mask[tile]));
+      post_write(tile, bank ? RegTurnResponseBank1 : RegTurnResponse,
+                 reg_data_t'(model.turn_mask[tile]));
       for (int table_index = 0; table_index < 5; table_index++) begin
         int owner = (table_index == 4) ? tile : map.neighbour(tile, table_index);
         if (owner < 0 || !map.tile_alive(owner)) continue;

@@ -17,6 +17,8 @@ localparam int TimeStatusValid = 0;
 // Switch and link registers
 localparam reg_addr_t RegTurnRequest = RegRouterBase + 14'h008;
 localparam reg_addr_t RegTurnResponse = RegRouterBase + 14'h009;
+localparam reg_addr_t RegTurnRequestBank1 = RegRouterBase + 14'h00E;
+localparam reg_addr_t RegTurnResponseBank1 = RegRouterBase + 14'h00F;
 localparam int LinkRetryLimit = 2;
 
 // Slot registers
