@@ -144,8 +144,9 @@ tap:
 pnr:
 	@echo "pnr: the layout flow is not built yet"; exit 1
 
+# Line and branch coverage of rtl/ over the runs of make test, both builds
 coverage:
-	@echo "coverage: the coverage run is not built yet"; exit 1
+	@python3 dv/scripts/coverage --jobs $(NPROC) --macros "$(MACRO_MODELS)"
 
 formal:
 	@echo "formal: the proofs are not built yet"; exit 1
