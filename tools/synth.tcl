@@ -52,7 +52,13 @@ read_rtl {*}$options {*}$sources
 # Registers keep their polarity so that the equivalence check can pair them
 set_design_rules -same_polarity
 read_sdc $sdc
-synthesize
+
+# Inner stages guide the equivalence check of the layout
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
+  synthesize -stages $::env(SYNTH_STAGES)
+} else {
+  synthesize
+}
 
 file mkdir $out_dir
 report_results > $out_dir/results.rpt

@@ -2,6 +2,7 @@
 
 # Installed tools that lint, test and elab need
 TEAM_TOOLS := gatesyn
+LAYOUT_TOOLS := gatesyn laypnr eqcheck poppy
 
 # Run records: the step passes only if the record says so
 RECORD_CHECK = python3 -c 'import json, sys; record = json.load(open(sys.argv[1])); \
@@ -19,12 +20,45 @@ ELAB_CMD = gatesyn --run-record $(3) lint --top $(2) --rules chip --no-latches \
 SYNTH_CMD = gatesyn --run-record $(4)/run.json tools/synth.tcl $(1) $(2) $(3) $(4) \
   $(NPROC) $(SLOW_LIBS) $(MACRO_LIBS)
 
-# Layout under the stock flow: $(1) config.mk, $(2) synthesized netlist
+# Synthesis ahead of layout, also writing the inner stages that guide the
+# equivalence check: $(1) top, $(2) file list, $(3) SDC, $(4) output folder
+PNR_SYNTH_CMD = SYNTH_STAGES=$(4)/stages $(call SYNTH_CMD,$(1),$(2),$(3),$(4))
+
+# Layout under the stock flow: $(1) config.mk, $(2) synthesized netlist,
+# $(3) further make words (variables, -o files, target)
 LAYOUT_CMD = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1) \
-  OPENROAD_EXE=$(shell command -v laypnr) SYNTH_NETLIST_FILES=$(2) NUM_CORES=$(NPROC)
+  OPENROAD_EXE=$(shell command -v laypnr) SYNTH_NETLIST_FILES=$(2) NUM_CORES=$(NPROC) $(3)
+
+# Word-level reference of the RTL for the equivalence check: $(1) top,
+# $(2) file list, $(3) output file, $(4) findings file
+EQUIV_MACROS = fakeregfile_64x64 fakeregfile_128x64 fakeregfile_32x46
+EQUIV_REF_CMD = gatesyn ref --top $(1) $(addprefix --lib ,$(MACRO_LIBS)) \
+  $(addprefix --blackbox ,$(EQUIV_MACROS)) -o $(3) --findings $(4) -f $(2)
+
+# Equivalence of a netlist with its RTL, run in the job's own folder
+# (the checker refuses inputs in its working folder): $(1) folder
+EQUIV_CMD = cd $(1) && eqcheck --config job.yaml
+
+# Job file of the check: $(1) top, $(2) clock ports, $(3) Liberty files.
+# The routed netlist keeps every register, so they are paired by name;
+# x in the reference (unread memory words) may take any value.
+define EQUIV_JOB
+input_paths:
+  - ["in/ref.v", "in/ref.v.boxes"]
+  - ["in/net.v", "in/ref.v.boxes"]
+verilog_design1_top: $(1)
+verilog_design2_top: $(1)
+liberty_files: [$(subst $(space),$(comma) ,$(foreach lib,$(3),"$(lib)"))]
+mode: replace
+golden_x: dont_care
+coarse_cells: true
+clock: [$(subst $(space),$(comma) ,$(foreach clock,$(2),"$(clock)"))]
+$(if $(word 2,$(2)),control_rule: off)
+hints: ["in/stages"]
+budget_wall_s: 3600
+report_json: report.json
+log_file: eqcheck.log
+endef
 
 # Four-state simulation: $(1) file list, $(2) top, $(3) seed
 SIM_CMD = poppy sim -f $(1) --top $(2) --seed $(3)
-
-# Equivalence of a netlist with its RTL: $(1) job file
-EQUIV_CMD = eqcheck --config $(1)
