@@ -54,7 +54,7 @@ PLUSARGS := $(strip $(if $(MESH),+mesh=$(MESH)) $(if $(SEED),+seed=$(SEED)) \
   $(if $(LOAD),+load=$(LOAD)) $(if $(SCHED),+sched=$(SCHED)))
 TEST_SELECT := $(or $(TEST),$(if $(MESH)$(FAULTS)$(TRAFFIC)$(LOAD)$(SCHED),mesh))
 
-.PHONY: all tools lint elab test latency saturation ci-mutants model sim tap synth pnr coverage formal mutants clean
+.PHONY: all tools lint elab test latency saturation ci-mutants model sim tap synth pnr eqcheck gls coverage formal mutants clean
 
 all: lint test elab
 
@@ -141,8 +141,67 @@ tap:
 	@python3 dv/scripts/run_tests --jobs $(NPROC) --macros "$(MACRO_MODELS)" --test tap_mesh \
 	  --build small --plusargs "+connect_wait=300 +tck_half=1"
 
-pnr:
-	@echo "pnr: the layout flow is not built yet"; exit 1
+# Layout on ASAP7: the small router whole, the large router unit by unit.
+# A top is laid out again only when its netlist or the layout settings change.
+PNR_TOPS ?= small/lny_router large/lny_link large/lny_meso large/lny_switch large/lny_ni \
+  large/lny_time large/lny_cfg
+PNR_DIRS := $(addprefix build/pnr/,$(PNR_TOPS))
+RTL_SOURCES := $(wildcard rtl/*.sv rtl/*.f)
+LAYOUT_SETTINGS := syn/config.mk syn/constraints.sdc syn/final_report.tcl
+comma := ,
+space := $(subst ,, )
+define newline
+
+
+endef
+
+pnr: $(addsuffix /layout.done,$(PNR_DIRS))
+	@python3 syn/layout_summary.py $(PNR_DIRS)
+
+build/pnr/%/synth/netlist.v: $(RTL_SOURCES) syn/constraints.sdc tools/synth.tcl
+	@rm -rf $(@D) && mkdir -p $(@D)
+	@$(call PNR_SYNTH_CMD,$(*F),rtl/lny_$(*D).f,syn/constraints.sdc,$(@D)) > $(@D)/synth.log 2>&1 \
+	  || { tail -n 40 $(@D)/synth.log; echo "pnr $*: synthesis FAIL"; exit 1; }
+	@$(call RECORD_CHECK,$(@D)/run.json)
+	@echo "pnr $*: synthesized, $$(grep -E '^cells' $(@D)/results.rpt)"
+
+build/pnr/%/layout.done: build/pnr/%/synth/netlist.v $(LAYOUT_SETTINGS)
+	@rm -rf $@ $(addprefix build/pnr/$*/,results logs reports objects eq eqcheck.pass)
+	@results=$(CURDIR)/build/pnr/$*/results/asap7/$(*F)_$(*D)/base; mkdir -p $$results; \
+	  cp -p $< $$results/1_2_yosys.v; cp -p syn/constraints.sdc $$results/1_2_yosys.sdc; \
+	  echo "pnr $*: layout, log in build/pnr/$*/flow.log"; \
+	  $(call LAYOUT_CMD,$(CURDIR)/syn/config.mk,$(CURDIR)/$<,WORK_HOME=$(CURDIR)/build/pnr/$* \
+	    LNY_TOP=$(*F) LNY_BUILD=$(*D) -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc finish) \
+	    > build/pnr/$*/flow.log 2>&1 || { tail -n 30 build/pnr/$*/flow.log; echo "pnr $*: layout FAIL"; exit 1; }
+	@touch $@
+
+.SECONDARY: $(addsuffix /synth/netlist.v,$(PNR_DIRS))
+
+# Equivalence of each routed netlist with its RTL
+EQUIV_LIBS = $(SLOW_LIBS) $(MACRO_LIBS)
+eqcheck: $(addsuffix /eqcheck.pass,$(PNR_DIRS))
+
+build/pnr/%/eqcheck.pass: build/pnr/%/layout.done
+	@rm -f $@; rm -rf build/pnr/$*/eq; mkdir -p build/pnr/$*/eq/in
+	@$(call EQUIV_REF_CMD,$(*F),rtl/lny_$(*D).f,build/pnr/$*/eq/in/ref.v,build/pnr/$*/eq/findings.txt) \
+	  > build/pnr/$*/eq/ref.log 2>&1 || { tail -n 20 build/pnr/$*/eq/ref.log; echo "eqcheck $*: FAIL, no reference"; exit 1; }
+	@cp build/pnr/$*/results/asap7/$(*F)_$(*D)/base/6_final.v build/pnr/$*/eq/in/net.v
+	@cp -r build/pnr/$*/synth/stages build/pnr/$*/eq/in/stages
+	@printf '$(subst $(newline),\n,$(call EQUIV_JOB,$(*F),$(PNR_CLOCKS_$(*F)),$(EQUIV_LIBS)))\n' \
+	  > build/pnr/$*/eq/job.yaml
+	@($(call EQUIV_CMD,build/pnr/$*/eq)) > build/pnr/$*/eq/run.log 2>&1; status=$$?; \
+	  tail -n 5 build/pnr/$*/eq/run.log; \
+	  test $$status -eq 0 || { echo "eqcheck $*: FAIL, exit $$status"; exit 1; }
+	@echo "eqcheck $*: equivalent"; touch $@
+
+# Clock ports of each top, for the equivalence check
+PNR_CLOCKS_lny_router := clk_i tck_i link_rx_clk_i
+PNR_CLOCKS_lny_link   := clk_i rx_clk_i
+PNR_CLOCKS_lny_meso   := clk_i rx_clk_i
+PNR_CLOCKS_lny_cfg    := clk_i tck_i
+PNR_CLOCKS_lny_switch := clk_i
+PNR_CLOCKS_lny_ni     := clk_i
+PNR_CLOCKS_lny_time   := clk_i
 
 coverage:
 	@echo "coverage: the coverage run is not built yet"; exit 1

@@ -2,19 +2,20 @@
 
 LNY_ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 LNY_BUILD ?= small
+LNY_TOP   ?= lny_router
 
 export PLATFORM        = asap7
-export DESIGN_NAME     ?= lny_router
-export DESIGN_NICKNAME ?= $(DESIGN_NAME)_$(LNY_BUILD)
+export DESIGN_NAME     = $(LNY_TOP)
+export DESIGN_NICKNAME = $(LNY_TOP)_$(LNY_BUILD)
 
-# Sources: the large list, plus the define for the small build
+# Sources: the large list, plus the define for the small build. The flow
+# takes the synthesized netlist, so these are read only for reference.
 export VERILOG_FILES        = $(addprefix $(LNY_ROOT)/,$(filter %.sv,$(shell cat $(LNY_ROOT)/rtl/lny_large.f)))
 export VERILOG_INCLUDE_DIRS = $(LNY_ROOT)/rtl
 export VERILOG_DEFINES      = $(if $(filter small,$(LNY_BUILD)),-DLNY_BUILD_SMALL)
-export SYNTH_HDL_FRONTEND   = slang
 export SDC_FILE             = $(LNY_ROOT)/syn/constraints.sdc
 
-# Slow corner for timing closure, fast corner for hold
+# Slow corner for setup, fast corner for hold
 export CORNER       = WC
 export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
@@ -28,6 +29,25 @@ export ADDITIONAL_LIBS = $(foreach macro,$(REGFILES),$(PLATFORM_DIR)/lib/NLDM/$(
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
 
-# Floorplan
-export CORE_UTILIZATION = 40
+# Per-corner and per-clock slacks, area and counts for the summary
+export POST_FINAL_REPORT_TCL = $(LNY_ROOT)/syn/final_report.tcl
+
+# Floorplan, per top
+export CORE_UTILIZATION = 45
 export PLACE_DENSITY    = 0.60
+
+ifeq ($(LNY_TOP),lny_router)
+  export CORE_UTILIZATION = 40
+  export PLACE_DENSITY    = 0.55
+endif
+ifeq ($(LNY_TOP),lny_switch)
+  export CORE_UTILIZATION = 40
+  export PLACE_DENSITY    = 0.55
+endif
+ifeq ($(LNY_TOP),lny_meso)
+  # Few cells but hundreds of ports: the die must hold the pins
+  export CORE_UTILIZATION = 25
+endif
+ifeq ($(LNY_TOP),lny_time)
+  export CORE_UTILIZATION = 35
+endif
