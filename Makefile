@@ -194,6 +194,22 @@ build/pnr/%/eqcheck.pass: build/pnr/%/layout.done
 	  test $$status -eq 0 || { echo "eqcheck $*: FAIL, exit $$status"; exit 1; }
 	@echo "eqcheck $*: equivalent"; touch $@
 
+# Gate-level run of the routed small router, from X, with the slow
+# corner's delays
+GLS_DIR     := build/gls
+GLS_LAYOUT  := build/pnr/small/lny_router/results/asap7/lny_router_small/base/6_final
+CELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
+GLS_SOURCES := -f rtl/lny_small.f $(MACRO_MODELS) $(CELL_MODELS) $(GLS_DIR)/lny_router_gates.v \
+  $(sort $(wildcard dv/gls/*.sv))
+
+gls: build/pnr/small/lny_router/layout.done
+	@mkdir -p $(GLS_DIR)
+	@sed 's/^module lny_router (/module lny_router_gates (/' $(GLS_LAYOUT).v > $(GLS_DIR)/lny_router_gates.v
+	@cp $(GLS_LAYOUT).sdf $(GLS_DIR)/lny_router_gates.sdf
+	@$(call GLS_CMD,$(GLS_SOURCES) +sdf=$(GLS_DIR)/lny_router_gates.sdf,tb_gls,$(or $(SEED),1)) \
+	  > $(GLS_DIR)/run.log 2>&1; status=$$?; grep -E '^(cycle|gls)|rror' $(GLS_DIR)/run.log | head -n 40; \
+	  test $$status -eq 0 && grep -q "gls: PASS" $(GLS_DIR)/run.log || { echo "gls: FAIL"; exit 1; }
+
 # Clock ports of each top, for the equivalence check
 PNR_CLOCKS_lny_router := clk_i tck_i link_rx_clk_i
 PNR_CLOCKS_lny_link   := clk_i rx_clk_i

@@ -56,3 +56,6 @@ puts $summary [format "die_area %.1f" $die_area]
 puts $summary [format "utilization %.1f" \
   [expr {100.0 * ($cell_area + $macro_area) / $core_area}]]
 close $summary
+
+# Delays of the slow corner for the gate-level run
+write_sdf -corner $::env(CORNER) $::env(RESULTS_DIR)/6_final.sdf
