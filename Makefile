@@ -204,7 +204,7 @@ GLS_SOURCES := -f rtl/lny_small.f $(MACRO_MODELS) $(CELL_MODELS) $(GLS_DIR)/lny_
 
 gls: build/pnr/small/lny_router/layout.done
 	@mkdir -p $(GLS_DIR)
-	@sed 's/^module lny_router (/module lny_router_gates (/' $(GLS_LAYOUT).v > $(GLS_DIR)/lny_router_gates.v
+	@sed 's/^module lny_router\b/module lny_router_gates/' $(GLS_LAYOUT).v > $(GLS_DIR)/lny_router_gates.v
 	@cp $(GLS_LAYOUT).sdf $(GLS_DIR)/lny_router_gates.sdf
 	@$(call GLS_CMD,$(GLS_SOURCES) +sdf=$(GLS_DIR)/lny_router_gates.sdf,tb_gls,$(or $(SEED),1)) \
 	  > $(GLS_DIR)/run.log 2>&1; status=$$?; grep -E '^(cycle|gls)|rror' $(GLS_DIR)/run.log | head -n 40; \

@@ -581,3 +581,227 @@ judgement misses the clock inside the link itself, in all 58 failing link
 endpoints. Before the changes above, the same targets showed the log's
 slot choice missing by 264 ps in the large tile (with the re-pipelined
 switch) and by 109 ps in the small one.
+
+Layout
+======
+
+``make pnr`` lays out the small router whole and the large router unit by
+unit, on ASAP7 under the stock OpenROAD flow scripts. Each top is first
+synthesized at the slow corner with the same constraints as ``make synth``,
+and its netlist goes into the flow in place of the flow's own synthesis.
+One configuration (``syn/config.mk``, with a short block of per-top
+floorplan settings) and one SDC (``syn/constraints.sdc``) serve every top.
+Setup is closed at the slow corner (WC, 0.63 V, 100 C) and hold at the fast
+corner (BC, 0.77 V, 25 C). RAMs over 4,096 bits become the platform's
+register-file macros behind ``lny_ram``. The macros have one Liberty
+corner only, so both corners time them alike.
+
+The large router is over 40,000 cells (530,000 after synthesis), so it is
+laid out unit by unit: ``lny_link``, ``lny_meso``, ``lny_switch`` with the
+slot unit, ``lny_ni``, ``lny_time`` and ``lny_cfg``. The small router (about
+317,000 cells) is laid out whole. The results land in
+``build/pnr/<build>/<top>/``, and a top is laid out again only when its
+netlist or the layout settings change. ``syn/layout_summary.py`` reads
+the flow's reports and prints the figures below. It fails when a report
+or a section is missing or a line does not parse, and when a top misses
+setup at WC, hold at BC or has a DRC violation.
+
+Constraints
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - clock or ports
+     - constraint
+     - reason
+   * - ``clk_i`` (core)
+     - 2,604 ps (384 MHz)
+     -
+   * - ``tck_i``
+     - 20,000 ps (50 MHz), asynchronous to the core clock
+     - the TAP reaches the register bus only through synchronized
+       handshakes
+   * - ``link_rx_clk_i``, ``rx_clk_i`` (forwarded clocks)
+     - 2,604 ps each, crossings to and from the core clock at most 1,500 ps
+       as data, not checked for hold
+     - the read point keeps every read at least 71/64 cycle after its
+       write, and the same distance gives hold
+   * - write pointer samples (``sample_rise_q``, ``sample_fall_q``)
+     - at most 600 ps from the forwarded clock
+     - each sample is used only when the write is at least a quarter cycle
+       (651 ps) from its edge
+   * - ``link_tx_clk_o``, ``tx_clk_o``
+     - generated from ``clk_i``
+     - the outbound forwarded clock, against which the link wires are
+       timed
+   * - link outputs (``link_tx_o``, ``tx_wires_o``)
+     - max 30 % and min 5 % of half a period, from the falling edge of
+       their forwarded clock
+     - the far end writes its crossing FIFO on that edge
+   * - link inputs (``link_rx_i``, ``rx_wires_i``)
+     - max 30 % and min 5 % of the period, on their own forwarded clock
+     -
+   * - TAP ports
+     - max 30 % and min 5 % of the TCK period
+     -
+   * - every other port
+     - max 30 % and min 5 % of the core period
+     -
+
+Every data port thus has a separate minimum and maximum delay. The
+forwarded clock outputs carry a clock and have none.
+
+Results
+-------
+
+The RTL is that of commit 63e6407. Each row is one run of
+``make pnr``, read by ``syn/layout_summary.py``. Slacks are in
+picoseconds after detailed routing with extracted parasitics. Power is
+the flow's own figure at WC with its default switching activity, so it is
+a rough guide only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - top
+     - setup WC, core clock
+     - hold BC, worst clock
+     - TCK setup / hold
+     - cells
+     - macros
+     - utilization
+     - DRC
+     - power (mW)
+   * - ``lny_link`` (large)
+     - +148.2
+     - +21.7 (core)
+     -
+     - 41,189
+     - 6
+     - 49.7 %
+     - 0
+     - 18.4
+   * - ``lny_meso`` (large)
+     - +450.5
+     - +22.6 (core)
+     -
+     - 16,983
+     - 0
+     - 27.5 %
+     - 0
+     - 3.5
+   * - ``lny_time`` (large)
+     - +362.9
+     - +35.0 (core)
+     -
+     - 8,223
+     - 0
+     - 38.7 %
+     - 0
+     - 1.8
+
+Synthesis of every unit
+-----------------------
+
+Every unit and both tiles were synthesized with
+``make synth SYNTH_TOP=<top> BUILD=<build>`` on the RTL of commit 63e6407,
+with the constraints of the layout above (the link outputs are timed
+against the falling edge of their forwarded clock). The figures are the
+synthesis tool's own, with ideal clocks and before placement. Each port
+has 30 % of the period outside the block, so units whose outputs are
+combinational (``lny_route``, ``lny_guard``, ``lny_in``'s lookup outputs,
+``lny_alloc``'s reservation input) are timed port to port on 40 % of the
+period. Their figures say little about the same logic inside the tile.
+
+.. list-table::
+   :header-rows: 1
+
+   * - top
+     - cells
+     - worst slack (ps)
+     - total negative slack (ps)
+     - failing endpoints
+     - worst path
+   * - ``lny_link``
+     - 34,370
+     - +211.3
+     - 0
+     - 0
+     - ``tx_flit_i`` to ``u_tx.wires_q``
+   * - ``lny_meso``
+     - 14,438
+     - +388.8
+     - 0
+     - 0
+     - ``write_pointer_q`` to ``sample_rise_q``
+   * - ``lny_in``
+     - 16,484
+     - +159.1
+     - 0
+     - 0
+     - ``in_flit_i`` to ``lookup_dst_o``
+   * - ``lny_route``
+     - 90,916
+     - -59.6
+     - -612
+     - 21
+     - ``resolve_port_i`` to ``route_o``, port to port
+   * - ``lny_guard``
+     - 841
+     - +659.5
+     - 0
+     - 0
+     - ``dead_i`` to ``reason_o``, port to port
+   * - ``lny_alloc``
+     - 14,242
+     - -328.4
+     - -16,806
+     - 72
+     - ``reservation_i`` to ``level_o``
+   * - ``lny_tdm``
+     - 30,998
+     - +505.5
+     - 0
+     - 0
+     - ``sched_injected_i`` to ``u_regs.injected_q``
+   * - ``lny_switch``
+     - 231,981
+     - -36.8
+     - -508
+     - 21
+     - ``u_alloc.send_q`` to ``g_in[1].u_in.request_moved_q``
+   * - ``lny_ni``
+     - 133,611
+     - +24.1
+     - 0
+     - 0
+     - ``u_sched.time_q`` to ``u_sched.ahead_q``
+   * - ``lny_time``
+     - 7,017
+     - -3.8
+     - -3.8
+     - 1
+     - ``u_sync.held_valid_q`` to ``u_sync.stage_q``
+   * - ``lny_cfg``
+     - 20,994
+     - +702.3
+     - 0
+     - 0
+     - ``u_count.count_q`` to itself
+   * - ``lny_router`` (large)
+     - 532,782
+     - -65.7
+     - -656
+     - 24
+     - ``tile_xy_i`` to ``u_switch.u_alloc.shared_below_q``
+   * - ``lny_router`` (small)
+     - 316,463
+     - -2.5
+     - -10.9
+     - 5
+     - ``u_switch.u_alloc.send_q`` to ``g_in[4].u_in.request_moved_q``
+
+Every failing endpoint of both tiles lies in the switch's allocate stage
+(``u_alloc.shared_below_q``, ``u_alloc.level_o`` and the request selects
+``u_in.request_moved_q``).

@@ -11,8 +11,8 @@ module tb_gls;
   localparam int Flight = 100;
   localparam logic [PhaseBits-1:0] Phase = PhaseBits'((64 * Flight) / Period);
   localparam int Neighbours = MeshPorts;
-  localparam int LinkTimeout = 40000;
-  localparam int RunTimeout = 200000;
+  localparam int LinkTimeout = 3000;
+  localparam int RunTimeout = 20000;
   localparam int XCheckDelay = 16;
   localparam logic [31:0] IdcodeSmall = 32'h1000_2001;
 
@@ -47,7 +47,10 @@ module tb_gls;
     forever #(Period / 2) clk = ~clk;
   end
 
-  always @(posedge clk) cycle <= cycle + 1;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle % 500 == 499) $display("cycle %0d", cycle + 1);
+  end
 
   // Centre: the routed netlist
   link_wires_t [MeshPorts-1:0] centre_tx;
@@ -181,25 +184,32 @@ module tb_gls;
 
   // Every output of the netlist must be known from a few cycles after
   // reset. Data fields count only while their valid is set.
-  function automatic bit control_unknown();
-    return $isunknown(centre_tx) || $isunknown(centre_tx_clk) || $isunknown(centre_tdo) ||
-        $isunknown(centre_irq) || $isunknown(centre_sched_tx_ready) ||
-        $isunknown(centre_sched_rx_valid) || $isunknown(centre_apb_rsp.pready) ||
-        $isunknown(centre_apb_rsp.pslverr) ||
-        $isunknown({centre_core_rsp.aw_ready, centre_core_rsp.w_ready, centre_core_rsp.b_valid,
-                    centre_core_rsp.ar_ready, centre_core_rsp.r_valid}) ||
-        $isunknown({centre_mem_req.aw_valid, centre_mem_req.w_valid, centre_mem_req.b_ready,
-                    centre_mem_req.ar_valid, centre_mem_req.r_ready});
-  endfunction
-
-  function automatic bit data_unknown();
-    return (centre_core_rsp.b_valid && $isunknown(centre_core_rsp.b)) ||
-        (centre_core_rsp.r_valid && $isunknown(centre_core_rsp.r)) ||
-        (centre_mem_req.aw_valid && $isunknown(centre_mem_req.aw)) ||
-        (centre_mem_req.w_valid && $isunknown(centre_mem_req.w)) ||
-        (centre_mem_req.ar_valid && $isunknown(centre_mem_req.ar)) ||
-        (centre_sched_rx_valid && $isunknown(centre_sched_rx)) ||
-        (centre_apb_rsp.pready && $isunknown(centre_apb_rsp.prdata));
+  function automatic string unknown_outputs();
+    string names;
+    names = "";
+    if ($isunknown(centre_tx)) names = {names, " link_tx_o"};
+    if ($isunknown(centre_tx_clk)) names = {names, " link_tx_clk_o"};
+    if ($isunknown(centre_tdo)) names = {names, " tdo_o"};
+    if ($isunknown(centre_irq)) names = {names, " irq_o"};
+    if ($isunknown(centre_sched_tx_ready)) names = {names, " sched_tx_ready_o"};
+    if ($isunknown(centre_sched_rx_valid)) names = {names, " sched_rx_valid_o"};
+    if ($isunknown({centre_apb_rsp.pready, centre_apb_rsp.pslverr}))
+      names = {names, " apb_rsp_o.pready/pslverr"};
+    if ($isunknown({centre_core_rsp.aw_ready, centre_core_rsp.w_ready, centre_core_rsp.b_valid,
+                    centre_core_rsp.ar_ready, centre_core_rsp.r_valid}))
+      names = {names, " core_rsp_o handshakes"};
+    if ($isunknown({centre_mem_req.aw_valid, centre_mem_req.w_valid, centre_mem_req.b_ready,
+                    centre_mem_req.ar_valid, centre_mem_req.r_ready}))
+      names = {names, " mem_req_o handshakes"};
+    if (centre_core_rsp.b_valid && $isunknown(centre_core_rsp.b)) names = {names, " core_rsp_o.b"};
+    if (centre_core_rsp.r_valid && $isunknown(centre_core_rsp.r)) names = {names, " core_rsp_o.r"};
+    if (centre_mem_req.aw_valid && $isunknown(centre_mem_req.aw)) names = {names, " mem_req_o.aw"};
+    if (centre_mem_req.w_valid && $isunknown(centre_mem_req.w)) names = {names, " mem_req_o.w"};
+    if (centre_mem_req.ar_valid && $isunknown(centre_mem_req.ar)) names = {names, " mem_req_o.ar"};
+    if (centre_sched_rx_valid && $isunknown(centre_sched_rx)) names = {names, " sched_rx_o"};
+    if (centre_apb_rsp.pready && $isunknown(centre_apb_rsp.prdata))
+      names = {names, " apb_rsp_o.prdata"};
+    return names;
   endfunction
 
   int idle_unknown_cycles;
@@ -207,9 +217,11 @@ module tb_gls;
 
   always @(negedge clk) begin
     if (x_check) begin
-      if (control_unknown() || data_unknown()) begin
+      string names;
+      names = unknown_outputs();
+      if (names != "") begin
         errors++;
-        if (errors <= 10) $error("cycle %0d: X on an output of the netlist", cycle);
+        if (errors <= 10) $error("cycle %0d: X on outputs of the netlist:%s", cycle, names);
       end
       if ($isunknown({centre_core_rsp, centre_mem_req, centre_sched_rx, centre_apb_rsp}))
         idle_unknown_cycles++;
