@@ -701,6 +701,101 @@ a rough guide only.
      - 0
      - 1.8
 
+At the fast corner the Liberty of the simple cells lacks the A-to-Y arc
+group of ``XOR2x1``, ``XOR2x2``, ``XNOR2x1`` and ``XNOR2x2`` that the slow
+corner's cells have, and the timer passes those arcs by with a warning.
+Hold paths through the A pin of these cells are therefore not timed at BC.
+
+Equivalence
+-----------
+
+``make eqcheck`` proves each routed netlist (``6_final.v``) equal to a
+word-level reference written from its RTL. The register-file macros are
+black boxes compared at their pins. Registers are matched freely, and the
+inner stages of synthesis guide the search. An x in the reference (an
+unwritten memory word, a read past the end of an array) may take any
+value in the netlist. On tops with more than one clock the check does not
+look for glitches on clocks and resets, and it does not check the clock
+crossings themselves. Only a proof passes. A failed or undecided proof
+fails the target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - top
+     - result
+     - macros compared at their pins
+   * - ``lny_link`` (large)
+     - equivalent
+     - 6
+   * - ``lny_meso`` (large)
+     - equivalent
+     - 0
+   * - ``lny_time`` (large)
+     - equivalent
+     - 0
+   * - ``lny_cfg`` (large)
+     - equivalent
+     - 0
+
+Gate-level run
+--------------
+
+``make gls`` runs the routed small router in the four-state simulator at
+the centre of a plus of four RTL routers (``dv/gls``), with the slow
+corner's delays from the layout and the timing checks off. The netlist is
+tile (1, 1) of a 3 by 3 mesh, and each neighbour is an RTL router with its
+own core and SRAM model. Every register of the netlist starts at X. After
+reset the test reads IDCODE and TILE_XY over APB, waits for all four links
+of the netlist to train, then writes and reads back a burst from the
+centre's core to every neighbour, from three neighbours to the centre's
+SRAM, and from the west neighbour to the east one straight through the
+centre. From 16 cycles after reset every handshake, clock, link wire,
+``irq_o`` and ``tdo_o`` of the netlist must be known, and every data field
+while its valid is set. Data fields of idle channels come from data
+registers that are not reset and may be X. Their cycles are counted and
+printed, not failed.
+
+The routed small router had not finished routing when these notes were
+written (see below), so the run was made on the synthesized netlist of the
+same RTL, without delays, by hand with the same testbench and options. It
+fails. IDCODE (0x10002001) and TILE_XY (0x0101) read correctly, but from
+the first checked cycle (16 cycles after reset) ``link_tx_o``,
+``sched_rx_valid_o`` and the handshakes of ``mem_req_o`` are X, and no
+link of the netlist trains within 3,000 cycles (its STATUS reads
+``0000XxXx``). The RTL in the same testbench passes in 879 cycles.
+
+We traced the X back through the netlist from a dump one cycle after the
+core reset ends. By then 386 reset registers already hold X, loaded from
+registers and memories that are not reset:
+
+.. list-table::
+   :header-rows: 1
+
+   * - reset registers that take X
+     - from
+   * - the link receiver's registered decode (``u_rx.bad_o``,
+       ``train_valid_o``, ``train_inverted_o``, ``peer_good_o``,
+       ``peer_ack_o``, ``credit_o``)
+     - unwritten entries of the crossing FIFO (``u_meso.entry_q``), which
+       the receiver decodes in every cycle before its partner's first words
+       arrive
+   * - the local input's buffer positions, offers and front flags
+       (``u_switch.g_in[4].u_in.u_buffer.position_q``, ``offer_q``,
+       ``front_last_q``)
+     - the injection register ``u_switch.inject_flit_q``
+   * - ``u_ni.u_write_tags.inject_last_tag_q``
+     - the NI's read queue storage (``u_req.u_read_queue.storage_q``)
+   * - ``u_ni.u_read_tags.over_q``, ``u_ni.u_write_tags.over_q``
+     - the read register of the start-time RAMs
+       (``u_start_time.g_flops.read_data_q``)
+
+From there the X spreads to the link training state, the crossbar's
+``out_valid_q``, the NI manager's command queue and ``ar_valid_q``, and the
+scheduled ejection count. The RTL hides these cases, because a condition
+that is X takes the else branch there. Each must be fixed in the RTL
+(qualify or reset the source) before the gate-level run can pass.
+
 Synthesis of every unit
 -----------------------
 
