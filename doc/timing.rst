@@ -700,6 +700,33 @@ a rough guide only.
      - 38.7 %
      - 0
      - 1.8
+   * - ``lny_cfg`` (large)
+     - +1,172.3
+     - +18.5 (core)
+     - +3,770.7 / +29.3
+     - 26,612
+     - 0
+     - 51.8 %
+     - 0
+     - 5.8
+
+These four tops meet every target: setup at WC and hold at BC on every
+clock, TCK at 50 MHz and no DRC violation. Each worst setup path in the
+core clock starts at ``rst_ni`` (the recovery check of a reset register).
+
+The small router, ``lny_ni`` and ``lny_switch`` did not finish in the time
+we had, on a machine shared with many other runs. The figures below are
+from the flow's logs of the runs that were still going, and are not
+results.
+
+* ``lny_router`` (small) reached detailed routing. After clock tree
+  synthesis and repair its worst setup slack at WC was +8.5 ps with
+  placement parasitics (from -472.9 ps at ``u_ni.u_req.aw_q`` before
+  repair).
+* ``lny_ni`` stood at -353.3 ps (total -865 ns) in the repair after clock
+  tree synthesis, at ``u_sched.time_q[58]``, which registers the 64-bit
+  ``time_i`` port.
+* ``lny_switch`` was being synthesized for the layout.
 
 At the fast corner the Liberty of the simple cells lacks the A-to-Y arc
 group of ``XOR2x1``, ``XOR2x2``, ``XNOR2x1`` and ``XNOR2x2`` that the slow
