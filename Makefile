@@ -194,21 +194,26 @@ build/pnr/%/eqcheck.pass: build/pnr/%/layout.done
 	  test $$status -eq 0 || { echo "eqcheck $*: FAIL, exit $$status"; exit 1; }
 	@echo "eqcheck $*: equivalent"; touch $@
 
-# Gate-level run of the routed small router, from X, with the slow
-# corner's delays
-GLS_DIR     := build/gls
-GLS_LAYOUT  := build/pnr/small/lny_router/results/asap7/lny_router_small/base/6_final
+# Gate-level run of the small router from X: the routed netlist with the
+# slow corner's delays, or with GLS_STAGE=synth the synthesized netlist
+# without delays
+GLS_STAGE   ?= routed
+GLS_DIR     := build/gls/$(GLS_STAGE)
+GLS_ROUTED  := build/pnr/small/lny_router/results/asap7/lny_router_small/base/6_final
+GLS_NETLIST := $(if $(filter synth,$(GLS_STAGE)),build/pnr/small/lny_router/synth/netlist.v,$(GLS_ROUTED).v)
+GLS_INPUT   := $(if $(filter synth,$(GLS_STAGE)),build/pnr/small/lny_router/synth/netlist.v,build/pnr/small/lny_router/layout.done)
+GLS_DELAYS  := $(if $(filter synth,$(GLS_STAGE)),,+sdf=$(GLS_DIR)/lny_router_gates.sdf)
 CELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
 GLS_SOURCES := -f rtl/lny_small.f $(MACRO_MODELS) $(CELL_MODELS) $(GLS_DIR)/lny_router_gates.v \
   $(sort $(wildcard dv/gls/*.sv))
 
-gls: build/pnr/small/lny_router/layout.done
+gls: $(GLS_INPUT)
 	@mkdir -p $(GLS_DIR)
-	@sed 's/^module lny_router\b/module lny_router_gates/' $(GLS_LAYOUT).v > $(GLS_DIR)/lny_router_gates.v
-	@cp $(GLS_LAYOUT).sdf $(GLS_DIR)/lny_router_gates.sdf
-	@$(call GLS_CMD,$(GLS_SOURCES) +sdf=$(GLS_DIR)/lny_router_gates.sdf,tb_gls,$(or $(SEED),1)) \
+	@sed 's/^module lny_router\b/module lny_router_gates/' $(GLS_NETLIST) > $(GLS_DIR)/lny_router_gates.v
+	@$(if $(GLS_DELAYS),cp $(GLS_ROUTED).sdf $(GLS_DIR)/lny_router_gates.sdf)
+	@$(call GLS_CMD,$(GLS_SOURCES) $(GLS_DELAYS),tb_gls,$(or $(SEED),1)) \
 	  > $(GLS_DIR)/run.log 2>&1; status=$$?; grep -E '^(cycle|gls)|rror' $(GLS_DIR)/run.log | head -n 40; \
-	  test $$status -eq 0 && grep -q "gls: PASS" $(GLS_DIR)/run.log || { echo "gls: FAIL"; exit 1; }
+	  test $$status -eq 0 && grep -q "gls: PASS" $(GLS_DIR)/run.log || { echo "gls $(GLS_STAGE): FAIL"; exit 1; }
 
 # Clock ports of each top, for the equivalence check
 PNR_CLOCKS_lny_router := clk_i tck_i link_rx_clk_i
