@@ -581,3 +581,349 @@ judgement misses the clock inside the link itself, in all 58 failing link
 endpoints. Before the changes above, the same targets showed the log's
 slot choice missing by 264 ps in the large tile (with the re-pipelined
 switch) and by 109 ps in the small one.
+
+Layout
+======
+
+``make pnr`` lays out the small router whole and the large router unit by
+unit, on ASAP7 under the stock OpenROAD flow scripts. Each top is first
+synthesized at the slow corner with the same constraints as ``make synth``,
+and its netlist goes into the flow in place of the flow's own synthesis.
+One configuration (``syn/config.mk``, with a short block of per-top
+floorplan settings) and one SDC (``syn/constraints.sdc``) serve every top.
+Setup is closed at the slow corner (WC, 0.63 V, 100 C) and hold at the fast
+corner (BC, 0.77 V, 25 C). RAMs over 4,096 bits become the platform's
+register-file macros behind ``lny_ram``. The macros have one Liberty
+corner only, so both corners time them alike.
+
+The large router is over 40,000 cells (530,000 after synthesis), so it is
+laid out unit by unit: ``lny_link``, ``lny_meso``, ``lny_switch`` with the
+slot unit, ``lny_ni``, ``lny_time`` and ``lny_cfg``. The small router (about
+317,000 cells) is laid out whole. The results land in
+``build/pnr/<build>/<top>/``, and a top is laid out again only when its
+netlist or the layout settings change. ``syn/layout_summary.py`` reads
+the flow's reports and prints the figures below. It fails when a report
+or a section is missing or a line does not parse, and when a top misses
+setup at WC, hold at BC or has a DRC violation.
+
+Constraints
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - clock or ports
+     - constraint
+     - reason
+   * - ``clk_i`` (core)
+     - 2,604 ps (384 MHz)
+     -
+   * - ``tck_i``
+     - 20,000 ps (50 MHz), asynchronous to the core clock
+     - the TAP reaches the register bus only through synchronized
+       handshakes
+   * - ``link_rx_clk_i``, ``rx_clk_i`` (forwarded clocks)
+     - 2,604 ps each, crossings to and from the core clock at most 1,500 ps
+       as data, not checked for hold
+     - the read point keeps every read at least 71/64 cycle after its
+       write, and the same distance gives hold
+   * - write pointer samples (``sample_rise_q``, ``sample_fall_q``)
+     - at most 600 ps from the forwarded clock
+     - each sample is used only when the write is at least a quarter cycle
+       (651 ps) from its edge
+   * - ``link_tx_clk_o``, ``tx_clk_o``
+     - generated from ``clk_i``
+     - the outbound forwarded clock, against which the link wires are
+       timed
+   * - link outputs (``link_tx_o``, ``tx_wires_o``)
+     - max 30 % and min 5 % of half a period, from the falling edge of
+       their forwarded clock
+     - the far end writes its crossing FIFO on that edge
+   * - link inputs (``link_rx_i``, ``rx_wires_i``)
+     - max 30 % and min 5 % of the period, on their own forwarded clock
+     -
+   * - TAP ports
+     - max 30 % and min 5 % of the TCK period
+     -
+   * - every other port
+     - max 30 % and min 5 % of the core period
+     -
+
+Every data port thus has a separate minimum and maximum delay. The
+forwarded clock outputs carry a clock and have none.
+
+Results
+-------
+
+The RTL is that of commit 63e6407. Each row is one run of
+``make pnr``, read by ``syn/layout_summary.py``. Slacks are in
+picoseconds after detailed routing with extracted parasitics. Power is
+the flow's own figure at WC with its default switching activity, so it is
+a rough guide only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - top
+     - setup WC, core clock
+     - hold BC, worst clock
+     - TCK setup / hold
+     - cells
+     - macros
+     - utilization
+     - DRC
+     - power (mW)
+   * - ``lny_link`` (large)
+     - +148.2
+     - +21.7 (core)
+     -
+     - 41,189
+     - 6
+     - 49.7 %
+     - 0
+     - 18.4
+   * - ``lny_meso`` (large)
+     - +450.5
+     - +22.6 (core)
+     -
+     - 16,983
+     - 0
+     - 27.5 %
+     - 0
+     - 3.5
+   * - ``lny_time`` (large)
+     - +362.9
+     - +35.0 (core)
+     -
+     - 8,223
+     - 0
+     - 38.7 %
+     - 0
+     - 1.8
+   * - ``lny_cfg`` (large)
+     - +1,172.3
+     - +18.5 (core)
+     - +3,770.7 / +29.3
+     - 26,612
+     - 0
+     - 51.8 %
+     - 0
+     - 5.8
+
+These four tops meet every target: setup at WC and hold at BC on every
+clock, TCK at 50 MHz and no DRC violation. Each worst setup path in the
+core clock starts at ``rst_ni`` (the recovery check of a reset register).
+
+The small router, ``lny_ni`` and ``lny_switch`` did not finish in the time
+we had, on a machine shared with many other runs. The figures below are
+from the flow's logs of the runs that were still going, and are not
+results.
+
+* ``lny_router`` (small) reached detailed routing. After clock tree
+  synthesis and repair its worst setup slack at WC was +8.5 ps with
+  placement parasitics (from -472.9 ps at ``u_ni.u_req.aw_q`` before
+  repair).
+* ``lny_ni`` stood at -353.3 ps (total -865 ns) in the repair after clock
+  tree synthesis, at ``u_sched.time_q[58]``, which registers the 64-bit
+  ``time_i`` port.
+* ``lny_switch`` was being synthesized for the layout.
+
+At the fast corner the Liberty of the simple cells lacks the A-to-Y arc
+group of ``XOR2x1``, ``XOR2x2``, ``XNOR2x1`` and ``XNOR2x2`` that the slow
+corner's cells have, and the timer passes those arcs by with a warning.
+Hold paths through the A pin of these cells are therefore not timed at BC.
+
+Equivalence
+-----------
+
+``make eqcheck`` proves each routed netlist (``6_final.v``) equal to a
+word-level reference written from its RTL. The register-file macros are
+black boxes compared at their pins. Registers are matched freely, and the
+inner stages of synthesis guide the search. An x in the reference (an
+unwritten memory word, a read past the end of an array) may take any
+value in the netlist. On tops with more than one clock the check does not
+look for glitches on clocks and resets, and it does not check the clock
+crossings themselves. Only a proof passes. A failed or undecided proof
+fails the target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - top
+     - result
+     - macros compared at their pins
+   * - ``lny_link`` (large)
+     - equivalent
+     - 6
+   * - ``lny_meso`` (large)
+     - equivalent
+     - 0
+   * - ``lny_time`` (large)
+     - equivalent
+     - 0
+   * - ``lny_cfg`` (large)
+     - equivalent
+     - 0
+
+Gate-level run
+--------------
+
+``make gls`` runs the routed small router in the four-state simulator at
+the centre of a plus of four RTL routers (``dv/gls``), with the slow
+corner's delays from the layout and the timing checks off. The netlist is
+tile (1, 1) of a 3 by 3 mesh, and each neighbour is an RTL router with its
+own core and SRAM model. Every register of the netlist starts at X. After
+reset the test reads IDCODE and TILE_XY over APB, waits for all four links
+of the netlist to train, then writes and reads back a burst from the
+centre's core to every neighbour, from three neighbours to the centre's
+SRAM, and from the west neighbour to the east one straight through the
+centre. From 16 cycles after reset every handshake, clock, link wire,
+``irq_o`` and ``tdo_o`` of the netlist must be known, and every data field
+while its valid is set. Data fields of idle channels come from data
+registers that are not reset and may be X. Their cycles are counted and
+printed, not failed.
+
+The routed small router had not finished routing when these notes were
+written (see below), so the run was made on the synthesized netlist of the
+same RTL, without delays, by hand with the same testbench and options. It
+fails. IDCODE (0x10002001) and TILE_XY (0x0101) read correctly, but from
+the first checked cycle (16 cycles after reset) ``link_tx_o``,
+``sched_rx_valid_o`` and the handshakes of ``mem_req_o`` are X, and no
+link of the netlist trains within 3,000 cycles (its STATUS reads
+``0000XxXx``). The RTL in the same testbench passes in 879 cycles.
+
+We traced the X back through the netlist from a dump one cycle after the
+core reset ends. By then 386 reset registers already hold X, loaded from
+registers and memories that are not reset:
+
+.. list-table::
+   :header-rows: 1
+
+   * - reset registers that take X
+     - from
+   * - the link receiver's registered decode (``u_rx.bad_o``,
+       ``train_valid_o``, ``train_inverted_o``, ``peer_good_o``,
+       ``peer_ack_o``, ``credit_o``)
+     - unwritten entries of the crossing FIFO (``u_meso.entry_q``), which
+       the receiver decodes in every cycle before its partner's first words
+       arrive
+   * - the local input's buffer positions, offers and front flags
+       (``u_switch.g_in[4].u_in.u_buffer.position_q``, ``offer_q``,
+       ``front_last_q``)
+     - the injection register ``u_switch.inject_flit_q``
+   * - ``u_ni.u_write_tags.inject_last_tag_q``
+     - the NI's read queue storage (``u_req.u_read_queue.storage_q``)
+   * - ``u_ni.u_read_tags.over_q``, ``u_ni.u_write_tags.over_q``
+     - the read register of the start-time RAMs
+       (``u_start_time.g_flops.read_data_q``)
+
+From there the X spreads to the link training state, the crossbar's
+``out_valid_q``, the NI manager's command queue and ``ar_valid_q``, and the
+scheduled ejection count. The RTL hides these cases, because a condition
+that is X takes the else branch there. Each must be fixed in the RTL
+(qualify or reset the source) before the gate-level run can pass.
+
+Synthesis of every unit
+-----------------------
+
+Every unit and both tiles were synthesized with
+``make synth SYNTH_TOP=<top> BUILD=<build>`` on the RTL of commit 63e6407,
+with the constraints of the layout above (the link outputs are timed
+against the falling edge of their forwarded clock). The figures are the
+synthesis tool's own, with ideal clocks and before placement. Each port
+has 30 % of the period outside the block, so units whose outputs are
+combinational (``lny_route``, ``lny_guard``, ``lny_in``'s lookup outputs,
+``lny_alloc``'s reservation input) are timed port to port on 40 % of the
+period. Their figures say little about the same logic inside the tile.
+
+.. list-table::
+   :header-rows: 1
+
+   * - top
+     - cells
+     - worst slack (ps)
+     - total negative slack (ps)
+     - failing endpoints
+     - worst path
+   * - ``lny_link``
+     - 34,370
+     - +211.3
+     - 0
+     - 0
+     - ``tx_flit_i`` to ``u_tx.wires_q``
+   * - ``lny_meso``
+     - 14,438
+     - +388.8
+     - 0
+     - 0
+     - ``write_pointer_q`` to ``sample_rise_q``
+   * - ``lny_in``
+     - 16,484
+     - +159.1
+     - 0
+     - 0
+     - ``in_flit_i`` to ``lookup_dst_o``
+   * - ``lny_route``
+     - 90,916
+     - -59.6
+     - -612
+     - 21
+     - ``resolve_port_i`` to ``route_o``, port to port
+   * - ``lny_guard``
+     - 841
+     - +659.5
+     - 0
+     - 0
+     - ``dead_i`` to ``reason_o``, port to port
+   * - ``lny_alloc``
+     - 14,242
+     - -328.4
+     - -16,806
+     - 72
+     - ``reservation_i`` to ``level_o``
+   * - ``lny_tdm``
+     - 30,998
+     - +505.5
+     - 0
+     - 0
+     - ``sched_injected_i`` to ``u_regs.injected_q``
+   * - ``lny_switch``
+     - 231,981
+     - -36.8
+     - -508
+     - 21
+     - ``u_alloc.send_q`` to ``g_in[1].u_in.request_moved_q``
+   * - ``lny_ni``
+     - 133,611
+     - +24.1
+     - 0
+     - 0
+     - ``u_sched.time_q`` to ``u_sched.ahead_q``
+   * - ``lny_time``
+     - 7,017
+     - -3.8
+     - -3.8
+     - 1
+     - ``u_sync.held_valid_q`` to ``u_sync.stage_q``
+   * - ``lny_cfg``
+     - 20,994
+     - +702.3
+     - 0
+     - 0
+     - ``u_count.count_q`` to itself
+   * - ``lny_router`` (large)
+     - 532,782
+     - -65.7
+     - -656
+     - 24
+     - ``tile_xy_i`` to ``u_switch.u_alloc.shared_below_q``
+   * - ``lny_router`` (small)
+     - 316,463
+     - -2.5
+     - -10.9
+     - 5
+     - ``u_switch.u_alloc.send_q`` to ``g_in[4].u_in.request_moved_q``
+
+Every failing endpoint of both tiles lies in the switch's allocate stage
+(``u_alloc.shared_below_q``, ``u_alloc.level_o`` and the request selects
+``u_in.request_moved_q``).
