@@ -147,8 +147,9 @@ pnr:
 coverage:
 	@echo "coverage: the coverage run is not built yet"; exit 1
 
+# Proofs of dv/formal, each folder one unit; an undecided proof fails
 formal:
-	@echo "formal: the proofs are not built yet"; exit 1
+	@python3 dv/scripts/run_formal --jobs $(NPROC) $(if $(FORMAL_UNITS),--units "$(FORMAL_UNITS)")
 
 synth:
 	@mkdir -p $(SYNTH_DIR)
