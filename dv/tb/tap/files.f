@@ -1,3 +1,5 @@
+dv/formal/tap/tap_check.sv
+dv/formal/tap/tap_bind.sv
 dv/tb/cfg_apb/cfg_apb_pkg.sv
 dv/tb/tap/tap_pkg.sv
 dv/tb/tap/tap_if.sv

@@ -483,6 +483,41 @@ task automatic test_core_reset();
   stop_traffic();
 endtask
 
+// Core reset with TCK stopped in Run-Test/Idle, then a CFGACC write whose
+// Capture-DR acts at the third, fourth or fifth TCK rising edge after the
+// release. The TCK side leaves reset at the second, so every one of these
+// captures answers OK with zero data, and its Update-DR starts the write.
+// A handshake that leaves reset with request and acknowledge apart answers
+// WAIT here instead and drops the write.
+
+task automatic test_reset_capture();
+  for (int round = 0; round < 24; round++) begin
+    int tile;
+    int addr;
+    int lead;
+    logic [31:0] value;
+    logic [2:0] ack;
+    tile = round % Taps;
+    lead = (round / Taps) % 3;
+    addr = quiet_address('h1000);
+    value = $urandom();
+
+    // One or two accesses first, so the reset finds the request toggle at
+    // either value
+    repeat (1 + round % 2) tap_write(tile, AddrScratch, $urandom());
+    ensure_selected(tile);
+    driver.idle($urandom_range(2, 8));
+    core_reset(tile, $urandom_range(4, 40));
+
+    repeat (lead) driver.step(1'b0);
+    tap_access(tile, 1'b0, addr, value, ack);
+    if (ack != AckOk) begin
+      fail($sformatf("tile %0d: ack %b at TCK rise %0d after a core reset", tile, ack, lead + 3));
+    end
+    tap_read(tile, addr);
+  end
+endtask
+
 // TRST_N at each TCK offset after the Update-DR of a write, with TCK then
 // stopped: the write must land exactly once
 
