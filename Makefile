@@ -37,7 +37,7 @@ MACRO_LIBS    := $(addprefix $(ASAP7_LIB_DIR)/, \
   fakeregfile_64x64.lib fakeregfile_128x64.lib fakeregfile_32x46.lib)
 
 # Units whose mutants run in CI: those whose own tests pass
-CI_MUTANT_UNITS ?= lib in route guard alloc cfg time ni tdm link meso
+CI_MUTANT_UNITS ?= lib in route guard alloc cfg time ni tdm link meso tap
 
 VERILATOR ?= verilator
 SLANG     ?= slang
