@@ -871,6 +871,13 @@ with a bit-level model of the controllers and a CFGACC checker (see
        (ignored), second or third TCK rising edge after the release, and
        an APB write in the first core cycle after it
      - Handshake (:doc:`tap`), Reset (:doc:`cfg`)
+   * - ``reset_capture``
+     - a core reset with TCK stopped in Run-Test/Idle, then a CFGACC
+       write whose Capture-DR acts at the third, fourth or fifth TCK
+       rising edge after the release: each answers OK with zero data and
+       its write is performed once. A handshake that leaves reset with its
+       request and acknowledge apart answers WAIT here.
+     - Handshake (:doc:`tap`)
    * - ``tap_trst_handshake``
      - TRST_N at each whole and half TCK cycle up to eight after a
        write's Update-DR, with TCK then stopped, with a unit answering at
@@ -885,3 +892,82 @@ with a bit-level model of the controllers and a CFGACC checker (see
        specification
      - Meeting an APB access (:doc:`tap`), Requests that meet
        (:doc:`interface`)
+
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs under ``dv/formal``, one folder
+per unit, and fails on any proof that is not decided. The proof frontend
+reads immediate assertions and one-expression clocked assertions only, so
+the proofs read a copy of ``rtl/`` without each module's own assertion
+block, and every property is written twice in its checker: as immediate
+assertions under the define ``FORMAL`` and as concurrent SVA for
+simulation. A bind file puts the checker into every instance of the unit,
+and the unit's testbench compiles it, so the same properties are checked
+in every run of that testbench.
+
+A proof top drives the unit's inputs freely, with reset low in the first
+cycle, and states what the unit may assume of its neighbours as
+assumptions. Falling-edge flops of the TAP are moved to the rising edge,
+so one proof step is one TCK cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 46 22 18
+
+   * - folder
+     - properties
+     - assumptions
+     - proof
+   * - ``fifo``
+     - count within the depth and equal to pushes less pops, pointers
+       agree with the count, and an entry chosen by the solver is held
+       until its pop and leaves exactly once, in order (depths 3 and 4)
+     - none
+     - k-induction
+   * - ``rr_arb``
+     - grants one-hot and only to requesters, priority requests first,
+       the pointer a suffix mask, and with a direct advance a plain
+       request passed over by fewer than ``Count`` grants
+     - none
+     - k-induction
+   * - ``tap``
+     - the controller state equals a reference built from the 16-state
+       table of IEEE 1149.1 in every TCK cycle, Capture-IR loads ``01``
+       into the two bits nearest TDO, five TMS ones reach
+       Test-Logic-Reset, and Test-Logic-Reset selects IDCODE (reference
+       document "JTAG and SWD: how microcontroller debug works", section
+       "The TAP state machine")
+     - none
+     - k-induction
+   * - ``link_tx``
+     - never more than 32 unacknowledged words, every launched word
+       carries the next sequence number in order, restarting at the
+       oldest unacknowledged word after a rewind or a resume, and a
+       replayed word is unacknowledged. Two helper properties state that
+       the slots still to be checked hold the unacknowledged words in
+       launch order and where the next word comes from.
+     - the round trip is fixed, the reload is the first sequenced word
+       after a clear, a pause is followed by no sequenced word until the
+       resume, and the peer's training messages go on until the pause
+     - bounded, see below
+   * - ``ni_tags``
+     - every tag is busy, not yet handed out or in the free list, exactly
+       once, the in-use count equals the busy tags, and an allocated tag
+       is never busy (8 tags)
+     - tags are allocated only when one is ready, injected once after
+       allocation, and responses are taken only when one is ready
+     - bounded, see below
+
+The link and tag proofs are bounded. For the link the helper properties
+make the window and order properties inductive in principle, but
+k-induction over the 32-slot ring did not finish within ten minutes, and
+neither did a PDR run. For the tags the ownership property needs the free
+list contents counted per tag, and k-induction at depth 2 with 8 tags did
+not finish within fifteen minutes. The depth of each bounded proof is in
+its ``.sby`` file and is printed by ``make formal``.
+
+Not yet proved: the input buffer's free list, the credit counters and the
+shared pool, the VC and switch allocators, the ROB generation check of
+``lny_ni_rx`` and the two table banks. Their checkers are not written yet.
+
