@@ -37,7 +37,7 @@ MACRO_LIBS    := $(addprefix $(ASAP7_LIB_DIR)/, \
   fakeregfile_64x64.lib fakeregfile_128x64.lib fakeregfile_32x46.lib)
 
 # Units whose mutants run in CI: those whose own tests pass
-CI_MUTANT_UNITS ?= lib in route guard alloc cfg time ni tdm link meso
+CI_MUTANT_UNITS ?= lib in route guard alloc cfg time ni tdm link meso tap
 
 VERILATOR ?= verilator
 SLANG     ?= slang
@@ -228,8 +228,9 @@ PNR_CLOCKS_lny_time   := clk_i
 coverage:
 	@python3 dv/scripts/coverage --jobs $(NPROC) --macros "$(MACRO_MODELS)"
 
+# Proofs of dv/formal, each folder one unit; an undecided proof fails
 formal:
-	@echo "formal: the proofs are not built yet"; exit 1
+	@python3 dv/scripts/run_formal --jobs $(NPROC) $(if $(FORMAL_UNITS),--units "$(FORMAL_UNITS)")
 
 synth:
 	@mkdir -p $(SYNTH_DIR)
