@@ -45,7 +45,9 @@ module lny_time_regs
 );
 
   localparam int WordOffsetBits = 9;
-  localparam logic [TimeBits-1:0] LeadCycles = TimeBits'(CommitLead);
+  localparam int SectionBits = 16;
+  localparam int Sections = TimeBits / SectionBits;
+  localparam int LeadLowBits = $clog2(CommitLead);
   localparam logic [RegDataBits-1:0] DrainReset = 32'h0002_0000;
   localparam logic [23:0] NiTimeoutReset = 24'h01_0000;
   localparam logic [PhaseFineBits-1:0] CutReset = PhaseFineBits'(128);
@@ -78,7 +80,13 @@ module lny_time_regs
   logic                           write_ok;
   logic                           write;
   logic      [      TimeBits-1:0] commit_time;
-  logic      [      TimeBits-1:0] lead;
+  logic      [Sections-1:0][SectionBits:0] lead;
+  logic      [      Sections-1:0] lead_zero;
+  logic      [      Sections-1:1] lead_one;
+  logic      [      Sections-1:0] borrow_in;
+  logic      [      Sections-1:1] joined_zero;
+  logic      [   SectionBits-1:0] lead_top;
+  logic                           lead_negative;
   logic                           lead_ok;
   logic                           ni_timeout_write;
 
@@ -105,10 +113,31 @@ module lny_time_regs
   assign offset = reg_req_i.addr[WordOffsetBits-1:0];
   assign write = access && write_ok && reg_req_i.write;
 
-  // A commit must leave CommitLead cycles after the arm
+  // A commit must leave CommitLead cycles after the arm. The lead is taken
+  // by sections of 16 bits, whose borrows are joined by equality tests,
+  // because synthesis makes one slow ripple chain of a 64-bit subtract.
   assign commit_time = {reg_req_i.wdata, commit_time_q[RegDataBits-1:0]};
-  assign lead = commit_time_q - time_i;
-  assign lead_ok = !lead[TimeBits-1] && (lead >= LeadCycles);
+
+  for (genvar section = 0; section < Sections; section++) begin : g_lead
+    assign lead[section] = {1'b0, commit_time_q[section*SectionBits+:SectionBits]} -
+        {1'b0, time_i[section*SectionBits+:SectionBits]};
+    assign lead_zero[section] = lead[section][SectionBits-1:0] == '0;
+  end
+
+  assign borrow_in[0] = 1'b0;
+
+  for (genvar section = 1; section < Sections; section++) begin : g_join
+    assign lead_one[section] = lead[section][SectionBits-1:0] == SectionBits'(1);
+    assign borrow_in[section] = lead[section-1][SectionBits] ||
+        (borrow_in[section-1] && lead_zero[section-1]);
+    assign joined_zero[section] = borrow_in[section] ? lead_one[section] : lead_zero[section];
+  end
+
+  assign lead_top = lead[Sections-1][SectionBits-1:0];
+  assign lead_negative = lead_top[SectionBits-1] ^
+      (borrow_in[Sections-1] && lead_top[SectionBits-2:0] == '0);
+  assign lead_ok = !lead_negative &&
+      !(lead[0][SectionBits-1:LeadLowBits] == '0 && &joined_zero);
 
   // Read data and errors
   always_comb begin
@@ -292,6 +321,15 @@ module lny_time_regs
   assign drain_o = drain_q;
 
   // Assertions
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lead_ok == (
+      !(commit_time_q - time_i >= (TimeBits'(1) << (TimeBits - 1))) &&
+      (commit_time_q - time_i >= TimeBits'(CommitLead))))
+  else $error("lny_time_regs: lead test disagrees with the lead");
+
+  if (CommitLead != 2 ** LeadLowBits || LeadLowBits >= SectionBits) begin : g_lead_check
+    $error("lny_time_regs: the commit lead must be a power of two below one section");
+  end
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_q.ready |=> !rsp_q.ready)
   else $error("lny_time_regs: response longer than one cycle");
 

@@ -3,8 +3,9 @@
 // Each link's sync waits in its own holding register, and one per cycle is
 // taken round robin. The phase and the whole-cycle choice are worked out as
 // the sync enters its holding register. Stage one adds the wait to the
-// link's delay and takes the distance between our time and the sender's;
-// stage two decides whether the sync starts a new flood, loads the time, and
+// link's delay and takes the distance between our time and the sender's, by
+// sections of 16 bits with their borrows left open; stage two joins the
+// borrows, decides whether the sync starts a new flood, loads the time, and
 // which way the link's pad should move. Syncs are forwarded on every link
 // that is up.
 
@@ -47,6 +48,8 @@ module lny_time_sync
   localparam int LowBits = 16;
   localparam int HighBits = TimeBits - LowBits;
   localparam int DistanceLowBits = 12;
+  localparam int SectionBits = 16;
+  localparam int Sections = TimeBits / SectionBits;
   localparam logic [2:0] ParentNone = 3'd7;
   localparam logic [1:0] AdjustLonger = 2'b01;
   localparam logic [1:0] AdjustShorter = 2'b10;
@@ -64,12 +67,16 @@ module lny_time_sync
     logic                            fresh;
   } held_t;
 
+  // A section of the distance, with the borrow out of its own difference on
+  // top
+  typedef logic [SectionBits:0] section_t;
+
   typedef struct packed {
     logic [PortBits-1:0]             port;
     logic [LowBits-1:0]              time_low;
     logic [HighBits-1:0]             time_high;
     logic signed [ExpectBits-1:0]    load_offset;
-    logic [TimeBits-1:0]             distance;
+    section_t [Sections-1:0]         distance;
     logic [AgeBits:0]                arrival;
     logic signed [ExpectBits-1:0]    expected;
     logic signed [ExpectBits-1:0]    settled;
@@ -100,6 +107,16 @@ module lny_time_sync
   stage_t                                stage_q;
 
   // Stage two
+  logic        [      Sections-1:0]      section_zero;
+  logic        [      Sections-1:1]      section_one;
+  logic        [      Sections-1:1]      section_ones;
+  logic        [      Sections-1:0]      borrow_in;
+  logic        [      Sections-1:1]      joined_zero;
+  logic        [      Sections-1:1]      joined_ones;
+  logic        [   SectionBits-1:0]      top;
+  logic                                  upper_zero;
+  logic                                  upper_ones;
+  logic                                  distance_negative;
   logic                                  distance_small;
   logic                                  measured_late;
   logic                                  measured_early;
@@ -230,7 +247,10 @@ module lny_time_sync
       stage_q.time_low <= pick.time_value[LowBits-1:0];
       stage_q.time_high <= pick.time_value[TimeBits-1:LowBits];
       stage_q.load_offset <= expected + ExpectBits'(3'sd2);
-      stage_q.distance <= time_i - pick.time_value;
+      for (int section = 0; section < Sections; section++) begin
+        stage_q.distance[section] <= {1'b0, time_i[section*SectionBits+:SectionBits]} -
+            {1'b0, pick.time_value[section*SectionBits+:SectionBits]};
+      end
       stage_q.arrival <= (AgeBits + 1)'(pick.latency) + (AgeBits + 1)'(pick.age);
       stage_q.expected <= expected;
       stage_q.settled <= pick.settled;
@@ -241,18 +261,46 @@ module lny_time_sync
     end
   end
 
+  // Stage two: join the sections
+  // Each section of the distance is its plain difference less the borrow
+  // from below. We never form that 64-bit sum, because synthesis makes one
+  // ripple chain of it. Stage two only asks whether the bits above the low
+  // ones are all zeros or all ones, and for the sign, and equality tests on
+  // the plain differences answer that.
+  assign section_zero[0] = stage_q.distance[0][SectionBits-1:0] == '0;
+  assign borrow_in[0] = 1'b0;
+
+  for (genvar section = 1; section < Sections; section++) begin : g_join
+    assign section_zero[section] = stage_q.distance[section][SectionBits-1:0] == '0;
+    assign section_one[section] = stage_q.distance[section][SectionBits-1:0] == SectionBits'(1);
+    assign section_ones[section] = stage_q.distance[section][SectionBits-1:0] == '1;
+    assign borrow_in[section] = stage_q.distance[section-1][SectionBits] ||
+        (borrow_in[section-1] && section_zero[section-1]);
+    assign joined_zero[section] = borrow_in[section] ? section_one[section] : section_zero[section];
+    assign joined_ones[section] = borrow_in[section] ? section_zero[section] : section_ones[section];
+  end
+
+  assign top = stage_q.distance[Sections-1][SectionBits-1:0];
+  assign upper_zero = stage_q.distance[0][SectionBits-1:DistanceLowBits] == '0 &&
+      &joined_zero;
+  assign upper_ones = stage_q.distance[0][SectionBits-1:DistanceLowBits] == '1 &&
+      &joined_ones;
+  assign distance_negative = top[SectionBits-1] ^
+      (borrow_in[Sections-1] && top[SectionBits-2:0] == '0);
+
   // Stage two: decide
   // The measured lateness is distance minus arrival, a small number unless
   // our time is far off. Only its sign is used, so we compare the low bits
   // and look at the rest whole.
-  assign distance_small = stage_q.distance[TimeBits-1:DistanceLowBits] == '0;
+  assign distance_small = upper_zero;
   assign measured_late = distance_small ?
-      (stage_q.distance[DistanceLowBits-1:0] > DistanceLowBits'(stage_q.arrival)) :
-      !stage_q.distance[TimeBits-1];
+      (stage_q.distance[0][DistanceLowBits-1:0] > DistanceLowBits'(stage_q.arrival)) :
+      !distance_negative;
   assign measured_early = distance_small ?
-      (stage_q.distance[DistanceLowBits-1:0] < DistanceLowBits'(stage_q.arrival)) :
-      stage_q.distance[TimeBits-1];
-  assign agrees = stage_q.distance == unsigned'(TimeBits'(stage_q.expected));
+      (stage_q.distance[0][DistanceLowBits-1:0] < DistanceLowBits'(stage_q.arrival)) :
+      distance_negative;
+  assign agrees = (stage_q.expected[ExpectBits-1] ? upper_ones : upper_zero) &&
+      stage_q.distance[0][ExpectBits-1:0] == unsigned'(stage_q.expected);
   assign newer = is_newer(stage_q.generation, generation_q);
   assign is_new = !root_i && (!time_valid_i || newer);
   assign rederive = !root_i && time_valid_i && !newer && (stage_q.generation == generation_q) &&
@@ -344,6 +392,34 @@ module lny_time_sync
   assign generation_o = generation_q;
 
   // Assertions
+  function automatic logic [TimeBits-1:0] joined(section_t [Sections-1:0] sections);
+    logic [TimeBits-1:0] value;
+    value = '0;
+    for (int section = 0; section < Sections; section++) begin
+      value = value + (TimeBits'(sections[section][SectionBits-1:0]) << (section * SectionBits));
+      if (section < Sections - 1) begin
+        value = value - (TimeBits'(sections[section][SectionBits]) << ((section + 1) * SectionBits));
+      end
+    end
+    return value;
+  endfunction
+
+  // No load falls between the pick and stage two, so our time has stepped
+  // by exactly one since the distance was taken
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stage_valid_q |->
+      joined(stage_q.distance) == time_i - 1'b1 - {stage_q.time_high, stage_q.time_low})
+  else $error("lny_time_sync: distance sections do not join to the distance");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stage_valid_q |->
+      upper_zero == (joined(stage_q.distance) < (TimeBits'(1) << DistanceLowBits)) &&
+      distance_negative == (joined(stage_q.distance) >= (TimeBits'(1) << (TimeBits - 1))))
+  else $error("lny_time_sync: distance tests disagree with the joined distance");
+
+  // Parameter check
+  if (ExpectBits != DistanceLowBits || TimeBits % SectionBits != 0) begin : g_width_check
+    $error("lny_time_sync: the expected arrival must be as wide as the low distance bits");
+  end
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant))
   else $error("lny_time_sync: more than one sync taken");
 
