@@ -72,40 +72,41 @@ module lny_time_regs
     ADDR_SYNCS      = 9'h00F
   } register_e;
 
-  logic                           in_block;
-  logic                           access;
-  logic      [WordOffsetBits-1:0] offset;
-  reg_data_t                      read_data;
-  logic                           error;
-  logic                           write_ok;
-  logic                           write;
-  logic      [      TimeBits-1:0] commit_time;
-  logic      [Sections-1:0][SectionBits:0] lead;
-  logic      [      Sections-1:0] lead_zero;
-  logic      [      Sections-1:1] lead_one;
-  logic      [      Sections-1:0] borrow_in;
-  logic      [      Sections-1:1] joined_zero;
-  logic      [   SectionBits-1:0] lead_top;
-  logic                           lead_negative;
-  logic                           lead_ok;
-  logic                           ni_timeout_write;
+  logic                                          in_block;
+  logic                                          access;
+  logic      [WordOffsetBits-1:0]                offset;
+  reg_data_t                                     read_data;
+  logic                                          error;
+  logic                                          write_ok;
+  logic                                          write;
+  logic      [      TimeBits-1:0]                commit_time;
+  logic      [      Sections-1:0][SectionBits:0] lead;
+  logic      [      Sections-1:0]                lead_zero;
+  logic      [      Sections-1:1]                lead_one;
+  logic      [      Sections-1:0]                borrow_in;
+  logic      [      Sections-1:1]                joined_zero;
+  logic      [   SectionBits-1:0]                lead_top;
+  logic                                          lead_negative;
+  logic                                          lead_ok;
+  logic      [      TimeBits-1:0]                lead_value;
+  logic                                          ni_timeout_write;
 
-  logic                           root_q;
-  logic      [ PhaseFineBits-1:0] cut_q;
-  logic      [   RegDataBits-1:0] time_high_q;
-  logic      [      TimeBits-1:0] load_value_q;
-  logic                           load_q;
-  logic      [      TimeBits-1:0] commit_time_q;
-  logic      [   RegDataBits-1:0] last_low_q;
-  logic                           low_zero_q;
-  logic      [   RegDataBits-1:0] high_q;
-  logic      [   RegDataBits-1:0] high_less_q;
-  logic      [   RegDataBits-1:0] drain_q;
-  logic      [              23:0] ni_timeout_q;
-  logic      [              15:0] received_q;
-  logic      [               7:0] lost_q;
-  logic      [               7:0] stepped_q;
-  reg_rsp_t                       rsp_q;
+  logic                                          root_q;
+  logic      [ PhaseFineBits-1:0]                cut_q;
+  logic      [   RegDataBits-1:0]                time_high_q;
+  logic      [      TimeBits-1:0]                load_value_q;
+  logic                                          load_q;
+  logic      [      TimeBits-1:0]                commit_time_q;
+  logic      [   RegDataBits-1:0]                last_low_q;
+  logic                                          low_zero_q;
+  logic      [   RegDataBits-1:0]                high_q;
+  logic      [   RegDataBits-1:0]                high_less_q;
+  logic      [   RegDataBits-1:0]                drain_q;
+  logic      [              23:0]                ni_timeout_q;
+  logic      [              15:0]                received_q;
+  logic      [               7:0]                lost_q;
+  logic      [               7:0]                stepped_q;
+  reg_rsp_t                                      rsp_q;
 
   assign in_block = reg_req_i.addr[RegAddrBits-1:WordOffsetBits] ==
       RegTimeBase[RegAddrBits-1:WordOffsetBits];
@@ -136,8 +137,7 @@ module lny_time_regs
   assign lead_top = lead[Sections-1][SectionBits-1:0];
   assign lead_negative = lead_top[SectionBits-1] ^
       (borrow_in[Sections-1] && lead_top[SectionBits-2:0] == '0);
-  assign lead_ok = !lead_negative &&
-      !(lead[0][SectionBits-1:LeadLowBits] == '0 && &joined_zero);
+  assign lead_ok = !lead_negative && !(lead[0][SectionBits-1:LeadLowBits] == '0 && &joined_zero);
 
   // Read data and errors
   always_comb begin
@@ -321,9 +321,10 @@ module lny_time_regs
   assign drain_o = drain_q;
 
   // Assertions
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lead_ok == (
-      !(commit_time_q - time_i >= (TimeBits'(1) << (TimeBits - 1))) &&
-      (commit_time_q - time_i >= TimeBits'(CommitLead))))
+  assign lead_value = commit_time_q - time_i;
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lead_ok == (!lead_value[TimeBits-1] && lead_value >= TimeBits'(CommitLead)))
   else $error("lny_time_regs: lead test disagrees with the lead");
 
   if (CommitLead != 2 ** LeadLowBits || LeadLowBits >= SectionBits) begin : g_lead_check

@@ -87,9 +87,9 @@ module lny_time_sync
   } stage_t;
 
   // Holding registers
-  logic signed [   PhaseFineBits:0]      reach          [MeshPorts];
+  logic signed [   PhaseFineBits:0]      reach             [MeshPorts];
   logic        [     MeshPorts-1:0]      wrap;
-  logic signed [    ExpectBits-1:0]      settled        [MeshPorts];
+  logic signed [    ExpectBits-1:0]      settled           [MeshPorts];
   logic        [     MeshPorts-1:0]      held_valid_q;
   held_t       [     MeshPorts-1:0]      held_q;
   logic        [     MeshPorts-1:0]      choice;
@@ -118,6 +118,8 @@ module lny_time_sync
   logic                                  upper_ones;
   logic                                  distance_negative;
   logic                                  distance_small;
+  logic        [      TimeBits-1:0]      joined_distance;
+  logic        [      TimeBits-1:0]      measured_distance;
   logic                                  measured_late;
   logic                                  measured_early;
   logic signed [       LowBits+1:0]      load_low;
@@ -281,10 +283,8 @@ module lny_time_sync
   end
 
   assign top = stage_q.distance[Sections-1][SectionBits-1:0];
-  assign upper_zero = stage_q.distance[0][SectionBits-1:DistanceLowBits] == '0 &&
-      &joined_zero;
-  assign upper_ones = stage_q.distance[0][SectionBits-1:DistanceLowBits] == '1 &&
-      &joined_ones;
+  assign upper_zero = stage_q.distance[0][SectionBits-1:DistanceLowBits] == '0 && &joined_zero;
+  assign upper_ones = stage_q.distance[0][SectionBits-1:DistanceLowBits] == '1 && &joined_ones;
   assign distance_negative = top[SectionBits-1] ^
       (borrow_in[Sections-1] && top[SectionBits-2:0] == '0);
 
@@ -406,14 +406,20 @@ module lny_time_sync
 
   // No load falls between the pick and stage two, so our time has stepped
   // by exactly one since the distance was taken
-  assert property (@(posedge clk_i) disable iff (!rst_ni) stage_valid_q |->
-      joined(stage_q.distance) == time_i - 1'b1 - {stage_q.time_high, stage_q.time_low})
+  assign joined_distance   = joined(stage_q.distance);
+  assign measured_distance = time_i - 1'b1 - {stage_q.time_high, stage_q.time_low};
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stage_valid_q |-> joined_distance == measured_distance)
   else $error("lny_time_sync: distance sections do not join to the distance");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) stage_valid_q |->
-      upper_zero == (joined(stage_q.distance) < (TimeBits'(1) << DistanceLowBits)) &&
-      distance_negative == (joined(stage_q.distance) >= (TimeBits'(1) << (TimeBits - 1))))
-  else $error("lny_time_sync: distance tests disagree with the joined distance");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stage_valid_q |-> upper_zero == (joined_distance[TimeBits-1:DistanceLowBits] == '0))
+  else $error("lny_time_sync: high distance bits misjudged");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stage_valid_q |-> distance_negative == joined_distance[TimeBits-1])
+  else $error("lny_time_sync: distance sign misjudged");
 
   // Parameter check
   if (ExpectBits != DistanceLowBits || TimeBits % SectionBits != 0) begin : g_width_check
