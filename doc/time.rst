@@ -299,12 +299,43 @@ h hops from the root has a phase error E below h (1/128 + a/2) cycles.
 
 Counters differ by more than one at some instant only when two true
 phases lie more than a cycle apart, and that can happen only to routers
-whose computed φ lies within E of the cut on one side or the other. With
-the root at the centre of an 8x8 mesh, h is at most 8 and E below 1/16
-cycle plus 4a. If software places the cut in a gap between tile phases
-that is at least 2E wide, every pair of counters agrees within one
-cycle. A narrower gap does not by itself give a difference of two,
-because the per-hop errors have both signs.
+whose computed φ lies within E of the cut on one side or the other. If
+software places the cut in a gap between tile phases that is at least 2E
+wide, every pair of counters agrees within one cycle. A narrower gap does
+not by itself give a difference of two, because the per-hop errors have
+both signs.
+
+For an 8x8 mesh at 384 MHz with the root at the centre tile (4, 4), as
+the mesh tests place it, the figures are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - value
+   * - period T
+     - 2,604 ps
+   * - error a hop from the rounding of the phase codes
+     - below T/128, 20.3 ps
+   * - flight asymmetry a between the two directions of a link
+     - 20 ps in the mesh tests (``+flight_skew=20``), so a/2 = 10 ps a
+       hop
+   * - error a hop
+     - below 30.3 ps (20.3 ps with equal flights)
+   * - hops h from the root
+     - at most 8
+   * - phase error E
+     - below 243 ps, 0.093 cycle (163 ps, 1/16 cycle, with equal
+       flights)
+   * - gap around the cut that the bound needs, 2E
+     - 486 ps, 0.187 cycle (326 ps, 1/8 cycle, with equal flights)
+
+Put the other way, a gap g guarantees one cycle on 8 hops only while
+a/2 stays below g/16 - T/128, so no flight asymmetry at all is allowed
+below a gap of 1/8 cycle. With 64 tile phases spread evenly around the
+cycle the widest gap is 1/64 cycle (41 ps), far below 2E, so the bound
+promises nothing there, and the largest difference depends on the signs
+of the per-hop errors of the few routers nearest the cut.
 
 How the target is measured
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
