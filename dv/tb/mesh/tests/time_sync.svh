@@ -10,6 +10,28 @@ class time_sync_test extends time_base_test;
     load_permille = 100;
   endfunction
 
+  // +even_phases places the tile clocks 1/64 cycle apart, in an order drawn
+  // from the seed, so the cut can find no gap wider than 1/64 cycle
+  virtual function void prepare();
+    if ($test$plusargs("even_phases")) spread_phases();
+    super.prepare();
+  endfunction
+
+  function void spread_phases();
+    int order[];
+    order = new[tiles];
+    if (tiles > 64) $fatal(1, "+even_phases takes at most 64 tiles");
+    foreach (order[t]) order[t] = t;
+    for (int t = tiles - 1; t > 0; t--) begin
+      int other = mix(seed + 3, t) % (t + 1);
+      int kept = order[t];
+      order[t] = order[other];
+      order[other] = kept;
+    end
+    for (int t = 0; t < tiles; t++) clock_phase[t] = (order[t] * Period + 32) / 64;
+    $display("time_sync: tile clocks 1/64 cycle apart");
+  endfunction
+
   virtual task setup();
     void'($value$plusargs("window=%d", window));
     sync_with_cut();
