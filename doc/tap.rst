@@ -138,10 +138,11 @@ can be a second read or any other access.
    * - ``010``
      - WAIT
      - the previous access has not completed, or the core domain is in
-       reset. The read data bits are zero.
+       reset or not yet ready after it. The read data bits are zero.
    * - ``100``
      - FAULT
-     - the previous access has completed and FAULT is set
+     - the previous access has completed, and FAULT is set or an access
+       was lost in a core reset
 
 WAIT takes precedence over FAULT. An Update-DR in CFGACC starts an access
 only when the Capture-DR of the same scan answered OK or FAULT, even if the
@@ -159,6 +160,18 @@ FAULT is cleared by a CFGACC write of 1 to bit 0 of TAP_STATUS (0x000A)
 that completes without an error, and by the core reset. The same write
 from APB is accepted and has no effect. APB can read the flag in
 TAP_STATUS.
+
+The TAP keeps a second sticky flag of its own, LOST, because the core
+reset that loses an access also clears FAULT and the read data. LOST is
+set when a core reset starts while an answer is owed to the debugger,
+that is from an accepted Update-DR until the Capture-DR that gives its
+answer, whether the access was still in flight, already performed or
+not yet seen by the core side. It is also set by an Update-DR that the
+TAP drops because the core side is in reset or not yet ready, after a
+capture of the same scan that answered OK or FAULT. A capture answers
+FAULT while LOST is set (WAIT still comes first). The same CFGACC write
+of 1 to bit 0 of TAP_STATUS that clears FAULT clears LOST when it
+completes, and TRST_N clears it. APB cannot see LOST.
 
 For example, to read SCRATCH (0x0003) a debugger shifts
 ``{parity, 1, 0x0003, 0x00000000}``, whose parity bit is 0 because the
@@ -189,7 +202,11 @@ Until the TCK side has left reset, and for the first three cycles after
 the core reset, the core side's acknowledge follows the synchronized
 request. Both are 0 in that time, so this is not visible at the pins, but
 it keeps a simulation that starts with random flop values and TCK stopped
-from seeing a request edge that no scan made.
+from seeing a request edge that no scan made. A request edge made while
+the core side follows would be taken as no access at all, so the core
+side reports from a flop when it has stopped following, and the TAP
+answers WAIT and takes no Update-DR until that report has crossed
+through ``lny_sync`` on TCK.
 
 A TAP reset (TRST_N or Test-Logic-Reset) leaves the request toggle and the
 held fields alone, so it can never create a request edge. An access that
@@ -197,10 +214,22 @@ was in flight completes normally, and the TAP answers WAIT until it has.
 Both ends of the handshake, the read data and FAULT are cleared only by
 the core reset. It reaches the TCK side through ``lny_rst_sync`` on TCK,
 so the TCK side leaves reset at the second rising edge of TCK after the
-core reset is released. While the TCK side is in reset the TAP answers
-WAIT and ignores Update-DR, and a core reset during an access loses that
-access. The first Capture-DR that acts at a later rising edge answers OK
-with zero data, and the Update-DR of that scan starts an access.
+core reset is released, and the core side's ready follows two rising
+edges later. At 384 MHz and 50 MHz the TAP takes Update-DR from the
+fourth rising edge of TCK after the release on, and a Capture-DR at the
+fifth or later stops answering WAIT for the reset. Until then the TAP
+answers WAIT and drops Update-DR.
+
+A core reset therefore never loses an access unseen. For example, a
+debugger reads a register and, before its next scan, the core is reset.
+The next capture answers WAIT while the reset lasts and then FAULT with
+zero data, not OK, so the debugger knows that its read was lost. It
+clears the flag with a write of 1 to TAP_STATUS and reads again. A scan
+whose capture answered OK before the reset and whose Update-DR falls
+before the fourth rising edge after the release is dropped the same way
+and answered with FAULT. The TAP forgets an answer owed when TRST_N is
+asserted, so a core reset after TRST_N and before the next CFGACC
+capture loses an access in flight without setting LOST.
 
 For example, with request and acknowledge both 0, Update-DR sets the
 request to 1 and TCK stops. The core performs the write and sets its

@@ -49,6 +49,7 @@ module lny_cfg #(
 
   // TAP handshake
   logic               tap_ready;
+  logic               tap_core_ready;
   logic               tap_request;
   logic               tap_write;
   lny_pkg::reg_addr_t tap_addr;
@@ -87,6 +88,7 @@ module lny_cfg #(
       .addr_o       (tap_addr),
       .wdata_o      (tap_wdata),
       .parity_ok_o  (tap_parity_ok),
+      .core_ready_i (tap_core_ready),
       .acknowledge_i(tap_acknowledge),
       .read_data_i  (tap_read_data),
       .fault_i      (tap_fault)
@@ -104,6 +106,7 @@ module lny_cfg #(
       .addr_i       (tap_addr),
       .wdata_i      (tap_wdata),
       .parity_ok_i  (tap_parity_ok),
+      .core_ready_o (tap_core_ready),
       .acknowledge_o(tap_acknowledge),
       .read_data_o  (tap_read_data),
       .fault_o      (tap_fault),

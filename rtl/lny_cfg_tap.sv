@@ -4,7 +4,10 @@
 // request flop and loads the held fields, and the core side answers by
 // toggling its acknowledge, which we read back through a synchronizer.
 // TAP resets never touch the request side, so they cannot make an edge;
-// only the core reset, synchronized to TCK, clears it.
+// only the core reset, synchronized to TCK, clears it. A core reset that
+// falls while an answer is owed to the debugger, or an Update-DR that finds
+// the core side not ready after a capture that said it was, sets a sticky
+// flag of our own, which the capture answers as FAULT.
 
 module lny_cfg_tap #(
     parameter lny_pkg::reg_data_t IdCode = 32'h1000_1001
@@ -21,6 +24,7 @@ module lny_cfg_tap #(
     output lny_pkg::reg_addr_t addr_o,
     output lny_pkg::reg_data_t wdata_o,
     output logic               parity_ok_o,
+    input  logic               core_ready_i,
     input  logic               acknowledge_i,
     input  lny_pkg::reg_data_t read_data_i,
     input  logic               fault_i
@@ -34,6 +38,7 @@ module lny_cfg_tap #(
   localparam int AddrLsb = RegDataBits;
   localparam int ReadBit = AddrLsb + RegAddrBits;
   localparam int AckBits = 3;
+  localparam reg_addr_t AddrTapStatus = RegGlobalBase + 14'h000A;
 
   localparam logic [IrBits-1:0] IrIdCode = 5'b00001;
   localparam logic [IrBits-1:0] IrCfgAcc = 5'b01000;
@@ -75,10 +80,21 @@ module lny_cfg_tap #(
   logic                tdo_q;
   logic                handshake_rst_n;
   logic                acknowledge_sync;
+  logic                core_ready_sync;
+  logic                handshake_ready;
   logic                request_q;
   logic                busy;
+  logic                busy_q;
   logic                wait_answer;
+  logic                update;
   logic                accept;
+  logic                dropped;
+  logic                accepted_q;
+  logic                delivered_q;
+  logic                answer_owed;
+  logic                cut_off;
+  logic                cleared;
+  logic                lost_q;
 
   // Controller
   always_comb begin
@@ -150,8 +166,19 @@ module lny_cfg_tap #(
       .data_o(acknowledge_sync)
   );
 
-  assign busy        = (request_q != acknowledge_sync);
-  assign wait_answer = busy || !handshake_rst_n;
+  lny_sync u_core_ready_sync (
+      .clk_i (tck_i),
+      .rst_ni(handshake_rst_n),
+      .data_i(core_ready_i),
+      .data_o(core_ready_sync)
+  );
+
+  // The core side follows our request for a few cycles after its reset, so
+  // an edge made then would be taken as no access at all. We answer WAIT
+  // until it reports that it is ready.
+  assign handshake_ready = handshake_rst_n && core_ready_sync;
+  assign busy            = (request_q != acknowledge_sync);
+  assign wait_answer     = busy || !handshake_ready;
 
   // Data registers share one shift register. TDI enters at the top bit of
   // the selected register.
@@ -160,7 +187,7 @@ module lny_cfg_tap #(
     if (select_idcode) begin
       dr_capture[IdCodeBits-1:0] = IdCode;
     end else if (select_cfgacc) begin
-      dr_capture[AckBits-1:0] = wait_answer ? AckWait : (fault_i ? AckFault : AckOk);
+      dr_capture[AckBits-1:0] = wait_answer ? AckWait : ((fault_i || lost_q) ? AckFault : AckOk);
       dr_capture[AckBits+:RegDataBits] = wait_answer ? '0 : read_data_i;
     end
   end
@@ -201,11 +228,13 @@ module lny_cfg_tap #(
     end
   end
 
-  assign tdo_o = tdo_q;
+  assign tdo_o   = tdo_q;
 
   // Update-DR starts an access unless this scan's capture answered WAIT.
   // The request and held fields are left alone by TRST_N on purpose.
-  assign accept = (state_q == StateUpdateDr) && select_cfgacc && !capture_wait_q && handshake_rst_n;
+  assign update  = (state_q == StateUpdateDr) && select_cfgacc && !capture_wait_q;
+  assign accept  = update && handshake_ready;
+  assign dropped = update && !handshake_ready;
 
   always_ff @(negedge tck_i or negedge handshake_rst_n) begin
     if (!handshake_rst_n) begin
@@ -224,11 +253,49 @@ module lny_cfg_tap #(
     end
   end
 
+  // Lost accesses. The flag is ours alone, because the core reset that
+  // loses an access also clears the core side's FAULT and read data. An
+  // answer is owed from an accepted Update-DR until a Capture-DR gives it,
+  // kept as two toggles so that each changes on its own TCK edge and the
+  // core reset touches neither. The flag clears when a CFGACC write of 1
+  // to TAP_STATUS completes, as FAULT does, and on TRST_N.
+  always_ff @(posedge tck_i or negedge trst_ni) begin
+    if (!trst_ni) begin
+      delivered_q <= 1'b0;
+    end else if (state_q == StateCaptureDr && select_cfgacc && !wait_answer) begin
+      delivered_q <= accepted_q;
+    end
+  end
+
+  assign answer_owed = accepted_q != delivered_q;
+  assign cut_off = !handshake_rst_n && answer_owed;
+  assign cleared = handshake_rst_n && busy_q && !busy && write_o && parity_ok_o &&
+      (addr_o == AddrTapStatus) && wdata_o[0];
+
+  always_ff @(negedge tck_i or negedge trst_ni) begin
+    if (!trst_ni) begin
+      accepted_q <= 1'b0;
+      busy_q     <= 1'b0;
+      lost_q     <= 1'b0;
+    end else begin
+      if (accept) accepted_q <= !accepted_q;
+      busy_q <= handshake_rst_n && (busy || accept);
+      if (dropped || cut_off) begin
+        lost_q <= 1'b1;
+      end else if (cleared) begin
+        lost_q <= 1'b0;
+      end
+    end
+  end
+
   assign request_o = request_q;
   assign ready_o   = handshake_rst_n;
 
   // Assertions
   assert property (@(negedge tck_i) disable iff (!handshake_rst_n) accept |-> !busy)
   else $error("lny_cfg_tap: access accepted while the previous one is in flight");
+
+  assert property (@(negedge tck_i) disable iff (!trst_ni) dropped |=> lost_q)
+  else $error("lny_cfg_tap: dropped Update-DR not recorded");
 
 endmodule

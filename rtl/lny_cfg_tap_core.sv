@@ -5,9 +5,10 @@
 // matches. Until the TCK side has left reset our acknowledge follows the
 // request instead. Both are 0 then in silicon, but with TCK stopped a
 // simulation may never apply the reset to the request flop, and following
-// it keeps such a start from looking like a request edge. The result and the sticky FAULT flag change only in the cycle
-// the acknowledge toggles, so the TCK side may sample them once it has seen
-// that toggle.
+// it keeps such a start from looking like a request edge. We tell the TCK
+// side when we stop following, so that it makes no edge before. The result
+// and the sticky FAULT flag change only in the cycle the acknowledge
+// toggles, so the TCK side may sample them once it has seen that toggle.
 
 module lny_cfg_tap_core #(
     parameter type reg_req_t = lny_pkg::reg_req_t,
@@ -21,6 +22,7 @@ module lny_cfg_tap_core #(
     input  lny_pkg::reg_addr_t addr_i,
     input  lny_pkg::reg_data_t wdata_i,
     input  logic               parity_ok_i,
+    output logic               core_ready_o,
     output logic               acknowledge_o,
     output lny_pkg::reg_data_t read_data_o,
     output logic               fault_o,
@@ -42,6 +44,7 @@ module lny_cfg_tap_core #(
   logic            failed;
   logic            clear;
   logic            acknowledge_q;
+  logic            core_ready_q;
   reg_data_t       read_data_q;
   logic            fault_q;
 
@@ -85,6 +88,15 @@ module lny_cfg_tap_core #(
     end
   end
 
+  // Ready for request edges, from a flop because the TCK side synchronizes it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      core_ready_q <= 1'b0;
+    end else begin
+      core_ready_q <= !follow;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       acknowledge_q <= 1'b0;
@@ -99,11 +111,15 @@ module lny_cfg_tap_core #(
     end
   end
 
+  assign core_ready_o  = core_ready_q;
   assign acknowledge_o = acknowledge_q;
   assign read_data_o   = read_data_q;
   assign fault_o       = fault_q;
 
   // Assertions
+  assert property (@(posedge clk_i) disable iff (!rst_ni) core_ready_q |-> !follow)
+  else $error("lny_cfg_tap_core: ready reported while following the request");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) bus_rsp_i.ready |-> bus_req_o.valid)
   else $error("lny_cfg_tap_core: bus answer without a request");
 

@@ -13,6 +13,10 @@ package tap_env_pkg;
   localparam realtime GlobalAnswerPs = 120 * CorePeriodPs;
   localparam realtime HandshakePs = 4 * 2 * TckHalfPs;
 
+  // After a core reset the TAP takes Update-DR from this TCK rising edge
+  // after the release on, at 384 MHz and 50 MHz
+  localparam int ReadyRises = 4;
+
   localparam int ScanBits = 256;
 
   localparam int AddrIdcode = 'h0000;
@@ -213,6 +217,9 @@ package tap_env_pkg;
   class cfgacc_checker;
     tap_access_t flight     [Taps];
     logic        fault      [Taps];
+    logic        lost       [Taps];
+    logic        lost_before[Taps];
+    bit          owed_at_reset[Taps];
     logic [31:0] read_data  [Taps];
     logic [31:0] scratch    [Taps];
     logic [31:0] idcode     [Taps];
@@ -243,6 +250,9 @@ package tap_env_pkg;
       for (int t = 0; t < Taps; t++) begin
         flight[t] = '{default: 0};
         fault[t] = 1'b0;
+        lost[t] = 1'b0;
+        lost_before[t] = 1'b0;
+        owed_at_reset[t] = 1'b0;
         read_data[t] = '0;
         scratch[t] = '0;
         apb_active[t] = 1'b0;
@@ -262,16 +272,25 @@ package tap_env_pkg;
     endfunction
 
     // A core reset loses the access in flight and clears FAULT, the read
-    // data and the global registers
+    // data and the global registers. An answer still owed to the debugger
+    // is lost with it, which the TAP keeps as its own FAULT.
     function void core_reset(int tile);
       process_log();
       reset_start[tile] = $realtime;
       reset_end[tile] = 1.0e18;
       scratch[tile] = '0;
+      lost_before[tile] = lost[tile];
+      owed_at_reset[tile] = flight[tile].active;
+      if (flight[tile].active) lost[tile] = 1'b1;
       flight[tile].active = 1'b0;
       fault[tile] = 1'b0;
       read_data[tile] = '0;
       apb_active[tile] = 1'b0;
+    endfunction
+
+    // TRST_N clears the TAP's record of lost accesses on every TAP
+    function void tap_reset();
+      foreach (lost[t]) lost[t] = 1'b0;
     endfunction
 
     function void core_release(int tile);
@@ -287,20 +306,22 @@ package tap_env_pkg;
       return count;
     endfunction
 
-    // The TCK side leaves reset at the second rising edge after the release
+    // The TCK side leaves reset at the second rising edge after the
+    // release, and takes Update-DR once the core side's ready has crossed,
+    // from the fourth
     function bit update_in_reset(int tile, realtime update_time);
       if (reset_start[tile] < 0 || update_time < reset_start[tile]) return 1'b0;
       if (update_time < reset_end[tile]) return 1'b1;
-      return rises_after_release(tile, update_time, 1'b0) < 2;
+      return rises_after_release(tile, update_time, 1'b0) < ReadyRises;
     endfunction
 
-    // 0: out of reset, 1: in reset, 2: the edge at which it leaves
+    // 0: ready, 1: in reset or not ready, 2: may still answer WAIT
     function int capture_in_reset(int tile, realtime capture_time);
       int rises;
       if (reset_start[tile] < 0 || capture_time < reset_start[tile]) return 0;
       if (capture_time < reset_end[tile]) return 1;
       rises = rises_after_release(tile, capture_time, 1'b1);
-      return rises < 2 ? 1 : rises == 2 ? 2 : 0;
+      return rises <= ReadyRises ? 1 : rises == ReadyRises + 1 ? 2 : 0;
     endfunction
 
     function void apb_start(int tile, logic write, int addr, logic [31:0] wdata);
@@ -422,6 +443,7 @@ package tap_env_pkg;
       logic [2:0] ack;
       logic [31:0] data;
       logic result_fault;
+      logic result_lost;
       logic [31:0] result_data;
       bit may_wait;
       bit must_wait;
@@ -436,8 +458,13 @@ package tap_env_pkg;
         fail($sformatf("tile %0d: capture bits 47:35 %h", tile, captured[47:35]));
       end
 
-      // A capture taken before a core reset but checked after it
+      // A capture taken before a core reset but checked after it. If it
+      // gave the answer owed, the reset lost nothing.
       if (capture_time < reset_start[tile] && !flight[tile].active && $realtime > reset_start[tile]) begin
+        if (owed_at_reset[tile] && ack != AckWait) begin
+          lost[tile] = lost_before[tile];
+          owed_at_reset[tile] = 1'b0;
+        end
         return ack;
       end
 
@@ -452,6 +479,7 @@ package tap_env_pkg;
       may_wait = 1'b0;
       must_wait = 1'b0;
       result_fault = fault[tile];
+      result_lost = lost[tile];
       result_data = read_data[tile];
       if (flight[tile].active) begin
         logic [47:0] word;
@@ -464,7 +492,10 @@ package tap_env_pkg;
         end
         if (flight[tile].answered) begin
           if (flight[tile].error) result_fault = 1'b1;
-          else if (!word[46] && int'(word[45:32]) == AddrTapStatus && word[0]) result_fault = 1'b0;
+          else if (!word[46] && int'(word[45:32]) == AddrTapStatus && word[0]) begin
+            result_fault = 1'b0;
+            result_lost  = 1'b0;
+          end
           result_data = (word[46] && !flight[tile].error) ? flight[tile].rdata : '0;
         end
       end
@@ -478,26 +509,30 @@ package tap_env_pkg;
                        flight[tile].word[45:32]));
         return ack;
       end
-      if (ack != (result_fault ? AckFault : AckOk)) begin
-        fail($sformatf("tile %0d: ack %b, expected %b", tile, ack, result_fault ? AckFault : AckOk));
+      if (ack != ((result_fault || result_lost) ? AckFault : AckOk)) begin
+        fail($sformatf("tile %0d: ack %b, expected %b (FAULT %b, lost access %b)", tile, ack,
+                       (result_fault || result_lost) ? AckFault : AckOk, result_fault, result_lost));
       end
       if (data !== result_data) begin
         fail($sformatf("tile %0d: read data %h, expected %h", tile, data, result_data));
       end
       flight[tile].active = 1'b0;
       fault[tile] = result_fault;
+      lost[tile] = result_lost;
       read_data[tile] = result_data;
       return ack;
     endfunction
 
-    // Update-DR of the same scan. It is ignored after a WAIT capture and
-    // while the TAP side is in reset. A deferred update is settled once
-    // the edge has happened.
+    // Update-DR of the same scan. It is ignored after a WAIT capture. One
+    // that falls while the TAP side is in reset or not yet ready is
+    // dropped, and the next capture answers FAULT. A deferred update is
+    // settled once the edge has happened.
     function void update(int tile, logic [2:0] ack, logic [CfgaccBits-1:0] word,
                          realtime update_time, bit deferred = 1'b0);
       if (ack == AckWait) return;
       if (!deferred && update_in_reset(tile, update_time)) begin
         ignored_in_reset++;
+        lost[tile] = 1'b1;
         return;
       end
       if (parity_good(word)) tap_accesses++;
@@ -521,6 +556,7 @@ package tap_env_pkg;
         scratch[tile] = '0;
       end
       flight[tile].active = 1'b0;
+      lost[tile] = 1'b1;
       ignored_in_reset++;
     endfunction
   endclass

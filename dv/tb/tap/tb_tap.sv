@@ -190,6 +190,7 @@ module tb_tap;
       "fault":              test_fault();
       "trst_access":        test_trst_access();
       "core_reset":         test_core_reset();
+      "reset_phases":       test_reset_phases();
       "tap_trst_handshake": test_trst_handshake();
       "tap_apb_same_cycle": test_same_cycle();
       default:              fail($sformatf("unknown test %s", test_name));

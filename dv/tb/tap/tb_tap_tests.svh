@@ -403,6 +403,7 @@ task automatic test_trst_access();
     repeat ($urandom_range(4)) driver.step(1'b0);
     #($urandom_range(2 * TckHalfPs));
     driver.trst($urandom_range(1000, 6 * TckHalfPs));
+    scoreboard.tap_reset();
     selected_tap = -1;
 
     // First TCK cycle after the release: the IDCODEs
@@ -418,8 +419,9 @@ endtask
 task automatic test_core_reset();
   logic [2:0] ack;
   start_traffic();
-  for (int round = 0; round < 16; round++) begin
+  for (int round = 0; round < 18; round++) begin
     int tile;
+    int rises;
     int addr;
     logic [31:0] value;
     logic [CfgaccBits-1:0] word;
@@ -442,16 +444,18 @@ task automatic test_core_reset();
     clear_fault(tile);
 
     // A scan held across a reset, parked in Exit1-DR or Pause-DR, so that
-    // its Update-DR falls after the first, second or third TCK rising edge
-    // after the release. The TAP side leaves reset at the second, so only
-    // the first is ignored. APB starts in the first core cycle after it.
+    // its Update-DR falls at the first to the sixth TCK rising edge after
+    // the release. The TAP takes it from the fourth on, and drops the
+    // earlier ones with a FAULT. APB starts in the first core cycle after
+    // the release.
+    rises = 1 + round % 6;
     addr = quiet_address('h1000);
     value = $urandom();
     word = cfgacc_word(1'b0, 14'(addr), value);
     ensure_selected(tile);
     driver.cfgacc_scan(tile, word, captured, 1'b0);
     ack = scoreboard.capture(tile, captured, driver.capture_time);
-    if (round % 3 != 0) driver.step(1'b0);
+    if (rises > 1) driver.step(1'b0);
     apb_hold[tile] = 1'b1;
     #(2 * CorePeriodPs);
     rst_n[tile] = 1'b0;
@@ -466,8 +470,8 @@ task automatic test_core_reset();
       apb_check(tile, 1'b1, 'h0100 + $urandom_range(3), $urandom());
       begin
         #($urandom_range(CorePeriodPs));
-        if (round % 3 == 2) driver.step(1'b0);
-        if (round % 3 != 0) driver.step(1'b1);
+        repeat (rises - 2) driver.step(1'b0);
+        if (rises > 1) driver.step(1'b1);
         driver.step(1'b1);
         scoreboard.settle_update(tile, driver.update_time);
         driver.step(1'b0);
@@ -481,6 +485,86 @@ task automatic test_core_reset();
     clear_fault(tile);
   end
   stop_traffic();
+endtask
+
+// Core reset at each phase of one access's handshake, with TCK stopped
+// where the phase needs it: 0 between the capture and the Update-DR, 1
+// before the core side sees the request, 2 while the target holds the bus,
+// 3 after the core's acknowledge and before the TAP sees it, 4 after the
+// TAP has seen it and before the capture that answers, 5 between the
+// capture and an Update-DR that comes after the TAP is ready again. An
+// answer still owed at the reset, or a dropped Update-DR, must make the
+// next capture answer FAULT, so only phase 5 answers OK.
+
+task automatic test_reset_phases();
+  for (int round = 0; round < 24; round++) begin
+    int phase;
+    int tile;
+    int addr;
+    int logged;
+    logic read;
+    logic [2:0] ack;
+    logic [CfgaccBits-1:0] word;
+    logic [CfgaccBits-1:0] captured;
+    phase = round % 6;
+    tile = round % Taps;
+    read = (round / 6) % 2 == 0;
+    addr = quiet_address('h1000);
+    forced_latency[tile] = 40;
+    ensure_selected(tile);
+    tap_transfer(tile, 1'b1, AddrScratch, '0, ack);
+    driver.idle(12);
+
+    word = cfgacc_word(read, 14'(addr), $urandom());
+    driver.cfgacc_scan(tile, word, captured, 1'b0);
+    ack = scoreboard.capture(tile, captured, driver.capture_time);
+    if (ack == AckWait) fail($sformatf("tile %0d: WAIT before the access under test", tile));
+    logged = bus_log.size();
+
+    case (phase)
+      0: begin
+        #1;
+        core_reset(tile, $urandom_range(4, 20));
+        driver.step(1'b1);
+        scoreboard.update(tile, ack, word, driver.update_time);
+      end
+      5: begin
+        #1;
+        core_reset(tile, $urandom_range(4, 20));
+        driver.step(1'b0);
+        repeat (ReadyRises + $urandom_range(3)) driver.step(1'b0);
+        driver.step(1'b1);
+        driver.step(1'b1);
+        scoreboard.update(tile, ack, word, driver.update_time);
+      end
+      default: begin
+        driver.step(1'b1);
+        scoreboard.update(tile, ack, word, driver.update_time);
+        if (phase == 1) begin
+          #1;
+        end else if (phase == 2) begin
+          repeat (20) tile_edge(tile);
+          #1;
+        end else begin
+          while (bus_log.size() == logged) tile_edge(tile);
+          repeat (2) tile_edge(tile);
+          #1;
+          if (phase == 4) driver.idle(4);
+        end
+        core_reset(tile, $urandom_range(4, 20));
+      end
+    endcase
+    driver.idle(2);
+
+    tap_transfer(tile, 1'b1, AddrScratch, '0, ack);
+    if ((ack == AckFault) != (phase != 5)) begin
+      fail($sformatf("tile %0d: ack %b after a core reset in phase %0d of a %s", tile, ack, phase,
+                     read ? "read" : "write"));
+    end
+    clear_fault(tile);
+    forced_latency[tile] = -1;
+  end
+  $display("reset phases: %0d updates dropped in a core reset", scoreboard.ignored_in_reset);
 endtask
 
 // TRST_N at each TCK offset after the Update-DR of a write, with TCK then
@@ -533,6 +617,7 @@ task automatic test_trst_handshake();
       #($urandom_range(2 * TckHalfPs));
     end
     driver.trst($urandom_range(1000, 4 * TckHalfPs));
+    scoreboard.tap_reset();
     driver.bus.tck = 1'b0;
     selected_tap = -1;
     #($urandom_range(40 * CorePeriodPs));
