@@ -40,6 +40,10 @@ IDCODE (see :doc:`tap`).
      - in
      - ``tile_xy_t``
      - largest coordinates of the mesh, read through MESH_MAX
+   * - ``time_i``
+     - in
+     - ``logic [31:0]``
+     - low bits of the tile's time, for the error log's stamps
    * - ``apb_req_i``, ``apb_rsp_o``
      - in, out
      - ``apb_req_t``, ``apb_rsp_t``
@@ -141,23 +145,39 @@ Error log and interrupts
 
 Every unit reports events on its ``log_event_t`` port, and ``event_i``
 gathers them. The log registers the events of a cycle together with the
-value of a 32-bit cycle counter. In the next cycle it numbers them,
-lowest ``event_i`` index first, and in the cycle after that it writes
-them into consecutive slots of a ring of 16. An event presented in cycle
-n is therefore seen by an access whose first ``valid`` cycle is n + 3 or
-later. Events presented in the same cycle are all logged, so none is
-dropped. When the ring is full, each new event overwrites the oldest slot
-and increments the lost count in LOG_STATUS.
+low 32 bits of the tile's time (``time_i``, from ``lny_time``). In the
+next cycle it compares each event with the event logged just before it,
+which is the valid event on the next lower ``event_i`` index in the same
+cycle or, for the lowest, the last event of an earlier cycle. An event
+with the same reason and port is a repeat and is counted in place, in the
+repeat count of that entry. The other events are numbered, lowest
+``event_i`` index first, and in the cycle after that they are written
+into consecutive slots of a ring of 16. An event presented in cycle n is
+therefore seen by an access whose first ``valid`` cycle is n + 3 or
+later. Events presented in the same cycle are all logged, as new entries
+or as repeats, so none is dropped. When the ring is full, each new entry
+overwrites the oldest slot and increments the lost count in LOG_STATUS.
 
-For example, if inputs 2, 5 and 9 report events in one cycle and the
-next slot is 14, input 2 takes slot 14, input 5 slot 15 and input 9 slot
-0, with consecutive sequence numbers. With 15 entries already in the
-ring, the entry count becomes 16 and the lost count grows by two.
+For example, if inputs 2, 5 and 9 report events of different kinds in
+one cycle and the next slot is 14, input 2 takes slot 14, input 5 slot 15
+and input 9 slot 0, with consecutive sequence numbers. With 15 entries
+already in the ring, the entry count becomes 16 and the lost count grows
+by two. If input 5 reported the same reason and port as input 2, it
+would add one to the repeat count of slot 14 instead, and input 9 would
+take slot 15.
 
-The stamp is the counter value in the cycle the event was on
-``event_i``. The counter is local to the unit, starts at zero after
-reset and wraps. It stands in for the 64-bit time until the time base is
-built.
+A flood of one kind on one port, such as a stream of demotions on one
+output, therefore keeps one entry whose repeat count grows, and the
+entries before it stay in the ring. The repeat count stops at 127. An
+event of another kind or port in between starts a new entry, and the
+next event of the flood starts another after it.
+
+The stamp is the time of the first event of the entry, the low 32 bits of
+``time_o`` of ``lny_time`` in the cycle the event was on ``event_i``.
+Because every router's time agrees within one cycle once the time base
+is set, stamps of different routers can be ordered, with the usual care
+at the 32-bit wrap (every 11.2 s at 384 MHz). Before the time is valid
+the stamp counts from reset, and a load of the time moves it.
 
 Software reads the log through a window of 64 words, four per slot. For
 example, to read the log in order, it reads LOG_STATUS, takes the
@@ -169,7 +189,10 @@ jump in the sequence.
 LOG_CLEAR empties the log at the end of the cycle after the first
 ``valid`` cycle of its write. If that first cycle is n, events presented
 on ``event_i`` in cycle n - 1 or later stay in the log, and earlier ones
-are removed. The next slot and the sequence number carry on.
+are removed. The next slot and the sequence number carry on. An event of
+cycle n - 1 that repeats the newest entry removed takes that entry's slot
+and sequence number back as a new entry, with its own stamp, and the
+repeats after it count there.
 
 IRQ_STATUS is set by the log and by the bus. A link-down event from mesh
 port p sets LINK_DOWN bit p, every logged event sets LOG, and a

@@ -104,7 +104,7 @@ block answers one cycle after ``valid``.
      - 31:16
      - read-only
      - 0
-     - events that overwrote an entry since the last clear, saturating
+     - entries that overwrote an entry since the last clear, saturating
        at 0xFFFF
    * - 0x0009
      - LOG_CLEAR
@@ -126,7 +126,8 @@ block answers one cycle after ``valid``.
      - 31:0
      - read-only
      - 0
-     - cycle stamp of the event in slot s (0 to 15)
+     - low 32 bits of the tile's time at the first event of the entry
+       in slot s (0 to 15)
    * - 0x0041 + 4 x s
      - LOG_INFO[s]
      - 3:0
@@ -150,8 +151,15 @@ block answers one cycle after ``valid``.
      - 23:16
      - read-only
      - 0
-     - sequence number, the low 8 bits of the count of events logged
+     - sequence number, the low 8 bits of the count of entries made
        since reset
+   * -
+     -
+     - 30:24
+     - read-only
+     - 0
+     - repeats, the events of the same reason and port that followed the
+       entry's first one directly, saturating at 127
    * -
      -
      - 31

@@ -18,6 +18,7 @@ module lny_cfg_global #(
     output reg_rsp_t                             reg_rsp_o,
     input  lny_pkg::tile_xy_t                    tile_xy_i,
     input  lny_pkg::tile_xy_t                    mesh_max_i,
+    input  logic                [          31:0] time_i,
     input  lny_pkg::log_event_t [EventCount-1:0] event_i,
     input  logic                                 timeout_i,
     input  logic                                 tap_fault_i,
@@ -176,6 +177,7 @@ module lny_cfg_global #(
   ) u_log (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
+      .time_i      (time_i),
       .event_i     (event_i),
       .clear_i     (log_clear),
       .read_slot_i (offset[5:2]),

@@ -373,6 +373,7 @@ module lny_router
       .rst_ni      (rst_core_n),
       .tile_xy_i   (tile_xy_i),
       .mesh_max_i  (mesh_max_i),
+      .time_i      (time_value[31:0]),
       .apb_req_i   (apb_req_i),
       .apb_rsp_o   (apb_rsp_o),
       .target_req_o(target_req),

@@ -32,6 +32,14 @@
 #define LNY_LOG_HEAD_LOW(s)  LNY_REG(0x0042 + 4u * (s))
 #define LNY_LOG_HEAD_HIGH(s) LNY_REG(0x0043 + 4u * (s))
 #define LNY_LOG_ENTRIES    16u
+/* LOG_INFO fields. The stamp is the low 32 bits of the time base at the
+ * entry's first event, and repeats of its reason and port add to REPEATS. */
+#define LNY_LOG_INFO_REASON(info)   ((info) & 0xFu)
+#define LNY_LOG_INFO_PORT(info)     (((info) >> 4) & 0x7u)
+#define LNY_LOG_INFO_VC(info)       (((info) >> 8) & 0x7u)
+#define LNY_LOG_INFO_SEQUENCE(info) (((info) >> 16) & 0xFFu)
+#define LNY_LOG_INFO_REPEATS(info)  (((info) >> 24) & 0x7Fu)
+#define LNY_LOG_INFO_VALID          (1u << 31)
 
 /* Link block, 64 words per mesh port */
 #define LNY_LINK(port, word) LNY_REG(0x0100 + 64u * (port) + (word))

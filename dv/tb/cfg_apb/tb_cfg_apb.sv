@@ -25,9 +25,12 @@ module tb_cfg_apb;
   localparam int AddrTapStatus = 'h0A;
   localparam int AddrLogWindow = 'h40;
 
+  localparam int RepeatLimit = 127;
+
   typedef struct {
     logic        valid;
     logic [7:0]  sequence_number;
+    int          repeats;
     logic [31:0] stamp;
     log_event_t  event_value;
   } log_entry_t;
@@ -41,6 +44,7 @@ module tb_cfg_apb;
   log_event_t [EventCount-1:0] events;
   tile_xy_t                    tile_xy;
   tile_xy_t                    mesh_max;
+  logic       [          63:0] time_value;
   logic                        irq;
 
   int                          accesses          [RegTargets];
@@ -59,9 +63,14 @@ module tb_cfg_apb;
   int                          log_entries;
   int                          log_lost;
   logic       [           7:0] log_sequence;
-  int                          stamp_model;
+  logic                        log_last_valid;
+  logic                        log_revive;
+  event_reason_e               log_last_reason;
+  port_e                       log_last_port;
   log_event_t [EventCount-1:0] held_events;
-  int                          held_stamp;
+  logic       [          31:0] held_stamp;
+  int                          repeats_seen;
+  int                          revives_seen;
 
   int                          errors;
   int                          seed;
@@ -89,6 +98,7 @@ module tb_cfg_apb;
       .rst_ni      (rst_n),
       .tile_xy_i   (tile_xy),
       .mesh_max_i  (mesh_max),
+      .time_i      (time_value[31:0]),
       .apb_req_i   (apb_req),
       .apb_rsp_o   (apb_rsp),
       .target_req_o(target_req),
@@ -153,14 +163,19 @@ module tb_cfg_apb;
     return value;
   endfunction
 
-  // Event source and log model. The model takes each event with the stamp
-  // the unit's counter holds in the cycle the event is presented. It enters
-  // the events of cycle n - 1 at the edge that ends cycle n, after applying
-  // a LOG_CLEAR whose first valid cycle is n, because such a clear keeps
-  // the events of cycle n - 1 and later.
+  // Event source and log model. The model takes each event with the low
+  // bits of the time in the cycle the event is presented. It enters the
+  // events of cycle n - 1 at the edge that ends cycle n, after applying a
+  // LOG_CLEAR whose first valid cycle is n, because such a clear keeps the
+  // events of cycle n - 1 and later. The time steps by one and jumps now
+  // and then, as a load by a sync would make it.
+  always @(posedge clk) begin
+    if ($urandom_range(499) == 0) time_value <= {$urandom(), $urandom()};
+    else time_value <= time_value + 1'b1;
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stamp_model = 0;
       held_events = '0;
       events <= '0;
     end else begin
@@ -168,9 +183,10 @@ module tb_cfg_apb;
       for (int index = 0; index < EventCount; index++) begin
         if (held_events[index].valid) log_event(held_events[index], held_stamp);
       end
+      if (log_revive) log_last_valid = 1'b0;
+      log_revive = 1'b0;
       held_events = events;
-      held_stamp  = stamp_model;
-      stamp_model++;
+      held_stamp  = time_value[31:0];
       events <= '0;
       if (events_on) begin
         for (int index = 0; index < EventCount; index++) begin
@@ -186,25 +202,54 @@ module tb_cfg_apb;
         u_cfg.global_req.addr == reg_addr_t'(AddrLogClear) && u_cfg.global_req.wdata[0];
   endfunction
 
+  // A clear keeps the events of its own edge. If the first of them repeats
+  // the newest entry removed, it takes that entry's slot and number back.
   function automatic void clear_log_model();
     log_entries = 0;
     log_lost = 0;
+    log_revive = log_last_valid;
     for (int slot = 0; slot < LogEntries; slot++) log_model[slot].valid = 1'b0;
   endfunction
 
-  function automatic void log_event(log_event_t value, int stamp);
-    log_model[log_next_slot] = '{
-        valid: 1'b1,
-        sequence_number: log_sequence,
-        stamp: 32'(stamp),
-        event_value: value
-    };
-    log_next_slot = (log_next_slot + 1) % LogEntries;
-    log_sequence++;
-    if (log_entries == LogEntries) begin
-      log_lost = (log_lost == 'hFFFF) ? log_lost : log_lost + 1;
+  // An event of the same reason and port as the one logged just before it
+  // counts in that entry instead of taking a slot
+  function automatic void log_event(log_event_t value, logic [31:0] stamp);
+    if (log_last_valid && value.reason == log_last_reason && value.port == log_last_port) begin
+      int newest = (log_next_slot + LogEntries - 1) % LogEntries;
+      if (log_revive) begin
+        log_model[newest] = '{
+            valid: 1'b1,
+            sequence_number: log_sequence - 1'b1,
+            repeats: 0,
+            stamp: stamp,
+            event_value: value
+        };
+        log_entries++;
+        log_revive = 1'b0;
+        revives_seen++;
+      end else if (log_model[newest].repeats < RepeatLimit) begin
+        log_model[newest].repeats++;
+      end
+      repeats_seen++;
     end else begin
-      log_entries++;
+      log_revive = 1'b0;
+      log_model[log_next_slot] = '{
+          valid: 1'b1,
+          sequence_number: log_sequence,
+          repeats: 0,
+          stamp: stamp,
+          event_value: value
+      };
+      log_next_slot = (log_next_slot + 1) % LogEntries;
+      log_sequence++;
+      if (log_entries == LogEntries) begin
+        log_lost = (log_lost == 'hFFFF) ? log_lost : log_lost + 1;
+      end else begin
+        log_entries++;
+      end
+      log_last_valid  = 1'b1;
+      log_last_reason = value.reason;
+      log_last_port   = value.port;
     end
     irq_status_model[4] = 1'b1;
     if (value.reason == EVENT_LINK_DOWN && value.port != PORT_L) begin
@@ -222,6 +267,8 @@ module tb_cfg_apb;
     log_entries = 0;
     log_lost = 0;
     log_sequence = '0;
+    log_last_valid = 1'b0;
+    log_revive = 1'b0;
     for (int slot = 0; slot < LogEntries; slot++) log_model[slot].valid = 1'b0;
   endfunction
 
@@ -432,7 +479,7 @@ module tb_cfg_apb;
       1:
       return {
         1'b1,
-        7'h0,
+        7'(entry.repeats),
         entry.sequence_number,
         5'h0,
         entry.event_value.vc,
@@ -513,12 +560,16 @@ module tb_cfg_apb;
     end
   endtask
 
-  // Every input reports an event, in each of a run of cycles
+  // Every input reports an event, in each of a run of cycles. Neighbouring
+  // inputs differ in reason, so none of these events is a repeat.
   task automatic present_all(int count);
     repeat (count) begin
       @(posedge clk);
       #1;
-      for (int index = 0; index < EventCount; index++) events[index] = random_event(1'b1);
+      for (int index = 0; index < EventCount; index++) begin
+        events[index] = random_event(1'b1);
+        events[index].reason = event_reason_e'(1 + index % 12);
+      end
     end
     @(posedge clk);
     #1;
@@ -553,6 +604,9 @@ module tb_cfg_apb;
     logged_seen = 0;
     wraps_seen = 0;
     coincidences = 0;
+    repeats_seen = 0;
+    revives_seen = 0;
+    time_value = {$urandom(), $urandom()};
     events_on = 1'b0;
     event_percent = 0;
     strict = 1'b1;
@@ -642,12 +696,64 @@ module tb_cfg_apb;
     // The lost count stops at 0xFFFF
     event_percent = 100;
     events_on = 1'b1;
-    repeat ('hFFFF / EventCount + 8) @(posedge clk);
+    repeat (2 * 'hFFFF / EventCount + 8) @(posedge clk);
     quiesce();
     if (log_lost != 'hFFFF) fail($sformatf("lost count %0d, not saturated", log_lost));
     check_log_and_irq();
     access_and_check(1'b1, AddrLogClear, 32'h1, 4'hF);
     check_log_and_irq();
+
+    // A flood of one reason and port from one input counts in place, its
+    // repeat count stopping at 127, while another input's event now and
+    // then starts a new entry. Nothing is lost.
+    access_and_check(1'b1, AddrLogClear, 32'h1, 4'hF);
+    quiesce();
+    for (int cycle = 0; cycle < 400; cycle++) begin
+      @(posedge clk);
+      #1;
+      events[1] = random_event(1'b1);
+      events[1].reason = EVENT_DEMOTION;
+      events[1].port = PORT_E;
+      if (cycle % 150 == 149) begin
+        events[4] = random_event(1'b1);
+        events[4].reason = EVENT_LINK_DOWN;
+      end else begin
+        events[4] = '0;
+      end
+    end
+    @(posedge clk);
+    #1;
+    events = '0;
+    quiesce();
+    if (log_entries != 5 || log_lost != 0) begin
+      fail($sformatf("flood of one event: %0d entries, %0d lost", log_entries, log_lost));
+    end
+    check_log_and_irq();
+
+    // A clear in the middle of a flood: the flood's entry is removed and
+    // its next event takes the slot back
+    for (int trial = 0; trial < 3; trial++) begin
+      fork
+        begin
+          for (int cycle = 0; cycle < 60; cycle++) begin
+            @(posedge clk);
+            #1;
+            events[1] = random_event(1'b1);
+            events[1].reason = EVENT_DEMOTION;
+            events[1].port = PORT_S;
+          end
+          @(posedge clk);
+          #1;
+          events = '0;
+        end
+        begin
+          repeat (20 + trial) @(posedge clk);
+          access_and_check(1'b1, AddrLogClear, 32'h1, 4'hF);
+        end
+      join
+      quiesce();
+      check_log_and_irq();
+    end
 
     // A set meeting a write-one-to-clear in one cycle must win. The sweep
     // moves one link-down event across the clear, and the unit's own strobes
@@ -733,8 +839,11 @@ module tb_cfg_apb;
     if (timeouts_seen < 5) fail($sformatf("only %0d time-outs exercised", timeouts_seen));
     if (logged_seen < 50) fail($sformatf("only %0d events logged", logged_seen));
     if (wraps_seen < 1) fail("the log never wrapped");
+    if (repeats_seen < 400) fail($sformatf("only %0d repeats counted in place", repeats_seen));
+    if (revives_seen < 3) fail($sformatf("only %0d entries revived after a clear", revives_seen));
     for (int index = 0; index < RegTargets; index++) errors += target_errors_seen[index];
-    $display("%0d transfers, %0d time-outs, %0d events", transfers, timeouts_seen, logged_seen);
+    $display("%0d transfers, %0d time-outs, %0d events, %0d of them repeats, %0d revived",
+             transfers, timeouts_seen, logged_seen, repeats_seen, revives_seen);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;

@@ -68,6 +68,7 @@ module tb_tap;
         .rst_ni      (rst_n[tile]),
         .tile_xy_i   (tile_xy_t'{x: CoordBits'(tile), y: CoordBits'(1)}),
         .mesh_max_i  (tile_xy_t'{x: CoordBits'(Taps - 1), y: CoordBits'(3)}),
+        .time_i      ('0),
         .apb_req_i   (apb_req[tile]),
         .apb_rsp_o   (apb_rsp[tile]),
         .target_req_o(target_req[tile]),
