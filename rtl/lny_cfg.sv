@@ -20,6 +20,7 @@ module lny_cfg #(
     input  logic                                          rst_ni,
     input  lny_pkg::tile_xy_t                             tile_xy_i,
     input  lny_pkg::tile_xy_t                             mesh_max_i,
+    input  logic                [                   31:0] time_i,
     input  apb_req_t                                      apb_req_i,
     output apb_rsp_t                                      apb_rsp_o,
     output reg_req_t            [lny_pkg::RegTargets-1:0] target_req_o,
@@ -49,6 +50,7 @@ module lny_cfg #(
 
   // TAP handshake
   logic               tap_ready;
+  logic               tap_core_ready;
   logic               tap_request;
   logic               tap_write;
   lny_pkg::reg_addr_t tap_addr;
@@ -87,6 +89,7 @@ module lny_cfg #(
       .addr_o       (tap_addr),
       .wdata_o      (tap_wdata),
       .parity_ok_o  (tap_parity_ok),
+      .core_ready_i (tap_core_ready),
       .acknowledge_i(tap_acknowledge),
       .read_data_i  (tap_read_data),
       .fault_i      (tap_fault)
@@ -104,6 +107,7 @@ module lny_cfg #(
       .addr_i       (tap_addr),
       .wdata_i      (tap_wdata),
       .parity_ok_i  (tap_parity_ok),
+      .core_ready_o (tap_core_ready),
       .acknowledge_o(tap_acknowledge),
       .read_data_o  (tap_read_data),
       .fault_o      (tap_fault),
@@ -142,6 +146,7 @@ module lny_cfg #(
       .reg_rsp_o  (global_rsp),
       .tile_xy_i  (tile_xy_i),
       .mesh_max_i (mesh_max_i),
+      .time_i     (time_i),
       .event_i    (event_i),
       .timeout_i  (timeout),
       .tap_fault_i(tap_fault),
