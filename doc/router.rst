@@ -12,8 +12,7 @@ per VC, with a reserved share per VC and a shared pool.
 
 The unit is built from ``lny_in`` (one per input port), ``lny_route`` (the
 tables and lookups), ``lny_guard`` (the drop checks, one per input port),
-``lny_alloc`` with ``lny_vc_alloc`` and ``lny_sw_alloc`` (output state and
-arbitration), ``lny_xbar`` and ``lny_switch_regs`` (register decode). The
+``lny_alloc`` with ``lny_sw_alloc`` (output state and arbitration), ``lny_xbar`` and ``lny_switch_regs`` (register decode). The
 register map is in :doc:`regs_router`.
 
 Ports
@@ -157,11 +156,11 @@ back-to-back single-flit packets.
      - 1.2 ns
    * - allocate
      - t+1
-     - Switch allocation picks one VC per input. VC allocation for the
-       picked heads runs beside the output arbiters, and the switch grant is
-       registered. Read the buffer for the flit each input
-       offers. Compare the destination with the rectangles of the chosen
-       output's table and take the first match, or XY on a miss.
+     - Switch allocation picks one VC per input and one input per output,
+       and a head's output VC is granted with its output. The switch grant
+       is registered. Read the buffer for the flit each input offers.
+       Compare the destination with the rectangles of the chosen output's
+       table and take the first match, or XY on a miss.
      - 2.0 ns
    * - traverse
      - t+2
@@ -209,24 +208,25 @@ the work is arranged around it:
   and once for "not granted", and a copy of the registered grant per VC
   only selects between them. The copy keeps the select off the queue
   view's fan-out.
-* A head's target test reads, per output, whether any adaptive VC of its
-  class is ready, so it needs no priority pick of the VC.
-* VC allocation takes only the head that the input arbiter picked, so each
-  output VC arbitrates among five inputs rather than among every head of
-  the switch. The output VC of every head is laid out as a grid of output
-  port and VC before the pick, which then only selects it.
-* A VC grant only sets the packet's active flag. The output port, output
-  VC and route that the packet keeps follow the front's choice in every
-  cycle in which the VC holds no packet, so the late grant drives no wide
-  register.
+* The allocate stage reads only registered state. Whether each output VC
+  is free and whether it has a credit are flags, registered in every input
+  one cycle ahead (see Allocation). Each input checks its requests against
+  them, at the held and the chosen port, beside the rest of the request
+  logic, so the allocator receives finished requests and starts with its
+  arbiters.
+* A head's output VC is granted together with its output by the output
+  arbiter, so there is no separate VC arbiter and no grant reaches the
+  flags, counts or ownership of the outputs in the same cycle. They take
+  the registered grant one cycle later.
+* The output port, output VC and route that a packet keeps follow the
+  front's choice in every cycle in which the VC holds no packet, so the
+  grant drives no wide register.
 * A reload is registered before it changes the credit counts, so the
   reload port does not reach the shared-pool sum.
-* The credit checks are registered against the reservation and the
-  shared-pool size, for the case with and without one more flit. The
-  previous cycle's send only selects between them. The shared-pool size
-  (``BufferFlits`` minus the sum of the reservations) is registered too, so
-  the checks follow a reservation write up to two cycles later. That is
-  harmless because reservations only change while no traffic is in flight.
+* The shared-pool size (``BufferFlits`` minus the sum of the reservations)
+  is registered, so the flags follow a reservation write up to two cycles
+  later. That is harmless because reservations only change while no
+  traffic is in flight.
 * ``out_ready_i`` and the scheduled masks are applied at the output
   arbiters. The input arbiters see ``out_ready_i`` of the previous cycle
   and the scheduled masks of this cycle, which come from flops. The slot
@@ -352,9 +352,10 @@ guard:
    the rule in step 2 and is re-evaluated later.
 
 The choice uses the credit summary registered in the previous cycle. The
-specific output VC is picked in the allocate stage: the escape or scheduled
-VC, or for the adaptive class the lowest-numbered free adaptive VC of the
-class with a credit.
+specific output VC is picked in the allocate stage from the flags described
+under Allocation: the escape or scheduled VC, or for the adaptive class the
+lowest-numbered adaptive VC of the class whose free and credit flags are
+set.
 
 The router does not check that the ports of a set lie on a minimal path.
 The table builder puts only such ports into a set and keeps the primary port
@@ -482,28 +483,46 @@ never taken as a new head. The same rule applies at the injection stage.
 Allocation
 ----------
 
-A head that passed the guard requests VC allocation for one output VC and,
-at the same time, the switch speculatively. A flit of a packet that already
-holds an output VC requests the switch non-speculatively.
+A head that passed the guard requests an output VC and the switch at the
+same time (a speculative request). A flit of a packet that already holds an
+output VC requests the switch non-speculatively.
 
-VC allocation is separable, input first, and it shares its input stage
-with the switch allocator. Each head names one output VC (see Routing),
-which must be free and have a credit. Only the head that the switch
-allocator's input arbiter picks at an input asks for its VC in that cycle,
-so each output VC grants round robin among at most one head per input,
-with aged heads first. A granted head holds the output VC until the flit
-that ends its packet has passed the allocate stage.
+Allocation is separable, input first. Each input picks one VC among those
+that can move a flit this cycle, then each output picks one input. In both
+arbiters non-speculative requests win over speculative ones, and among the
+remaining requests those whose age flag is set are served first, round
+robin otherwise. A head names one output VC (see Routing), and the output
+arbiter that grants the head its output grants it that VC too. Two heads
+that name one output VC name one output, so only one of them can win it.
+A head that loses keeps no VC and requests again, and a packet of more than
+one flit holds its output VC from the grant of its head until the grant of
+the flit that ends it. A single-flit packet never holds a VC.
 
-Switch allocation is separable, input first. Each input picks one VC among
-those that can move a flit this cycle, then each output picks one input. In
-both arbiters non-speculative requests win over speculative ones, and among
-the remaining requests those whose age flag is set are served first, round
-robin otherwise. A speculative grant is used only if the same head won VC
-allocation in that cycle. When a head wins VC allocation but not the switch,
-it keeps the VC and requests the switch non-speculatively next cycle.
+The requests are checked against two flags per output VC, registered in
+the cycle before:
 
-A flit requests an output only when its output VC has a credit and
-``out_ready_i`` of that output was high in the previous cycle. The output
+* free: no packet holds the VC, and none could have taken it in the cycle
+  before, that is no head of a longer packet that its input picked named
+  it;
+* credit: the VC has a reserved or a shared slot downstream, counting one
+  more flit on the VC in the cycle before if its credit flag was set and
+  any request named its output, and one more in the shared pool if the
+  pool's flag was set and any request named the output.
+
+Both flags are therefore conservative. The credit counts, the shared pool
+and the ownership stay exact and take each grant one cycle later, and the
+flags of cycle t + 1 are worked out in cycle t from those counts without
+the grant of cycle t. A flag can be low for one cycle when the last credit
+or the VC itself was contested and not taken, and is exact again in the
+cycle after. A head may also take an output VC whose free flag is low when
+the packet ahead of it on the same input VC ended on that output VC in the
+previous cycle and the head chose the same output. No other input can ask
+for that VC in that cycle, so a VC still carries back-to-back packets at
+one flit per cycle.
+
+A flit requests an output only when its output VC is free (or held by its
+packet) and has a credit, and ``out_ready_i`` of that output was high in the
+previous cycle. The output
 arbiter then grants only while ``out_ready_i`` is high in the current cycle,
 so no flit is granted to an output in a cycle in which it is low, and the
 first grant after ``out_ready_i`` rises comes one cycle later. Removing a
@@ -513,6 +532,14 @@ input arbiter like a non-speculative request.
 The round-robin pointers of the switch arbiters move one cycle after a
 grant. A requester can therefore win twice in a row before the pointer
 passes it.
+
+A head whose chosen output has died since its choice (the dead mask as
+registered one cycle earlier) makes no request. It is routed again ahead of
+the other waiting heads of its input, and the guard then drops, answers and
+logs it as at arrival, or picks another live port of its set. A head that
+is granted in the cycle in which its output dies still leaves on it, and a
+packet that holds an output VC sends its remaining flits to the output as
+after a link-down.
 
 The slot logic can hold an input or an output for a scheduled flit in any
 allocate cycle (``sched_in_mask_i`` and ``sched_out_mask_i`` of

@@ -137,6 +137,17 @@ gives the state of the last run of both builds.
        their own VC.
      - Guard, DR-1
      - passes, both builds
+   * - ``turn_banks``
+     - Bank 1's turn masks forbid the escape turn E to S, which bank 0
+       allows, and both banks are live as during a drain. An ordered
+       request and a response of epoch 0 making that turn must be
+       delivered, and the same of epoch 1 must be dropped with
+       ``EVENT_TURN_DENIED``, the request also passed to the NI. Writes to
+       either bank's masks while it is live must answer ``error`` and
+       change nothing, and a bank's masks can be written again once it is
+       released.
+     - Guard, Switch registers, DR-16
+     - passes, both builds
    * - ``ordered``
      - Ordered requests on the escape VC and on A0 with port sets of
        several ports. Each must leave on the escape VC of its primary port,
@@ -192,6 +203,16 @@ gives the state of the last run of both builds.
        the port must return once the mask is cleared.
      - Routing (dead mask), Guard, Bypass condition 6
      - passes, both builds
+   * - ``dead_wait``
+     - A long ordered request holds the request escape VC at W while the W
+       sink withholds its credits, and three ordered requests from S, L
+       and N wait for that VC. Then ``link_masked_i`` of W rises with the
+       link up. The waiting heads must be dropped with
+       ``EVENT_DEAD_OUTPUT``, logged and passed to the NI, never sent, and
+       the holder must still end its packet on W. A request arriving while
+       the mask is set is dropped, and one after the clear leaves on W.
+     - Allocation (dead output after the choice), T-2
+     - passes, both builds
    * - ``reset``
      - Reset at a random point in random traffic, three times. No output
        may be active in the first two cycles, flits presented on all five
@@ -238,9 +259,10 @@ and random runs accept any allowed port.
 The ``masked`` test changes the mask only while no packet that names the
 port (in its set or as primary) is in the switch or waits for its drop
 event. New packets that name it are held at the sources meanwhile, and the
-rest of the traffic goes on. The specification does not say what happens
-to a head that chose the port before the mask rose, or to a packet that
-already holds an output VC there, so neither case is tested. Drop counts
+rest of the traffic goes on. A head that chose the port before the mask
+rose is tested by ``dead_wait`` alone, with one holder and three ordered
+heads, and an adaptive head that moves to another port of its set after
+the mask rises is not tested. Drop counts
 are kept by the configuration unit, so here only the events are checked.
 The scheduled part of the test decides the bypass with the slot model
 described below, which was not written independently of the RTL.

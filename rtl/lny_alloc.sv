@@ -1,13 +1,12 @@
-// Allocation: output VC state, credits and the two allocators
+// Allocation: output VC state, credits and the switch allocator
 //
-// We track per output and VC whether the VC is held by a packet and how many
-// flits are in the downstream buffer, plus each mesh output's use of the
-// shared pool. Heads pick their output VC here. lny_sw_alloc picks one VC per
-// input, and the picked heads go to lny_vc_alloc beside the output arbiters.
-// The switch grant only goes into flops, and the sends it made are counted
-// one cycle later, so the state seen here adds the previous cycle's sends on
-// top of the registers. A summary of free VCs and credit levels is
-// registered for the next cycle's input stage.
+// We keep per output and VC whether a packet holds the VC and how many flits
+// sit in the downstream buffer, plus each mesh output's use of the shared
+// pool. The inputs check their requests against flags registered in the
+// previous cycle, which output VCs are free and which have a credit. Those
+// flags are worked out from the next counts without this cycle's grant, so
+// they assume that a VC or credit that could be taken now has been taken.
+// The counts themselves stay exact and take the grant one cycle late.
 
 module lny_alloc
   import lny_pkg::*;
@@ -35,7 +34,6 @@ module lny_alloc
     // Requests per input VC
     input logic [PortCount-1:0][VcCount-1:0] req_valid_i,
     input logic [PortCount-1:0][VcCount-1:0] req_spec_i,
-    input logic [PortCount-1:0][VcCount-1:0] req_escape_i,
     input port_set_t [PortCount-1:0][VcCount-1:0] req_port_i,
     input vc_t [PortCount-1:0][VcCount-1:0] req_out_vc_i,
     input logic [PortCount-1:0][VcCount-1:0] req_last_i,
@@ -46,8 +44,12 @@ module lny_alloc
     output logic [PortCount-1:0]              pick_valid_o,
     output logic [PortCount-1:0][VcCount-1:0] pick_o,
     output logic [PortCount-1:0]              grant_o,
-    output logic [PortCount-1:0][VcCount-1:0] va_grant_o,
-    output vc_t  [PortCount-1:0][VcCount-1:0] va_out_vc_o,
+
+    // Flags of the next cycle for the inputs' requests, and the outputs that
+    // requests may name in this cycle
+    output logic [PortCount-1:0][VcCount-1:0] ready_next_o,
+    output logic [PortCount-1:0][VcCount-1:0] credit_next_o,
+    output logic [PortCount-1:0]              request_open_o,
 
     // Summary for the input stage
     output logic [ClassCount-1:0][PortCount-1:0]                adaptive_free_o,
@@ -63,90 +65,65 @@ module lny_alloc
   typedef logic [PortCount-1:0][VcCount-1:0] grid_t;
   typedef logic [LevelBits-1:0] level_t;
 
-  // Output state, and the same with the previous cycle's sends counted
-  logic          [PortCount-1:0][  VcCount-1:0] busy_q;
-  occupancy_t    [PortCount-1:0][  VcCount-1:0] occupied_q;
-  occupancy_t    [MeshPorts-1:0]                shared_q;
-  logic          [MeshPorts-1:0]                reload_q;
-  logic          [MeshPorts-1:0]                down_q;
-  vc_occupancy_t [MeshPorts-1:0]                reload_occupancy_q;
-  occupancy_t    [MeshPorts-1:0]                reload_shared;
-  occupancy_t    [PortCount-1:0][  VcCount-1:0] base_occupied;
-  occupancy_t    [MeshPorts-1:0]                base_shared;
-  logic          [PortCount-1:0][  VcCount-1:0] busy;
-  occupancy_t    [PortCount-1:0][  VcCount-1:0] occupied;
-  occupancy_t    [MeshPorts-1:0]                shared;
-  occupancy_t    [PortCount-1:0][  VcCount-1:0] occupied_next;
-  occupancy_t    [MeshPorts-1:0]                shared_next;
-  logic          [PortCount-1:0][  VcCount-1:0] below_q;
-  grid_t                                        below_next;
-  grid_t                                        two_below_next;
-  logic          [MeshPorts-1:0]                shared_below_q;
-  logic          [MeshPorts-1:0]                shared_two_below_q;
-  grid_t                                        filled;
-  logic          [MeshPorts-1:0]                grown;
-  logic          [PortCount-1:0][  VcCount-1:0] credit_ok;
-  logic          [PortCount-1:0][  VcCount-1:0] vc_ready;
-  logic          [PortCount-1:0][ClassCount-1:0] adaptive_ready;
-  logic          [PortCount-1:0]                out_open;
-  logic          [PortCount-1:0]                out_ready_q;
-  logic          [PortCount-1:0]                request_open;
+  // Exact output state, and the same with the previous cycle's sends counted
+  grid_t                                      busy_q;
+  occupancy_t    [PortCount-1:0][VcCount-1:0] occupied_q;
+  occupancy_t    [MeshPorts-1:0]              shared_q;
+  logic          [MeshPorts-1:0]              reload_q;
+  logic          [MeshPorts-1:0]              down_q;
+  vc_occupancy_t [MeshPorts-1:0]              reload_occupancy_q;
+  occupancy_t    [MeshPorts-1:0]              reload_shared;
+  occupancy_t    [PortCount-1:0][VcCount-1:0] base_occupied;
+  occupancy_t    [MeshPorts-1:0]              base_shared;
+  grid_t                                      busy;
+  grid_t                                      below_q;
+  occupancy_t    [PortCount-1:0][VcCount-1:0] occupied_next;
+  occupancy_t    [MeshPorts-1:0]              shared_next;
 
-  // Head targets
-  vc_t           [PortCount-1:0][  VcCount-1:0] target_vc;
-  logic          [PortCount-1:0][  VcCount-1:0] target_ok;
-  logic          [PortCount-1:0][  VcCount-1:0] va_request;
-  vc_set_t       [PortCount-1:0][  VcCount-1:0] send_vc;
-  grid_t         [PortCount-1:0][  VcCount-1:0] va_target;
-  grid_t         [PortCount-1:0]                va_pick;
-  logic          [PortCount-1:0]                va_aged;
-  logic          [PortCount-1:0]                va_won;
-  grid_t                                        va_taken;
-  logic          [PortCount-1:0][  VcCount-1:0] sa_request;
-  logic          [PortCount-1:0][  VcCount-1:0] sa_nonspec;
+  // Flags for the next cycle, and as registered
+  grid_t                                      below_next;
+  grid_t                                      two_below_next;
+  logic          [MeshPorts-1:0]              shared_below_next;
+  logic          [MeshPorts-1:0]              shared_two_below_next;
+  logic          [PortCount-1:0]              asked;
+  grid_t                                      taking;
+  grid_t                                      credit_next;
+  grid_t                                      ready_next;
+  logic          [MeshPorts-1:0]              shared_ok_next;
+  grid_t                                      credit_q;
+  grid_t                                      ready_q;
+  logic          [MeshPorts-1:0]              shared_ok_q;
+
+  // Requests
+  logic          [PortCount-1:0]              out_open;
+  logic          [PortCount-1:0]              out_ready_q;
+  logic          [PortCount-1:0]              request_open;
+  vc_set_t       [PortCount-1:0][VcCount-1:0] send_vc;
+  logic          [PortCount-1:0]              pick_take;
+  logic          [PortCount-1:0][VcCount-1:0] sa_request;
+  logic          [PortCount-1:0][VcCount-1:0] sa_nonspec;
 
   // Sends: picks of this cycle, and the grants of the previous one
-  logic          [PortCount-1:0]                pick_drop;
-  logic          [PortCount-1:0]                pick_last;
-  port_set_t     [PortCount-1:0]                pick_port;
-  logic          [PortCount-1:0][  VcCount-1:0] pick_out_vc;
-  logic          [PortCount-1:0]                send_q;
-  grid_t         [PortCount-1:0]                target;
-  grid_t         [PortCount-1:0]                target_q;
-  grid_t         [PortCount-1:0]                ending_q;
-  grid_t         [PortCount-1:0]                tight_q;
-  logic          [PortCount-1:0][MeshPorts-1:0] beyond_q;
-  logic          [PortCount-1:0]                send;
-  logic          [PortCount-1:0][  VcCount-1:0] granted;
-  logic          [PortCount-1:0][  VcCount-1:0] sent;
-  logic          [PortCount-1:0][  VcCount-1:0] ended;
-  logic          [PortCount-1:0][  VcCount-1:0] returned;
+  logic          [PortCount-1:0]              pick_drop;
+  logic          [PortCount-1:0]              pick_last;
+  port_set_t     [PortCount-1:0]              pick_port;
+  logic          [PortCount-1:0][VcCount-1:0] pick_out_vc;
+  logic          [PortCount-1:0]              send_q;
+  grid_t         [PortCount-1:0]              target;
+  grid_t         [PortCount-1:0]              target_q;
+  grid_t         [PortCount-1:0]              ending_q;
+  logic          [PortCount-1:0]              send;
+  grid_t                                      granted;
+  grid_t                                      sent;
+  grid_t                                      ended;
+  grid_t                                      took;
+  logic          [PortCount-1:0]              take_q;
+  grid_t                                      returned;
 
-  // Credit check per output VC. The compares against the reservation are
-  // registered for both cases, and the previous cycle's send only selects.
-  for (genvar port = 0; port < PortCount; port++) begin : g_credit
-    for (genvar vc = 0; vc < VcCount; vc++) begin : g_vc
-      logic room;
-
-      assign room = below_q[port][vc] && !filled[port][vc];
-      assign occupied[port][vc] = base_occupied[port][vc] + occupancy_t'(sent[port][vc]);
-      assign busy[port][vc] = busy_q[port][vc] && !ended[port][vc];
-
-      if (port == int'(PORT_L)) begin : g_local
-        assign credit_ok[port][vc] = room;
-      end else begin : g_mesh
-        logic shared_room;
-        assign shared_room = shared_below_q[port] && !(grown[port] && !shared_two_below_q[port]);
-        assign credit_ok[port][vc] = room || shared_room;
-      end
-      assign vc_ready[port][vc] = !busy[port][vc] && credit_ok[port][vc];
-    end
-
-    // A send beyond the reservation took a shared slot
-    if (port != int'(PORT_L)) begin : g_shared
-      assign shared[port] = base_shared[port] + occupancy_t'(grown[port]);
-    end
-  end
+  // Exact counts for the assertions and the level summary
+  occupancy_t    [PortCount-1:0][VcCount-1:0] occupied;
+  occupancy_t    [MeshPorts-1:0]              shared;
+  grid_t                                      exact_credit;
 
   // Outputs that best-effort flits may take. The requests see last cycle's
   // out_ready_i, to keep it out of the input arbiters, and the output
@@ -155,6 +132,7 @@ module lny_alloc
   // back a second cycle after every bypass to its output.
   assign out_open = out_ready_i & ~sched_out_mask_i;
   assign request_open = out_ready_q & ~sched_out_mask_i;
+  assign request_open_o = request_open;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -164,137 +142,23 @@ module lny_alloc
     end
   end
 
-  // Whether any adaptive VC of a class is ready, per output, so that a
-  // head's target test needs no priority pick of its VC
-  always_comb begin
-    for (int port = 0; port < PortCount; port++) begin
-      for (int class_index = 0; class_index < ClassCount; class_index++) begin
-        adaptive_ready[port][class_index] = 1'b0;
-        for (int index = 0; index < AdaptiveVcs; index++) begin
-          adaptive_ready[port][class_index] |=
-              vc_ready[port][vc_adaptive(msg_class_e'(class_index), index)];
-        end
-      end
-    end
-  end
-
-  // Output VC each head asks for
-  for (genvar in_port = 0; in_port < PortCount; in_port++) begin : g_target
+  // Requests come complete from the inputs, which checked them against the
+  // flags registered there
+  for (genvar in_port = 0; in_port < PortCount; in_port++) begin : g_request
     for (genvar vc = 0; vc < VcCount; vc++) begin : g_vc
-      localparam msg_class_e Class = vc_class(vc_t'(vc));
-      localparam logic Sched = vc_is_sched(vc_t'(vc));
-
-      logic port_ready;
-      logic held_credit;
-
-      always_comb begin
-        vc_set_t ready;
-        ready = '0;
-        for (int port = 0; port < PortCount; port++) begin
-          ready |= req_port_i[in_port][vc][port] ? vc_ready[port] : '0;
-        end
-        if (Sched) begin
-          target_vc[in_port][vc] = VcSched;
-        end else if (req_escape_i[in_port][vc]) begin
-          target_vc[in_port][vc] = vc_escape(Class);
-        end else begin
-          target_vc[in_port][vc] = vc_adaptive(Class, 0);
-          for (int index = AdaptiveVcs - 1; index >= 0; index--) begin
-            if (ready[vc_adaptive(Class, index)])
-              target_vc[in_port][vc] = vc_adaptive(Class, index);
-          end
-        end
-      end
-
-      always_comb begin
-        target_ok[in_port][vc] = 1'b0;
-        for (int port = 0; port < PortCount; port++) begin
-          logic port_ok;
-          if (Sched) begin
-            port_ok = vc_ready[port][VcSched];
-          end else if (req_escape_i[in_port][vc]) begin
-            port_ok = vc_ready[port][vc_escape(Class)];
-          end else begin
-            port_ok = adaptive_ready[port][Class];
-          end
-          target_ok[in_port][vc] |= req_port_i[in_port][vc][port] && port_ok;
-        end
-      end
-
-      assign va_request[in_port][vc] = req_valid_i[in_port][vc] && req_spec_i[in_port][vc] &&
-          target_ok[in_port][vc];
+      assign sa_request[in_port][vc] = req_valid_i[in_port][vc] || req_drop_i[in_port][vc];
       assign sa_nonspec[in_port][vc] = req_drop_i[in_port][vc] ||
           (req_valid_i[in_port][vc] && !req_spec_i[in_port][vc]);
-      assign port_ready = (req_port_i[in_port][vc] & request_open) != '0;
-
-      always_comb begin
-        held_credit = 1'b0;
-        for (int port = 0; port < PortCount; port++) begin
-          for (int out_vc = 0; out_vc < VcCount; out_vc++) begin
-            held_credit |= req_port_i[in_port][vc][port] &&
-                (req_out_vc_i[in_port][vc] == vc_t'(out_vc)) && credit_ok[port][out_vc];
-          end
-        end
-      end
-      assign sa_request[in_port][vc] = req_drop_i[in_port][vc] ||
-          (req_valid_i[in_port][vc] && port_ready &&
-          (req_spec_i[in_port][vc] ? target_ok[in_port][vc] : held_credit));
-    end
-  end
-
-  assign va_out_vc_o = target_vc;
-
-  // Output VC each request would send on, one-hot
-  always_comb begin
-    for (int in_port = 0; in_port < PortCount; in_port++) begin
-      for (int vc = 0; vc < VcCount; vc++) begin
-        for (int other = 0; other < VcCount; other++) begin
-          send_vc[in_port][vc][other] = (req_spec_i[in_port][vc] ? target_vc[in_port][vc] :
-              req_out_vc_i[in_port][vc]) == vc_t'(other);
-        end
+      for (genvar other = 0; other < VcCount; other++) begin : g_send_vc
+        assign send_vc[in_port][vc][other] = req_out_vc_i[in_port][vc] == vc_t'(other);
       end
     end
   end
 
-  // VC allocation for the head each input picked, beside the output arbiters.
-  // The output VC of every head is laid out before the pick, which then only
-  // selects.
-  always_comb begin
-    for (int in_port = 0; in_port < PortCount; in_port++) begin
-      for (int vc = 0; vc < VcCount; vc++) begin
-        for (int port = 0; port < PortCount; port++) begin
-          va_target[in_port][vc][port] = (va_request[in_port][vc] && req_port_i[in_port][vc][port]) ?
-              send_vc[in_port][vc] : '0;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int in_port = 0; in_port < PortCount; in_port++) begin
-      va_pick[in_port] = '0;
-      va_aged[in_port] = 1'b0;
-      for (int vc = 0; vc < VcCount; vc++) begin
-        va_pick[in_port] |= pick_o[in_port][vc] ? va_target[in_port][vc] : grid_t'(0);
-        va_aged[in_port] |= pick_o[in_port][vc] && req_aged_i[in_port][vc];
-      end
-    end
-  end
-
-  lny_vc_alloc u_vc_alloc (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .request_i(va_pick),
-      .aged_i   (va_aged),
-      .grant_o  (va_won),
-      .taken_o  (va_taken)
-  );
-
-  for (genvar in_port = 0; in_port < PortCount; in_port++) begin : g_va_grant
-    assign va_grant_o[in_port] = (pick_o[in_port] & va_request[in_port]) &
-        {VcCount{va_won[in_port]}};
-  end
-
+  // VC allocation rides on the switch allocator. A head names one output
+  // VC, and the output arbiter of that port grants the VC with the port, so
+  // no head holds a VC before it has left and two heads never take one VC
+  // in one cycle. A one-flit packet never holds a VC.
   lny_sw_alloc u_sw_alloc (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -305,7 +169,6 @@ module lny_alloc
       .drop_i      (req_drop_i),
       .aged_i      (req_aged_i),
       .port_i      (req_port_i),
-      .va_won_i    (va_won),
       .pick_valid_o(pick_valid_o),
       .pick_o      (pick_o),
       .success_o   (grant_o)
@@ -315,11 +178,14 @@ module lny_alloc
   always_comb begin
     for (int in_port = 0; in_port < PortCount; in_port++) begin
       pick_drop[in_port]   = 1'b0;
+      pick_take[in_port]   = 1'b0;
       pick_last[in_port]   = 1'b0;
       pick_port[in_port]   = '0;
       pick_out_vc[in_port] = '0;
       for (int vc = 0; vc < VcCount; vc++) begin
         pick_drop[in_port] |= pick_o[in_port][vc] && req_drop_i[in_port][vc];
+        pick_take[in_port] |= pick_o[in_port][vc] && req_spec_i[in_port][vc] &&
+            !req_last_i[in_port][vc];
         pick_last[in_port] |= pick_o[in_port][vc] && req_last_i[in_port][vc];
         pick_port[in_port] |= pick_o[in_port][vc] ? req_port_i[in_port][vc] : '0;
         pick_out_vc[in_port] |= pick_o[in_port][vc] ? send_vc[in_port][vc] : '0;
@@ -327,11 +193,9 @@ module lny_alloc
     end
   end
 
-  // A grant that sends a flit goes into one flop per input. It differs from
-  // the grant flops in lny_in by the drops, so synthesis keeps it apart and
-  // its fan-out stays here. Beside it we register the output VC each pick
-  // would send on, and whether that send would use the last reserved slot or
-  // a shared one, so the next cycle only ANDs in the send.
+  // A grant that sends a flit goes into one flop per input, beside the
+  // output VC that the pick would send on and whether it starts a packet
+  // that holds the VC
   always_comb begin
     for (int in_port = 0; in_port < PortCount; in_port++) begin
       for (int port = 0; port < PortCount; port++) begin
@@ -346,32 +210,26 @@ module lny_alloc
       send_q   <= '0;
       target_q <= '0;
       ending_q <= '0;
-      tight_q  <= '0;
-      beyond_q <= '0;
+      take_q   <= '0;
     end else begin
       send_q   <= grant_o & ~pick_drop;
       target_q <= target;
+      take_q   <= pick_take;
       for (int in_port = 0; in_port < PortCount; in_port++) begin
         ending_q[in_port] <= pick_last[in_port] ? target[in_port] : grid_t'(0);
-        tight_q[in_port]  <= target[in_port] & ~two_below_next;
-        for (int port = 0; port < MeshPorts; port++) begin
-          beyond_q[in_port][port] <= (target[in_port][port] & ~below_next[port]) != '0;
-        end
       end
     end
   end
 
   // Sends granted in the previous cycle, at most one per output
   always_comb begin
-    sent   = '0;
-    ended  = '0;
-    filled = '0;
-    grown  = '0;
+    sent  = '0;
+    ended = '0;
+    took  = '0;
     for (int in_port = 0; in_port < PortCount; in_port++) begin
       sent |= send_q[in_port] ? target_q[in_port] : grid_t'(0);
       ended |= send_q[in_port] ? ending_q[in_port] : grid_t'(0);
-      filled |= send_q[in_port] ? tight_q[in_port] : grid_t'(0);
-      grown |= send_q[in_port] ? beyond_q[in_port] : '0;
+      took |= (send_q[in_port] && take_q[in_port]) ? target_q[in_port] : grid_t'(0);
     end
     for (int port = 0; port < PortCount; port++) begin
       for (int vc = 0; vc < VcCount; vc++) begin
@@ -394,13 +252,16 @@ module lny_alloc
     end
   end
 
-  // Output VC ownership: taken by a VC grant, free once the packet's last
-  // flit has been granted
+  // Output VC ownership: taken with the head of a packet longer than one
+  // flit, free once the packet's last flit has been granted. Both count
+  // from the cycle after the grant.
+  assign busy = (busy_q | took) & ~ended;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q <= '0;
     end else begin
-      busy_q <= busy | va_taken;
+      busy_q <= busy;
     end
   end
 
@@ -468,8 +329,8 @@ module lny_alloc
     end
   end
 
-  // The limit compares are taken on the next values, so a reservation write
-  // reaches them one cycle later
+  // Limit compares on the next counts, which lack this cycle's send. A
+  // reservation write reaches them one cycle later.
   always_comb begin
     for (int port = 0; port < PortCount; port++) begin
       for (int vc = 0; vc < VcCount; vc++) begin
@@ -478,6 +339,62 @@ module lny_alloc
         below_next[port][vc] = occupied_next[port][vc] < limit;
         two_below_next[port][vc] = (limit != '0) && (occupied_next[port][vc] < limit - 1'b1);
       end
+    end
+    for (int port = 0; port < MeshPorts; port++) begin
+      shared_below_next[port] = shared_next[port] < shared_size_i;
+      shared_two_below_next[port] = (shared_size_i != '0) &&
+          (shared_next[port] < shared_size_i - 1'b1);
+    end
+  end
+
+  // Flags for the next cycle. A VC could send in this cycle only if its
+  // credit flag is set and some request names its output, and then we
+  // count one more flit. A VC could be taken only by a head that its input
+  // picked, and then we count it held. Either guess costs at most one cycle
+  // and only when the last credit or the VC itself is contested.
+  always_comb begin
+    asked = '0;
+    for (int in_port = 0; in_port < PortCount; in_port++) begin
+      for (int vc = 0; vc < VcCount; vc++) begin
+        asked |= req_valid_i[in_port][vc] ? req_port_i[in_port][vc] : '0;
+      end
+    end
+
+    taking = '0;
+    for (int in_port = 0; in_port < PortCount; in_port++) begin
+      taking |= pick_take[in_port] ? target[in_port] : grid_t'(0);
+    end
+
+    for (int port = 0; port < MeshPorts; port++) begin
+      shared_ok_next[port] = (shared_ok_q[port] && asked[port]) ? shared_two_below_next[port] :
+          shared_below_next[port];
+    end
+
+    for (int port = 0; port < PortCount; port++) begin
+      for (int vc = 0; vc < VcCount; vc++) begin
+        credit_next[port][vc] = (credit_q[port][vc] && asked[port]) ?
+            two_below_next[port][vc] : below_next[port][vc];
+      end
+    end
+    for (int port = 0; port < MeshPorts; port++) begin
+      credit_next[port] |= {VcCount{shared_ok_next[port]}};
+    end
+
+    ready_next = credit_next & ~busy & ~taking;
+  end
+
+  assign ready_next_o  = ready_next;
+  assign credit_next_o = credit_next;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q    <= '1;
+      ready_q     <= '1;
+      shared_ok_q <= '1;
+    end else begin
+      credit_q    <= credit_next;
+      ready_q     <= ready_next;
+      shared_ok_q <= shared_ok_next;
     end
   end
 
@@ -497,24 +414,18 @@ module lny_alloc
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      occupied_q         <= '0;
-      shared_q           <= '0;
-      below_q            <= '1;
-      shared_below_q     <= '1;
-      shared_two_below_q <= '1;
+      occupied_q <= '0;
+      shared_q   <= '0;
+      below_q    <= '1;
     end else begin
       occupied_q <= occupied_next;
       shared_q   <= shared_next;
       below_q    <= below_next;
-      for (int port = 0; port < MeshPorts; port++) begin
-        shared_below_q[port] <= shared_next[port] < shared_size_i;
-        shared_two_below_q[port] <= (shared_size_i != '0) &&
-            (shared_next[port] < shared_size_i - 1'b1);
-      end
     end
   end
 
-  // Summary for the next input stage
+  // Summary for the input stage: the flags of the next cycle, and credit
+  // levels from the counts held now
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       adaptive_free_o <= '0;
@@ -528,22 +439,50 @@ module lny_alloc
           int   space;
           logic any_free;
           any_free = 1'b0;
-          space = (port == int'(PORT_L)) ? 0 : int'(shared_size_i) - int'(shared[port]);
+          space = (port == int'(PORT_L)) ? 0 : int'(shared_size_i) - int'(shared_q[port]);
           for (int index = 0; index < AdaptiveVcs; index++) begin
             vc_t vc;
             vc = vc_adaptive(msg_class, index);
-            any_free |= vc_ready[port][vc];
+            any_free |= ready_next[port][vc];
             if (port == int'(PORT_L)) begin
-              space += int'(EjectDepth) - int'(occupied[port][vc]);
-            end else if (occupied[port][vc] < reservation_i[vc]) begin
-              space += int'(reservation_i[vc]) - int'(occupied[port][vc]);
+              space += int'(EjectDepth) - int'(occupied_q[port][vc]);
+            end else if (occupied_q[port][vc] < reservation_i[vc]) begin
+              space += int'(reservation_i[vc]) - int'(occupied_q[port][vc]);
             end
           end
           adaptive_free_o[class_index][port] <= any_free;
-          escape_free_o[class_index][port] <= vc_ready[port][vc_escape(msg_class)];
+          escape_free_o[class_index][port] <= ready_next[port][vc_escape(msg_class)];
           level_o[class_index][port] <= (space > LevelMax) ? level_t'(LevelMax) :
               (space < 0) ? '0 : level_t'(space);
         end
+      end
+    end
+  end
+
+  // Exact counts of this cycle, read only by the assertions
+  function automatic logic credit_at(grid_t credit, port_set_t ports, vc_t vc);
+    logic found;
+    found = 1'b0;
+    for (int port = 0; port < PortCount; port++) found |= ports[port] && credit[port][vc];
+    return found;
+  endfunction
+
+  always_comb begin
+    for (int port = 0; port < PortCount; port++) begin
+      for (int vc = 0; vc < VcCount; vc++) begin
+        occupancy_t limit;
+        limit = (port == int'(PORT_L)) ? EjectDepth : reservation_i[vc];
+        occupied[port][vc] = base_occupied[port][vc] + occupancy_t'(sent[port][vc]);
+        exact_credit[port][vc] = occupied[port][vc] < limit;
+      end
+    end
+    for (int port = 0; port < MeshPorts; port++) begin
+      logic grown;
+      grown = 1'b0;
+      for (int vc = 0; vc < VcCount; vc++) grown |= sent[port][vc] && !below_q[port][vc];
+      shared[port] = base_shared[port] + occupancy_t'(grown);
+      for (int vc = 0; vc < VcCount; vc++) begin
+        exact_credit[port][vc] |= shared[port] < shared_size_i;
       end
     end
   end
@@ -564,8 +503,16 @@ module lny_alloc
     else $error("lny_alloc: credit for empty VC %0d at output %0d", credit_i[port].vc, port);
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        send[port] |-> ((granted[port] & ~credit_ok[port]) == '0))
+        send[port] |-> ((granted[port] & ~exact_credit[port]) == '0))
     else $error("lny_alloc: flit sent to output %0d without a credit", port);
+
+    // The registered flags may only understate what the exact state allows
+    assert property (@(posedge clk_i) disable iff (!rst_ni || reload_q != '0)
+        (credit_q[port] & ~exact_credit[port]) == '0)
+    else $error("lny_alloc: credit flag of output %0d set without a credit", port);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (ready_q[port] & busy[port]) == '0)
+    else $error("lny_alloc: free flag of output %0d set for a held VC", port);
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) (grant_o & sched_in_mask_i) == '0)
@@ -573,6 +520,26 @@ module lny_alloc
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) (send & sched_out_mask_i) == '0)
   else $error("lny_alloc: best-effort flit sent to an output held for a scheduled flit");
+
+  // A VC is taken only while free, or again by the input whose packet
+  // released it in the cycle before
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (took & busy_q) == '0)
+  else $error("lny_alloc: output VC taken while another packet holds it");
+
+  // Every request is checked against the flags
+  for (genvar in_port = 0; in_port < PortCount; in_port++) begin : g_check_request
+    for (genvar vc = 0; vc < VcCount; vc++) begin : g_vc
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          req_valid_i[in_port][vc] |-> ((req_port_i[in_port][vc] & request_open) != '0) &&
+          credit_at(
+          credit_q, req_port_i[in_port][vc], req_out_vc_i[in_port][vc]
+      ))
+      else
+        $error(
+            "lny_alloc: request of input %0d VC %0d without an open output and credit", in_port, vc
+        );
+    end
+  end
 
   // The shared pool moves by one at most, which needs one send per output
   for (genvar port = 0; port < PortCount; port++) begin : g_check_send

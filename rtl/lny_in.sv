@@ -45,10 +45,15 @@ module lny_in
     output port_e    resolve_port_o,
     input  route_t   route_i,
 
+    // Output flags of this cycle, registered here from the allocator's next
+    // values, and the outputs that requests may name
+    input logic [PortCount-1:0][VcCount-1:0] ready_next_i,
+    input logic [PortCount-1:0][VcCount-1:0] credit_next_i,
+    input logic [PortCount-1:0]              out_open_i,
+
     // Allocation requests, one per VC
     output logic [VcCount-1:0] req_valid_o,
     output logic [VcCount-1:0] req_spec_o,
-    output logic [VcCount-1:0] req_escape_o,
     output port_set_t [VcCount-1:0] req_port_o,
     output vc_t [VcCount-1:0] req_out_vc_o,
     output logic [VcCount-1:0] req_last_o,
@@ -59,8 +64,6 @@ module lny_in
     input logic               pick_valid_i,
     input logic [VcCount-1:0] pick_i,
     input logic               grant_i,
-    input logic [VcCount-1:0] va_grant_i,
-    input vc_t  [VcCount-1:0] va_out_vc_i,
 
     // Traverse
     output logic  trav_valid_o,
@@ -137,6 +140,9 @@ module lny_in
   entry_t        [      VcCount-1:0][Positions-1:0] entry;
   logic          [      VcCount-1:0]                packet_open;
   logic          [      VcCount-1:0]                moving;
+  logic          [      VcCount-1:0]                view_moved;
+  logic          [      VcCount-1:0]                choice_moved;
+  logic          [      VcCount-1:0]                view_pick_q;
   count_t        [      VcCount-1:0]                held;
   logic          [      VcCount-1:0][  Positions:0] filled;
   logic          [      VcCount-1:0][Positions-1:0] present;
@@ -193,6 +199,11 @@ module lny_in
   port_e                                            lookup_port_q;
   logic          [      VcCount-1:0]                lookup_front;
   logic          [      VcCount-1:0]                lookup_second;
+
+  // Dead outputs as registered for the requests, and the waiting fronts
+  // whose choice names one
+  logic          [    MeshPorts-1:0]                dead_q;
+  logic          [      VcCount-1:0]                front_stale;
 
   // Allocate stage
   slot_t                                            read_slot;
@@ -263,11 +274,11 @@ module lny_in
   assign moving = grant_q ? pick_q : '0;
 
   for (genvar vc = 0; vc < VcCount; vc++) begin : g_view
-    assign present[vc] = moving[vc] ? filled[vc][Positions:1] : filled[vc][Positions-1:0];
-    assign view_front[vc] = moving[vc] ? entry[vc][1] : entry[vc][0];
-    assign view_second[vc] = moving[vc] ? entry[vc][2] : entry[vc][1];
-    assign dropping[vc] = moving[vc] ? (front_drop_q[vc] && !front_last_q[vc]) : dropping_q[vc];
-    assign active[vc] = (moving[vc] && !front_drop_q[vc]) ? !front_last_q[vc] : active_q[vc];
+    assign present[vc] = view_moved[vc] ? filled[vc][Positions:1] : filled[vc][Positions-1:0];
+    assign view_front[vc] = view_moved[vc] ? entry[vc][1] : entry[vc][0];
+    assign view_second[vc] = view_moved[vc] ? entry[vc][2] : entry[vc][1];
+    assign dropping[vc] = view_moved[vc] ? (front_drop_q[vc] && !front_last_q[vc]) : dropping_q[vc];
+    assign active[vc] = (view_moved[vc] && !front_drop_q[vc]) ? !front_last_q[vc] : active_q[vc];
   end
 
   // Input stage candidates: a new head at the front, a new head behind a
@@ -315,7 +326,7 @@ module lny_in
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .request_i (route_new | route_again | route_second),
-      .priority_i(route_new | route_second),
+      .priority_i(route_new | route_second | (route_again & front_stale)),
       .advance_i (1'b1),
       .grant_o   (route_grant),
       .granted_o (route_any)
@@ -433,12 +444,12 @@ module lny_in
     logic lookup_here;
 
     assign lookup_here = lookup_valid_q && (lookup_vc_q == vc_t'(vc));
-    assign lookup_front[vc] = lookup_here && (lookup_second_q == moving[vc]);
-    assign lookup_second[vc] = lookup_here && lookup_second_q && !moving[vc];
+    assign lookup_front[vc] = lookup_here && (lookup_second_q == view_moved[vc]);
+    assign lookup_second[vc] = lookup_here && lookup_second_q && !view_moved[vc];
 
     always_comb begin
-      front_now[vc]  = moving[vc] ? second_choice_q[vc] : front_choice_q[vc];
-      second_now[vc] = moving[vc] ? choice_t'(0) : second_choice_q[vc];
+      front_now[vc]  = choice_moved[vc] ? second_choice_q[vc] : front_choice_q[vc];
+      second_now[vc] = choice_moved[vc] ? choice_t'(0) : second_choice_q[vc];
       if (lookup_front[vc]) front_now[vc].route = route_i;
       if (lookup_second[vc]) second_now[vc].route = route_i;
     end
@@ -447,11 +458,14 @@ module lny_in
   // Allocation requests. Each VC's request is formed twice from flops, as if
   // the previous cycle's grant took the VC or not, and a copy of that grant
   // only selects at the end, so the pop's wide fan-out stays off the requests.
+  // A request is made only when its output VC is free, or held by this
+  // packet, and has a credit by the flags registered here. The flags are
+  // read at the held and chosen ports beside the request logic.
   typedef struct packed {
     logic      valid;
     logic      spec;
-    logic      escape;
     port_set_t port;
+    vc_t       out_vc;
     logic      drop;
     logic      last;
   } request_t;
@@ -460,32 +474,87 @@ module lny_in
     logic      valid;
     logic      drop;
     logic      report;
-    logic      escape;
     port_set_t port_onehot;
   } held_t;
 
-  function automatic request_t request_from(logic has_flit, logic first, logic last, held_t choice,
-                                            logic active_now, logic dropping_now,
-                                            port_set_t out_onehot, logic busy);
+  typedef struct packed {
+    logic found;
+    vc_t  vc;
+  } target_t;
+
+  typedef logic [PortCount-1:0][VcCount-1:0] grid_t;
+
+  grid_t ready_q;
+  grid_t credit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q  <= '1;
+      credit_q <= '1;
+    end else begin
+      ready_q  <= ready_next_i;
+      credit_q <= credit_next_i;
+    end
+  end
+
+  // Output VC that a head would take at its chosen port, and whether it may
+  function automatic target_t head_target(port_set_t port_onehot, logic escape, grid_t ready,
+                                          msg_class_e cls, logic sched, logic inherit,
+                                          vc_t held_vc);
+    logic [VcCount-1:0] at_port;
+    logic               found;
+    vc_t                target;
+    at_port = '0;
+    for (int port = 0; port < PortCount; port++) begin
+      at_port |= port_onehot[port] ? ready[port] : '0;
+    end
+    if (sched) begin
+      target = VcSched;
+      found  = at_port[VcSched];
+    end else if (escape) begin
+      target = vc_escape(cls);
+      found  = at_port[vc_escape(cls)] || (inherit && held_vc == vc_escape(cls));
+    end else begin
+      target = vc_adaptive(cls, 0);
+      found  = 1'b0;
+      for (int index = AdaptiveVcs - 1; index >= 0; index--) begin
+        if (at_port[vc_adaptive(cls, index)]) begin
+          target = vc_adaptive(cls, index);
+          found  = 1'b1;
+        end
+      end
+      if (!found && inherit && !vc_is_escape(held_vc)) begin
+        target = held_vc;
+        found  = 1'b1;
+      end
+    end
+    return '{found: found, vc: target};
+  endfunction
+
+  function automatic request_t request_from(
+      logic has_flit, logic first, logic last, held_t choice, logic active_now, logic dropping_now,
+      port_set_t out_onehot, vc_t held_vc, logic held_ok, logic busy, target_t target,
+      port_set_t dead_ports, port_set_t open);
     request_t request;
     request = '{
         valid: 1'b0,
         spec: 1'b0,
-        escape: choice.escape,
         port: choice.port_onehot,
+        out_vc: target.vc,
         drop: 1'b0,
         last: last
     };
     if (dropping_now) begin
       request.drop = has_flit;
     end else if (active_now) begin
-      request.valid = has_flit;
-      request.port  = out_onehot;
+      request.valid  = has_flit && held_ok && ((out_onehot & open) != '0);
+      request.port   = out_onehot;
+      request.out_vc = held_vc;
     end else if (has_flit && first && choice.valid) begin
       if (choice.drop) begin
         request.drop = !(choice.report && busy);
-      end else begin
-        request.valid = 1'b1;
+      end else if ((choice.port_onehot & dead_ports) == '0) begin
+        request.valid = target.found && ((choice.port_onehot & open) != '0);
         request.spec  = 1'b1;
       end
     end
@@ -494,9 +563,34 @@ module lny_in
 
   assign error_busy = guard_holding || capture;
 
+  // A head that has not been granted asks for no output that has died since
+  // its choice. It is routed again, ahead of other waiting heads, and the
+  // guard then drops it or picks another port of its set. The mask is
+  // registered to keep the link inputs out of the requests, so a head can
+  // still be granted in the cycle in which its output dies.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dead_q <= '0;
+    end else begin
+      dead_q <= dead_i;
+    end
+  end
+
+  for (genvar vc = 0; vc < VcCount; vc++) begin : g_stale
+    assign front_stale[vc] = !front_now[vc].drop &&
+        ((front_now[vc].port_onehot & {1'b0, dead_q}) != '0);
+  end
+
   for (genvar vc = 0; vc < VcCount; vc++) begin : g_request
+    localparam msg_class_e Class = vc_class(vc_t'(vc));
+    localparam logic Sched = vc_is_sched(vc_t'(vc));
+
     held_t    front_held;
     held_t    second_held;
+    logic     held_ok;
+    logic     released;
+    target_t  front_target;
+    target_t  second_target;
     request_t still;
     request_t moved;
     request_t request;
@@ -505,16 +599,40 @@ module lny_in
             valid: front_choice_q[vc].valid,
             drop: front_choice_q[vc].drop,
             report: front_choice_q[vc].report,
-            escape: front_choice_q[vc].escape,
             port_onehot: front_choice_q[vc].port_onehot
         };
     assign second_held = '{
             valid: second_choice_q[vc].valid,
             drop: second_choice_q[vc].drop,
             report: second_choice_q[vc].report,
-            escape: second_choice_q[vc].escape,
             port_onehot: second_choice_q[vc].port_onehot
         };
+
+    // Credit of the output VC that the packet holds. A head behind a packet
+    // that ended on its chosen output VC in the previous cycle may take that
+    // VC again while the flags still show it held, which keeps a VC's
+    // packets one flit per cycle.
+    always_comb begin
+      held_ok = 1'b0;
+      for (int port = 0; port < PortCount; port++) begin
+        held_ok |= out_onehot_q[vc][port] && credit_q[port][out_vc_q[vc]];
+      end
+    end
+    assign released = active_q[vc] && front_last_q[vc] && !front_drop_q[vc] && held_ok &&
+        (second_held.port_onehot == out_onehot_q[vc]);
+
+    assign front_target = head_target(
+        front_held.port_onehot, front_choice_q[vc].escape, ready_q, Class, Sched, 1'b0, out_vc_q[vc]
+    );
+    assign second_target = head_target(
+        second_held.port_onehot,
+        second_choice_q[vc].escape,
+        ready_q,
+        Class,
+        Sched,
+        released,
+        out_vc_q[vc]
+    );
 
     assign still = request_from(
         filled[vc][0],
@@ -524,7 +642,14 @@ module lny_in
         active_q[vc],
         dropping_q[vc],
         out_onehot_q[vc],
-        error_busy
+        out_vc_q[vc],
+        held_ok,
+        error_busy,
+        front_target,
+        {
+          1'b0, dead_q
+        },
+        out_open_i
     );
     assign moved = request_from(
         filled[vc][1],
@@ -534,15 +659,21 @@ module lny_in
         front_drop_q[vc] ? active_q[vc] : !front_last_q[vc],
         front_drop_q[vc] && !front_last_q[vc],
         out_onehot_q[vc],
-        error_busy
+        out_vc_q[vc],
+        held_ok,
+        error_busy,
+        second_target,
+        {
+          1'b0, dead_q
+        },
+        out_open_i
     );
     assign request = request_moved_q[vc] ? moved : still;
 
     assign req_valid_o[vc] = request.valid;
     assign req_spec_o[vc] = request.spec;
-    assign req_escape_o[vc] = request.escape;
     assign req_port_o[vc] = request.port;
-    assign req_out_vc_o[vc] = out_vc_q[vc];
+    assign req_out_vc_o[vc] = request.out_vc;
     assign req_drop_o[vc] = request.drop;
     assign req_last_o[vc] = request.last;
     assign req_aged_o[vc] = aged_q[vc];
@@ -571,7 +702,7 @@ module lny_in
         offer_q[vc] <= '{
             first: view_front[vc].first,
             port: active[vc] ? out_port_q[vc] : front_now[vc].port,
-            out_vc: active[vc] ? out_vc_q[vc] : va_out_vc_i[vc],
+            out_vc: req_out_vc_o[vc],
             route: active[vc] ? active_route_q[vc] : front_now[vc].route,
             reason: front_now[vc].reason,
             report: front_now[vc].report
@@ -639,16 +770,16 @@ module lny_in
         routed_front  = route_grant[vc] && route_front[vc] && !in_cancel_i;
         routed_second = route_grant[vc] && !route_front[vc] && !in_cancel_i;
 
-        // Packet state: a head that wins a VC holds it until its last flit
-        // has been granted, which the view above takes into account. The
-        // output fields follow the front's choice in every cycle without a
-        // packet, so the late VC grant only sets the flag.
+        // Packet state: a head holds its output VC from its own grant until
+        // its last flit has been granted, which the view above takes into
+        // account. The output fields follow the front's choice in every
+        // cycle without a packet, so they are in place at the head's grant.
         dropping_q[vc] <= dropping[vc];
-        active_q[vc]   <= active[vc] || va_grant_i[vc];
+        active_q[vc]   <= active[vc];
         if (!active[vc]) begin
           out_port_q[vc]     <= front_now[vc].port;
           out_onehot_q[vc]   <= front_now[vc].port_onehot;
-          out_vc_q[vc]       <= va_out_vc_i[vc];
+          out_vc_q[vc]       <= req_out_vc_o[vc];
           active_route_q[vc] <= front_now[vc].route;
         end
 
@@ -680,15 +811,25 @@ module lny_in
   end
 
   // Traverse and the dropped head's capture, one cycle after the grant. The
-  // capture also holds the drop requests back, so it is taken from the
-  // per-VC grant flops rather than through the pick's select.
-  logic [VcCount-1:0] offer_first;
+  // capture also holds the drop requests back, so whether the pick removes
+  // a dropped head is registered beside the pick, before the grant is
+  // known, and the registered grant only enables it.
+  logic [VcCount-1:0] drop_first;
+  logic               pick_drop_head_q;
 
-  for (genvar vc = 0; vc < VcCount; vc++) begin : g_offer_first
-    assign offer_first[vc] = offer_q[vc].first;
+  for (genvar vc = 0; vc < VcCount; vc++) begin : g_drop_first
+    assign drop_first[vc] = req_drop_o[vc] && view_front[vc].first;
   end
 
-  assign capture = (request_moved_q & front_drop_q & offer_first) != '0;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_drop_head_q <= 1'b0;
+    end else begin
+      pick_drop_head_q <= (pick_i & drop_first) != '0;
+    end
+  end
+
+  assign capture = grant_q && pick_drop_head_q;
 
   // Traverse: a head leaving on a mesh port takes the next router's route
   always_comb begin
@@ -714,15 +855,23 @@ module lny_in
     assign occupancy_o[vc] = held[vc];
   end
 
-  // Grant per VC for the request select. It equals moving, but a flop of
-  // its own keeps the select off the queues' fan-out.
+  // Grant per VC for the request select, and a second pick register for
+  // the queue view. Both give moving, but synthesis keeps only registers
+  // that differ, so the view's pick is taken without the enable of pick_q.
+  // That splits the pop's wide fan-out between the request select, the
+  // queue view and the held choices.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       request_moved_q <= '0;
+      view_pick_q     <= '0;
     end else begin
       request_moved_q <= grant_i ? pick_i : '0;
+      view_pick_q     <= pick_i;
     end
   end
+
+  assign view_moved   = grant_q ? view_pick_q : '0;
+  assign choice_moved = grant_q ? pick_q : '0;
 
   // Assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni) grant_i |-> pick_valid_i)
@@ -737,10 +886,7 @@ module lny_in
   else $error("lny_in %0d: pick of a VC without a request", InPort);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (grant_i && ((pick_i & req_spec_o) != '0)) |-> ((pick_i & va_grant_i) != '0))
-  else $error("lny_in %0d: speculative grant without a VC", InPort);
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) request_moved_q == moving)
-  else $error("lny_in %0d: request select copy differs from the queue pop", InPort);
+      (request_moved_q == moving) && (view_moved == moving))
+  else $error("lny_in %0d: a copy of the grant differs from the queue pop", InPort);
 
 endmodule

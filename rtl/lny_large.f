@@ -19,7 +19,6 @@ rtl/lny_in_buffer.sv
 rtl/lny_in.sv
 rtl/lny_route.sv
 rtl/lny_guard.sv
-rtl/lny_vc_alloc.sv
 rtl/lny_sw_alloc.sv
 rtl/lny_alloc.sv
 rtl/lny_xbar.sv

@@ -2,8 +2,8 @@
 //
 // Each input picks one VC and each output picks one input. In both stages
 // non-speculative requests hide speculative ones, and aged requests go first
-// within what is left. A speculative pick counts only if its head also won
-// its VC, and a removal of a dropped flit needs no output. Outputs that are
+// within what is left. A speculative pick is a head, which takes its output
+// VC with the output, and a removal of a dropped flit needs no output. Outputs that are
 // not ready and inputs held by scheduled flits are masked here, after the
 // input arbiters. The round-robin pointers move one cycle after a grant, so
 // the grant ends in few flops.
@@ -20,7 +20,6 @@ module lny_sw_alloc
     input  logic      [PortCount-1:0][VcCount-1:0] drop_i,
     input  logic      [PortCount-1:0][VcCount-1:0] aged_i,
     input  port_set_t [PortCount-1:0][VcCount-1:0] port_i,
-    input  logic      [PortCount-1:0]              va_won_i,
     output logic      [PortCount-1:0]              pick_valid_o,
     output logic      [PortCount-1:0][VcCount-1:0] pick_o,
     output logic      [PortCount-1:0]              success_o
@@ -82,7 +81,7 @@ module lny_sw_alloc
       end
     end
     assign success_o[in_port] = pick_valid_o[in_port] && !in_block_i[in_port] &&
-        (pick_drop[in_port] || (output_won[in_port] && (pick_nonspec[in_port] || va_won_i[in_port])));
+        (pick_drop[in_port] || output_won[in_port]);
   end
 
   // Output stage

@@ -130,7 +130,6 @@ module lny_switch
   // Allocation
   logic          [ PortCount-1:0][  VcCount-1:0]                req_valid;
   logic          [ PortCount-1:0][  VcCount-1:0]                req_spec;
-  logic          [ PortCount-1:0][  VcCount-1:0]                req_escape;
   port_set_t     [ PortCount-1:0][  VcCount-1:0]                req_port;
   vc_t           [ PortCount-1:0][  VcCount-1:0]                req_out_vc;
   logic          [ PortCount-1:0][  VcCount-1:0]                req_last;
@@ -139,8 +138,9 @@ module lny_switch
   logic          [ PortCount-1:0]                               pick_valid;
   logic          [ PortCount-1:0][  VcCount-1:0]                pick;
   logic          [ PortCount-1:0]                               grant;
-  logic          [ PortCount-1:0][  VcCount-1:0]                va_grant;
-  vc_t           [ PortCount-1:0][  VcCount-1:0]                va_out_vc;
+  logic          [ PortCount-1:0][  VcCount-1:0]                ready_next;
+  logic          [ PortCount-1:0][  VcCount-1:0]                credit_next;
+  logic          [ PortCount-1:0]                               request_open;
   logic          [ClassCount-1:0][PortCount-1:0]                adaptive_free;
   logic          [ClassCount-1:0][PortCount-1:0]                escape_free;
   logic          [ClassCount-1:0][PortCount-1:0][LevelBits-1:0] level;
@@ -310,13 +310,15 @@ module lny_switch
         .adaptive_free_i     (adaptive_free),
         .escape_free_i       (escape_free),
         .level_i             (level),
+        .ready_next_i        (ready_next),
+        .credit_next_i       (credit_next),
+        .out_open_i          (request_open),
         .lookup_dst_o        (lookup_dst[port]),
         .lookup_epoch_o      (lookup_epoch[port]),
         .resolve_port_o      (resolve_port[port]),
         .route_i             (next_route[port]),
         .req_valid_o         (req_valid[port]),
         .req_spec_o          (req_spec[port]),
-        .req_escape_o        (req_escape[port]),
         .req_port_o          (req_port[port]),
         .req_out_vc_o        (req_out_vc[port]),
         .req_last_o          (req_last[port]),
@@ -325,8 +327,6 @@ module lny_switch
         .pick_valid_i        (pick_valid[port]),
         .pick_i              (pick[port]),
         .grant_i             (grant[port]),
-        .va_grant_i          (va_grant[port]),
-        .va_out_vc_i         (va_out_vc[port]),
         .trav_valid_o        (trav_valid[port]),
         .trav_port_o         (trav_port[port]),
         .trav_flit_o         (trav_flit[port]),
@@ -486,7 +486,6 @@ module lny_switch
       .link_down_i       (~link_up_i),
       .req_valid_i       (req_valid),
       .req_spec_i        (req_spec),
-      .req_escape_i      (req_escape),
       .req_port_i        (req_port),
       .req_out_vc_i      (req_out_vc),
       .req_last_i        (req_last),
@@ -497,8 +496,9 @@ module lny_switch
       .pick_valid_o      (pick_valid),
       .pick_o            (pick),
       .grant_o           (grant),
-      .va_grant_o        (va_grant),
-      .va_out_vc_o       (va_out_vc),
+      .ready_next_o      (ready_next),
+      .credit_next_o     (credit_next),
+      .request_open_o    (request_open),
       .adaptive_free_o   (adaptive_free),
       .escape_free_o     (escape_free),
       .level_o           (level)

@@ -268,3 +268,53 @@ task automatic test_masked();
   check(sent_masked > 0 && diverted == sent_masked, "masked: no adaptive packet went around the mask");
   check(env.sinks[masked_port].received > flits_on_port, "masked: no flit on the port after it cleared");
 endtask
+
+// A head that waits for an output VC held by another packet when the
+// output's mask bit rises is dropped, answered and logged, never sent. The
+// holder still ends its packet there.
+task automatic test_dead_wait();
+  int           budget;
+  switch_packet holder;
+  switch_packet waiting[$];
+  switch_packet pkt;
+
+  set_turn_masks('0, '0);
+  budget = env.model.reserve[VcReqEscape] + env.model.pool();
+  env.sinks[PORT_W].withhold = 1'b1;
+  holder = packet_to(PORT_E, VcReqEscape, PORT_W, budget + 8, 1'b1);
+  wait_received(PORT_W, budget);
+  waiting.push_back(packet_to(PORT_S, VcReqEscape, PORT_W, 2, 1'b1));
+  waiting.push_back(packet_to(PORT_L, VcReqEscape, PORT_W, 3, 1'b1));
+  waiting.push_back(packet_to(PORT_N, VcReqEscape, PORT_W, 1, 1'b1));
+  cycles(30);
+  foreach (waiting[index]) begin
+    check(waiting[index].sent == waiting[index].length() && waiting[index].received == 0 &&
+          waiting[index].drop == EVENT_NONE,
+          $sformatf("dead_wait: %s not waiting behind the holder", waiting[index].describe()));
+  end
+
+  // The mask bit rises with the link up, as after a link-down and retrain
+  set_link_state(4'hF, 4'(port_bit(PORT_W)));
+  foreach (waiting[index]) env.sb.predict_again(waiting[index]);
+  cycles(20);
+  env.sinks[PORT_W].withhold = 1'b0;
+  wait_delivered(holder, 4000);
+  wait_quiet(4000);
+  foreach (waiting[index]) begin
+    check(waiting[index].drop == EVENT_DEAD_OUTPUT && waiting[index].received == 0 &&
+          waiting[index].done_cycle >= 0,
+          $sformatf("dead_wait: %s reason %0d, %0d flits out, event cycle %0d",
+                    waiting[index].describe(), waiting[index].drop, waiting[index].received,
+                    waiting[index].done_cycle));
+  end
+
+  // Arrivals while the mask is set are dropped too, and the port carries
+  // traffic again once it clears
+  pkt = packet_to(PORT_S, VcReqEscape, PORT_W, 2, 1'b1);
+  expect_drop(pkt, EVENT_DEAD_OUTPUT);
+  set_link_state(4'hF, '0);
+  pkt = packet_to(PORT_S, VcReqEscape, PORT_W, 2, 1'b1);
+  wait_delivered(pkt, 2000);
+  check(pkt.out_port == PORT_W, $sformatf("dead_wait: %s left on %s after the mask cleared",
+                                          pkt.describe(), port_name(pkt.out_port)));
+endtask

@@ -46,6 +46,13 @@ class switch_scoreboard;
     end
   endfunction
 
+  // A head that has not left when its output dies is judged again
+  function void predict_again(switch_packet pkt);
+    if (!live.exists(pkt.id) || pkt.received != 0) return;
+    live.delete(pkt.id);
+    head_sent(pkt);
+  endfunction
+
   // Expected output flit: new VC, and the next-hop route in a head
   function flit_t expected_flit(switch_packet pkt, int index, int output_port, vc_t out_vc);
     flit_t flit;

@@ -1215,6 +1215,7 @@ initial begin
     "slot_regs":    test_slot_regs();
     "slot_check":   test_slot_check();
     "masked":       test_masked();
+    "dead_wait":    test_dead_wait();
     default:        fail($sformatf("unknown test %s", test_name));
   endcase
   finish_test();
