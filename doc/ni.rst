@@ -87,6 +87,12 @@ widths.
      - high while the table bank of epoch ``!epoch_i`` is released on
        every router. Must be low from the cycle ``epoch_i`` changes
        until that release.
+   * - ``time_i``, ``time_valid_i``, ``time_load_i``
+     - in
+     - ``logic [63:0]``, ``logic``, ``logic``
+     - time base. Its low 32 bits stamp requests, and no request is
+       taken while it is not valid (see `Packet lifetime`_). The
+       scheduled stream uses all 64 bits (see :doc:`slots`).
    * - ``reg_req_i``, ``reg_rsp_o``
      - in, out
      - ``reg_req_t``, ``reg_rsp_t``
@@ -312,6 +318,65 @@ the network, must be shorter than this bound. For example, a 16-beat
 read whose response is stuck behind a dead link while TIMEOUT is 1,000
 can be answered up to 256,000 cycles later and is still dropped, because
 its tag has moved on to a different generation.
+
+Packet lifetime
+~~~~~~~~~~~~~~~
+
+Generations alone cannot tell a late response from a new one after a
+reset, when every tag starts again at generation zero. The time base
+can, because it keeps running through a tile reset and is loaded again
+by the sync. Every request head therefore carries ``stamp``, the low 32
+bits of the time (``time_i``, registered on entry) in the cycle its head
+is chosen for injection, and the tag keeps the same value. The response
+returns it unchanged.
+
+The NI takes no AR or AW, and no request from the network, until
+``time_valid_i`` has been high for a cycle after reset. AR and AW
+readies stay low until then, and network requests wait in the ejection
+buffer.
+
+Ages are taken modulo 2^32 as signed values, so a stamp up to 2^31 - 1
+cycles old (5.6 s at 384 MHz) is read correctly, and one that is ahead
+of the local time by the time base's one-cycle error reads as a
+negative age. No packet lives that long, because the drain interval
+bounds its time in the mesh and the checks below remove any request or
+response older than TIMEOUT, which is at most 2^24 - 1. Two checks use
+the stamp when TIMEOUT is not 0:
+
+* A request from the network whose age at the NI is TIMEOUT - 64 or
+  more is taken from the ejection buffer whole and dropped. It is never
+  performed and never answered, and the NI counts it in STALE_REQUESTS
+  and reports ``EVENT_STALE_REQUEST``. A request that passes the check
+  joins the NI's request order at once, so it is performed before any
+  request that its source issues after the request's own timeout. The
+  64 cycles cover the one-cycle error of the time base, the registered
+  time and the intake pipeline with a wide margin.
+* A response whose stamp differs from its tag's stamp, or whose age is
+  TIMEOUT or more, is dropped whole, like a response of the wrong
+  generation, and writes nothing to the ROB. The NI counts it in
+  STALE_RESPONSES and reports ``EVENT_STALE_RESPONSE``. Its tag goes on
+  waiting and times out, so the core sees SLVERR.
+
+Events for stale packets go out when no timeout or poisoned-request
+event is waiting. One of each kind waits for its turn, and a further one
+that comes while it waits is counted but not reported.
+
+For example, with TIMEOUT at 1,500, a read from A to B that waits 2,000
+cycles in B's SRAM returns to A with an age of about 2,000 and is
+dropped, although its tag has not yet been reused, so the core sees
+SLVERR from the timeout and never the old data. A write from A that is
+delayed 1,450 cycles on the old tables before it reaches B is dropped
+at B. If it had reached B after 1,400 cycles it would have been written
+before any later write of A to the same address could arrive, since A
+sends that write only after the first one's SLVERR.
+
+All NIs of a mesh must have the same TIMEOUT, because the remote NI
+applies its own. TIMEOUT must be larger than 64 when it is not 0.
+
+The stamp costs no flit. In the small build a head takes 122 of the 128
+data bits: the 32-bit stamp fits because a request carries only the 24
+byte-offset bits of its address, since the destination is already in
+``base.dst``. The large build uses 130 of 256 bits.
 
 Errors from the network
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -539,9 +604,13 @@ Head fields sent by the NI:
      - OKAY or SLVERR
      - SLVERR
    * - ``addr``
-     - the full AXI address
+     - AXI address bits 23:0 (the byte offset)
      - 0
      - 0
+   * - ``stamp``
+     - issue time (see `Packet lifetime`_)
+     - request's ``stamp``
+     - request's ``stamp``
 
 On receipt the subordinate side finds the tag space of a response from
 its kind. ``KIND_READ_RSP`` names a read tag, ``KIND_WRITE_RSP`` a write
@@ -582,16 +651,16 @@ AW and W valids and ``inject_valid_o`` are low during reset.
 
 Transactions in flight are forgotten. A W burst cut by reset is not
 completed on the manager port, and SRAM may hold part of it. The NI
-does not answer any request it took before reset, and a response that
-arrives after reset for a request issued before it would match a reused
-tag with generation zero. This is prevented at the system level. A tile
-reset takes the tile's links down, and each neighbour sets the mask bit
-of its link to the tile. The router treats a masked port as dead, so a
-packet that would leave toward the reset tile is dropped at the
-neighbour (a response is dropped and logged, a request is answered with
-an error). Software must not clear those mask bits before the drain
-interval has passed since the reset, by which time no packet from before
-the reset is left in the mesh. The mesh tests clear them one NI TIMEOUT
-after the reset tile's bring-up ends. A packet that already holds the
-neighbour's output VC when the link goes down is discarded by the link
-to its tail, even after the link comes back (see :doc:`link`).
+does not answer any request it took before reset. A response that
+arrives after reset for a request issued before it can match a reused
+tag with generation zero, but not its stamp, since the new request was
+stamped later, and it is dropped as stale (see `Packet lifetime`_).
+The link-mask fence still comes first. A tile reset takes the tile's
+links down, and each neighbour sets the mask bit of its link to the
+tile. The router treats a masked port as dead, so a packet that would
+leave toward the reset tile is dropped at the neighbour (a response is
+dropped and logged, a request is answered with an error). Software
+clears those mask bits after the drain interval has passed since the
+reset. A packet that already holds the neighbour's output VC when the
+link goes down is discarded by the link to its tail, even after the link
+comes back (see :doc:`link`).

@@ -119,6 +119,69 @@ module lny_ni
     else now_q <= now_q + 1'b1;
   end
 
+  // Stamps and age limits from the time base. A response is stale at an
+  // age of TIMEOUT, and a request from the network at TIMEOUT - AgeMargin,
+  // so it is performed before its source can time it out or never. The
+  // bases are the registered time minus the limit. The subtract is split
+  // in halves over two cycles, because a 32-bit carry chain does not fit
+  // one, and the limits are kept two short to make up for it.
+  localparam int AgeMargin = 64;
+  localparam int HalfBits = IssueBits / 2;
+
+  typedef logic [HalfBits-1:0] half_t;
+
+  issue_t                now_stamp_q;
+  logic                  time_valid_q;
+  logic                  age_check_q;
+  issue_t                request_limit_q;
+  issue_t                response_limit_q;
+  logic   [HalfBits:0]   request_low_q;
+  logic   [HalfBits:0]   response_low_q;
+  half_t                 now_high_q;
+  issue_t                response_base_q;
+  issue_t                request_base_q;
+  logic                  core_active;
+  logic                  net_active;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_stamp_q      <= '0;
+      time_valid_q     <= 1'b0;
+      age_check_q      <= 1'b0;
+      request_limit_q  <= '0;
+      response_limit_q <= '0;
+      request_low_q    <= '0;
+      response_low_q   <= '0;
+      now_high_q       <= '0;
+      response_base_q  <= '0;
+      request_base_q   <= '0;
+    end else begin
+      now_stamp_q      <= time_i[IssueBits-1:0];
+      time_valid_q     <= time_valid_i;
+      age_check_q      <= timeout != '0;
+      request_limit_q  <= issue_t'(timeout) - issue_t'(AgeMargin + 2);
+      response_limit_q <= issue_t'(timeout) - issue_t'(2);
+
+      // Low halves and their borrows, then the high halves
+      request_low_q <= {1'b0, now_stamp_q[HalfBits-1:0]} - {1'b0, request_limit_q[HalfBits-1:0]};
+      response_low_q <= {1'b0, now_stamp_q[HalfBits-1:0]} -
+          {1'b0, response_limit_q[HalfBits-1:0]};
+      now_high_q <= now_stamp_q[IssueBits-1:HalfBits];
+      request_base_q <= {
+        now_high_q - request_limit_q[IssueBits-1:HalfBits] - half_t'(request_low_q[HalfBits]),
+        request_low_q[HalfBits-1:0]
+      };
+      response_base_q <= {
+        now_high_q - response_limit_q[IssueBits-1:HalfBits] - half_t'(response_low_q[HalfBits]),
+        response_low_q[HalfBits-1:0]
+      };
+    end
+  end
+
+  // Neither side takes a request until the time is valid
+  assign core_active = active_q && time_valid_q;
+  assign net_active  = active_q && time_valid_q;
+
   // ---------------------------------------------------------------------
   // Ejection buffer and credit return
   // ---------------------------------------------------------------------
@@ -224,6 +287,7 @@ module lny_ni
   axi_resp_e [              2:0]              read_complete_resp;
   logic      [         Tags-1:0]              read_waiting;
   gen_t      [         Tags-1:0]              read_gen;
+  issue_t    [         Tags-1:0]              read_stamp;
   logic      [         Tags-1:0]              read_hold;
   logic      [         Tags-1:0]              read_hold_rx;
   logic      [         Tags-1:0]              read_hold_stream;
@@ -253,6 +317,7 @@ module lny_ni
   axi_resp_e [              2:0]              write_complete_resp;
   logic      [         Tags-1:0]              write_waiting;
   gen_t      [         Tags-1:0]              write_gen;
+  issue_t    [         Tags-1:0]              write_stamp;
   logic                                       write_stream_valid;
   // The B queue needs neither the tag nor the destination
   // verilator lint_off UNUSEDSIGNAL
@@ -291,11 +356,13 @@ module lny_ni
       .inject_tag_i    (inject_tag),
       .inject_epoch_i  (epoch_q),
       .inject_ordered_i(inject_ordered),
+      .inject_stamp_i  (now_stamp_q),
       .complete_i      (read_complete),
       .complete_tag_i  (read_complete_tag),
       .complete_resp_i (read_complete_resp),
       .waiting_o       (read_waiting),
       .gen_o           (read_gen),
+      .stamp_o         (read_stamp),
       .hold_i          (read_hold),
       .stream_valid_o  (read_stream_valid),
       .stream_tag_o    (read_stream_tag),
@@ -331,11 +398,13 @@ module lny_ni
       .inject_tag_i    (inject_tag),
       .inject_epoch_i  (epoch_q),
       .inject_ordered_i(1'b1),
+      .inject_stamp_i  (now_stamp_q),
       .complete_i      (write_complete),
       .complete_tag_i  (write_complete_tag),
       .complete_resp_i (write_complete_resp),
       .waiting_o       (write_waiting),
       .gen_o           (write_gen),
+      .stamp_o         (write_stamp),
       .hold_i          ('0),
       .stream_valid_o  (write_stream_valid),
       .stream_tag_o    (write_stream_tag),
@@ -366,7 +435,7 @@ module lny_ni
   lny_ni_req u_req (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
-      .active_i             (active_q),
+      .active_i             (core_active),
       .tile_xy_i            (tile_xy_i),
       .mesh_max_i           (mesh_max_q),
       .ar_valid_i           (core_req_i.ar_valid),
@@ -411,6 +480,8 @@ module lny_ni
   logic [RobAddrBits-1:0] rob_address;
   data_t rob_data;
   logic error_in;
+  logic stale_response;
+  head_base_t stale_response_head;
   logic [RspVcs-1:0] rsp_vc_valid;
   flit_t [RspVcs-1:0] rsp_vc_flit;
   logic [RspVcs-1:0] rsp_vc_pop;
@@ -433,6 +504,13 @@ module lny_ni
       .read_gen_i           (read_gen),
       .write_waiting_i      (write_waiting),
       .write_gen_i          (write_gen),
+      .read_stamp_i         (read_stamp),
+      .write_stamp_i        (write_stamp),
+      .read_inject_i        (read_inject),
+      .write_inject_i       (write_inject),
+      .inject_tag_i         (inject_tag),
+      .age_check_i          (age_check_q),
+      .age_base_i           (response_base_q),
       .read_complete_o      (read_complete[0]),
       .read_complete_tag_o  (read_complete_tag[0]),
       .read_complete_resp_o (read_complete_resp[0]),
@@ -441,6 +519,8 @@ module lny_ni
       .write_complete_resp_o(write_complete_resp[0]),
       .read_hold_o          (read_hold_rx),
       .error_o              (error_in),
+      .stale_o              (stale_response),
+      .stale_head_o         (stale_response_head),
       .rob_write_o          (rob_write),
       .rob_address_o        (rob_address),
       .rob_data_o           (rob_data)
@@ -489,6 +569,8 @@ module lny_ni
   vc_t poison_vc;
   logic poison_ready;
   logic error_out;
+  logic stale_request;
+  head_base_t stale_request_head;
 
   for (genvar index = 0; index < ReqVcs; index++) begin : g_req_vc
     assign req_vc_valid[index] = !eject_empty[index];
@@ -509,8 +591,12 @@ module lny_ni
   ) u_mgr (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .active_i      (active_q),
+      .active_i      (net_active),
       .tile_xy_i     (tile_xy_i),
+      .age_check_i   (age_check_q),
+      .age_base_i    (request_base_q),
+      .stale_valid_o (stale_request),
+      .stale_head_o  (stale_request_head),
       .valid_i       (req_vc_valid),
       .flit_i        (req_vc_flit),
       .pop_o         (req_vc_pop),
@@ -651,6 +737,7 @@ module lny_ni
       .epoch_i            (epoch_q),
       .ordered_hold_i     (ordered_hold),
       .quiet_hold_i       (quiet_hold),
+      .stamp_i            (now_stamp_q),
       .inject_shared_i    (inject_shared),
       .rsp_valid_i        (rsp_valid),
       .rsp_flit_i         (rsp_flit),
@@ -725,10 +812,27 @@ module lny_ni
 
   assign poison_ready = timeout_empty;
 
+  // Stale packets are logged when the event port is free. One of each kind
+  // waits for it, and the counters see every one.
+  logic       stale_request_wait_q;
+  logic       stale_response_wait_q;
+  head_base_t stale_request_head_q;
+  head_base_t stale_response_head_q;
+  logic       report_stale_request;
+  logic       report_stale_response;
+
+  assign report_stale_request = timeout_empty && !poison_valid && stale_request_wait_q;
+  assign report_stale_response = timeout_empty && !poison_valid && !stale_request_wait_q &&
+      stale_response_wait_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sweep_phase_q <= 1'b0;
-      event_q       <= '0;
+      sweep_phase_q         <= 1'b0;
+      event_q               <= '0;
+      stale_request_wait_q  <= 1'b0;
+      stale_response_wait_q <= 1'b0;
+      stale_request_head_q  <= '0;
+      stale_response_head_q <= '0;
     end else begin
       sweep_phase_q <= !sweep_phase_q;
       event_q       <= '0;
@@ -740,6 +844,29 @@ module lny_ni
         event_q.port   <= PORT_L;
         event_q.vc     <= poison_vc;
         event_q.head   <= poison_head;
+      end else if (stale_request_wait_q) begin
+        event_q.valid  <= 1'b1;
+        event_q.reason <= EVENT_STALE_REQUEST;
+        event_q.port   <= PORT_L;
+        event_q.vc     <= VcNone;
+        event_q.head   <= stale_request_head_q;
+      end else if (stale_response_wait_q) begin
+        event_q.valid  <= 1'b1;
+        event_q.reason <= EVENT_STALE_RESPONSE;
+        event_q.port   <= PORT_L;
+        event_q.vc     <= VcNone;
+        event_q.head   <= stale_response_head_q;
+      end
+
+      if (report_stale_request) stale_request_wait_q <= 1'b0;
+      if (stale_request && (!stale_request_wait_q || report_stale_request)) begin
+        stale_request_wait_q <= 1'b1;
+        stale_request_head_q <= stale_request_head;
+      end
+      if (report_stale_response) stale_response_wait_q <= 1'b0;
+      if (stale_response && (!stale_response_wait_q || report_stale_response)) begin
+        stale_response_wait_q <= 1'b1;
+        stale_response_head_q <= stale_response_head;
       end
     end
   end
@@ -776,11 +903,15 @@ module lny_ni
       .timeout_event_i(read_timeout || write_timeout),
       .error_in_i(error_in),
       .error_out_i(error_out),
-      .stale_request_i(1'b0),
-      .stale_response_i(1'b0)
+      .stale_request_i(stale_request),
+      .stale_response_i(stale_response)
   );
 
   // Assertions
+  if (HeadBits > DataBits) begin : g_head_check
+    $error("lny_ni: the head does not fit in one flit");
+  end
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) int'(timeout_count) <= 2)
   else $error("lny_ni: timeout event queue past its depth");
 

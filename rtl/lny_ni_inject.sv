@@ -17,6 +17,7 @@ module lny_ni_inject
     input  logic                     epoch_i,
     input  logic                     ordered_hold_i,
     input  logic                     quiet_hold_i,
+    input  issue_t                   stamp_i,
     input  logic    [SharedBits-1:0] inject_shared_i,
     // Packet sources
     input  logic                     rsp_valid_i,
@@ -111,10 +112,16 @@ module lny_ni_inject
       (req_open_q || (!ordered_hold_i && !quiet_hold_i));
   assign read_ok = read_valid_i && !req_open_q && !quiet_hold_i && read_head_vc != VcNone;
 
+  // A scheduled flit takes the cycle from every other source. It masks the
+  // grant rather than the requests, so its late decision from the time
+  // port stays off the arbiter, and the pointer stands still meanwhile.
+  logic [2:0] arbiter_grant;
+  logic arbiter_granted;
+
   assign sched_ok = sched_valid_i && can_send[VcSched];
-  assign source_request[SourceRsp] = rsp_ok && !sched_ok;
-  assign source_request[SourceOrdered] = ordered_ok && !sched_ok;
-  assign source_request[SourceRead] = read_ok && !sched_ok;
+  assign source_request[SourceRsp] = rsp_ok;
+  assign source_request[SourceOrdered] = ordered_ok;
+  assign source_request[SourceRead] = read_ok;
 
   lny_rr_arb #(
       .Count(3)
@@ -123,10 +130,13 @@ module lny_ni_inject
       .rst_ni    (rst_ni),
       .request_i (source_request),
       .priority_i('0),
-      .advance_i (1'b1),
-      .grant_o   (source_grant),
-      .granted_o (source_granted)
+      .advance_i (!sched_ok),
+      .grant_o   (arbiter_grant),
+      .granted_o (arbiter_granted)
   );
+
+  assign source_grant = sched_ok ? '0 : arbiter_grant;
+  assign source_granted = arbiter_granted && !sched_ok;
 
   assign send          = source_granted || sched_ok;
   assign sched_pop_o   = sched_ok;
@@ -147,12 +157,19 @@ module lny_ni_inject
       chosen = '{vc: read_head_vc, head: 1'b1, tail: 1'b1, data: pack_head(read_head_i)};
     end
     chosen_head = unpack_head(chosen.data);
-    // During a quiet drain a response keeps its request's epoch
-    if (chosen.head && !(rsp_open_q && source_grant[SourceRsp]) &&
-        !(req_open_q && source_grant[SourceOrdered]) &&
-        !(quiet_hold_i && source_grant[SourceRsp])) begin
-      chosen_head.base.epoch    = epoch_i;
-      chosen.data[HeadBits-1:0] = chosen_head;
+    if (chosen.head) begin
+      // During a quiet drain a response keeps its request's epoch
+      if (!(rsp_open_q && source_grant[SourceRsp]) &&
+          !(req_open_q && source_grant[SourceOrdered]) &&
+          !(quiet_hold_i && source_grant[SourceRsp])) begin
+        chosen_head.base.epoch = epoch_i;
+      end
+      if (source_grant[SourceRead] || (source_grant[SourceOrdered] && !req_open_q)) begin
+        chosen_head.stamp = stamp_i;
+      end
+      // A scheduled head holds payload above the base fields
+      if (sched_ok) chosen.data[HeadBaseBits-1:0] = chosen_head.base;
+      else chosen.data[HeadBits-1:0] = chosen_head;
     end
   end
 
@@ -196,12 +213,30 @@ module lny_ni_inject
 
   // Credit counters for the local input buffer. One flit is sent and one
   // credit returns per cycle at most, so the shared count moves by one and
-  // is found from two flags rather than a walk over the VCs.
+  // is found from two flags rather than a walk over the VCs. Whether the
+  // flit takes a shared slot is worked out for every source beside the
+  // arbiter, which then only picks one of the answers.
+  logic [VcCount-1:0] beyond_reserve;
+  logic [2**VcBits-1:0] grows_slots;
+  logic rsp_grows;
+  logic ordered_grows;
+  logic read_grows;
   logic shared_grow;
   logic shared_shrink;
 
-  assign shared_grow = send && (occupancy_q[chosen.vc] >= ReservedFlits) &&
-      !(inject_credit_i.valid && inject_credit_i.vc == chosen.vc);
+  for (genvar vc = 0; vc < VcCount; vc++) begin : g_beyond
+    assign beyond_reserve[vc] = (occupancy_q[vc] >= ReservedFlits) &&
+        !(inject_credit_i.valid && inject_credit_i.vc == vc_t'(vc));
+  end
+
+  assign grows_slots = (2 ** VcBits)'(beyond_reserve);
+  assign rsp_grows = grows_slots[rsp_open_q ? rsp_vc_q : rsp_head_vc];
+  assign ordered_grows = beyond_reserve[VcReqEscape];
+  assign read_grows = grows_slots[read_head_vc];
+
+  assign shared_grow = sched_ok ? beyond_reserve[VcSched] :
+      ((source_grant[SourceRsp] && rsp_grows) || (source_grant[SourceOrdered] && ordered_grows) ||
+       (source_grant[SourceRead] && read_grows));
   assign shared_shrink = inject_credit_i.valid &&
       (occupancy_q[inject_credit_i.vc] > ReservedFlits) && !(send && inject_credit_i.vc == chosen.vc);
 

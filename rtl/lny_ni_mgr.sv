@@ -20,6 +20,12 @@ module lny_ni_mgr
     input  logic                    rst_ni,
     input  logic                    active_i,
     input  tile_xy_t                tile_xy_i,
+    // Age limit: a request whose stamp is not earlier than the base is
+    // dropped unperformed
+    input  logic                    age_check_i,
+    input  issue_t                  age_base_i,
+    output logic                    stale_valid_o,
+    output head_base_t              stale_head_o,
     // Request VCs of the ejection buffer
     input  logic       [ReqVcs-1:0] valid_i,
     input  flit_t      [ReqVcs-1:0] flit_i,
@@ -183,11 +189,23 @@ module lny_ni_mgr
     flit_slots[ReqVcs-1:0]  = flit_i;
   end
 
+  // Age of the head waiting on each VC, worked out beside the VC choice
+  logic [VcSlots-1:0] aged_slots;
+  logic               aged;
+
+  for (genvar vc = 0; vc < VcSlots; vc++) begin : g_aged
+    issue_t waiting_stamp;
+    assign waiting_stamp = issue_t'(flit_slots[vc].data[HeadBits-1-:IssueBits]);
+    assign aged_slots[vc] = age_check_i && !issued_before(age_base_i, waiting_stamp);
+  end
+
   assign current_vc    = open_q ? open_vc_q : grant_index;
   assign current_valid = open_q ? valid_slots[open_vc_q] : vc_granted;
   assign flit          = flit_slots[current_vc];
   assign flit_head     = unpack_head(flit.data);
   assign slot_free     = slots_used_q != AllSlots;
+  assign aged          = !open_q && flit.head && aged_slots[current_vc] &&
+      (flit_head.base.kind inside {KIND_READ_REQ, KIND_WRITE_REQ, KIND_ATOMIC_REQ});
 
   // What the current flit needs before it can be taken
   logic closing;
@@ -204,12 +222,12 @@ module lny_ni_mgr
     poison_close  = 1'b0;
     command_in    = '0;
     if (!open_q) begin
-      if (flit.head && flit.tail && flit_head.base.kind == KIND_READ_REQ) begin
+      if (flit.head && flit.tail && flit_head.base.kind == KIND_READ_REQ && !aged) begin
         needs_command      = 1'b1;
         needs_event        = flit_head.poison;
         command_in.command = flit_head.poison ? CMD_ERROR : CMD_READ;
         command_in.head    = flit_head;
-      end else if (flit.head && !flit.tail && flit_head.base.kind == KIND_WRITE_REQ) begin
+      end else if (flit.head && !flit.tail && flit_head.base.kind == KIND_WRITE_REQ && !aged) begin
         starts_write = 1'b1;
       end
     end else if (flit.head) begin
@@ -240,6 +258,10 @@ module lny_ni_mgr
     pop_o = '0;
     if (take) pop_o[current_vc] = 1'b1;
   end
+
+  // Requests dropped for their age
+  assign stale_valid_o = take && aged;
+  assign stale_head_o  = flit_head.base;
 
   // Poisoned request events
   assign poison_valid_o = active_i && current_valid && needs_event &&
@@ -281,8 +303,8 @@ module lny_ni_mgr
           strobe_index_q <= 1'b0;
           strobe_left_q  <= !flit_head.strobed ? 2'd0 : (flit_head.len[LenBits-1] ? 2'd2 : 2'd1);
           case (flit_head.base.kind)
-            KIND_WRITE_REQ:  take_q <= TAKE_WRITE;
-            KIND_ATOMIC_REQ: take_q <= TAKE_ATOMIC;
+            KIND_WRITE_REQ:  take_q <= aged ? TAKE_DROP : TAKE_WRITE;
+            KIND_ATOMIC_REQ: take_q <= aged ? TAKE_DROP : TAKE_ATOMIC;
             default:         take_q <= TAKE_DROP;
           endcase
         end

@@ -78,6 +78,7 @@ module lny_ni_mgr_rsp
     head.id        = request.id;
     head.tag       = request.tag;
     head.gen       = request.gen;
+    head.stamp     = request.stamp;
     head.atomic_op = request.atomic_op;
     head.resp      = resp;
     if (kind == KIND_READ_RSP) head.len = request.len;

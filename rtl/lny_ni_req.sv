@@ -241,7 +241,7 @@ module lny_ni_req
     read_head.tag       = read_tag_i;
     read_head.gen       = read_gen_i;
     read_head.len       = beat_t'(ar_q.len);
-    read_head.addr      = ar_q.addr;
+    read_head.addr      = ar_q.addr[OffsetBits-1:0];
   end
 
   lny_fifo #(
@@ -277,7 +277,7 @@ module lny_ni_req
     aw_entry.head.gen       = aw_atomic ? read_gen_i : write_gen_i;
     aw_entry.head.len       = aw_atomic ? '0 : beat_t'(aw_q.len);
     aw_entry.head.atomic_op = aw_atomic ? aw_q.user : ATOMIC_NONE;
-    aw_entry.head.addr      = aw_q.addr;
+    aw_entry.head.addr      = aw_q.addr[OffsetBits-1:0];
     aw_entry.write_tag      = write_tag_i;
     aw_entry.read_tag       = read_tag_i;
     aw_entry.atomic         = aw_atomic;

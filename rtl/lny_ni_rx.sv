@@ -25,6 +25,15 @@ module lny_ni_rx
     input  logic      [       Tags-1:0][GenBits-1:0] read_gen_i,
     input  logic      [       Tags-1:0]              write_waiting_i,
     input  logic      [       Tags-1:0][GenBits-1:0] write_gen_i,
+    input  issue_t    [       Tags-1:0]              read_stamp_i,
+    input  issue_t    [       Tags-1:0]              write_stamp_i,
+    // Request heads injected now, whose tags take a new stamp
+    input  logic                                     read_inject_i,
+    input  logic                                     write_inject_i,
+    input  logic      [    TagBits-1:0]              inject_tag_i,
+    // Age limit: a stamp not earlier than the base is too old
+    input  logic                                     age_check_i,
+    input  issue_t                                   age_base_i,
     // Completions
     output logic                                     read_complete_o,
     output logic      [    TagBits-1:0]              read_complete_tag_o,
@@ -34,6 +43,8 @@ module lny_ni_rx
     output axi_resp_e                                write_complete_resp_o,
     output logic      [       Tags-1:0]              read_hold_o,
     output logic                                     error_o,
+    output logic                                     stale_o,
+    output head_base_t                               stale_head_o,
     // Reorder buffer write
     output logic                                     rob_write_o,
     output logic      [RobAddrBits-1:0]              rob_address_o,
@@ -46,6 +57,7 @@ module lny_ni_rx
 
   typedef struct packed {
     logic      open;
+    logic      stale;
     logic      read;
     tag_t      tag;
     gen_t      gen;
@@ -110,6 +122,12 @@ module lny_ni_rx
   head_t                    head;
   // verilator lint_on UNUSEDSIGNAL
   logic                     grant_starts;
+  logic                     grant_read_space;
+  issue_t                   grant_tag_stamp;
+  logic                     grant_reissued;
+  logic                     grant_fresh;
+  logic                     lookup_fresh_q;
+  logic                     lookup_stale_q;
 
   logic                     stage_valid_q;
   stage_flit_t              stage_flit_q;
@@ -131,6 +149,18 @@ module lny_ni_rx
   assign grant_head   = unpack_head(grant_flit.data);
   assign grant_starts = !grant_state.open && grant_flit.head;
 
+  // A starting head must carry its tag's stamp and be younger than the
+  // timeout. This is checked here so the tag check below starts from flops.
+  // A tag injected in this cycle takes a new stamp, so nothing matches it.
+  assign grant_read_space = read_space(grant_head.base.kind, grant_head.atomic_op,
+                                       grant_head.ordered);
+  assign grant_tag_stamp = grant_read_space ? read_stamp_i[grant_head.tag] :
+      write_stamp_i[grant_head.tag];
+  assign grant_reissued = (grant_read_space ? read_inject_i : write_inject_i) &&
+      inject_tag_i == grant_head.tag;
+  assign grant_fresh = grant_head.stamp == grant_tag_stamp && !grant_reissued &&
+      (!age_check_i || issued_before(age_base_i, grant_head.stamp));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_valid_q <= 1'b0;
@@ -140,6 +170,8 @@ module lny_ni_rx
       lookup_tag_q  <= '0;
       lookup_read_q <= 1'b0;
       lookup_gen_q  <= '0;
+      lookup_fresh_q <= 1'b0;
+      lookup_stale_q <= 1'b0;
     end else begin
       stage_valid_q <= granted;
       if (granted) begin
@@ -149,6 +181,9 @@ module lny_ni_rx
         lookup_tag_q  <= grant_starts ? grant_head.tag : grant_state.tag;
         lookup_read_q <= grant_starts ? read_space(grant_head.base.kind, grant_head.atomic_op, grant_head.ordered) : grant_state.read;
         lookup_gen_q  <= grant_starts ? grant_head.gen : grant_state.gen;
+        lookup_fresh_q <= !grant_starts || grant_fresh;
+        lookup_stale_q <= grant_starts && !grant_fresh &&
+            grant_head.base.kind inside {KIND_READ_RSP, KIND_WRITE_RSP, KIND_ERROR_RSP};
       end
     end
   end
@@ -165,16 +200,18 @@ module lny_ni_rx
   assign head_read_space = lookup_read_q;
   assign lookup_waiting = lookup_read_q ? read_waiting_i[lookup_tag_q] : write_waiting_i[lookup_tag_q];
   assign lookup_gen = lookup_read_q ? read_gen_i[lookup_tag_q] : write_gen_i[lookup_tag_q];
-  assign head_match = lookup_waiting && (lookup_gen == lookup_gen_q);
-  assign beat_match = state.read && head_match;
+  assign head_match = lookup_waiting && (lookup_gen == lookup_gen_q) && lookup_fresh_q;
+  assign beat_match = state.read && !state.stale && head_match;
 
   always_comb begin
     state_next            = state;
     read_complete_o       = 1'b0;
-    read_complete_tag_o   = head.tag;
+    // The looked-up tag is the head's for a starting head and the open
+    // packet's otherwise, and it comes from a flop
+    read_complete_tag_o   = lookup_tag_q;
     read_complete_resp_o  = RESP_SLVERR;
     write_complete_o      = 1'b0;
-    write_complete_tag_o  = head.tag;
+    write_complete_tag_o  = lookup_tag_q;
     write_complete_resp_o = RESP_SLVERR;
     rob_write_o           = 1'b0;
     rob_address_o         = {state.tag, state.beat};
@@ -183,8 +220,9 @@ module lny_ni_rx
     if (stage_valid_q) begin
       if (!state.open) begin
         if (stage_flit_q.head) begin
-          state_next.open = !stage_flit_q.tail;
-          state_next.read = head.base.kind == KIND_READ_RSP;
+          state_next.open  = !stage_flit_q.tail;
+          state_next.stale = !lookup_fresh_q;
+          state_next.read  = head.base.kind == KIND_READ_RSP;
           state_next.tag  = head.tag;
           state_next.gen  = head.gen;
           state_next.beat = '0;
@@ -215,14 +253,12 @@ module lny_ni_rx
         // Poisoned tail
         state_next.open     = 1'b0;
         read_complete_o     = beat_match;
-        read_complete_tag_o = state.tag;
       end else begin
         rob_write_o     = beat_match;
         state_next.beat = state.beat + 1'b1;
         if (stage_flit_q.tail) begin
           state_next.open      = 1'b0;
           read_complete_o      = beat_match;
-          read_complete_tag_o  = state.tag;
           read_complete_resp_o = state.resp;
         end
       end
@@ -247,6 +283,10 @@ module lny_ni_rx
     end
   end
 
+  // Responses dropped by stamp or age
+  assign stale_o = stage_valid_q && !state.open && stage_flit_q.head && lookup_stale_q;
+  assign stale_head_o = head.base;
+
   assign error_o = (read_complete_o && read_complete_resp_o != RESP_OKAY) ||
       (write_complete_o && write_complete_resp_o != RESP_OKAY);
 
@@ -261,6 +301,10 @@ module lny_ni_rx
       stage_valid_q && state.open && !stage_flit_q.head && state.read |->
       !(state.beat == '1 && !stage_flit_q.tail))
   else $error("lny_ni_rx: read response longer than a burst");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stage_valid_q |-> lookup_tag_q == ((!state.open && stage_flit_q.head) ? head.tag : state.tag))
+  else $error("lny_ni_rx: looked-up tag is not the flit's");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       stage_valid_q && state.open && stage_flit_q.head |-> stage_flit_q.tail)

@@ -30,6 +30,7 @@ module lny_ni_tags
     input  logic      [      TagBits-1:0]              inject_tag_i,
     input  logic                                       inject_epoch_i,
     input  logic                                       inject_ordered_i,
+    input  issue_t                                     inject_stamp_i,
     // Completion
     input  logic      [CompletePorts-1:0]              complete_i,
     input  logic      [CompletePorts-1:0][TagBits-1:0] complete_tag_i,
@@ -37,6 +38,7 @@ module lny_ni_tags
     // State seen by the receiver
     output logic      [         Tags-1:0]              waiting_o,
     output logic      [         Tags-1:0][GenBits-1:0] gen_o,
+    output issue_t    [         Tags-1:0]              stamp_o,
     input  logic      [         Tags-1:0]              hold_i,
     // Response stream
     output logic                                       stream_valid_o,
@@ -73,6 +75,7 @@ module lny_ni_tags
   logic [Tags-1:0] ordered_q;
   tag_t [Tags-1:0] next_q;
   gen_t [Tags-1:0] gen_q;
+  issue_t [Tags-1:0] stamp_q;
   logic [Tags-1:0][IdBits-1:0] id_q;
   logic [Tags-1:0][InfoBits-1:0] info_q;
   axi_resp_e [Tags-1:0] resp_q;
@@ -342,6 +345,7 @@ module lny_ni_tags
       ordered_q  <= '0;
       next_q     <= '0;
       gen_q      <= '0;
+      stamp_q    <= '0;
       id_q       <= '0;
       info_q     <= '0;
       for (int tag = 0; tag < Tags; tag++) resp_q[tag] <= RESP_OKAY;
@@ -378,6 +382,7 @@ module lny_ni_tags
         waiting_q[inject_tag_i] <= 1'b1;
         epoch_q[inject_tag_i]   <= inject_epoch_i;
         ordered_q[inject_tag_i] <= inject_ordered_i;
+        stamp_q[inject_tag_i]   <= inject_stamp_i;
       end
 
       for (int port = 0; port < CompletePorts; port++) begin
@@ -423,6 +428,7 @@ module lny_ni_tags
 
   assign waiting_o = waiting_q;
   assign gen_o     = gen_q;
+  assign stamp_o   = stamp_q;
   assign in_use_o  = in_use_q;
 
   // Assertions

@@ -113,6 +113,7 @@ package lny_pkg;
   localparam int MaxBurst = CFG.max_burst;
   localparam int BeatsPerStrbFlit = DataBits / StrbBits;
   localparam int TimeBits = 64;
+  localparam int IssueBits = 32;
   localparam int RegAddrBits = 14;
   localparam int RegDataBits = 32;
   localparam int ApbAddrBits = RegAddrBits + 2;
@@ -216,19 +217,43 @@ package lny_pkg;
     route_t   route;
   } head_base_t;
 
+  // Requests carry the byte offset only, since the destination is in the
+  // base fields, and that leaves room for the issue time in a 128-bit head
+  typedef logic [IssueBits-1:0] issue_t;
+
   typedef struct packed {
-    logic [AddrBits-1:0] addr;
-    axi_resp_e           resp;
+    issue_t                stamp;
+    logic [OffsetBits-1:0] addr;
+    axi_resp_e             resp;
     atomic_e             atomic_op;
-    logic                strobed;
-    logic [LenBits-1:0]  len;
-    logic [GenBits-1:0]  gen;
-    logic [TagBits-1:0]  tag;
-    logic [IdBits-1:0]   id;
-    logic                poison;
-    logic                ordered;
-    head_base_t          base;
+    logic                  strobed;
+    logic [LenBits-1:0]    len;
+    logic [GenBits-1:0]    gen;
+    logic [TagBits-1:0]    tag;
+    logic [IdBits-1:0]     id;
+    logic                  poison;
+    logic                  ordered;
+    head_base_t            base;
   } head_t;
+
+  // Issue time a is before issue time b. Stamps wrap, so the difference is
+  // taken as signed, and the sign comes from a compare in groups of eight
+  // instead of a subtract.
+  function automatic logic issued_before(issue_t a, issue_t b);
+    localparam int Group = 8;
+    localparam int Groups = (IssueBits - 1 + Group - 1) / Group;
+    logic [Groups*Group-1:0] low_a;
+    logic [Groups*Group-1:0] low_b;
+    logic below;
+    low_a = (Groups * Group)'(a[IssueBits-2:0]);
+    low_b = (Groups * Group)'(b[IssueBits-2:0]);
+    below = 1'b0;
+    for (int group = 0; group < Groups; group++) begin
+      below = (low_a[group*Group+:Group] < low_b[group*Group+:Group]) ||
+          ((low_a[group*Group+:Group] == low_b[group*Group+:Group]) && below);
+    end
+    return a[IssueBits-1] ^ b[IssueBits-1] ^ below;
+  endfunction
 
   localparam int HeadBits = $bits(head_t);
   localparam int HeadBaseBits = $bits(head_base_t);
@@ -380,7 +405,9 @@ package lny_pkg;
     EVENT_POISONED_REQ  = 4'd9,
     EVENT_TIMEOUT       = 4'd10,
     EVENT_DEMOTION      = 4'd11,
-    EVENT_TRAIN_FAIL    = 4'd12
+    EVENT_TRAIN_FAIL    = 4'd12,
+    EVENT_STALE_REQUEST = 4'd13,
+    EVENT_STALE_RESPONSE = 4'd14
   } event_reason_e;
 
   typedef struct packed {

@@ -18,6 +18,8 @@ interface ni_net_if #(
   head_t            guard_error_head;
   logic             guard_error_ready;
   logic             epoch;
+  logic [lny_pkg::TimeBits-1:0] time_value;
+  bit               responses_keep_epoch;
 
   function automatic void failed(string message);
     $error("%m: %s", message);

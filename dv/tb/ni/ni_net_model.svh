@@ -279,8 +279,16 @@ class ni_net_model;
       packet.head = unpack_head(flit.data);
       packet.source = endpoint.index;
       packet.inject_cycle = cycle;
-      // The port is registered, so the stamp may be the epoch of the cycle before
-      if (packet.head.base.epoch != endpoint.vif.epoch && packet.head.base.epoch != endpoint.last_epoch)
+      // A request head is stamped with the time registered in the cycle it
+      // was chosen, two cycles before it shows on the port
+      if (packet.message_class() == CLASS_REQ &&
+          packet.head.stamp != issue_t'(endpoint.vif.time_value - 2))
+        fail($sformatf("%s: %s stamped %0d at time %0d", endpoint.name, packet.describe(),
+                       packet.head.stamp, endpoint.vif.time_value));
+      // The port is registered, so the stamp may be the epoch of the cycle before.
+      // In a quiet drain a response carries its request's epoch instead.
+      if (packet.head.base.epoch != endpoint.vif.epoch && packet.head.base.epoch != endpoint.last_epoch &&
+          !(endpoint.vif.responses_keep_epoch && packet.message_class() == CLASS_RSP))
         fail($sformatf("%s: %s stamped with epoch %0d while epoch_i is %0d", endpoint.name,
                        packet.describe(), packet.head.base.epoch, endpoint.vif.epoch));
       if (DataBits > HeadBits && flit.data[DataBits-1:HeadBits] != '0)
@@ -317,7 +325,6 @@ class ni_net_model;
     else if (head.poison) problem = "poison set";
     case (head.base.kind)
       KIND_READ_REQ, KIND_WRITE_REQ, KIND_ATOMIC_REQ: begin
-        if (head.base.dst != ni_ref_model::tile_of(head.addr)) problem = "destination differs from the address";
         if (head.ordered != (head.base.kind != KIND_READ_REQ)) problem = "ordered bit wrong";
         if (head.resp != RESP_OKAY) problem = "resp not OKAY";
         if (head.base.kind == KIND_READ_REQ) expected_flits = 1;

@@ -120,7 +120,7 @@ endfunction
 // Request packet of a transaction, once injected
 function automatic ni_packet find_request(ni_txn txn);
   foreach (net.injected[i])
-  if (net.injected[i].message_class() == CLASS_REQ && net.injected[i].head.addr == txn.addr &&
+  if (net.injected[i].message_class() == CLASS_REQ && net.injected[i].head.addr == OffsetBits'(txn.addr) &&
       net.injected[i].head.id == txn.id && net.injected[i].source == txn.core)
     return net.injected[i];
   return null;
@@ -934,7 +934,7 @@ task automatic test_bad_packets();
     request.head.base.kind = KIND_READ_REQ;
     request.head.base.src = TileB;
     request.head.base.dst = TileA;
-    request.head.addr = ni_ref_model::make_address(TileA, 0);
+    request.head.addr = OffsetBits'(ni_ref_model::make_address(TileA, 0));
     flit.head = 1'b1;
     flit.tail = 1'b1;
     flit.data = pack_head(request.head);
@@ -1087,7 +1087,7 @@ task automatic test_epoch();
     release_cycle = ni_tb_status_pkg::now + 1;
     wait_complete(newer, 3000, "epoch: newer write");
     foreach (net.injected[i])
-    if (net.injected[i].head.base.kind == KIND_WRITE_REQ && net.injected[i].head.addr == newer.addr)
+    if (net.injected[i].head.base.kind == KIND_WRITE_REQ && net.injected[i].head.addr == OffsetBits'(newer.addr))
       packet = net.injected[i];
     check(packet.inject_cycle >= release_cycle + settle,
           $sformatf("newer write injected in cycle %0d, before release in cycle %0d plus SETTLE %0d",
@@ -1124,7 +1124,7 @@ task automatic test_throughput();
     wait_complete(probe, 20000, "throughput probe");
     round_trip = 0;
     foreach (net.injected[i])
-    if (net.injected[i].head.base.kind == KIND_READ_REQ && net.injected[i].head.addr == probe.addr)
+    if (net.injected[i].head.base.kind == KIND_READ_REQ && net.injected[i].head.addr == OffsetBits'(probe.addr))
       round_trip = int'(probe.done_cycle - net.injected[i].inject_cycle);
 
     // Saturated reads
@@ -1194,6 +1194,11 @@ initial begin
     "reset":        test_reset();
     "epoch":        test_epoch();
     "throughput":   test_throughput();
+    "time_gate":    test_time_gate();
+    "stale_stamp":  test_stale_stamp();
+    "stale_age":    test_stale_age();
+    "aged_request": test_aged_request();
+    "quiet":        test_quiet();
     default:        fail($sformatf("unknown test %s", test_name));
   endcase
   finish_test();

@@ -16,6 +16,9 @@ module tb_ni;
   localparam reg_addr_t RegTimeouts = RegNiBase + 14'h5;
   localparam reg_addr_t RegErrorsIn = RegNiBase + 14'h6;
   localparam reg_addr_t RegErrorsOut = RegNiBase + 14'h7;
+  localparam reg_addr_t RegControl = RegNiBase + 14'h8;
+  localparam reg_addr_t RegStaleRequests = RegNiBase + 14'h9;
+  localparam reg_addr_t RegStaleResponses = RegNiBase + 14'hA;
 
   logic       clk;
   logic       rst_n;
@@ -27,6 +30,9 @@ module tb_ni;
   int         timeout_events   [2];
   int         poisoned_events  [2];
   int         other_events     [2];
+  int         stale_request_events [2];
+  int         stale_response_events[2];
+  log_event_t last_event       [2];
   longint     cycle;
   longint     cycle_limit;
   int         seed;
@@ -45,6 +51,29 @@ module tb_ni;
 
   assign net_a_if.epoch = epoch;
   assign net_b_if.epoch = epoch;
+
+  // Time base of each NI. The low 32 bits wrap early in every run, and B
+  // may run a cycle apart from A, as two synced routers can.
+  logic [TimeBits-1:0] time_value[2];
+  logic                time_valid[2];
+  int                  time_skew;
+
+  initial begin
+    time_skew = 0;
+    void'($value$plusargs("time_skew=%d", time_skew));
+    time_value[0] = {32'h0000_0001, 32'hFFFF_F000} + TimeBits'($urandom_range(0, 2000));
+    time_value[1] = time_value[0] + TimeBits'(time_skew);
+    time_valid[0] = 1'b1;
+    time_valid[1] = 1'b1;
+  end
+
+  always @(posedge clk) begin
+    time_value[0] <= time_value[0] + 1'b1;
+    time_value[1] <= time_value[1] + 1'b1;
+  end
+
+  assign net_a_if.time_value = time_value[0];
+  assign net_b_if.time_value = time_value[1];
 
   lny_ni u_ni_a (
       .clk_i              (clk),
@@ -66,8 +95,8 @@ module tb_ni;
       .guard_error_ready_o(net_a_if.guard_error_ready),
       .epoch_i            (epoch),
       .old_bank_released_i(old_bank_released),
-      .time_i             ('0),
-      .time_valid_i       (1'b0),
+      .time_i             (time_value[0]),
+      .time_valid_i       (time_valid[0]),
       .time_load_i        (1'b0),
       .sched_tx_valid_i   (1'b0),
       .sched_tx_i         ('0),
@@ -103,8 +132,8 @@ module tb_ni;
       .guard_error_ready_o(net_b_if.guard_error_ready),
       .epoch_i            (epoch),
       .old_bank_released_i(old_bank_released),
-      .time_i             ('0),
-      .time_valid_i       (1'b0),
+      .time_i             (time_value[1]),
+      .time_valid_i       (time_valid[1]),
       .time_load_i        (1'b0),
       .sched_tx_valid_i   (1'b0),
       .sched_tx_i         ('0),
@@ -124,10 +153,13 @@ module tb_ni;
   for (genvar tile = 0; tile < 2; tile++) begin : g_events
     always @(posedge clk) begin
       if (rst_n && events[tile].valid) begin
+        last_event[tile] <= events[tile];
         case (events[tile].reason)
-          EVENT_TIMEOUT:      timeout_events[tile]++;
-          EVENT_POISONED_REQ: poisoned_events[tile]++;
-          default:            other_events[tile]++;
+          EVENT_TIMEOUT:        timeout_events[tile]++;
+          EVENT_POISONED_REQ:   poisoned_events[tile]++;
+          EVENT_STALE_REQUEST:  stale_request_events[tile]++;
+          EVENT_STALE_RESPONSE: stale_response_events[tile]++;
+          default:              other_events[tile]++;
         endcase
       end
     end
@@ -198,5 +230,6 @@ module tb_ni;
   endtask
 
   `include "ni_tests.svh"
+  `include "ni_tests_lifetime.svh"
 
 endmodule
