@@ -170,6 +170,31 @@ README's known-issues list carries it.
        counter restarts after a time load) and ``slot_wrap`` (time just
        below the 64-bit wrap with length 100, then a length change
        committed at the counter's wrap)
+   * - DR-17
+     - A read from A to B stalls in B's SRAM. A is reset, waits out the
+       drain, and reuses the tag at generation zero. B's late response
+       matches tag and generation and completes the new read with old
+       data. Nothing bounds a packet's lifetime.
+     - high
+     - Requests carry their issue time. The remote NI drops a request
+       older than TIMEOUT - 64, the source drops a response whose stamp
+       differs from its tag's or that is older than TIMEOUT, and no
+       request is taken before the time is valid (:doc:`ni`, Packet
+       lifetime).
+     - mesh test ``stale_response`` (masks cleared at once, data held in
+       the SRAM past the timeout), mesh test ``aged_request``, NI tests
+       ``stale_stamp``, ``stale_age``, ``aged_request`` and ``time_gate``
+   * - DR-20
+     - An old-epoch write W1 (AWID 3, address X) is delayed past its
+       deadline. SLVERR lifts the NI's hold on new-epoch ordered requests,
+       W2 (AWID 3, X) takes the new tree and lands first, and W1 then
+       overwrites X.
+     - medium
+     - The remote NI's age check drops W1 once it is older than
+       TIMEOUT - 64, so it is performed before its deadline or never.
+     - NI test ``aged_request`` (W1 held in the network past its timeout,
+       W2 completed first, memory holds W2). The mesh commit test with W1
+       on the old tables is not yet written.
    * - R2-1
      - A drift retrain under load. The sender has used all 52 places open
        to A0, 46 are in the receiver's buffer and 6 are unaccepted in
@@ -302,7 +327,8 @@ README's known-issues list carries it.
      - medium
      - Software holds the tile's core traffic until the neighbours' masks
        are cleared (:doc:`link`, Reset).
-     - mesh test ``stale_response`` checks the SLVERR of such reads
+     - not covered by a test since ``stale_response`` clears the masks at
+       once
    * - T-5
      - A link that goes down on its retry limit and retrains stays dead
        until software clears its mask, which a user may not expect.

@@ -102,12 +102,15 @@ Each live tile is brought up over APB as software would do it:
    tile or over a dead link, and both turn masks.
 #. Write the routing tables into bank 0. After reset no bank is live, and
    packets use bank 0 until the first commit. The runs listed above make
-   no commit and do not program the time base.
+   no commit.
 #. Write TIMEOUT.
 #. Read PORT_STATUS and check that the effective dead mask equals the
    map's and that no bank is live.
 
-Traffic starts when every live tile has finished.
+When every live tile has finished, ROOT is written with 1 at the centre
+tile (or the first live tile if that one is dead), and TIME_STATUS is
+polled on every live tile until its time is valid, because an NI takes
+no request before that. Traffic then starts.
 
 Routing tables
 ~~~~~~~~~~~~~~
@@ -394,14 +397,24 @@ Mesh tests
      - Timeout and generations (:doc:`ni`)
      - see the runs table
    * - ``stale_response``
-     - eight 16-beat reads from one tile wait at the farthest tile's
-       SRAM, held not ready, while the reader is reset and brought up
-       again. It then issues eight reads on the same IDs, which take the
-       same tags and generation, and the SRAM lets go. The old answers
-       must be dropped at the neighbours, the new reads must end with
-       SLVERR because their answers are dropped too, and no read may
-       complete with OKAY and other data than memory's.
-     - Reset (:doc:`ni`), Link-down (:doc:`link`)
+     - eight 16-beat reads from one tile are taken by the farthest
+       tile's SRAM, which holds their data while the reader is reset and
+       brought up again. The neighbours' masks are cleared as soon as
+       that bring-up ends. The reader issues eight reads on the same IDs,
+       which take the same tags and generation, and the SRAM lets go once
+       the old reads are past TIMEOUT. All eight old answers must be
+       dropped by their stamp at the reader (STALE_RESPONSES), and every
+       new read must complete with OKAY and its own data.
+     - Packet lifetime and Reset (:doc:`ni`), DR-17
+     - see the runs table
+   * - ``aged_request``
+     - sixteen one-beat reads from one tile to the farthest while that
+       tile's SRAM takes nothing, held past TIMEOUT (1,000). Every read
+       ends with SLVERR. The reads that waited outside the target NI are
+       dropped unperformed and counted in its STALE_REQUESTS (at least
+       one), and the reads its SRAM took and the ones dropped add up to
+       sixteen.
+     - Packet lifetime (:doc:`ni`)
      - see the runs table
    * - ``tap_reset``
      - TRST_N pulsed under traffic, nothing else disturbed

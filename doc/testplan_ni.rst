@@ -212,6 +212,41 @@ the failure, and the cases are kept with the known issues.
        cycles, HOLD bits 1 and 3, and memory ends with the newer data
      - Epoch hold, DR-6
      - passes
+   * - ``time_gate``
+     - A reset with its time not valid: no AR or AW taken, no request
+       sent, and B's read of A not performed until ``time_valid_i`` rises,
+       then all three complete
+     - Packet lifetime
+     - passes
+   * - ``stale_stamp``
+     - a copy of a read response with its stamp one off is dropped and
+       counted (STALE_RESPONSES, ``EVENT_STALE_RESPONSE``) and the true one
+       completes the read. Then the answer to a read from before a reset
+       of both NIs meets the first read after it on the same tag and
+       generation: dropped, and the new read completes with its own data
+     - Packet lifetime, Reset, DR-17
+     - passes
+   * - ``stale_age``
+     - a read response held until its age is TIMEOUT + 4 is dropped and
+       counted, and the read ends with SLVERR
+     - Packet lifetime
+     - passes
+   * - ``aged_request``
+     - a read request held until its age at B is TIMEOUT - 60 is not
+       performed and is counted at B, one held to TIMEOUT - 264 is
+       performed. A write held past its timeout arrives after a later
+       write of its ID to the same address: not performed, memory holds
+       the later write. Run with B's time one cycle ahead of A's (large)
+       and behind it (small)
+     - Packet lifetime, DR-20
+     - passes
+   * - ``quiet``
+     - CONTROL.quiet set and the epoch changed with the old bank not
+       released: no request is sent (HOLD bit 4), the answer to an older
+       read keeps epoch 0, and the held read and write go with the new
+       epoch once the bank is released
+     - Quiet commit
+     - passes
    * - ``throughput``
      - 16-beat reads from A to B at network one-way delays of 100 to 580
        cycles: unloaded round trip from request head to last R beat, and
