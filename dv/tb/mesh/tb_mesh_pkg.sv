@@ -100,6 +100,9 @@ package tb_mesh_pkg;
   // random traffic avoids, corrupted and stuck links, a hold on new
   // requests, a reset started by the test and the flight asymmetry
   bit          sram_hold     [int];
+  bit          sram_hold_reads[int];
+  int          sram_reads_taken[int];
+  int          sram_writes_taken[int];
   bit          quiet         [int];
   bit          corrupt_link  [int];
   bit          stuck_link    [int];
@@ -816,6 +819,7 @@ package tb_mesh_pkg;
   `include "tb_mesh_test_saturation.svh"
   `include "tb_mesh_test_drift.svh"
   `include "tb_mesh_test_dr1.svh"
+  `include "tb_mesh_test_aged_request.svh"
   `include "tests/timed_test.svh"
   `include "tests/time_base.svh"
   `include "tests/time_sync.svh"

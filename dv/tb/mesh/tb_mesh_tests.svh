@@ -114,6 +114,10 @@ function automatic mesh_test make_test(string name);
       stale_response_test test = new();
       return test;
     end
+    "aged_request": begin
+      mesh_test_aged_request test = new();
+      return test;
+    end
     default: return null;
   endcase
 endfunction

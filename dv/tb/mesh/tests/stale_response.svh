@@ -1,13 +1,16 @@
 // Responses that come back after their source's reset
 
-// The reset tile's reads wait at a held SRAM until the tile has been reset
-// and brought up again. The tile then issues reads with the same IDs, which
-// take the same tags and generation as the old ones. The old responses must
-// be dropped at the neighbours, whose masks are still set, and must never
-// complete a new read. The new reads' own responses are dropped the same
-// way, so they end with SLVERR, and the requests after the masks are
-// cleared must all succeed.
+// The reset tile's reads are taken by the target's SRAM, which holds their
+// data while the tile is reset and brought up again. The neighbours' masks
+// are cleared as soon as that bring-up ends, so the fence drops nothing.
+// The tile then issues reads with the same IDs, which take the same tags
+// and generation as the old ones. The SRAM lets the data go once the old
+// reads are past the timeout. The old responses must be dropped by their
+// stamp at the reset tile and never complete a new read, and every new
+// read must succeed with its own data.
 class stale_response_test extends mesh_test;
+  localparam reg_addr_t RegStaleResponses = RegNiBase + 14'h00A;
+
   int      target;
   int      reads = 8;
   mesh_txn fenced[$];
@@ -15,6 +18,7 @@ class stale_response_test extends mesh_test;
   virtual function void configure();
     txns_per_tile = 0;
     timeout_cycles = 2000;
+    fence_cycles = 0;
     reset_by_test = 1;
   endfunction
 
@@ -81,24 +85,31 @@ class stale_response_test extends mesh_test;
   endtask
 
   virtual task run();
+    longint old_issue;
+    longint release;
     wait_cycles(12);
     bring_up();
     phase = PhaseTraffic;
 
-    // Old reads held at the target, with their heads well inside its NI
-    sram_hold[target] = 1;
+    // Old reads taken by the target's SRAM, their data held
+    sram_hold_reads[target] = 1;
+    old_issue = cycle;
     issue_reads(0);
     wait_cycles(300);
     $display("cycle %0d: %0d reads of tile %0d held at tile %0d, reset starts", cycle, reads,
              reset_tile, target);
     reset_now = 1;
     while (!tile_in_reset.exists(reset_tile)) wait_cycles(1);
-    while (tile_in_reset.exists(reset_tile)) wait_cycles(1);
+    while (tile_in_reset.exists(reset_tile) || !masks_cleared) wait_cycles(1);
 
-    // New reads on the same IDs, then the old answers let go
+    // New reads on the same IDs, then the old data let go past the timeout
     issue_reads(1);
-    sram_hold.delete(target);
-    $display("cycle %0d: new reads taken, tile %0d answers the old ones", cycle, target);
+    release = old_issue + timeout_cycles + 100;
+    if (release < cycle + 100) release = cycle + 100;
+    while (cycle < release) wait_cycles(1);
+    sram_hold_reads.delete(target);
+    $display("cycle %0d: tile %0d answers the old reads, %0d cycles after they were issued",
+             cycle, target, cycle - old_issue);
 
     traffic();
     drain();
@@ -106,14 +117,17 @@ class stale_response_test extends mesh_test;
   endtask
 
   virtual task check();
-    int failed = 0;
+    register_op stale = new();
     super.check();
-    foreach (fenced[i]) begin
-      if (fenced[i].failed) failed++;
-      else
-        fail($sformatf("%s completed OKAY before the masks were cleared", fenced[i].describe()));
-    end
-    $display("stale_response: %0d of %0d reads issued before the masks were cleared ended with SLVERR",
-             failed, fenced.size());
+    foreach (fenced[i])
+      if (fenced[i].failed) fail($sformatf("%s ended with an error", fenced[i].describe()));
+    stale.addr = RegStaleResponses;
+    register_access(reset_tile, stale);
+    if (stale.error) fail("STALE_RESPONSES read answered with an error");
+    else if (int'(stale.data) != reads)
+      fail($sformatf("tile %0d dropped %0d stale responses, expected %0d", reset_tile, stale.data,
+                     reads));
+    $display("stale_response: %0d old responses dropped by their stamp, %0d new reads checked",
+             stale.data, fenced.size());
   endtask
 endclass
