@@ -4,8 +4,9 @@
 // packets and returns their responses in AXI order through the tag tables
 // and the reorder buffer. The manager side performs requests from the
 // network on tile SRAM. This level holds the per-VC ejection buffer, the
-// injection arbiter with its credit counters, the epoch hold of ordered
-// requests, the timeout sweep and the event output.
+// injection arbiter with its credit counters, the epoch and quiet holds of
+// requests, the age limits of stamped packets, the timeout sweep and the
+// event output.
 
 
 module lny_ni

@@ -238,6 +238,12 @@ task automatic test_quiet();
 
   for (int t = 0; t < 2; t++) reg_write(t, RegControl, 32'h1);
   expect_register(0, RegControl, 1, "quiet");
+  begin
+    reg_data_t rdata;
+    bit        error;
+    reg_access(0, 1'b0, RegStaleResponses + 14'h1, '0, rdata, error);
+    check(error, "quiet: read of the first address past the NI registers not answered with an error");
+  end
   net.keep_log = 1'b1;
   net.keep_delivered = 1'b1;
   net.intercept_requests = 1'b1;
