@@ -86,7 +86,7 @@ class stale_response_test extends mesh_test;
 
   virtual task run();
     longint old_issue;
-    longint release;
+    longint release_at;
     wait_cycles(12);
     bring_up();
     phase = PhaseTraffic;
@@ -104,9 +104,9 @@ class stale_response_test extends mesh_test;
 
     // New reads on the same IDs, then the old data let go past the timeout
     issue_reads(1);
-    release = old_issue + timeout_cycles + 100;
-    if (release < cycle + 100) release = cycle + 100;
-    while (cycle < release) wait_cycles(1);
+    release_at = old_issue + timeout_cycles + 100;
+    if (release_at < cycle + 100) release_at = cycle + 100;
+    while (cycle < release_at) wait_cycles(1);
     sram_hold_reads.delete(target);
     $display("cycle %0d: tile %0d answers the old reads, %0d cycles after they were issued",
              cycle, target, cycle - old_issue);
