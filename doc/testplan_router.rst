@@ -263,6 +263,35 @@ late mark clear and the next router's route, and a demoted flit to leave
 later with its late mark set. Every source now chooses its flit one cycle
 ahead and drives it on the early-arrival inputs.
 
+A second slot model (``switch_slot_check.svh``) was written from
+:doc:`slots` and the register pages alone, without the RTL or the first
+model. It runs on every switch run and only watches the ports: the
+register answers, the time inputs, the early and arrival signals, the
+credits, reloads and dead inputs, and what leaves on each output and event
+port. For every scheduled arrival it works through the ten conditions of
+the bypass and then requires the switch to agree: a flit that passes them
+on its output two cycles later with its late mark clear and the route of
+table o of its bank, any other flit without the late mark raising
+EVENT_DEMOTION on its input in the next cycle, and flits that entered the
+buffer leaving in order with the late mark set. It also checks the error
+answers and read data of the slot registers, except the reservation check
+and the NI counts. The two models meet only through the switch, so any
+flit on which they disagree fails the run in one of them. Where
+:doc:`slots` leaves the outcome open, the second model accepts either one,
+counts the case by its reason and prints the counts at the end of the run:
+
+* the cycle in which a change of the dead mask, link state, epoch or
+  released bank first counts, and a table entry written in the lookup
+  cycle;
+* a bypass credit arriving in the arrival cycle while the count is at
+  its limit;
+* a claim by an old-epoch flit that then does not take the bypass itself;
+* a flit with no early signal in the cycle before, or with a primary port
+  above L;
+* whether a flit that the guard will drop (released bank, U-turn or dead
+  output) raises EVENT_DEMOTION as well, and how long such a flit holds up
+  the flits behind it (the model allows 64 cycles).
+
 .. list-table::
    :header-rows: 1
 

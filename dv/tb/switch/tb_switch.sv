@@ -71,9 +71,15 @@ module tb_switch;
       .sched_event_o      (bus.sched_events)
   );
 
+  // Second slot model, judging every scheduled flit after the inputs of its cycle are driven
+  `include "switch_slot_check.svh"
+  switch_slot_check slot_check = new(bus);
+  final slot_check.report();
+
   // Inputs change and outputs are sampled at the falling edge
   always @(negedge clk) begin
     if (env != null) env.step();
+    if (env != null) slot_check.step();
     if (env != null && env.cycle > cycle_limit) begin
       fail($sformatf("watchdog: %0d cycles in test %s", env.cycle, test_name));
       $finish;
