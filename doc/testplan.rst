@@ -102,8 +102,11 @@ Each live tile is brought up over APB as software would do it:
    tile or over a dead link, and both turn masks.
 #. Write the routing tables into bank 0. After reset no bank is live, and
    packets use bank 0 until the first commit. The runs listed above make
-   no commit and do not program the time base.
-#. Write TIMEOUT.
+   no commit and do not program the time base beyond DRAIN.
+#. Write TIMEOUT, then DRAIN with the drain interval, which is TIMEOUT
+   unless the test or ``+drain=N`` sets a longer one. DRAIN is written
+   second because the time unit refuses a value below TIMEOUT. A commit
+   that writes DRAIN again sets the drain interval for the rest of the run.
 #. Read PORT_STATUS and check that the effective dead mask equals the
    map's and that no bank is live.
 
@@ -255,8 +258,9 @@ it when those links went down, and drop every packet toward it until
 software clears them (Reset in :doc:`ni`). The testbench writes 0x5
 (enable and clear mask) to CONTROL of each of those links on every live
 neighbour once the fence interval has passed since the end of the tile's
-bring-up. The interval is TIMEOUT, the smallest drain interval that the
-time unit accepts, unless the test or ``+fence=N`` sets it. Until the
+bring-up. The interval is the drain interval that bring-up wrote to DRAIN,
+as Link-down in :doc:`link` asks of software after every link-down, unless
+the test or ``+fence=N`` sets it. Until the
 masks are cleared, a request to, from or through the tile may end with
 SLVERR, but none may complete with OKAY and wrong data. After that the
 tile counts as undisturbed, and every live core issues 20 more random
@@ -309,7 +313,9 @@ Plusargs
        with tile views and at its NI's inject and eject ports in the rest
    * - ``+fence=N``
      - cycles from the end of a reset tile's bring-up to the clearing of
-       its neighbours' masks (TIMEOUT unless the test sets it)
+       its neighbours' masks (the drain interval unless the test sets it)
+   * - ``+drain=N``
+     - drain interval written to DRAIN at bring-up, at least TIMEOUT
    * - ``+sram_latency=N``
      - longest SRAM latency. Each request is answered 1 to N + 1 cycles
        after it arrives, and answers keep their order (20 unless the
@@ -402,6 +408,22 @@ Mesh tests
        SLVERR because their answers are dropped too, and no read may
        complete with OKAY and other data than memory's.
      - Reset (:doc:`ni`), Link-down (:doc:`link`)
+     - see the runs table
+   * - ``link_retry``
+     - every flit and credit word of one link direction corrupted under
+       traffic until its retry limit (3) takes the sender down. Both ends
+       must train again with no tile reset and keep their mask bits, which
+       software clears one drain interval after the link-down. Every
+       request issued after that must succeed, and the FLITS counters of
+       both ends must show traffic on the link again.
+     - Link-down (:doc:`link`)
+     - see the runs table
+   * - ``retrain_reset``
+     - a keep retrain started on one link of a tile under traffic, and the
+       tile's core reset while a STATUS read shows it running. The
+       neighbour's link must come up masked, and traffic through the tile
+       must succeed once the fence has cleared the mask.
+     - Reset (:doc:`link`, :doc:`ni`)
      - see the runs table
    * - ``tap_reset``
      - TRST_N pulsed under traffic, nothing else disturbed
@@ -719,10 +741,8 @@ slot-counter start after a sync near the 64-bit wrap (DR-15) is left to the
 switch testbench. The mesh test does not
 measure latency. After a tile reset, transactions that touch the tile may
 fail only until the neighbours' masks are cleared. The tests clear them
-one TIMEOUT after the tile's bring-up, which meets the rule of
-:doc:`ni` (Reset) only while the drain interval is no longer than
-TIMEOUT. No mesh test resets a tile during a keep retrain of one of its
-links, or brings a link down and back without a tile reset.
+one drain interval after the tile's bring-up, as the rule of :doc:`ni`
+(Reset) asks.
 
 Planned tests for parts not built
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

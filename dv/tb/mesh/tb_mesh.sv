@@ -232,6 +232,7 @@ module tb_mesh
     if ($value$plusargs("load=%s", text)) load_permille = int'(text.atoreal() * 1000.0);
     if ($value$plusargs("latency=%d", value)) link_latency = value;
     if ($value$plusargs("timeout=%d", value)) timeout_cycles = value;
+    if ($value$plusargs("drain=%d", value)) drain_cycles = value;
     if ($value$plusargs("sram_latency=%d", value)) sram_latency = value;
     if ($value$plusargs("bank=%d", value)) table_bank = value;
     if ($value$plusargs("adaptive=%d", value)) adaptive = value != 0;

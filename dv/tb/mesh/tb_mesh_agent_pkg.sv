@@ -365,6 +365,7 @@ package tb_mesh_agent_pkg;
     localparam reg_addr_t RegTurnRsp = RegRouterBase + 14'h009;
     localparam reg_addr_t RegPortStatus = RegRouterBase + 14'h00C;
     localparam reg_addr_t RegTimeout = RegNiBase + 14'h000;
+    localparam reg_addr_t RegDrain = RegTimeBase + 14'h00D;
 
     int      tile;
     apb_step steps[$];
@@ -442,8 +443,9 @@ package tb_mesh_agent_pkg;
         end
       end
 
-      // Network interface
+      // Network interface, then the drain interval, which DRAIN refuses below TIMEOUT
       void'(add(ApbWrite, 1'b1, RegTimeout, reg_data_t'(timeout_cycles)));
+      void'(add(ApbWrite, 1'b1, RegDrain, reg_data_t'(drain_interval())));
 
       // The effective dead mask must match the map once every live link is up
       void'(add(ApbStatus, 1'b0, RegPortStatus, '0));

@@ -55,6 +55,7 @@ package tb_mesh_pkg;
   int     stuck_permille = 0;
   int     link_latency = 8;
   int     timeout_cycles = 20000;
+  int     drain_cycles = -1;
   int     table_bank = 0;
   bit     adaptive = 1;
   int     reset_tile = -1;
@@ -773,6 +774,12 @@ package tb_mesh_pkg;
   endfunction
 
   // Reference clock cycles, counted by the testbench top
+  // The drain interval that bring-up writes to DRAIN, never below TIMEOUT.
+  // Software waits it after a link-down before it clears the mask bit.
+  function automatic int drain_interval();
+    return (drain_cycles > timeout_cycles) ? drain_cycles : timeout_cycles;
+  endfunction
+
   task automatic wait_cycles(int count);
     repeat (count) @(cycle);
   endtask
@@ -833,6 +840,8 @@ package tb_mesh_pkg;
   `include "tests/counters.svh"
   `include "tests/late_answer.svh"
   `include "tests/stale_response.svh"
+  `include "tb_mesh_test_link_retry.svh"
+  `include "tb_mesh_test_retrain_reset.svh"
   `include "tb_mesh_tests.svh"
 
   mesh_test test;

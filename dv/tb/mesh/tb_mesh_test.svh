@@ -28,9 +28,9 @@ class mesh_test;
 
   // Fence after a tile reset. The neighbours drop packets toward the reset
   // tile while the mask bits of their links toward it are set, and software
-  // clears them fence_cycles after the tile's bring-up has ended (TIMEOUT
-  // unless the test or +fence sets it). Every tile then issues fence_txns
-  // more requests, which must all succeed.
+  // clears them fence_cycles after the tile's bring-up has ended (the drain
+  // interval unless the test or +fence sets it). Every tile then issues
+  // fence_txns more requests, which must all succeed.
   int fence_cycles = -1;
   int fence_txns = 20;
   bit masks_cleared;
@@ -62,11 +62,13 @@ class mesh_test;
     register_op writes[$];
     longint     ready;
     if (reset_tile < 0) return;
-    if (fence_cycles < 0) fence_cycles = timeout_cycles;
     void'($value$plusargs("fence=%d", fence_cycles));
     while (!tile_in_reset.exists(reset_tile)) wait_cycles(1);
     while (tile_in_reset.exists(reset_tile)) wait_cycles(1);
     ready = cycle;
+
+    // A commit may have lengthened the drain interval since bring-up
+    if (fence_cycles < 0) fence_cycles = drain_interval();
     wait_cycles(fence_cycles);
 
     // CONTROL = enable | clear mask, on the link that faces the reset tile

@@ -114,6 +114,14 @@ function automatic mesh_test make_test(string name);
       stale_response_test test = new();
       return test;
     end
+    "link_retry": begin
+      mesh_test_link_retry test = new();
+      return test;
+    end
+    "retrain_reset": begin
+      mesh_test_retrain_reset test = new();
+      return test;
+    end
     default: return null;
   endcase
 endfunction

@@ -313,6 +313,7 @@ virtual class time_base_test extends timed_test;
 
   // Arm every live router with one commit time and drain interval
   task arm_commit(longint unsigned at, int drain);
+    drain_cycles = drain;
     for (int tile = 0; tile < tiles; tile++) begin
       if (!map.tile_alive(tile) || excluded.exists(tile)) continue;
       post_write(tile, RegCommitDrain, reg_data_t'(drain));
