@@ -118,6 +118,14 @@ function automatic mesh_test make_test(string name);
       mesh_test_aged_request test = new();
       return test;
     end
+    "link_retry": begin
+      mesh_test_link_retry test = new();
+      return test;
+    end
+    "retrain_reset": begin
+      mesh_test_retrain_reset test = new();
+      return test;
+    end
     default: return null;
   endcase
 endfunction
