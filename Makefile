@@ -11,6 +11,7 @@ SCHED   ?=
 RUNS    ?=
 TIMEOUT ?=
 
+comma  := ,
 BUILDS := $(or $(BUILD),large small)
 NPROC  := $(shell nproc)
 
@@ -54,7 +55,7 @@ PLUSARGS := $(strip $(if $(MESH),+mesh=$(MESH)) $(if $(SEED),+seed=$(SEED)) \
   $(if $(LOAD),+load=$(LOAD)) $(if $(SCHED),+sched=$(SCHED)))
 TEST_SELECT := $(or $(TEST),$(if $(MESH)$(FAULTS)$(TRAFFIC)$(LOAD)$(SCHED),mesh))
 
-.PHONY: all tools lint elab test latency saturation ci-mutants model sim tap synth pnr coverage formal mutants clean
+.PHONY: all tools lint elab test latency saturation tables ci-mutants model sim tap synth pnr coverage formal mutants clean
 
 all: lint test elab
 
@@ -101,11 +102,27 @@ latency:
 	  $(if $(BUILD),--build $(BUILD)) --plusargs "+test=latency +verilator+error+limit+30"
 	@grep -h "zero-load latency" build/test/*/switch/run0.log
 
-# Saturation throughput with three dead tiles against the fault-free mesh
+# Saturation throughput with three dead tiles (MAP, dead3.map unless
+# given) against the fault-free mesh
 saturation:
 	@python3 dv/scripts/run_tests --jobs $(NPROC) --macros "$(MACRO_MODELS)" --test mesh \
-	  --build small --timeout 7200 --plusargs "+mesh=8x8 +seed=$(or $(SEED),21) +test=saturation"; \
-	  status=$$?; grep -h "^saturation" build/test/small/mesh_ROWS8_COLS8/run0.log; exit $$status
+	  --build small --timeout 7200 --plusargs "+mesh=8x8 +seed=$(or $(SEED),21) +test=saturation \
+	  $(if $(MAP),+saturation_map=$(MAP))"; \
+	  status=$$?; grep -h "^saturation\|^route model" build/test/small/mesh_ROWS8_COLS8/run0.log; \
+	  exit $$status
+
+# Routing tables of a fault map, one file per router in build/tables/NAME,
+# or the builder on a map drawn by seed (DRAW=RxC,percent)
+TABLES_BUILD := $(or $(BUILD),$(if $(DRAW),large,small))
+tables:
+	@test -n "$(MAP)$(DRAW)" || { echo "tables: give MAP=<fault map> or DRAW=RxC,percent"; exit 1; }
+	@mkdir -p build/tables
+	@python3 dv/scripts/run_tests --jobs $(NPROC) --macros "$(MACRO_MODELS)" --test tables \
+	  --build $(TABLES_BUILD) --timeout 14400 --plusargs "$(if $(MAP),+maps=$(MAP) \
+	  +out=build/tables/$(basename $(notdir $(MAP)))) $(if $(DRAW),+draw=$(DRAW) +seed=$(or $(SEED),1) \
+	  +map_out=build/tables/drawn_$(subst $(comma),_,$(DRAW))_$(or $(SEED),1).map)"; \
+	  status=$$?; grep -h "^tables\|^route model" build/test/$(TABLES_BUILD)/tables/run0.log; \
+	  exit $$status
 
 # Protocol models; a model past five minutes must be cut down
 model:

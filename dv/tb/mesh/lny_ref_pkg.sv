@@ -193,40 +193,217 @@ package lny_ref_pkg;
       $fclose(fd);
       return 1;
     endfunction
+
+    function int live_links();
+      int count = 0;
+      for (int t = 0; t < tiles(); t++) count += int'(link_alive(t, 1)) + int'(link_alive(t, 2));
+      return count;
+    endfunction
+
+    // Seeded draw from a xorshift generator, so every simulator draws the
+    // same map for a seed
+    int unsigned draw_state;
+
+    function int draw_next(int bound);
+      draw_state ^= draw_state << 13;
+      draw_state ^= draw_state >> 17;
+      draw_state ^= draw_state << 5;
+      return int'(draw_state % bound);
+    endfunction
+
+    // Dead tiles, then dead links between live tiles. Tiles that the draw
+    // cuts off from the largest live region are marked dead as well, and
+    // their number is returned.
+    function int draw(int dead_tiles, int dead_links, int seed);
+      int killed = 0;
+      draw_state = 32'h9E3779B9 ^ (32'(seed) * 32'h85EBCA6B);
+      if (draw_state == 0) draw_state = 1;
+      while (dead_tile.num() < dead_tiles && dead_tile.num() < tiles() - 1)
+        dead_tile[draw_next(tiles())] = 1;
+      while (killed < dead_links && live_links() > 0) begin
+        int tile = draw_next(tiles());
+        int port = (draw_next(2) == 0) ? 1 : 2;
+        if (!link_alive(tile, port)) continue;
+        kill_link(tile, port);
+        killed++;
+      end
+      return drop_cut_off();
+    endfunction
+
+    function int drop_cut_off();
+      int region[] = new[tiles()];
+      int sizes[$];
+      int largest = 0;
+      int dropped = 0;
+      foreach (region[t]) region[t] = -1;
+      for (int start = 0; start < tiles(); start++) begin
+        int queue[$];
+        int size = 0;
+        if (!tile_alive(start) || region[start] >= 0) continue;
+        region[start] = sizes.size();
+        queue.push_back(start);
+        while (queue.size() > 0) begin
+          int here = queue.pop_front();
+          size++;
+          for (int port = 0; port < 4; port++) begin
+            int next = neighbour(here, port);
+            if (link_alive(here, port) && region[next] < 0) begin
+              region[next] = region[start];
+              queue.push_back(next);
+            end
+          end
+        end
+        sizes.push_back(size);
+        if (size > sizes[largest]) largest = sizes.size() - 1;
+      end
+      for (int t = 0; t < tiles(); t++)
+        if (tile_alive(t) && region[t] != largest) begin
+          dead_tile[t] = 1;
+          dropped++;
+        end
+      return dropped;
+    endfunction
+
+    // Same line format as load
+    function bit write(string path, string header);
+      int fd = $fopen(path, "w");
+      if (fd == 0) begin
+        error_text = $sformatf("cannot write fault map %s", path);
+        return 0;
+      end
+      $fdisplay(fd, "%s", header);
+      $fdisplay(fd, "mesh %0dx%0d", rows, cols);
+      for (int t = 0; t < tiles(); t++)
+        if (!tile_alive(t)) $fdisplay(fd, "tile %0d %0d", tile_x(t), tile_y(t));
+      for (int t = 0; t < tiles(); t++)
+        for (int port = 1; port <= 2; port++)
+          if (tile_alive(t) && neighbour(t, port) >= 0 && tile_alive(neighbour(t, port)) &&
+              dead_link.exists(t * 4 + port))
+            $fdisplay(fd, "link %0d %0d %s", tile_x(t), tile_y(t), port_name(port));
+      $fclose(fd);
+      return 1;
+    endfunction
+
+    // Uniform traffic across a straight cut with A and B live tiles on its
+    // sides and C live links over it limits each tile to C (N - 1) / (A B)
+    // packets per cycle. We return the narrowest cut's limit on the whole
+    // mesh's rate, N times that.
+    function real cut_limit(output string where);
+      int  live = live_count();
+      real best = -1.0;
+      where = "none";
+      for (int pass = 0; pass < 2; pass++) begin
+        bit vertical = pass[0];
+        int span = vertical ? cols : rows;
+        for (int split = 0; split < span - 1; split++) begin
+          int  side_a = 0;
+          int  side_b = 0;
+          int  across = 0;
+          real limit;
+          for (int t = 0; t < tiles(); t++) begin
+            int position = vertical ? tile_x(t) : tile_y(t);
+            if (!tile_alive(t)) continue;
+            if (position <= split) side_a++;
+            else side_b++;
+            if (position == split && link_alive(t, vertical ? 1 : 2)) across++;
+          end
+          if (side_a == 0 || side_b == 0) continue;
+          limit = real'(across) * real'(live - 1) * real'(live) / (real'(side_a) * real'(side_b));
+          if (best < 0.0 || limit < best) begin
+            best = limit;
+            if (vertical) where = $sformatf("columns %0d|%0d, %0d links", split, split + 1, across);
+            else where = $sformatf("rows %0d|%0d, %0d links", split, split + 1, across);
+          end
+        end
+      end
+      return best;
+    endfunction
+
+    // The narrowest cut's limit against the fault-free mesh's own
+    function real cut_bound(output string where);
+      lny_fault_map whole = new(rows, cols);
+      string        unused;
+      return cut_limit(where) / whole.cut_limit(unused);
+    endfunction
   endclass
 
-  // Routing: escape routes, port sets, exception tables and turn masks
+  // Routing: escape sink trees under per-router turn masks, adaptive port
+  // sets, exception tables and the self-check.
+  //
+  // A turn is bit 4 * input + output of a router's 16-bit turn set, where
+  // input is the port a packet arrived on. An escape channel is a directed
+  // link, numbered tile * 4 + output port.
   class lny_route_model;
+    localparam logic [15:0] StraightOrTurn = 16'h7BDE;
+    localparam int          MaxRounds = 400;
+    localparam int          ExactLimit = 256;
+    localparam int          BalancePasses = 3;
+    localparam byte unsigned NoRoute = 8'hFF;
+
     lny_fault_map map;
     int           tiles;
     int           rect_budget;
     bit           adaptive;
     bit           xy_mode;
-    int           root;
+    bit           narrow = 1;
+    bit           quiet_log;
+    int           closed_corner = -1;
+    int           balance_gain = 64;
     string        error_text;
 
-    int           key          [];
-    int           next_port    [];
-    int           escape_length[];
-    port_set_t    wanted_set   [];
-    rect_t        rects        [];
-    int           rect_count   [];
-    logic  [15:0] turn_mask    [];
+    // Table contents: port set in [7:3], primary in [2:0]
+    byte unsigned code       [];
+    rect_t        rects      [];
+    int           rect_count [];
+    int           rect_wanted[];
+    logic  [15:0] turn_mask  [];
 
-    // Escape channel dependencies, (tile * 4 + port) to (tile * 4 + port)
-    bit           depends      [int];
+    // Turn sets of the escape routes
+    logic  [15:0] allowed    [];
+    logic  [15:0] needed     [];
+    logic  [15:0] locked     [];
+    logic  [15:0] used_turns [];
+    int           usage      [];
+    int           link_load  [];
+    int           turns_enabled;
+    int           turns_forbidden;
+    int           rounds;
+    int           narrowed;
+
+    // Per-destination scratch
+    int           level      [];
+    int           choice     [];
+    int           subtree    [];
+    int           children   [];
+    int           distance   [];
+    int           cost       [];
+    bit           settled    [];
+    int           mark       [];
 
     function new(lny_fault_map map, int rect_budget);
       this.map = map;
       this.tiles = map.tiles();
       this.rect_budget = rect_budget;
-      key = new[tiles];
-      next_port = new[tiles * tiles];
-      escape_length = new[tiles * tiles];
-      wanted_set = new[tiles * tiles];
+      code = new[tiles * tiles];
       rects = new[tiles * rect_budget];
       rect_count = new[tiles];
+      rect_wanted = new[tiles];
       turn_mask = new[tiles];
+      allowed = new[tiles];
+      needed = new[tiles];
+      locked = new[tiles];
+      used_turns = new[tiles];
+      usage = new[tiles * 16];
+      link_load = new[tiles * 4];
+      level = new[tiles];
+      choice = new[tiles];
+      subtree = new[tiles];
+      children = new[tiles];
+      distance = new[tiles];
+      cost = new[tiles];
+      settled = new[tiles];
+      mark = new[tiles * 10];
+      foreach (turn_mask[t]) turn_mask[t] = TurnMaskXy;
     endfunction
 
     function int xy_of(int here, int dst);
@@ -245,167 +422,578 @@ package lny_ref_pkg;
       return (dx < 0 ? -dx : dx) + (dy < 0 ? -dy : dy);
     endfunction
 
-    // Order of tiles for up*/down*: BFS level from the root, then index
-    function bit rank_tiles(int root_tile);
-      int level[] = new[tiles];
-      int queue[$];
-      foreach (level[t]) level[t] = Unreached;
-      level[root_tile] = 0;
-      queue.push_back(root_tile);
-      while (queue.size() > 0) begin
-        int here = queue.pop_front();
-        for (int port = 0; port < 4; port++) begin
-          if (map.link_alive(here, port)) begin
-            int next = map.neighbour(here, port);
-            if (level[next] == Unreached) begin
-              level[next] = level[here] + 1;
-              queue.push_back(next);
+    function string tile_name(int tile);
+      return $sformatf("(%0d,%0d)", map.tile_x(tile), map.tile_y(tile));
+    endfunction
+
+    function string turn_name(int turn);
+      return $sformatf("%s to %s at %s", port_name((turn % 16) / 4), port_name(turn % 4),
+                       tile_name(turn / 16));
+    endfunction
+
+    function int primary_of(int here, int dst);
+      return int'(code[here*tiles+dst] & 8'h07);
+    endfunction
+
+    function port_set_t set_of(int here, int dst);
+      return port_set_t'(code[here*tiles+dst] >> 3);
+    endfunction
+
+    function void set_code(int here, int dst, port_set_t set, int primary);
+      code[here*tiles+dst] = (8'(set) << 3) | 8'(primary);
+    endfunction
+
+    // Escape sink tree of one destination, grown layer by layer. A tile
+    // joins a neighbour of the last layer when the turn from it into the
+    // neighbour's primary port is allowed there, preferring its XY port and
+    // then the less loaded link. When the growth stops short, the turn that
+    // lets the nearest waiting tile join is allowed.
+    function bit build_tree(int dst);
+      int frontier[$];
+      int reached = 1;
+      int live = map.live_count();
+      if (tiles <= ExactLimit) return build_tree_weighted(dst);
+      for (int t = 0; t < tiles; t++) begin
+        level[t] = Unreached;
+        choice[t] = -1;
+        code[t*tiles+dst] = NoRoute;
+      end
+      level[dst] = 0;
+      set_code(dst, dst, 5'b10000, int'(PORT_L));
+      frontier.push_back(dst);
+      forever begin
+        while (frontier.size() > 0) begin
+          int joined[$];
+          foreach (frontier[i]) begin
+            int next = frontier[i];
+            int onward = primary_of(next, dst);
+            for (int side = 0; side < 4; side++) begin
+              int here;
+              int port = side ^ 2;
+              if (!map.link_alive(next, side)) continue;
+              here = map.neighbour(next, side);
+              if (level[here] != Unreached) continue;
+              if (next != dst && (side == onward || !allowed[next][4*side+onward])) continue;
+              if (choice[here] < 0) joined.push_back(here);
+              if (choice[here] < 0 || better_parent(here, dst, port, choice[here]))
+                choice[here] = port;
             end
+          end
+          frontier.delete();
+          foreach (joined[i]) begin
+            int here = joined[i];
+            level[here] = level[map.neighbour(here, choice[here])] + 1;
+            set_code(here, dst, 5'(1 << choice[here]), choice[here]);
+            choice[here] = -1;
+            frontier.push_back(here);
+            reached++;
+          end
+        end
+        if (reached == live) return 1;
+        begin
+          int best_turn = -1;
+          int best_here = -1;
+          int best_port = -1;
+          for (int next = 0; next < tiles; next++) begin
+            int onward;
+            if (level[next] == Unreached || next == dst) continue;
+            onward = primary_of(next, dst);
+            for (int side = 0; side < 4; side++) begin
+              int here;
+              if (!map.link_alive(next, side) || side == onward) continue;
+              here = map.neighbour(next, side);
+              if (level[here] != Unreached || locked[next][4*side+onward]) continue;
+              if (better_join(dst, here, side ^ 2, best_here, best_port)) begin
+                best_turn = next * 16 + 4 * side + onward;
+                best_here = here;
+                best_port = side ^ 2;
+              end
+            end
+          end
+          if (best_turn < 0) begin
+            for (int t = 0; t < tiles; t++)
+              if (map.tile_alive(t) && level[t] == Unreached) begin
+                error_text = $sformatf("no escape route from %s to %s that the locked turns allow",
+                                       tile_name(t), tile_name(dst));
+                break;
+              end
+            return 0;
+          end
+          allowed[best_turn/16][best_turn%16] = 1'b1;
+          needed[best_turn/16][best_turn%16] = 1'b1;
+          turns_enabled++;
+          level[best_here] = level[best_turn/16] + 1;
+          set_code(best_here, dst, 5'(1 << best_port), best_port);
+          frontier.push_back(best_here);
+          reached++;
+        end
+      end
+    endfunction
+
+    // On smaller meshes the tree grows by cost instead of hops, a link
+    // costing more the more escape routes of other destinations it already
+    // carries, so detours spread over both sides of a fault
+    function int link_cost(int here, int port, int busiest);
+      return 16 + (balance_gain * link_load[here*4+port]) / busiest;
+    endfunction
+
+    function bit build_tree_weighted(int dst);
+      int reached = 0;
+      int live = map.live_count();
+      int busiest = 1;
+      foreach (link_load[i]) if (link_load[i] > busiest) busiest = link_load[i];
+      for (int t = 0; t < tiles; t++) begin
+        level[t] = Unreached;
+        cost[t] = Unreached;
+        choice[t] = -1;
+        settled[t] = 0;
+        code[t*tiles+dst] = NoRoute;
+      end
+      cost[dst] = 0;
+      forever begin
+        int next = -1;
+        int onward;
+        for (int t = 0; t < tiles; t++)
+          if (!settled[t] && cost[t] < Unreached && (next < 0 || cost[t] < cost[next])) next = t;
+        if (next < 0) begin
+          int best_turn = -1;
+          int best_cost = Unreached;
+          if (reached == live) return 1;
+          for (int parent = 0; parent < tiles; parent++) begin
+            if (!settled[parent] || parent == dst) continue;
+            onward = primary_of(parent, dst);
+            for (int side = 0; side < 4; side++) begin
+              int here;
+              int total;
+              if (!map.link_alive(parent, side) || side == onward) continue;
+              here = map.neighbour(parent, side);
+              if (settled[here] || locked[parent][4*side+onward]) continue;
+              total = cost[parent] + link_cost(here, side ^ 2, busiest);
+              if (total < best_cost) begin
+                best_cost = total;
+                best_turn = parent * 16 + 4 * side + onward;
+              end
+            end
+          end
+          if (best_turn < 0) begin
+            for (int t = 0; t < tiles; t++)
+              if (map.tile_alive(t) && !settled[t]) begin
+                error_text = $sformatf("no escape route from %s to %s that the locked turns allow",
+                                       tile_name(t), tile_name(dst));
+                break;
+              end
+            return 0;
+          end
+          allowed[best_turn/16][best_turn%16] = 1'b1;
+          needed[best_turn/16][best_turn%16] = 1'b1;
+          turns_enabled++;
+          begin
+            int side = (best_turn % 16) / 4;
+            int here = map.neighbour(best_turn / 16, side);
+            cost[here] = best_cost;
+            choice[here] = side ^ 2;
+          end
+          continue;
+        end
+        settled[next] = 1;
+        reached++;
+        if (next == dst) begin
+          level[dst] = 0;
+          set_code(dst, dst, 5'b10000, int'(PORT_L));
+        end else begin
+          level[next] = level[map.neighbour(next, choice[next])] + 1;
+          set_code(next, dst, 5'(1 << choice[next]), choice[next]);
+        end
+        onward = primary_of(next, dst);
+        for (int side = 0; side < 4; side++) begin
+          int here;
+          int total;
+          if (!map.link_alive(next, side)) continue;
+          here = map.neighbour(next, side);
+          if (settled[here]) continue;
+          if (next != dst && (side == onward || !allowed[next][4*side+onward])) continue;
+          total = cost[next] + link_cost(here, side ^ 2, busiest);
+          if (total < cost[here] ||
+              (total == cost[here] && better_parent(here, dst, side ^ 2, choice[here]))) begin
+            cost[here] = total;
+            choice[here] = side ^ 2;
           end
         end
       end
+    endfunction
+
+    // Nearer parent first, then the XY port, then the less loaded link
+    function bit better_join(int dst, int here, int port, int best_here, int best_port);
+      int next;
+      int best_next;
+      if (best_here < 0) return 1;
+      next = map.neighbour(here, port);
+      best_next = map.neighbour(best_here, best_port);
+      if (level[next] != level[best_next]) return level[next] < level[best_next];
+      if ((port == xy_of(here, dst)) != (best_port == xy_of(best_here, dst)))
+        return port == xy_of(here, dst);
+      return link_load[here*4+port] < link_load[best_here*4+best_port];
+    endfunction
+
+    function bit better_parent(int here, int dst, int port, int current);
+      int xy = xy_of(here, dst);
+      if ((port == xy) != (current == xy)) return port == xy;
+      if (link_load[here*4+port] != link_load[here*4+current])
+        return link_load[here*4+port] < link_load[here*4+current];
+      return port < current;
+    endfunction
+
+    // Routes of one tree over each link and turn, from its subtree sizes
+    function void count_tree(int dst, int sign);
+      int queue[$];
       for (int t = 0; t < tiles; t++) begin
-        if (map.tile_alive(t) && level[t] == Unreached) begin
-          error_text = $sformatf("tile (%0d,%0d) is cut off from the rest of the mesh",
-                                 map.tile_x(t), map.tile_y(t));
-          return 0;
+        subtree[t] = 1;
+        children[t] = 0;
+      end
+      for (int t = 0; t < tiles; t++)
+        if (t != dst && map.tile_alive(t) && code[t*tiles+dst] != NoRoute)
+          children[map.neighbour(t, primary_of(t, dst))]++;
+      for (int t = 0; t < tiles; t++)
+        if (t != dst && map.tile_alive(t) && code[t*tiles+dst] != NoRoute && children[t] == 0)
+          queue.push_back(t);
+      while (queue.size() > 0) begin
+        int here = queue.pop_front();
+        int port = primary_of(here, dst);
+        int next = map.neighbour(here, port);
+        link_load[here*4+port] += sign * subtree[here];
+        if (next == dst) continue;
+        usage[next*16+4*(port^2)+primary_of(next, dst)] += sign * subtree[here];
+        subtree[next] += subtree[here];
+        children[next]--;
+        if (children[next] == 0) queue.push_back(next);
+      end
+    endfunction
+
+    function bit tree_uses(int dst, int turn);
+      int next = turn / 16;
+      int side = (turn % 16) / 4;
+      int here = map.neighbour(next, side);
+      if (here < 0 || !map.tile_alive(here) || !map.tile_alive(next) || next == dst) return 0;
+      return primary_of(next, dst) == turn % 4 && code[here*tiles+dst] != NoRoute &&
+             primary_of(here, dst) == (side ^ 2);
+    endfunction
+
+    // Channel graph of a turn set: finds one cycle, or none. Channels that
+    // lead to no cycle are pruned from the end, so a walk over what is left
+    // must come back on itself.
+    function bit find_cycle(ref logic [15:0] turns[], output int cycle[$]);
+      int out_degree[] = new[tiles * 4];
+      int queue[$];
+      int on_walk[int];
+      int walk[$];
+      int channel;
+      cycle.delete();
+      for (int here = 0; here < tiles; here++) begin
+        for (int output_port = 0; output_port < 4; output_port++) begin
+          int next;
+          if (!map.link_alive(here, output_port)) continue;
+          next = map.neighbour(here, output_port);
+          for (int onward = 0; onward < 4; onward++)
+            if (onward != (output_port ^ 2) && map.link_alive(next, onward) &&
+                turns[next][4*(output_port^2)+onward])
+              out_degree[here*4+output_port]++;
+          if (out_degree[here*4+output_port] == 0) queue.push_back(here * 4 + output_port);
         end
-        key[t] = level[t] * tiles + t;
+      end
+      while (queue.size() > 0) begin
+        int dead_end = queue.pop_front();
+        int here = dead_end / 4;
+        int output_port = dead_end % 4;
+        for (int input_port = 0; input_port < 4; input_port++) begin
+          int previous;
+          if (input_port == output_port || !map.link_alive(here, input_port) ||
+              !turns[here][4*input_port+output_port])
+            continue;
+          previous = map.neighbour(here, input_port) * 4 + (input_port ^ 2);
+          out_degree[previous]--;
+          if (out_degree[previous] == 0) queue.push_back(previous);
+        end
+      end
+      channel = -1;
+      for (int c = 0; c < tiles * 4 && channel < 0; c++) if (out_degree[c] > 0) channel = c;
+      if (channel < 0) return 0;
+      while (!on_walk.exists(channel)) begin
+        int next = map.neighbour(channel / 4, channel % 4);
+        int input_port = (channel % 4) ^ 2;
+        on_walk[channel] = walk.size();
+        walk.push_back(channel);
+        for (int onward = 0; onward < 4; onward++) begin
+          if (onward != input_port && map.link_alive(next, onward) &&
+              turns[next][4*input_port+onward] && out_degree[next*4+onward] > 0) begin
+            channel = next * 4 + onward;
+            break;
+          end
+        end
+      end
+      for (int i = on_walk[channel]; i < walk.size(); i++) begin
+        int following = (i + 1 < walk.size()) ? walk[i+1] : channel;
+        int next = following / 4;
+        cycle.push_back(next * 16 + 4 * ((walk[i] % 4) ^ 2) + following % 4);
       end
       return 1;
     endfunction
 
-    // Escape routes towards one destination. A tile with a path of down
-    // hops takes it, any other goes up to the neighbour with the shortest
-    // escape route, so a route never turns from down to up.
-    function void route_destination(int dst, ref int sorted[$]);
-      int down_length[] = new[tiles];
-      int queue[$];
-      foreach (down_length[t]) down_length[t] = Unreached;
-      down_length[dst] = 0;
-      queue.push_back(dst);
-      while (queue.size() > 0) begin
-        int here = queue.pop_front();
-        for (int port = 0; port < 4; port++) begin
-          if (map.link_alive(here, port)) begin
-            int prev = map.neighbour(here, port);
-            if (key[prev] < key[here] && down_length[prev] == Unreached) begin
-              down_length[prev] = down_length[here] + 1;
-              queue.push_back(prev);
+    // Sum of escape route lengths to one destination
+    function int tree_length(int dst);
+      int total = 0;
+      for (int t = 0; t < tiles; t++) distance[t] = -1;
+      distance[dst] = 0;
+      for (int t = 0; t < tiles; t++) begin
+        int path[$];
+        int here = t;
+        if (!map.tile_alive(t)) continue;
+        while (distance[here] < 0) begin
+          path.push_back(here);
+          here = map.neighbour(here, primary_of(here, dst));
+        end
+        while (path.size() > 0) begin
+          int last = path.pop_back();
+          distance[last] = distance[here] + 1;
+          here = last;
+        end
+        total += distance[t];
+      end
+      return total;
+    endfunction
+
+    // How much longer the routes get without one turn, found by building
+    // the trees that take it again and putting everything back. A route
+    // that needs a newly allowed turn counts as much as 100 hops, one that
+    // finds no way at all as a million.
+    function longint forbid_cost(int turn);
+      byte unsigned saved_code[] = code;
+      logic  [15:0] saved_allowed[] = allowed;
+      logic  [15:0] saved_needed[] = needed;
+      logic  [15:0] saved_locked[] = locked;
+      int           saved_usage[] = usage;
+      int           saved_load[] = link_load;
+      int           saved_enabled = turns_enabled;
+      longint       cost = 0;
+      allowed[turn/16][turn%16] = 1'b0;
+      locked[turn/16][turn%16] = 1'b1;
+      for (int dst = 0; dst < tiles; dst++) begin
+        int length;
+        int enabled;
+        if (!map.tile_alive(dst) || !tree_uses(dst, turn)) continue;
+        length = tree_length(dst);
+        enabled = turns_enabled;
+        count_tree(dst, -1);
+        if (!build_tree(dst)) begin
+          cost += 1000000;
+          break;
+        end
+        cost += longint'(tree_length(dst) - length) + 100 * longint'(turns_enabled - enabled);
+        count_tree(dst, 1);
+      end
+      code = saved_code;
+      allowed = saved_allowed;
+      needed = saved_needed;
+      locked = saved_locked;
+      usage = saved_usage;
+      link_load = saved_load;
+      turns_enabled = saved_enabled;
+      return cost;
+    endfunction
+
+    // Every cycle of the allowed turns loses the turn of the fewest routes,
+    // preferring turns that no detour asked for
+    function void break_cycles(ref int forbidden[$]);
+      int cycle[$];
+      forbidden.delete();
+      while (find_cycle(allowed, cycle)) begin
+        int     best = -1;
+        longint best_cost = 0;
+        for (int pass = 0; pass < 2 && best < 0; pass++)
+          foreach (cycle[i]) begin
+            int     turn = cycle[i];
+            longint cost;
+            if (pass == 0 && needed[turn/16][turn%16]) continue;
+            cost = (tiles <= ExactLimit) ? forbid_cost(turn) : longint'(usage[turn]);
+            if (best < 0 || cost < best_cost) begin
+              best = turn;
+              best_cost = cost;
             end
+          end
+        allowed[best/16][best%16] = 1'b0;
+        needed[best/16][best%16] = 1'b0;
+        locked[best/16][best%16] = 1'b1;
+        turns_forbidden++;
+        forbidden.push_back(best);
+      end
+    endfunction
+
+    // Detours around one dead tile. Packets pass it on the diagonal tiles:
+    // the four corners of a ring, clockwise and counterclockwise. We close
+    // the ring at one corner by forbidding its XY turn and allow the turns
+    // from Y to X at the other three, which carries every pair of tiles
+    // around the dead one. The closed corner is the one whose XY turn the
+    // fewest XY routes take.
+    function void seed_corners();
+      // Corners TL, TR, BR, BL: offsets, the XY turn and the Y-to-X turn
+      int dx[4] = '{-1, 1, 1, -1};
+      int dy[4] = '{-1, -1, 1, 1};
+      int xy_turn[4] = '{6, 14, 12, 4};
+      int yx_turn[4] = '{9, 11, 3, 1};
+      for (int dead = 0; dead < tiles; dead++) begin
+        int corner[4];
+        int closed = -1;
+        int fewest = 0;
+        bit ring = 1;
+        if (map.tile_alive(dead)) continue;
+        for (int k = 0; k < 4; k++) begin
+          int x = map.tile_x(dead) + dx[k];
+          int y = map.tile_y(dead) + dy[k];
+          corner[k] = map.in_mesh(x, y) ? map.tile_index(x, y) : -1;
+          if (corner[k] < 0 || !map.tile_alive(corner[k])) ring = 0;
+        end
+        for (int k = 0; k < 4 && ring; k++) begin
+          int x = map.tile_x(corner[k]);
+          int y = map.tile_y(corner[k]);
+          int sources = (dx[k] < 0) ? map.cols - 1 - x : x;
+          int targets = (dy[k] < 0) ? map.rows - 1 - y : y;
+          if (!map.link_alive(corner[k], (dx[k] < 0) ? 1 : 3) ||
+              !map.link_alive(corner[k], (dy[k] < 0) ? 2 : 0))
+            ring = 0;
+          if (closed < 0 || sources * targets < fewest) begin
+            closed = k;
+            fewest = sources * targets;
+          end
+        end
+        if (!ring) closed = -1;
+        else if (closed_corner >= 0) closed = closed_corner;
+        for (int k = 0; k < 4; k++) begin
+          if (corner[k] < 0 || !map.tile_alive(corner[k])) continue;
+          if (k == closed) begin
+            allowed[corner[k]][xy_turn[k]] = 1'b0;
+            locked[corner[k]][xy_turn[k]] = 1'b1;
+            locked[corner[k]][yx_turn[k]] = 1'b1;
+            turns_forbidden++;
+          end else if (!locked[corner[k]][yx_turn[k]] && !allowed[corner[k]][yx_turn[k]]) begin
+            allowed[corner[k]][yx_turn[k]] = 1'b1;
+            needed[corner[k]][yx_turn[k]] = 1'b1;
+            turns_enabled++;
           end
         end
       end
+    endfunction
 
-      foreach (sorted[i]) begin
-        int here = sorted[i];
-        int index = here * tiles + dst;
-        int best_port = -1;
-        int best_length = Unreached;
-        int preferred = xy_of(here, dst);
-        if (here == dst) begin
-          next_port[index] = int'(PORT_L);
-          escape_length[index] = 0;
+    // Escape routes for the map, from XY's turn set
+    function bit route_escape();
+      int passes = 0;
+      int pending[$];
+      bit built[] = new[tiles];
+      for (int t = 0; t < tiles; t++) begin
+        allowed[t] = StraightOrTurn & ~TurnMaskXy;
+        needed[t] = '0;
+        locked[t] = '0;
+      end
+      foreach (usage[i]) usage[i] = 0;
+      foreach (link_load[i]) link_load[i] = 0;
+      turns_enabled = 0;
+      turns_forbidden = 0;
+      seed_corners();
+      for (int t = 0; t < tiles; t++) if (map.tile_alive(t)) pending.push_back(t);
+      for (rounds = 1; rounds <= MaxRounds; rounds++) begin
+        int forbidden[$];
+        foreach (pending[i]) begin
+          int dst = pending[i];
+          if (built[dst]) count_tree(dst, -1);
+          if (!build_tree(dst)) return 0;
+          count_tree(dst, 1);
+          built[dst] = 1;
+        end
+        break_cycles(forbidden);
+        pending.delete();
+        if (forbidden.size() == 0) begin
+          if (tiles > ExactLimit || passes >= BalancePasses) break;
+          passes++;
+          for (int t = 0; t < tiles; t++) if (map.tile_alive(t)) pending.push_back(t);
           continue;
         end
-        for (int port = 0; port < 4; port++) begin
-          int next;
-          int length;
-          if (!map.link_alive(here, port)) continue;
-          next = map.neighbour(here, port);
-          if (down_length[here] != Unreached) begin
-            if (key[next] < key[here] || down_length[next] != down_length[here] - 1) continue;
-            length = down_length[next];
-          end else begin
-            if (key[next] > key[here]) continue;
-            length = escape_length[next*tiles+dst];
-          end
-          if (length < best_length || (length == best_length && port == preferred)) begin
-            best_length = length;
-            best_port = port;
-          end
-        end
-        next_port[index] = best_port;
-        escape_length[index] = best_length + 1;
-      end
-    endfunction
-
-    function void route_all_xy();
-      for (int here = 0; here < tiles; here++) begin
         for (int dst = 0; dst < tiles; dst++) begin
-          next_port[here*tiles+dst] = xy_of(here, dst);
-          escape_length[here*tiles+dst] = manhattan(here, dst);
+          if (!map.tile_alive(dst)) continue;
+          foreach (forbidden[i])
+            if (tree_uses(dst, forbidden[i])) begin
+              pending.push_back(dst);
+              break;
+            end
         end
-        turn_mask[here] = TurnMaskXy;
       end
+      if (rounds > MaxRounds) begin
+        error_text = $sformatf("escape turns still change after %0d rounds", MaxRounds);
+        return 0;
+      end
+      for (int t = 0; t < tiles; t++) turn_mask[t] = StraightOrTurn & ~allowed[t];
+      return 1;
     endfunction
 
-    function void route_all_updown(int root_tile);
-      int sorted[$];
-      for (int t = 0; t < tiles; t++) if (map.tile_alive(t)) sorted.push_back(t);
-      sorted.sort() with (key[item]);
-      for (int dst = 0; dst < tiles; dst++) if (map.tile_alive(dst)) route_destination(dst, sorted);
-
-      // Forbid every down-to-up turn
-      for (int here = 0; here < tiles; here++) begin
-        logic [15:0] mask = '0;
-        for (int input_port = 0; input_port < 4; input_port++) begin
-          int from = map.neighbour(here, input_port);
-          if (from < 0 || key[from] > key[here]) continue;
-          for (int output_port = 0; output_port < 4; output_port++) begin
-            int to = map.neighbour(here, output_port);
-            if (to >= 0 && key[to] < key[here] && output_port != input_port)
-              mask[4*input_port+output_port] = 1'b1;
-          end
-        end
-        turn_mask[here] = mask;
-      end
-    endfunction
-
-    // Port sets: every port whose neighbour has a shorter escape route
+    // Port sets: the live ports on minimal paths of the live mesh. A port is
+    // left out when its next router's primary points straight back, because
+    // an adaptive packet arriving there could only fall back by a U-turn.
+    // It is also left out when the next router's escape route is longer
+    // than its shortest live path: an adaptive packet may take that longer
+    // primary port and then come back on a minimal one, in a loop.
     function void make_sets(bit with_adaptive);
-      for (int here = 0; here < tiles; here++) begin
-        for (int dst = 0; dst < tiles; dst++) begin
-          int index = here * tiles + dst;
-          port_set_t set = '0;
-          if (!map.tile_alive(here) || !map.tile_alive(dst)) begin
-            wanted_set[index] = '0;
-            continue;
-          end
-          set[next_port[index]] = 1'b1;
-          if (with_adaptive && here != dst) begin
-            for (int port = 0; port < 4; port++) begin
-              if (map.link_alive(here, port) &&
-                  escape_length[map.neighbour(here, port)*tiles+dst] < escape_length[index])
-                set[port] = 1'b1;
+      for (int dst = 0; dst < tiles; dst++) begin
+        int queue[$];
+        if (!map.tile_alive(dst)) continue;
+        foreach (distance[t]) distance[t] = Unreached;
+        distance[dst] = 0;
+        queue.push_back(dst);
+        while (queue.size() > 0) begin
+          int here = queue.pop_front();
+          for (int port = 0; port < 4; port++) begin
+            int next = map.neighbour(here, port);
+            if (map.link_alive(here, port) && distance[next] == Unreached) begin
+              distance[next] = distance[here] + 1;
+              queue.push_back(next);
             end
           end
-          wanted_set[index] = set;
+        end
+        for (int here = 0; here < tiles; here++) begin
+          if (map.tile_alive(here)) level[here] = hops(here, dst);
+        end
+        for (int here = 0; here < tiles; here++) begin
+          int        primary;
+          port_set_t set;
+          if (!map.tile_alive(here) || here == dst) continue;
+          primary = primary_of(here, dst);
+          set = '0;
+          set[primary] = 1'b1;
+          if (with_adaptive)
+            for (int port = 0; port < 4; port++) begin
+              int next = map.neighbour(here, port);
+              if (map.link_alive(here, port) && distance[next] == distance[here] - 1 &&
+                  level[next] == distance[next] &&
+                  !(next != dst && primary_of(next, dst) == (port ^ 2)))
+                set[port] = 1'b1;
+            end
+          set_code(here, dst, set, primary);
         end
       end
-    endfunction
-
-    function bit same_route(int here, int a, int b);
-      return wanted_set[here*tiles+a] == wanted_set[here*tiles+b] &&
-             next_port[here*tiles+a] == next_port[here*tiles+b];
     endfunction
 
     function bit is_default(int here, int dst);
       int xy = xy_of(here, dst);
-      port_set_t set = '0;
-      set[xy] = 1'b1;
-      return wanted_set[here*tiles+dst] == set && next_port[here*tiles+dst] == xy;
+      return code[here*tiles+dst] == (8'(1 << xy) << 3 | 8'(xy));
     endfunction
 
     // Greedy rectangle cover of the cells that XY gets wrong. Dead tiles and
     // cells won by an earlier rectangle are free to cover.
-    function int compress(int here);
+    function int compress(int here, bit store);
       bit covered[] = new[tiles];
       int count = 0;
       for (int start = 0; start < tiles; start++) begin
-        rect_t best;
-        int    best_gain = -1;
+        rect_t        best;
+        int           best_gain = -1;
+        byte unsigned want;
         if (!map.tile_alive(start) || covered[start] || is_default(here, start)) continue;
+        want = code[here*tiles+start];
         for (int order = 0; order < 2; order++) begin
           int x_lo = map.tile_x(start);
           int x_hi = x_lo;
@@ -417,30 +1005,49 @@ package lny_ref_pkg;
             grown = 0;
             for (int step = 0; step < 4; step++) begin
               int side = (order == 0) ? step : (step + 2) % 4;
-              int nx_lo = x_lo;
-              int nx_hi = x_hi;
-              int ny_lo = y_lo;
-              int ny_hi = y_hi;
+              int sx_lo;
+              int sx_hi;
+              int sy_lo;
+              int sy_hi;
               bit fits = 1;
               case (side)
-                0: nx_hi = x_hi + 1;
-                1: nx_lo = x_lo - 1;
-                2: ny_hi = y_hi + 1;
-                default: ny_lo = y_lo - 1;
+                0: begin
+                  sx_lo = x_hi + 1;
+                  sx_hi = x_hi + 1;
+                  sy_lo = y_lo;
+                  sy_hi = y_hi;
+                end
+                1: begin
+                  sx_lo = x_lo - 1;
+                  sx_hi = x_lo - 1;
+                  sy_lo = y_lo;
+                  sy_hi = y_hi;
+                end
+                2: begin
+                  sx_lo = x_lo;
+                  sx_hi = x_hi;
+                  sy_lo = y_hi + 1;
+                  sy_hi = y_hi + 1;
+                end
+                default: begin
+                  sx_lo = x_lo;
+                  sx_hi = x_hi;
+                  sy_lo = y_lo - 1;
+                  sy_hi = y_lo - 1;
+                end
               endcase
-              if (!map.in_mesh(nx_lo, ny_lo) || !map.in_mesh(nx_hi, ny_hi)) continue;
-              for (int y = ny_lo; y <= ny_hi && fits; y++) begin
-                for (int x = nx_lo; x <= nx_hi && fits; x++) begin
+              if (!map.in_mesh(sx_lo, sy_lo) || !map.in_mesh(sx_hi, sy_hi)) continue;
+              for (int y = sy_lo; y <= sy_hi && fits; y++)
+                for (int x = sx_lo; x <= sx_hi && fits; x++) begin
                   int spot = map.tile_index(x, y);
-                  if (map.tile_alive(spot) && !covered[spot] && !same_route(here, spot, start))
+                  if (map.tile_alive(spot) && !covered[spot] && code[here*tiles+spot] != want)
                     fits = 0;
                 end
-              end
               if (fits) begin
-                x_lo = nx_lo;
-                x_hi = nx_hi;
-                y_lo = ny_lo;
-                y_hi = ny_hi;
+                x_lo = (sx_lo < x_lo) ? sx_lo : x_lo;
+                x_hi = (sx_hi > x_hi) ? sx_hi : x_hi;
+                y_lo = (sy_lo < y_lo) ? sy_lo : y_lo;
+                y_hi = (sy_hi > y_hi) ? sy_hi : y_hi;
                 grown = 1;
               end
             end
@@ -458,9 +1065,9 @@ package lny_ref_pkg;
             best.y_hi = y_hi;
           end
         end
-        best.port_set = wanted_set[here*tiles+start];
-        best.primary = port_e'(next_port[here*tiles+start]);
-        if (count < rect_budget) rects[here*rect_budget+count] = best;
+        best.port_set = port_set_t'(want >> 3);
+        best.primary = port_e'(want & 8'h07);
+        if (store && count < rect_budget) rects[here*rect_budget+count] = best;
         count++;
         for (int y = best.y_lo; y <= best.y_hi; y++)
           for (int x = best.x_lo; x <= best.x_hi; x++) covered[map.tile_index(x, y)] = 1;
@@ -468,105 +1075,107 @@ package lny_ref_pkg;
       return count;
     endfunction
 
-    function int compress_all(output int total);
-      int largest = 0;
-      total = 0;
+    // A router whose table does not fit is named with its excess. With
+    // narrow set its adaptive sets shrink to the primary port, and the run
+    // says so; without, the build fails.
+    function bit fit_tables();
+      narrowed = 0;
       for (int here = 0; here < tiles; here++) begin
         int count = 0;
-        if (map.tile_alive(here)) count = compress(here);
-        rect_count[here] = count;
-        total += count;
-        if (count > largest) largest = count;
-      end
-      return largest;
-    endfunction
-
-    // Largest number of escape routes over one directed link, for one
-    // route between every pair of live tiles
-    function int escape_load();
-      int count[] = new[tiles * 4];
-      int largest = 0;
-      for (int src = 0; src < tiles; src++) begin
-        if (!map.tile_alive(src)) continue;
-        for (int dst = 0; dst < tiles; dst++) begin
-          int here = src;
-          if (!map.tile_alive(dst) || dst == src) continue;
-          for (int hop = 0; hop < tiles && here != dst; hop++) begin
-            int port = next_port[here*tiles+dst];
-            if (port < 0 || port > 3) break;
-            count[here*4+port]++;
-            if (count[here*4+port] > largest) largest = count[here*4+port];
-            here = map.neighbour(here, port);
+        if (map.tile_alive(here)) count = compress(here, 0);
+        rect_wanted[here] = count;
+        if (count > rect_budget) begin
+          if (!narrow) begin
+            error_text = $sformatf("router %s needs %0d rectangles, %0d over the budget of %0d",
+                                   tile_name(here), count, count - rect_budget, rect_budget);
+            return 0;
+          end
+          for (int dst = 0; dst < tiles; dst++) begin
+            int primary;
+            if (!map.tile_alive(dst) || dst == here) continue;
+            primary = primary_of(here, dst);
+            set_code(here, dst, 5'(1 << primary), primary);
+          end
+          count = compress(here, 0);
+          if (!quiet_log)
+            $display("route model: router %s needs %0d rectangles, %0d over the budget of %0d, so its adaptive sets are cut to the primary port (%0d rectangles)",
+                     tile_name(here), rect_wanted[here], rect_wanted[here] - rect_budget,
+                     rect_budget, count);
+          narrowed++;
+          if (count > rect_budget) begin
+            error_text = $sformatf("router %s needs %0d rectangles with primary ports alone, %0d over the budget of %0d",
+                                   tile_name(here), count, count - rect_budget, rect_budget);
+            return 0;
           end
         end
+        rect_count[here] = map.tile_alive(here) ? compress(here, 1) : 0;
       end
-      return largest;
+      return 1;
     endfunction
 
-    // Tables for the fault map. A fault-free mesh keeps XY as its escape
-    // route and the reset turn mask; a faulty one takes up*/down* from the
-    // root whose escape routes load their busiest link least, among the
-    // roots whose tables fit, then by the fewest rectangles.
+    // Tables for the fault map: escape trees, port sets, rectangles and the
+    // self-check. A fault-free mesh comes out as plain XY with the reset
+    // turn mask.
     function bit build(bit with_adaptive);
-      int best_root = -1;
-      int best_load = Unreached;
-      int best_largest = Unreached;
-      int best_total = Unreached;
       adaptive = with_adaptive;
       xy_mode = (map.fault_count() == 0);
-      if (xy_mode) begin
-        int total;
-        route_all_xy();
-        make_sets(with_adaptive);
-        if (compress_all(total) > rect_budget) begin
-          error_text = "fault-free tables do not fit";
-          return 0;
+      begin
+        int queue[$];
+        int seen = 0;
+        foreach (distance[t]) distance[t] = Unreached;
+        for (int t = 0; t < tiles && queue.size() == 0; t++)
+          if (map.tile_alive(t)) begin
+            distance[t] = 0;
+            queue.push_back(t);
+          end
+        while (queue.size() > 0) begin
+          int here = queue.pop_front();
+          seen++;
+          for (int port = 0; port < 4; port++)
+            if (map.link_alive(here, port) && distance[map.neighbour(here, port)] == Unreached) begin
+              distance[map.neighbour(here, port)] = 0;
+              queue.push_back(map.neighbour(here, port));
+            end
         end
-        root = -1;
-        return check_routes();
+        for (int t = 0; t < tiles && seen < map.live_count(); t++)
+          if (map.tile_alive(t) && distance[t] == Unreached) begin
+            error_text = $sformatf("tile %s is cut off from the rest of the mesh", tile_name(t));
+            return 0;
+          end
       end
-      for (int pass = 0; pass < 2; pass++) begin
-        bit sets_on = (pass == 0) ? with_adaptive : 1'b0;
-        if (pass == 1 && !with_adaptive) break;
-        for (int candidate = 0; candidate < tiles; candidate++) begin
-          int largest;
-          int total;
-          int load;
-          if (!map.tile_alive(candidate)) continue;
-          if (!rank_tiles(candidate)) return 0;
-          route_all_updown(candidate);
-          make_sets(sets_on);
-          largest = compress_all(total);
-          load = (largest <= rect_budget) ? escape_load() : Unreached;
-          if (load < best_load || (load == best_load && (largest < best_largest ||
-              (largest == best_largest && total < best_total)))) begin
-            best_load = load;
-            best_largest = largest;
-            best_total = total;
-            best_root = candidate;
+      // Smaller meshes try each way of closing the rings and both tree
+      // costs, and keep the fitting tables with the least loaded busiest link
+      if (tiles <= ExactLimit && closed_corner < 0) begin
+        int best_corner = -1;
+        int full_gain = balance_gain;
+        int best_gain = balance_gain;
+        int best_load = Unreached;
+        bit log_setting = quiet_log;
+        quiet_log = 1;
+        for (int corner = -1; corner < 4; corner++) begin
+          for (int half = 0; half < 2; half++) begin
+            int unused;
+            int load;
+            closed_corner = corner;
+            balance_gain = half ? 0 : full_gain;
+            if (!route_escape()) continue;
+            make_sets(with_adaptive);
+            if (!fit_tables()) continue;
+            load = escape_load(unused);
+            if (load < best_load) begin
+              best_load = load;
+              best_corner = corner;
+              best_gain = balance_gain;
+            end
           end
         end
-        if (best_largest <= rect_budget) begin
-          adaptive = sets_on;
-          break;
-        end
-        best_load = Unreached;
-        best_largest = Unreached;
-        best_total = Unreached;
-        best_root = -1;
+        quiet_log = log_setting;
+        closed_corner = best_corner;
+        balance_gain = best_gain;
       end
-      if (best_root < 0) begin
-        error_text = $sformatf("no root gives tables of at most %0d rectangles", rect_budget);
-        return 0;
-      end
-      root = best_root;
-      void'(rank_tiles(root));
-      route_all_updown(root);
-      make_sets(adaptive);
-      begin
-        int total;
-        void'(compress_all(total));
-      end
+      if (!route_escape()) return 0;
+      make_sets(with_adaptive);
+      if (!fit_tables()) return 0;
       return check_routes();
     endfunction
 
@@ -589,105 +1198,139 @@ package lny_ref_pkg;
       return route;
     endfunction
 
-    // Walk every packet path that the switch can choose, from every live
-    // source to every live destination, with the router's guard rules.
-    int walk_state[int];
+    // Self-check. The rectangles must give back every wanted entry, and
+    // every path that the switch may take from every live source reaches
+    // its destination: an adaptive packet on any live port of its set but
+    // the one it came in on, an escape packet on its primary, never by a
+    // U-turn or a forbidden turn, and never through a state it left. The
+    // escape turns taken must leave the channel graph acyclic.
+    function bit check_routes();
+      for (int here = 0; here < tiles; here++) begin
+        if (!map.tile_alive(here)) continue;
+        for (int dst = 0; dst < tiles; dst++) begin
+          route_t route;
+          if (!map.tile_alive(dst)) continue;
+          route = lookup(here, dst);
+          if (route.port_set != set_of(here, dst) || int'(route.primary) != primary_of(here, dst))
+          begin
+            error_text = $sformatf("table of %s gives %b %s for %s, %b %s wanted", tile_name(here),
+                                   route.port_set, port_name(int'(route.primary)), tile_name(dst),
+                                   set_of(here, dst), port_name(primary_of(here, dst)));
+            return 0;
+          end
+        end
+      end
+      foreach (used_turns[t]) used_turns[t] = '0;
+      for (int dst = 0; dst < tiles; dst++) begin
+        if (!map.tile_alive(dst)) continue;
+        for (int src = 0; src < tiles; src++) begin
+          if (!map.tile_alive(src)) continue;
+          if (!walk(src * 10 + int'(PORT_L) * 2, dst)) return 0;
+          if (!walk(src * 10 + int'(PORT_L) * 2 + 1, dst)) return 0;
+        end
+      end
+      begin
+        int cycle[$];
+        if (find_cycle(used_turns, cycle)) begin
+          error_text = $sformatf("escape channels have a dependency cycle through %s",
+                                 turn_name(cycle[0]));
+          return 0;
+        end
+      end
+      return 1;
+    endfunction
 
-    function bit walk(int here, int input_port, bit escape, int dst, int depth);
-      int     state = (here * 5 + input_port) * 2 + int'(escape);
-      route_t route;
-      logic [4:0] masked;
-      int     primary;
-      if (walk_state.exists(state)) begin
-        if (walk_state[state] == 1) begin
-          error_text = $sformatf("routes to (%0d,%0d) can loop at (%0d,%0d)", map.tile_x(dst),
-                                 map.tile_y(dst), map.tile_x(here), map.tile_y(here));
+    // A state is (tile * 5 + input port) * 2 + escape
+    function bit step_ok(int state, int dst, output int next_states[$]);
+      int        here = state / 10;
+      int        input_port = (state % 10) / 2;
+      bit        escape = state[0];
+      int        primary = primary_of(here, dst);
+      port_set_t masked = set_of(here, dst);
+      next_states.delete();
+      if (here == dst) begin
+        if (primary != int'(PORT_L) || masked != 5'b10000) begin
+          error_text = $sformatf("delivery wrong at %s", tile_name(here));
           return 0;
         end
         return 1;
       end
-      walk_state[state] = 1;
-      route = lookup(here, dst);
-      primary = int'(route.primary);
-      masked = route.port_set;
       for (int port = 0; port < 4; port++) if (!map.link_alive(here, port)) masked[port] = 1'b0;
       if (input_port < 4) masked[input_port] = 1'b0;
+      if (primary > 3 || !map.link_alive(here, primary)) begin
+        error_text = $sformatf("primary %s dead at %s for %s", port_name(primary),
+                               tile_name(here), tile_name(dst));
+        return 0;
+      end
       if (input_port < 4 && primary == input_port) begin
-        error_text = $sformatf("U-turn at (%0d,%0d) to (%0d,%0d)", map.tile_x(here),
-                               map.tile_y(here), map.tile_x(dst), map.tile_y(dst));
+        error_text = $sformatf("%s packet for %s arriving at %s on %s has only a U-turn to escape",
+                               escape ? "an escape" : "an adaptive", tile_name(dst),
+                               tile_name(here), port_name(input_port));
         return 0;
       end
-      if (escape && input_port < 4 && primary < 4 && turn_mask[here][4*input_port+primary]) begin
-        error_text = $sformatf("escape turn %s to %s refused at (%0d,%0d)", port_name(input_port),
-                               port_name(primary), map.tile_x(here), map.tile_y(here));
-        return 0;
-      end
-      if (masked == '0 || !masked[primary]) begin
-        error_text = $sformatf("primary %s dead or empty set at (%0d,%0d) to (%0d,%0d)",
-                               port_name(primary), map.tile_x(here), map.tile_y(here),
-                               map.tile_x(dst), map.tile_y(dst));
-        return 0;
-      end
-      if ((here == dst) != (primary == int'(PORT_L)) || (here == dst && masked != 5'b10000)) begin
-        error_text = $sformatf("delivery wrong at (%0d,%0d) for (%0d,%0d)", map.tile_x(here),
-                               map.tile_y(here), map.tile_x(dst), map.tile_y(dst));
-        return 0;
-      end
-      if (here != dst) begin
-        int next = map.neighbour(here, primary);
-        if (input_port < 4 && escape)
-          depends[(map.neighbour(here, input_port) * 4 + (input_port ^ 2)) * 4096 +
-                  here * 4 + primary] = 1;
-        if (!walk(next, primary ^ 2, 1'b1, dst, depth + 1)) return 0;
-        if (!escape) begin
-          for (int port = 0; port < 4; port++) begin
-            if (masked[port] && !walk(map.neighbour(here, port), port ^ 2, 1'b0, dst, depth + 1))
-              return 0;
-          end
-        end
-      end
-      walk_state[state] = 2;
-      return 1;
-    endfunction
-
-    function bit check_routes();
-      int channel_state[int];
-      depends.delete();
-      for (int dst = 0; dst < tiles; dst++) begin
-        if (!map.tile_alive(dst)) continue;
-        walk_state.delete();
-        for (int src = 0; src < tiles; src++) begin
-          if (!map.tile_alive(src)) continue;
-          if (!walk(src, int'(PORT_L), 1'b0, dst, 0)) return 0;
-        end
-      end
-      return channels_acyclic();
-    endfunction
-
-    // The escape channel dependency graph must have no cycle
-    function bit channels_acyclic();
-      int edges[int][$];
-      int colour[int];
-      foreach (depends[dependency]) edges[dependency / 4096].push_back(dependency % 4096);
-      foreach (edges[channel]) begin
-        if (!colour.exists(channel) && !acyclic_from(channel, edges, colour)) begin
-          error_text = "escape channels have a dependency cycle";
+      if (escape && input_port < 4) begin
+        if (turn_mask[here][4*input_port+primary]) begin
+          error_text = $sformatf("escape turn %s to %s refused at %s", port_name(input_port),
+                                 port_name(primary), tile_name(here));
           return 0;
         end
+        used_turns[here][4*input_port+primary] = 1'b1;
+      end
+      next_states.push_back((map.neighbour(here, primary) * 5 + (primary ^ 2)) * 2 + 1);
+      if (!escape)
+        for (int port = 0; port < 4; port++)
+          if (masked[port]) next_states.push_back((map.neighbour(here, port) * 5 + (port ^ 2)) * 2);
+      return 1;
+    endfunction
+
+    // Depth-first over states, with an explicit stack; meeting a state
+    // still on the stack is a loop
+    function bit walk(int start, int dst);
+      int stack[$];
+      int pending[$][$];
+      if (mark[start] > 2 * dst) return 1;
+      begin
+        int next_states[$];
+        if (!step_ok(start, dst, next_states)) return 0;
+        mark[start] = 2 * dst + 1;
+        stack.push_back(start);
+        pending.push_back(next_states);
+      end
+      while (stack.size() > 0) begin
+        int top = stack.size() - 1;
+        int state;
+        int next_states[$];
+        if (pending[top].size() == 0) begin
+          mark[stack[top]] = 2 * dst + 2;
+          void'(stack.pop_back());
+          void'(pending.pop_back());
+          continue;
+        end
+        state = pending[top].pop_front();
+        if (mark[state] == 2 * dst + 1) begin
+          error_text = $sformatf("routes to %s can loop at %s", tile_name(dst),
+                                 tile_name(state / 10));
+          return 0;
+        end
+        if (mark[state] == 2 * dst + 2) continue;
+        if (!step_ok(state, dst, next_states)) return 0;
+        mark[state] = 2 * dst + 1;
+        stack.push_back(state);
+        pending.push_back(next_states);
       end
       return 1;
     endfunction
 
-    function bit acyclic_from(int channel, ref int edges[int][$], ref int colour[int]);
-      colour[channel] = 1;
-      if (edges.exists(channel)) begin
-        foreach (edges[channel][i]) begin
-          int next = edges[channel][i];
-          if (colour.exists(next) && colour[next] == 1) return 0;
-          if (!colour.exists(next) && !acyclic_from(next, edges, colour)) return 0;
-        end
-      end
-      colour[channel] = 2;
+    // Old and new escape turns together, for a commit: both epochs share
+    // the escape VCs during the drain, so a cycle in their union needs a
+    // quiet commit
+    function bit union_cyclic(lny_route_model other, output string where);
+      logic [15:0] both[] = new[tiles];
+      int          cycle[$];
+      foreach (both[t]) both[t] = used_turns[t] | other.used_turns[t];
+      where = "";
+      if (!find_cycle(both, cycle)) return 0;
+      foreach (cycle[i]) where = {where, (i > 0) ? ", " : "", turn_name(cycle[i])};
       return 1;
     endfunction
 
@@ -721,8 +1364,32 @@ package lny_ref_pkg;
       end
     endfunction
 
+    // Escape route length
     function int hops(int src, int dst);
-      return escape_length[src*tiles+dst];
+      int here = src;
+      int count = 0;
+      while (here != dst && count <= tiles) begin
+        here = map.neighbour(here, primary_of(here, dst));
+        count++;
+        if (here < 0) return Unreached;
+      end
+      return count;
+    endfunction
+
+    // Largest number of escape routes over one directed link, one route
+    // for every pair of live tiles
+    function int escape_load(output int busiest);
+      int largest = 0;
+      busiest = -1;
+      foreach (link_load[i]) link_load[i] = 0;
+      foreach (usage[i]) usage[i] = 0;
+      for (int dst = 0; dst < tiles; dst++) if (map.tile_alive(dst)) count_tree(dst, 1);
+      foreach (link_load[i])
+        if (link_load[i] > largest) begin
+          largest = link_load[i];
+          busiest = i;
+        end
+      return largest;
     endfunction
 
     // Register words of one table entry
@@ -735,13 +1402,57 @@ package lny_ref_pkg;
     function void report();
       int total = 0;
       int largest = 0;
+      int wanted = 0;
+      int changed = 0;
+      int busiest;
+      int load = escape_load(busiest);
       foreach (rect_count[t]) begin
         total += rect_count[t];
         if (rect_count[t] > largest) largest = rect_count[t];
+        if (rect_wanted[t] > wanted) wanted = rect_wanted[t];
       end
-      $display("route model: %0dx%0d, %0d faults, %s, root %0d, adaptive %0d, rectangles %0d total, %0d largest of %0d, busiest escape link %0d routes",
-               map.rows, map.cols, map.fault_count(), xy_mode ? "XY" : "up*/down*", root, adaptive,
-               total, largest, rect_budget, escape_load());
+      foreach (turn_mask[t]) if (map.tile_alive(t) && turn_mask[t] != TurnMaskXy) changed++;
+      $display("route model: %0dx%0d, %0d faults, adaptive %0d, %0d turns allowed and %0d forbidden against XY in %0d rounds, %0d turn masks changed, rectangles %0d total, %0d largest of %0d (%0d wanted, %0d routers narrowed), busiest escape link %s %s with %0d routes",
+               map.rows, map.cols, map.fault_count(), adaptive, turns_enabled, turns_forbidden,
+               rounds, changed, total, largest, rect_budget, wanted, narrowed,
+               busiest >= 0 ? tile_name(busiest / 4) : "-",
+               busiest >= 0 ? port_name(busiest % 4) : "-", load);
+    endfunction
+
+    // One table file per live router, as doc/tap.rst describes: the
+    // router's own table, its neighbours' tables and its turn masks
+    function bit write_tables(string directory, string source);
+      for (int here = 0; here < tiles; here++) begin
+        int    fd;
+        string path;
+        if (!map.tile_alive(here)) continue;
+        path = $sformatf("%s/tile_%0d_%0d.tbl", directory, map.tile_x(here), map.tile_y(here));
+        fd = $fopen(path, "w");
+        if (fd == 0) begin
+          error_text = $sformatf("cannot write %s", path);
+          return 0;
+        end
+        $fdisplay(fd, "# Generated by make tables from %s: router %s of a %0dx%0d mesh,",
+                  source, tile_name(here), map.rows, map.cols);
+        $fdisplay(fd, "# %0d rectangles a table. Format in doc/tap.rst, section Table files.",
+                  rect_budget);
+        $fdisplay(fd, "");
+        $fdisplay(fd, "turn 0x%04h 0x%04h", turn_mask[here], turn_mask[here]);
+        for (int table_index = 4; table_index >= 0; table_index--) begin
+          int owner = (table_index == 4) ? here : map.neighbour(here, table_index);
+          if (owner < 0 || !map.tile_alive(owner)) continue;
+          for (int entry = 0; entry < rect_count[owner]; entry++) begin
+            rect_t rect = rects[owner*rect_budget+entry];
+            string ports = "";
+            for (int port = 0; port < 5; port++)
+              if (rect.port_set[port]) ports = {ports, port_name(port)};
+            $fdisplay(fd, "%s %0d %0d %0d %0d %0d %s %s", port_name(table_index), entry, rect.x_lo,
+                      rect.x_hi, rect.y_lo, rect.y_hi, ports, port_name(int'(rect.primary)));
+          end
+        end
+        $fclose(fd);
+      end
+      return 1;
     endfunction
   endclass
 

@@ -82,8 +82,13 @@ class mesh_test_saturation extends mesh_test;
     if (figure[0] <= 0.0 || figure[1] <= 0.0) fail("a sweep measured no saturation throughput");
     else begin
       real ratio = figure[1] / figure[0];
-      $display("saturation: %s reaches %.1f %% of the fault-free throughput (%.3f against %.3f transactions per cycle), %.0f %% required",
-               fault_path, 100.0 * ratio, figure[1], figure[0], 100.0 * required_ratio);
+      string where;
+      real   bound = map.cut_bound(where);
+      int    busiest;
+      int    load = route.escape_load(busiest);
+      $display("saturation: %s reaches %.1f %% of the fault-free throughput (%.3f against %.3f transactions per cycle), %.0f %% required, %.1f %% allowed by the narrowest cut (%s), busiest escape link %s %s with %0d routes",
+               fault_path, 100.0 * ratio, figure[1], figure[0], 100.0 * required_ratio,
+               100.0 * bound, where, route.tile_name(busiest / 4), port_name(busiest % 4), load);
       if (ratio < required_ratio)
         fail($sformatf("saturation throughput ratio %.3f below %.2f", ratio, required_ratio));
     end

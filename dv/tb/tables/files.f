@@ -1,0 +1,2 @@
+dv/tb/mesh/lny_ref_pkg.sv
+dv/tb/tables/tb_tables.sv
