@@ -49,8 +49,9 @@
 
 /* Switch block */
 #define LNY_RESERVE(vc)       LNY_REG(0x0200 + (vc))
-#define LNY_TURN_MASK_REQ     LNY_REG(0x0208)
-#define LNY_TURN_MASK_RSP     LNY_REG(0x0209)
+/* Turn masks of table bank 0 or 1; a live bank refuses writes */
+#define LNY_TURN_MASK_REQ(bank) LNY_REG((bank) ? 0x020Eu : 0x0208u)
+#define LNY_TURN_MASK_RSP(bank) LNY_REG((bank) ? 0x020Fu : 0x0209u)
 #define LNY_DEAD_MASK         LNY_REG(0x020A)
 #define LNY_AGE_LIMIT         LNY_REG(0x020B)
 #define LNY_PORT_STATUS       LNY_REG(0x020C)
@@ -74,6 +75,11 @@
 #define LNY_NI_TIMEOUTS       LNY_REG(0x0305)
 #define LNY_NI_ERRORS_IN      LNY_REG(0x0306)
 #define LNY_NI_ERRORS_OUT     LNY_REG(0x0307)
+#define LNY_NI_CONTROL        LNY_REG(0x0308)
+#define LNY_NI_STALE_REQUESTS LNY_REG(0x0309)
+#define LNY_NI_STALE_RESPONSES LNY_REG(0x030A)
+#define LNY_NI_CONTROL_QUIET  (1u << 0)
+#define LNY_NI_HOLD_QUIET     (1u << 4)
 
 /* Counter block. Flit counters wrap, event counters saturate. */
 #define LNY_CLASS_REQ   0u
