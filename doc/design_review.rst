@@ -170,6 +170,49 @@ README's known-issues list carries it.
        counter restarts after a time load) and ``slot_wrap`` (time just
        below the 64-bit wrap with length 100, then a length change
        committed at the counter's wrap)
+   * - DR-16
+     - Link (3,3)-(4,3) dies and software commits a new map under
+       traffic. The new map forbids westbound-to-northbound at (3,2) to
+       break the ring its detours create. Old-epoch packets still make
+       that turn, and old and new both turn eastbound-to-southbound at
+       (4,4), so in the shared escape VC the two turn sets close the
+       ring and long writes can fill it. With one turn mask, old-epoch
+       hops at (3,2) would also be dropped at T.
+     - high
+     - Turn masks are banked with the tables and checked against each
+       packet's epoch. The builder checks the union of the old and new
+       escape turns, and if it has a cycle software makes a quiet commit
+       (every NI holds new-epoch requests until the old bank is
+       released).
+     - testbench ``tables``, commit runs (a cyclic pair chooses the quiet
+       commit, an acyclic one the ordinary commit); mesh test
+       ``commit_turns`` (fault-free map to one with a new dead link,
+       tables and masks differ, quiet commit)
+   * - DR-18
+     - Dead tile (3,3), and the builder forbids westbound-to-northbound at
+       (2,2). For destination (2,6) the escape route from (3,2) leaves
+       east, while the adaptive set at (4,2) holds west as a minimal
+       port. A packet reaching (3,2) on A0 from the east can fall back
+       only by a U-turn, so it has no escape.
+     - medium
+     - A port whose next router's primary points straight back is left
+       out of the adaptive set. The builder's self-check walks every
+       adaptive arrival and fails on one whose escape hop is a U-turn.
+     - testbench ``tables`` on every map in ``tests/maps`` and a 16x16
+       drawn map, the 128x128 maps by ``make tables``; mesh test ``dr1``.
+       No mesh run yet holds the adaptive VCs full at such a router
+   * - DR-19
+     - Dead tiles (2,3), (3,3) and (4,3): five northbound links cross
+       between rows 3 and 4. Under any routing this bounds uniform
+       throughput at about 65.7 % of the fault-free figure per tile, or
+       62.6 % of the whole mesh's figure, which the saturation test
+       compares.
+     - medium
+     - The saturation target applies to named three-dead-tile maps
+       (``dead3`` first). The saturation run prints each map's
+       narrowest-cut bound, in the whole mesh's terms, beside its figure.
+     - ``make saturation`` with ``MAP`` set to ``dead3``,
+       ``random3_seed1``, ``edge3`` and ``pair3``
    * - R2-1
      - A drift retrain under load. The sender has used all 52 places open
        to A0, 46 are in the receiver's buffer and 6 are unaccepted in

@@ -357,8 +357,8 @@ VC, or for the adaptive class the lowest-numbered free adaptive VC of the
 class with a credit.
 
 The router does not check that the ports of a set lie on a minimal path.
-The table builder puts only such ports into a set and keeps the primary port
-inside the set and inside the turn mask.
+The table builder (see Table building below) puts only such ports into a
+set and keeps the primary port inside the set and inside the turn mask.
 
 Tables
 ~~~~~~
@@ -390,6 +390,94 @@ destination is compared with the ``RectCount`` rectangles of that output's
 table and the first match is taken. Tables are flops. Only a bank that is not live can be
 written, and a write lands one cycle after its request, in the cycle the
 answer is given, so a read that follows the answer sees it.
+
+Table building
+~~~~~~~~~~~~~~
+
+Software computes the tables and turn masks of every router from the fault
+map. The builder lives in the reference model (``lny_ref_pkg``), and
+``make tables MAP=<file>`` runs the same code to write one table file per
+router (see :doc:`tap`, Table files).
+
+Ordered requests, about half of the load, ride the escape VC alone, so
+the escape routes must stay close to XY on a faulty mesh. The builder
+therefore starts from XY's turn set, which is acyclic, and changes turns
+only near faults. Around a dead tile whose four diagonal neighbours are
+live, packets pass on a ring through those four corners, clockwise or
+counterclockwise. We allow the turn from Y to X at three corners and
+forbid the XY turn at the fourth. That closes both rings and still
+carries every pair of tiles around the dead one. On a mesh edge the ring
+does not exist, and the corners that exist get their turns.
+
+The primary ports for one destination form a sink tree, grown outward
+from the destination. A tile joins a neighbour already in the tree when
+the turn from the tile into the neighbour's primary port is allowed at
+the neighbour, so a destination-only table works whatever port a packet
+arrived on. Among equal choices the tile takes its XY port, then the less
+loaded link. If the tree stops short, the one turn that lets the nearest
+waiting tile join is allowed.
+
+The allowed turns of all routers are then searched for a cycle of the
+escape channel-dependency graph (a channel is a directed link). Each
+cycle loses one turn, the one whose loss lengthens the escape routes
+least, preferring a turn that no detour asked for. On meshes of up to 256
+tiles the builder measures that by growing the affected trees again,
+and on larger ones the number of routes through the turn stands in for
+it. Trees that used a lost turn are grown again, and the search repeats
+until no cycle is left. A router's turn mask holds its own forbidden
+turns, and both classes get the same mask.
+
+On meshes of up to 256 tiles a tree grows by cost rather than by hops,
+where a link costs more the more routes of other destinations it already
+carries, and every tree is grown three times over. The builder also
+tries each way of closing the rings (the same corner for every dead tile,
+or each tile's corner with the fewest XY routes through it) and both tree
+costs, and keeps the tables that fit with the least loaded busiest link.
+
+The adaptive port set of a destination holds the live ports on minimal
+paths of the live mesh, plus the primary port. Two kinds of port are left
+out:
+
+* a port whose next router's primary port points straight back, because
+  a packet arriving there on an adaptive VC could fall back to the escape
+  VC only by a U-turn;
+* a port into a router whose escape route is longer than its shortest
+  live path, because an adaptive packet there may take that longer
+  primary port on its adaptive VC and then come back on a minimal one.
+
+A packet that has entered the escape VC stays there to its destination,
+so every adaptive hop shortens the live distance and every escape hop
+follows the tree, and no packet loops. In a fault-free region every port
+of a minimal path is kept.
+
+The entries that differ from XY are covered greedily with rectangles,
+where dead tiles and cells already won by an earlier entry may be covered
+freely. A router whose table needs more than ``RectCount`` rectangles is
+named in the run's output with its excess, and its port sets are cut to
+the primary port, which the output also says. If the table still does
+not fit, the build fails. A fault-free mesh comes out as plain XY with
+the reset turn mask and four quadrant rectangles per table.
+
+The builder then checks its own result and fails rather than hand out
+tables it cannot stand behind. The rectangles must give back every wanted
+entry. For every pair of live tiles it walks every path the switch may
+take, adaptive hops on each live port of the set but the input and the
+escape fall-back on the primary port, with an ordered request starting on
+the escape VC. A dead or empty output, a U-turn (also as the escape hop
+of an adaptive arrival), a forbidden escape turn, a loop or a delivery
+at the wrong tile fails the build. The escape turns that the walks take
+must leave the channel-dependency graph acyclic.
+
+Before a commit that changes the map, software checks the escape turns
+of the old and new tables together, because old- and new-epoch packets
+share the escape VCs during the drain. If their union has a cycle,
+software makes a quiet commit: it sets CONTROL.quiet in every NI (see
+:doc:`regs_ni`), so no NI injects a new-epoch request until the old bank
+is released. For example, going from the fault-free map to one that
+routes around a dead tile forbids an XY turn at one corner and allows
+turns from Y to X at the others. Old-epoch packets still take the XY
+turn, new-epoch packets take the new ones, and together they can close
+the ring.
 
 Guard
 -----

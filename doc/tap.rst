@@ -322,9 +322,22 @@ fields separated by spaces:
 
 Every line becomes a valid entry with the word layout of the routing
 tables (see :doc:`regs_router`). For example ``L 0 2 2 3 3 E E`` writes
-0x03030202 and 0x80000102 to entry 0 of table 4. ``tests/maps/dead3.tbl``
-is written by hand for the router at column 2 of row 0 of a 4x4 mesh
-with the dead tiles (1,1), (2,2) and (0,3).
+0x03030202 and 0x80000102 to entry 0 of table 4.
+
+A line ``turn REQ RSP`` gives the router's turn masks for the request and
+the response class in hex, for example ``turn 0x0a0a 0x0a0a``. They belong
+to the same bank as the entries, so a loader writes them to
+TURN_MASK_REQ and TURN_MASK_RSP of the shadow bank (0x0208 and 0x0209 for
+bank 0, 0x020E and 0x020F for bank 1). A file without the line leaves the
+masks as they are.
+
+``make tables MAP=<file>`` writes one file per live router, named
+``tile_X_Y.tbl``, into ``build/tables/<map name>``, with the turn line
+first, then the router's own table and its neighbours' tables. The build
+is small unless ``BUILD=large`` is given, which sets the rectangle count
+that the tables must fit. ``tests/maps/dead3.tbl`` is written by hand for
+the router at column 2 of row 0 of a 4x4 mesh with the dead tiles (1,1),
+(2,2) and (0,3), and holds no turn line.
 
 Simulation with OpenOCD
 -----------------------

@@ -112,36 +112,17 @@ Traffic starts when every live tile has finished.
 Routing tables
 ~~~~~~~~~~~~~~
 
-The reference model builds the tables from the fault map. A fault-free
-mesh keeps XY as its escape route and the reset turn mask 0x0A0A, so its
-tables hold only the adaptive port sets (four quadrant rectangles per
-table). With faults, the escape route is up*/down* over a breadth-first
-order of the live tiles from a root. A tile that can reach the
-destination with down hops only takes such a path, and any other tile
-goes up to the neighbour with the shortest escape route, so no escape
-route ever turns from a down hop to an up hop. The turn mask of each
-router forbids exactly those turns. The port set of a destination holds
-every live port whose neighbour has a shorter escape route, which makes
-every hop, adaptive or not, shorten the escape route, so packets cannot
-loop. The entries that differ from XY are then covered greedily with
-rectangles, where dead tiles and cells already taken by an earlier entry
-may be covered freely. Every live tile is tried as the root. Among the
-roots whose tables fit the build, the one whose escape routes between
-every pair of live tiles put the fewest routes on the busiest directed
-link wins, and ties go to the fewest rectangles in the fullest table. If no
-root fits the build's table size, the port sets are cut to the primary port
-alone.
+The reference model builds the tables from the fault map as
+:doc:`router` (Table building) describes, and checks them before any
+traffic. The testbench ``tables`` runs the builder alone: its CI runs
+build and check every map in ``tests/maps`` for both builds, a 16x16 map
+with 3 % of its tiles and links dead, and the commit choice for a pair of
+maps whose escape turns together close a cycle. ``make tables`` runs it on
+one map or on a map drawn by seed.
 
-Before any traffic the model checks its own tables the way the switch
-uses them. For every live source and destination it walks every path the
-switch may choose (each port of a masked set, and the escape fall-back)
-with the guard's rules, and fails on a dead or empty output, a U-turn, a
-refused escape turn, a loop, or delivery at the wrong tile. It then
-checks that the escape channel dependency graph has no cycle.
-
-For the 8x8 map ``dead3_link2`` the small build (eight rectangles per
-table) fits with adaptive sets, at eight rectangles in the fullest
-table.
+The small build's tables fit with some port sets cut to the primary port.
+Every run prints the builder's summary line, which names the routers it
+cut and the busiest escape link.
 
 Fault maps
 ~~~~~~~~~~
@@ -418,8 +399,10 @@ Mesh tests
      - Routing, Guard (:doc:`router`), DR-1
      - see the runs table
    * - ``saturation``
-     - load sweep on the fault-free mesh and on ``dead3.map`` in one run
-     - best-effort target
+     - load sweep on the fault-free mesh and on ``dead3.map`` (or
+       ``+saturation_map``) in one run, with the map's narrowest-cut
+       bound and busiest escape link
+     - best-effort target, DR-19
      - see the runs table
    * - ``time_sync``
      - sync with the cut placed as bring-up software does, then every
@@ -450,6 +433,15 @@ Mesh tests
        saturates the 8x8 small mesh, where a random request can wait
        longer than 1,500 cycles for its answer and must not time out.
      - DR-6, R2-6, reconfiguration target
+     - see the runs table
+   * - ``commit_turns``
+     - a commit under traffic from the run's map to bank 1 tables that
+       route around one more inner link and change a turn mask. The
+       builder checks both banks' escape turns together and the test
+       makes a quiet commit (CONTROL.quiet in every NI) when they close a
+       cycle. No guard drop may be logged, and the scoreboard must end
+       clean.
+     - Table building (:doc:`router`), DR-16, reconfiguration target
      - see the runs table
    * - ``released_bank``
      - old-epoch heads held in a link's replay buffer (every word lost,
@@ -597,9 +589,18 @@ The saturation point and throughput of a sweep follow these rules:
 Both figures are totals over the mesh, so the traffic that the three dead
 tiles no longer carry counts against the faulty mesh. The log also gives
 each load's accepted throughput per live tile and in data beats.
-``make saturation`` runs the test with seed 21. ``+loads=A,B,...`` (in
-transactions per 1,000 cycles), ``+warm=N``, ``+window=N`` and
-``+saturation_map=PATH`` change the sweep.
+``make saturation`` runs the test with seed 21 and ``dead3.map``, and
+``MAP=<file>`` names another map. ``+loads=A,B,...`` (in transactions per
+1,000 cycles), ``+warm=N``, ``+window=N`` and ``+saturation_map=PATH``
+change the sweep. The result line also gives the bound that the map's
+narrowest straight cut allows under any routing, as a share of the same
+bound on the fault-free mesh. With A and B live tiles on the two sides of
+a cut and C live links across it, uniform traffic limits the whole mesh
+to C (N - 1) N / (A B) packets per cycle in each direction, for N live
+tiles. The target applies to the three-dead-tile maps ``dead3``,
+``random3_seed1`` (drawn by ``make tables DRAW=8x8,5,0 SEED=1``),
+``edge3`` (one dead tile on the mesh edge) and ``pair3`` (two dead tiles
+side by side).
 
 Mesh simulation
 ~~~~~~~~~~~~~~~

@@ -738,26 +738,30 @@ package lny_ref_pkg;
       return 1;
     endfunction
 
-    // Sum of escape route lengths to one destination
-    function int tree_length(int dst);
-      int total = 0;
-      for (int t = 0; t < tiles; t++) distance[t] = -1;
-      distance[dst] = 0;
+    // Escape route lengths to one destination, into level
+    function void tree_levels(int dst);
+      for (int t = 0; t < tiles; t++) level[t] = -1;
+      level[dst] = 0;
       for (int t = 0; t < tiles; t++) begin
         int path[$];
         int here = t;
         if (!map.tile_alive(t)) continue;
-        while (distance[here] < 0) begin
+        while (level[here] < 0) begin
           path.push_back(here);
           here = map.neighbour(here, primary_of(here, dst));
         end
         while (path.size() > 0) begin
           int last = path.pop_back();
-          distance[last] = distance[here] + 1;
+          level[last] = level[here] + 1;
           here = last;
         end
-        total += distance[t];
       end
+    endfunction
+
+    function int tree_length(int dst);
+      int total = 0;
+      tree_levels(dst);
+      for (int t = 0; t < tiles; t++) if (map.tile_alive(t)) total += level[t];
       return total;
     endfunction
 
@@ -955,9 +959,7 @@ package lny_ref_pkg;
             end
           end
         end
-        for (int here = 0; here < tiles; here++) begin
-          if (map.tile_alive(here)) level[here] = hops(here, dst);
-        end
+        tree_levels(dst);
         for (int here = 0; here < tiles; here++) begin
           int        primary;
           port_set_t set;
@@ -1240,14 +1242,18 @@ package lny_ref_pkg;
       return 1;
     endfunction
 
-    // A state is (tile * 5 + input port) * 2 + escape
-    function bit step_ok(int state, int dst, output int next_states[$]);
+    // A state is (tile * 5 + input port) * 2 + escape. Its successors go
+    // to successor[0 +: count], the escape hop first.
+    int successor[5];
+    int successor_count;
+
+    function bit step_ok(int state, int dst);
       int        here = state / 10;
       int        input_port = (state % 10) / 2;
       bit        escape = state[0];
       int        primary = primary_of(here, dst);
       port_set_t masked = set_of(here, dst);
-      next_states.delete();
+      successor_count = 0;
       if (here == dst) begin
         if (primary != int'(PORT_L) || masked != 5'b10000) begin
           error_text = $sformatf("delivery wrong at %s", tile_name(here));
@@ -1276,47 +1282,56 @@ package lny_ref_pkg;
         end
         used_turns[here][4*input_port+primary] = 1'b1;
       end
-      next_states.push_back((map.neighbour(here, primary) * 5 + (primary ^ 2)) * 2 + 1);
+      successor[successor_count++] = (map.neighbour(here, primary) * 5 + (primary ^ 2)) * 2 + 1;
       if (!escape)
         for (int port = 0; port < 4; port++)
-          if (masked[port]) next_states.push_back((map.neighbour(here, port) * 5 + (port ^ 2)) * 2);
+          if (masked[port])
+            successor[successor_count++] = (map.neighbour(here, port) * 5 + (port ^ 2)) * 2;
       return 1;
     endfunction
 
-    // Depth-first over states, with an explicit stack; meeting a state
-    // still on the stack is a loop
+    // Depth-first over states with an explicit stack of states and their
+    // untried successors; meeting a state still on the stack is a loop
+    int stack_state[];
+    int stack_left [];
+    int stack_pending[];
+
     function bit walk(int start, int dst);
-      int stack[$];
-      int pending[$][$];
+      int depth = 0;
       if (mark[start] > 2 * dst) return 1;
-      begin
-        int next_states[$];
-        if (!step_ok(start, dst, next_states)) return 0;
-        mark[start] = 2 * dst + 1;
-        stack.push_back(start);
-        pending.push_back(next_states);
+      if (stack_state.size() != tiles * 10) begin
+        stack_state = new[tiles * 10];
+        stack_left = new[tiles * 10];
+        stack_pending = new[tiles * 50];
       end
-      while (stack.size() > 0) begin
-        int top = stack.size() - 1;
+      if (!step_ok(start, dst)) return 0;
+      mark[start] = 2 * dst + 1;
+      stack_state[0] = start;
+      stack_left[0] = successor_count;
+      for (int i = 0; i < successor_count; i++) stack_pending[i] = successor[i];
+      depth = 1;
+      while (depth > 0) begin
+        int top = depth - 1;
         int state;
-        int next_states[$];
-        if (pending[top].size() == 0) begin
-          mark[stack[top]] = 2 * dst + 2;
-          void'(stack.pop_back());
-          void'(pending.pop_back());
+        if (stack_left[top] == 0) begin
+          mark[stack_state[top]] = 2 * dst + 2;
+          depth--;
           continue;
         end
-        state = pending[top].pop_front();
+        stack_left[top]--;
+        state = stack_pending[top*5+stack_left[top]];
         if (mark[state] == 2 * dst + 1) begin
           error_text = $sformatf("routes to %s can loop at %s", tile_name(dst),
                                  tile_name(state / 10));
           return 0;
         end
         if (mark[state] == 2 * dst + 2) continue;
-        if (!step_ok(state, dst, next_states)) return 0;
+        if (!step_ok(state, dst)) return 0;
         mark[state] = 2 * dst + 1;
-        stack.push_back(state);
-        pending.push_back(next_states);
+        stack_state[depth] = state;
+        stack_left[depth] = successor_count;
+        for (int i = 0; i < successor_count; i++) stack_pending[depth*5+i] = successor[i];
+        depth++;
       end
       return 1;
     endfunction

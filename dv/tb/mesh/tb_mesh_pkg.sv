@@ -833,6 +833,7 @@ package tb_mesh_pkg;
   `include "tests/counters.svh"
   `include "tests/late_answer.svh"
   `include "tests/stale_response.svh"
+  `include "tb_mesh_test_commit_turns.svh"
   `include "tb_mesh_tests.svh"
 
   mesh_test test;

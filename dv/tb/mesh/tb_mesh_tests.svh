@@ -114,6 +114,10 @@ function automatic mesh_test make_test(string name);
       stale_response_test test = new();
       return test;
     end
+    "commit_turns": begin
+      commit_turns_test test = new();
+      return test;
+    end
     default: return null;
   endcase
 endfunction
