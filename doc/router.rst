@@ -420,14 +420,14 @@ waiting tile join is allowed.
 The allowed turns of all routers are then searched for a cycle of the
 escape channel-dependency graph (a channel is a directed link). Each
 cycle loses one turn, the one whose loss lengthens the escape routes
-least, preferring a turn that no detour asked for. On meshes of up to 256
+least, preferring a turn that no detour asked for. On meshes of up to 64
 tiles the builder measures that by growing the affected trees again,
 and on larger ones the number of routes through the turn stands in for
 it. Trees that used a lost turn are grown again, and the search repeats
 until no cycle is left. A router's turn mask holds its own forbidden
 turns, and both classes get the same mask.
 
-On meshes of up to 256 tiles a tree grows by cost rather than by hops,
+On meshes of up to 64 tiles a tree grows by cost rather than by hops,
 where a link costs more the more routes of other destinations it already
 carries, and every tree is grown three times over. The builder also
 tries each way of closing the rings (the same corner for every dead tile,

@@ -336,7 +336,7 @@ package lny_ref_pkg;
   class lny_route_model;
     localparam logic [15:0] StraightOrTurn = 16'h7BDE;
     localparam int          MaxRounds = 400;
-    localparam int          ExactLimit = 256;
+    localparam int          ExactLimit = 64;
     localparam int          BalancePasses = 3;
     localparam byte unsigned NoRoute = 8'hFF;
 
@@ -345,6 +345,7 @@ package lny_ref_pkg;
     int           rect_budget;
     bit           adaptive;
     bit           xy_mode;
+    bit           updown;
     bit           narrow = 1;
     bit           quiet_log;
     int           closed_corner = -1;
@@ -494,34 +495,33 @@ package lny_ref_pkg;
           int best_turn = -1;
           int best_here = -1;
           int best_port = -1;
-          for (int next = 0; next < tiles; next++) begin
-            int onward;
-            if (level[next] == Unreached || next == dst) continue;
-            onward = primary_of(next, dst);
-            for (int side = 0; side < 4; side++) begin
-              int here;
-              if (!map.link_alive(next, side) || side == onward) continue;
-              here = map.neighbour(next, side);
-              if (level[here] != Unreached || locked[next][4*side+onward]) continue;
-              if (better_join(dst, here, side ^ 2, best_here, best_port)) begin
-                best_turn = next * 16 + 4 * side + onward;
-                best_here = here;
-                best_port = side ^ 2;
+          for (int pass = 0; pass < 2 && best_turn < 0; pass++)
+            for (int next = 0; next < tiles; next++) begin
+              int onward;
+              if (level[next] == Unreached || next == dst) continue;
+              onward = primary_of(next, dst);
+              for (int side = 0; side < 4; side++) begin
+                int here;
+                if (!map.link_alive(next, side) || side == onward) continue;
+                here = map.neighbour(next, side);
+                if (level[here] != Unreached || (pass == 0 && locked[next][4*side+onward])) continue;
+                if (better_join(dst, here, side ^ 2, best_here, best_port)) begin
+                  best_turn = next * 16 + 4 * side + onward;
+                  best_here = here;
+                  best_port = side ^ 2;
+                end
               end
             end
-          end
           if (best_turn < 0) begin
             for (int t = 0; t < tiles; t++)
               if (map.tile_alive(t) && level[t] == Unreached) begin
-                error_text = $sformatf("no escape route from %s to %s that the locked turns allow",
+                error_text = $sformatf("no escape route from %s to %s",
                                        tile_name(t), tile_name(dst));
                 break;
               end
             return 0;
           end
-          allowed[best_turn/16][best_turn%16] = 1'b1;
-          needed[best_turn/16][best_turn%16] = 1'b1;
-          turns_enabled++;
+          unlock(best_turn);
           level[best_here] = level[best_turn/16] + 1;
           set_code(best_here, dst, 5'(1 << best_port), best_port);
           frontier.push_back(best_here);
@@ -559,34 +559,33 @@ package lny_ref_pkg;
           int best_turn = -1;
           int best_cost = Unreached;
           if (reached == live) return 1;
-          for (int parent = 0; parent < tiles; parent++) begin
-            if (!settled[parent] || parent == dst) continue;
-            onward = primary_of(parent, dst);
-            for (int side = 0; side < 4; side++) begin
-              int here;
-              int total;
-              if (!map.link_alive(parent, side) || side == onward) continue;
-              here = map.neighbour(parent, side);
-              if (settled[here] || locked[parent][4*side+onward]) continue;
-              total = cost[parent] + link_cost(here, side ^ 2, busiest);
-              if (total < best_cost) begin
-                best_cost = total;
-                best_turn = parent * 16 + 4 * side + onward;
+          for (int pass = 0; pass < 2 && best_turn < 0; pass++)
+            for (int parent = 0; parent < tiles; parent++) begin
+              if (!settled[parent] || parent == dst) continue;
+              onward = primary_of(parent, dst);
+              for (int side = 0; side < 4; side++) begin
+                int here;
+                int total;
+                if (!map.link_alive(parent, side) || side == onward) continue;
+                here = map.neighbour(parent, side);
+                if (settled[here] || (pass == 0 && locked[parent][4*side+onward])) continue;
+                total = cost[parent] + link_cost(here, side ^ 2, busiest);
+                if (total < best_cost) begin
+                  best_cost = total;
+                  best_turn = parent * 16 + 4 * side + onward;
+                end
               end
             end
-          end
           if (best_turn < 0) begin
             for (int t = 0; t < tiles; t++)
               if (map.tile_alive(t) && !settled[t]) begin
-                error_text = $sformatf("no escape route from %s to %s that the locked turns allow",
+                error_text = $sformatf("no escape route from %s to %s",
                                        tile_name(t), tile_name(dst));
                 break;
               end
             return 0;
           end
-          allowed[best_turn/16][best_turn%16] = 1'b1;
-          needed[best_turn/16][best_turn%16] = 1'b1;
-          turns_enabled++;
+          unlock(best_turn);
           begin
             int side = (best_turn % 16) / 4;
             int here = map.neighbour(best_turn / 16, side);
@@ -641,6 +640,15 @@ package lny_ref_pkg;
       if (link_load[here*4+port] != link_load[here*4+current])
         return link_load[here*4+port] < link_load[here*4+current];
       return port < current;
+    endfunction
+
+    // A turn that a tree needs. A locked turn is taken back only when no
+    // other turn lets the tree grow, and its cycle then loses another one.
+    function void unlock(int turn);
+      allowed[turn/16][turn%16] = 1'b1;
+      needed[turn/16][turn%16] = 1'b1;
+      locked[turn/16][turn%16] = 1'b0;
+      turns_enabled++;
     endfunction
 
     // Routes of one tree over each link and turn, from its subtree sizes
@@ -936,6 +944,109 @@ package lny_ref_pkg;
       return 1;
     endfunction
 
+    // Fallback when the XY-based turns do not settle: up*/down* over a
+    // breadth-first order from the centre. A tile with a path of down hops
+    // to the destination takes it, any other goes up to the neighbour with
+    // the shortest escape route, and every turn from a down hop to an up
+    // hop is forbidden.
+    int key[];
+
+    function void route_updown();
+      int root = -1;
+      int queue[$];
+      int sorted[$];
+      key = new[tiles];
+      for (int t = 0; t < tiles; t++) level[t] = Unreached;
+      for (int t = 0; t < tiles; t++)
+        if (map.tile_alive(t) && (root < 0 || manhattan(t, map.tile_index(map.cols / 2, map.rows / 2)) <
+                                               manhattan(root, map.tile_index(map.cols / 2, map.rows / 2))))
+          root = t;
+      level[root] = 0;
+      queue.push_back(root);
+      while (queue.size() > 0) begin
+        int here = queue.pop_front();
+        sorted.push_back(here);
+        for (int port = 0; port < 4; port++)
+          if (map.link_alive(here, port) && level[map.neighbour(here, port)] == Unreached) begin
+            level[map.neighbour(here, port)] = level[here] + 1;
+            queue.push_back(map.neighbour(here, port));
+          end
+      end
+      for (int t = 0; t < tiles; t++) key[t] = level[t] * tiles + t;
+      sorted.sort() with (key[item]);
+      for (int dst = 0; dst < tiles; dst++) if (map.tile_alive(dst)) route_down_up(dst, sorted);
+      for (int here = 0; here < tiles; here++) begin
+        allowed[here] = StraightOrTurn;
+        for (int input_port = 0; input_port < 4; input_port++) begin
+          int from = map.neighbour(here, input_port);
+          if (from < 0 || key[from] > key[here]) continue;
+          for (int output_port = 0; output_port < 4; output_port++) begin
+            int to = map.neighbour(here, output_port);
+            if (to >= 0 && key[to] < key[here] && output_port != input_port)
+              allowed[here][4*input_port+output_port] = 1'b0;
+          end
+        end
+        turn_mask[here] = StraightOrTurn & ~allowed[here];
+      end
+      turns_enabled = 0;
+      turns_forbidden = 0;
+      rounds = 0;
+      for (int here = 0; here < tiles; here++)
+        for (int turn = 0; turn < 16; turn++) begin
+          if (!StraightOrTurn[turn] || !map.tile_alive(here)) continue;
+          if (allowed[here][turn] && TurnMaskXy[turn]) turns_enabled++;
+          if (!allowed[here][turn] && !TurnMaskXy[turn]) turns_forbidden++;
+        end
+      updown = 1;
+    endfunction
+
+    function void route_down_up(int dst, ref int sorted[$]);
+      int queue[$];
+      foreach (distance[t]) distance[t] = Unreached;
+      distance[dst] = 0;
+      queue.push_back(dst);
+      while (queue.size() > 0) begin
+        int here = queue.pop_front();
+        for (int port = 0; port < 4; port++) begin
+          int previous = map.neighbour(here, port);
+          if (map.link_alive(here, port) && key[previous] < key[here] &&
+              distance[previous] == Unreached) begin
+            distance[previous] = distance[here] + 1;
+            queue.push_back(previous);
+          end
+        end
+      end
+      foreach (sorted[i]) begin
+        int here = sorted[i];
+        int best_port = -1;
+        int best_length = Unreached;
+        if (here == dst) begin
+          set_code(dst, dst, 5'b10000, int'(PORT_L));
+          cost[dst] = 0;
+          continue;
+        end
+        for (int port = 0; port < 4; port++) begin
+          int next;
+          int length;
+          if (!map.link_alive(here, port)) continue;
+          next = map.neighbour(here, port);
+          if (distance[here] != Unreached) begin
+            if (key[next] < key[here] || distance[next] != distance[here] - 1) continue;
+            length = distance[next];
+          end else begin
+            if (key[next] > key[here]) continue;
+            length = cost[next];
+          end
+          if (length < best_length || (length == best_length && port == xy_of(here, dst))) begin
+            best_length = length;
+            best_port = port;
+          end
+        end
+        set_code(here, dst, 5'(1 << best_port), best_port);
+        cost[here] = best_length + 1;
+      end
+    endfunction
+
     // Port sets: the live ports on minimal paths of the live mesh. A port is
     // left out when its next router's primary points straight back, because
     // an adaptive packet arriving there could only fall back by a U-turn.
@@ -1077,9 +1188,22 @@ package lny_ref_pkg;
       return count;
     endfunction
 
+    // Adaptive set of a fault-free mesh: the live ports toward dst
+    function port_set_t quadrant(int here, int dst);
+      port_set_t set = '0;
+      int        dx = map.tile_x(dst) - map.tile_x(here);
+      int        dy = map.tile_y(dst) - map.tile_y(here);
+      set[int'(PORT_E)] = dx > 0;
+      set[int'(PORT_W)] = dx < 0;
+      set[int'(PORT_S)] = dy > 0;
+      set[int'(PORT_N)] = dy < 0;
+      for (int port = 0; port < 4; port++) if (!map.link_alive(here, port)) set[port] = 1'b0;
+      return set;
+    endfunction
+
     // A router whose table does not fit is named with its excess. With
-    // narrow set its adaptive sets shrink to the primary port, and the run
-    // says so; without, the build fails.
+    // narrow set its irregular adaptive sets shrink to the primary port,
+    // then all of them, and the run says so; without, the build fails.
     function bit fit_tables();
       narrowed = 0;
       for (int here = 0; here < tiles; here++) begin
@@ -1092,17 +1216,21 @@ package lny_ref_pkg;
                                    tile_name(here), count, count - rect_budget, rect_budget);
             return 0;
           end
-          for (int dst = 0; dst < tiles; dst++) begin
-            int primary;
-            if (!map.tile_alive(dst) || dst == here) continue;
-            primary = primary_of(here, dst);
-            set_code(here, dst, 5'(1 << primary), primary);
+          for (int cut = 0; cut < 2 && count > rect_budget; cut++) begin
+            for (int dst = 0; dst < tiles; dst++) begin
+              int primary;
+              if (!map.tile_alive(dst) || dst == here) continue;
+              primary = primary_of(here, dst);
+              if (cut == 1 || set_of(here, dst) != quadrant(here, dst))
+                set_code(here, dst, 5'(1 << primary), primary);
+            end
+            count = compress(here, 0);
+            if (!quiet_log)
+              $display("route model: router %s needs %0d rectangles, %0d over the budget of %0d, so %s cut to the primary port (%0d rectangles)",
+                       tile_name(here), rect_wanted[here], rect_wanted[here] - rect_budget,
+                       rect_budget, cut ? "all its adaptive sets are" :
+                       "its adaptive sets that differ from the fault-free ones are", count);
           end
-          count = compress(here, 0);
-          if (!quiet_log)
-            $display("route model: router %s needs %0d rectangles, %0d over the budget of %0d, so its adaptive sets are cut to the primary port (%0d rectangles)",
-                     tile_name(here), rect_wanted[here], rect_wanted[here] - rect_budget,
-                     rect_budget, count);
           narrowed++;
           if (count > rect_budget) begin
             error_text = $sformatf("router %s needs %0d rectangles with primary ports alone, %0d over the budget of %0d",
@@ -1175,7 +1303,11 @@ package lny_ref_pkg;
         closed_corner = best_corner;
         balance_gain = best_gain;
       end
-      if (!route_escape()) return 0;
+      updown = 0;
+      if (!route_escape()) begin
+        $display("route model: %s, so the escape routes fall back to up*/down*", error_text);
+        route_updown();
+      end
       make_sets(with_adaptive);
       if (!fit_tables()) return 0;
       return check_routes();
@@ -1427,8 +1559,9 @@ package lny_ref_pkg;
         if (rect_wanted[t] > wanted) wanted = rect_wanted[t];
       end
       foreach (turn_mask[t]) if (map.tile_alive(t) && turn_mask[t] != TurnMaskXy) changed++;
-      $display("route model: %0dx%0d, %0d faults, adaptive %0d, %0d turns allowed and %0d forbidden against XY in %0d rounds, %0d turn masks changed, rectangles %0d total, %0d largest of %0d (%0d wanted, %0d routers narrowed), busiest escape link %s %s with %0d routes",
-               map.rows, map.cols, map.fault_count(), adaptive, turns_enabled, turns_forbidden,
+      $display("route model: %0dx%0d, %0d faults, %s, adaptive %0d, %0d turns allowed and %0d forbidden against XY in %0d rounds, %0d turn masks changed, rectangles %0d total, %0d largest of %0d (%0d wanted, %0d routers narrowed), busiest escape link %s %s with %0d routes",
+               map.rows, map.cols, map.fault_count(), updown ? "up*/down* fallback" : "XY-based",
+               adaptive, turns_enabled, turns_forbidden,
                rounds, changed, total, largest, rect_budget, wanted, narrowed,
                busiest >= 0 ? tile_name(busiest / 4) : "-",
                busiest >= 0 ? port_name(busiest % 4) : "-", load);
