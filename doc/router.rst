@@ -427,6 +427,12 @@ it. Trees that used a lost turn are grown again, and the search repeats
 until no cycle is left. A router's turn mask holds its own forbidden
 turns, and both classes get the same mask.
 
+The search need not settle: a tree may need back a turn that a cycle
+lost, and on larger maps the two can take turns for ever. After 400
+rounds the builder says so and falls back to up*/down* over a
+breadth-first order from the centre tile, which serves every connected
+map but loads the links near the root far more than XY does.
+
 On meshes of up to 64 tiles a tree grows by cost rather than by hops,
 where a link costs more the more routes of other destinations it already
 carries, and every tree is grown three times over. The builder also

@@ -1547,6 +1547,7 @@ package lny_ref_pkg;
     endfunction
 
     function void report();
+      string method = "XY-based";
       int total = 0;
       int largest = 0;
       int wanted = 0;
@@ -1558,9 +1559,10 @@ package lny_ref_pkg;
         if (rect_count[t] > largest) largest = rect_count[t];
         if (rect_wanted[t] > wanted) wanted = rect_wanted[t];
       end
+      if (updown) method = "up*/down* fallback";
       foreach (turn_mask[t]) if (map.tile_alive(t) && turn_mask[t] != TurnMaskXy) changed++;
       $display("route model: %0dx%0d, %0d faults, %s, adaptive %0d, %0d turns allowed and %0d forbidden against XY in %0d rounds, %0d turn masks changed, rectangles %0d total, %0d largest of %0d (%0d wanted, %0d routers narrowed), busiest escape link %s %s with %0d routes",
-               map.rows, map.cols, map.fault_count(), updown ? "up*/down* fallback" : "XY-based",
+               map.rows, map.cols, map.fault_count(), method,
                adaptive, turns_enabled, turns_forbidden,
                rounds, changed, total, largest, rect_budget, wanted, narrowed,
                busiest >= 0 ? tile_name(busiest / 4) : "-",
