@@ -429,7 +429,7 @@ turns, and both classes get the same mask.
 
 The search need not settle: a tree may need back a turn that a cycle
 lost, and on larger maps the two can take turns for ever. After 400
-rounds the builder says so and falls back to up*/down* over a
+rounds, or once it has grown 40 trees per live tile, the builder says so and falls back to up*/down* over a
 breadth-first order from the centre tile, which serves every connected
 map but loads the links near the root far more than XY does.
 

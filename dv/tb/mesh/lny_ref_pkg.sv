@@ -336,7 +336,9 @@ package lny_ref_pkg;
   class lny_route_model;
     localparam logic [15:0] StraightOrTurn = 16'h7BDE;
     localparam int          MaxRounds = 400;
-    localparam int          ExactLimit = 64;
+    localparam int          MaxTrees = 40;
+    localparam int          ExactLimit = 256;
+    localparam int          BalanceLimit = 64;
     localparam int          BalancePasses = 3;
     localparam byte unsigned NoRoute = 8'hFF;
 
@@ -453,7 +455,7 @@ package lny_ref_pkg;
       int frontier[$];
       int reached = 1;
       int live = map.live_count();
-      if (tiles <= ExactLimit) return build_tree_weighted(dst);
+      if (tiles <= BalanceLimit) return build_tree_weighted(dst);
       for (int t = 0; t < tiles; t++) begin
         level[t] = Unreached;
         choice[t] = -1;
@@ -897,6 +899,7 @@ package lny_ref_pkg;
     // Escape routes for the map, from XY's turn set
     function bit route_escape();
       int passes = 0;
+      int trees = 0;
       int pending[$];
       bit built[] = new[tiles];
       for (int t = 0; t < tiles; t++) begin
@@ -914,6 +917,12 @@ package lny_ref_pkg;
         int forbidden[$];
         foreach (pending[i]) begin
           int dst = pending[i];
+          trees++;
+          if (trees > MaxTrees * map.live_count()) begin
+            error_text = $sformatf("escape turns still change after %0d trees in %0d rounds", trees,
+                                   rounds);
+            return 0;
+          end
           if (built[dst]) count_tree(dst, -1);
           if (!build_tree(dst)) return 0;
           count_tree(dst, 1);
@@ -922,7 +931,7 @@ package lny_ref_pkg;
         break_cycles(forbidden);
         pending.delete();
         if (forbidden.size() == 0) begin
-          if (tiles > ExactLimit || passes >= BalancePasses) break;
+          if (tiles > BalanceLimit || passes >= BalancePasses) break;
           passes++;
           for (int t = 0; t < tiles; t++) if (map.tile_alive(t)) pending.push_back(t);
           continue;
@@ -1275,7 +1284,7 @@ package lny_ref_pkg;
       end
       // Smaller meshes try each way of closing the rings and both tree
       // costs, and keep the fitting tables with the least loaded busiest link
-      if (tiles <= ExactLimit && closed_corner < 0) begin
+      if (tiles <= BalanceLimit && closed_corner < 0) begin
         int best_corner = -1;
         int full_gain = balance_gain;
         int best_gain = balance_gain;
