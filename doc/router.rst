@@ -420,7 +420,7 @@ waiting tile join is allowed.
 The allowed turns of all routers are then searched for a cycle of the
 escape channel-dependency graph (a channel is a directed link). Each
 cycle loses one turn, the one whose loss lengthens the escape routes
-least, preferring a turn that no detour asked for. On meshes of up to 256
+least, preferring a turn that no detour asked for. On meshes of up to 64
 tiles the builder measures that by growing the affected trees again,
 and on larger ones the number of routes through the turn stands in for
 it. Trees that used a lost turn are grown again, and the search repeats

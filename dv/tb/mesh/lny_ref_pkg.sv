@@ -337,7 +337,7 @@ package lny_ref_pkg;
     localparam logic [15:0] StraightOrTurn = 16'h7BDE;
     localparam int          MaxRounds = 400;
     localparam int          MaxTrees = 40;
-    localparam int          ExactLimit = 256;
+    localparam int          ExactLimit = 64;
     localparam int          BalanceLimit = 64;
     localparam int          BalancePasses = 3;
     localparam byte unsigned NoRoute = 8'hFF;
