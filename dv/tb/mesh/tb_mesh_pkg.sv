@@ -846,6 +846,7 @@ package tb_mesh_pkg;
   `include "tests/stale_response.svh"
   `include "tb_mesh_test_link_retry.svh"
   `include "tb_mesh_test_retrain_reset.svh"
+  `include "tb_mesh_test_commit_turns.svh"
   `include "tb_mesh_tests.svh"
 
   mesh_test test;

@@ -126,6 +126,10 @@ function automatic mesh_test make_test(string name);
       mesh_test_retrain_reset test = new();
       return test;
     end
+    "commit_turns": begin
+      commit_turns_test test = new();
+      return test;
+    end
     default: return null;
   endcase
 endfunction
