@@ -783,9 +783,9 @@ while its valid is set. Data fields of idle channels come from data
 registers that are not reset and may be X. Their cycles are counted and
 printed, not failed.
 
-The routed small router had not finished routing when these notes were
-written (see below), so the run was made on the synthesized netlist of the
-same RTL, without delays, by hand with the same testbench and options. It
+``make gls GLS_STAGE=synth`` runs the same test on the synthesized
+netlist, without delays. The routed small router had not finished routing
+when these notes were written (see above), so only this run was made. It
 fails. IDCODE (0x10002001) and TILE_XY (0x0101) read correctly, but from
 the first checked cycle (16 cycles after reset) ``link_tx_o``,
 ``sched_rx_valid_o`` and the handshakes of ``mem_req_o`` are X, and no
