@@ -790,10 +790,11 @@ fails. IDCODE (0x10002001) and TILE_XY (0x0101) read correctly, but from
 the first checked cycle (16 cycles after reset) ``link_tx_o``,
 ``sched_rx_valid_o`` and the handshakes of ``mem_req_o`` are X, and no
 link of the netlist trains within 3,000 cycles (its STATUS reads
-``0000XxXx``). The RTL in the same testbench passes in 879 cycles.
+``0000XxXx``). With the RTL router in the netlist's place (a wrapper run by hand, not
+part of the repository) the same test passes in 879 cycles.
 
 We traced the X back through the netlist from a dump one cycle after the
-core reset ends. By then 386 reset registers already hold X, loaded from
+core reset ends, by hand with a throwaway script. By then 386 reset registers already hold X, loaded from
 registers and memories that are not reset:
 
 .. list-table::
