@@ -723,9 +723,10 @@ results.
   synthesis and repair its worst setup slack at WC was +8.5 ps with
   placement parasitics (from -472.9 ps at ``u_ni.u_req.aw_q`` before
   repair).
-* ``lny_ni`` stood at -353.3 ps (total -865 ns) in the repair after clock
-  tree synthesis, at ``u_sched.time_q[58]``, which registers the 64-bit
-  ``time_i`` port.
+* ``lny_ni`` reached global routing. After clock tree synthesis and
+  repair its worst setup slack at WC was +33.9 ps with placement
+  parasitics (from -353.3 ps before repair at ``u_sched.time_q[58]``,
+  which registers the 64-bit ``time_i`` port).
 * ``lny_switch`` was being synthesized for the layout.
 
 At the fast corner the Liberty of the simple cells lacks the A-to-Y arc
