@@ -2,7 +2,6 @@
 
 # Installed tools that lint, test and elab need
 TEAM_TOOLS := gatesyn
-LAYOUT_TOOLS := gatesyn laypnr eqcheck poppy
 
 # Run records: the step passes only if the record says so
 RECORD_CHECK = python3 -c 'import json, sys; record = json.load(open(sys.argv[1])); \
