@@ -166,7 +166,7 @@ build/pnr/%/synth/netlist.v: $(RTL_SOURCES) syn/constraints.sdc tools/synth.tcl
 	@echo "pnr $*: synthesized, $$(grep -E '^cells' $(@D)/results.rpt)"
 
 build/pnr/%/layout.done: build/pnr/%/synth/netlist.v $(LAYOUT_SETTINGS)
-	@rm -rf $@ $(addprefix build/pnr/$*/,results logs reports objects eq eqcheck.pass)
+	@rm -rf $@ $(addprefix build/pnr/$*/,results logs reports objects eq equivalence.pass)
 	@results=$(CURDIR)/build/pnr/$*/results/asap7/$(*F)_$(*D)/base; mkdir -p $$results; \
 	  cp -p $< $$results/1_2_yosys.v; cp -p syn/constraints.sdc $$results/1_2_yosys.sdc; \
 	  echo "pnr $*: layout, log in build/pnr/$*/flow.log"; \
@@ -179,20 +179,20 @@ build/pnr/%/layout.done: build/pnr/%/synth/netlist.v $(LAYOUT_SETTINGS)
 
 # Equivalence of each routed netlist with its RTL
 EQUIV_LIBS = $(SLOW_LIBS) $(MACRO_LIBS)
-eqcheck: $(addsuffix /eqcheck.pass,$(PNR_DIRS))
+eqcheck: $(addsuffix /equivalence.pass,$(PNR_DIRS))
 
-build/pnr/%/eqcheck.pass: build/pnr/%/layout.done
+build/pnr/%/equivalence.pass: build/pnr/%/layout.done
 	@rm -f $@; rm -rf build/pnr/$*/eq; mkdir -p build/pnr/$*/eq/in
 	@$(call EQUIV_REF_CMD,$(*F),rtl/lny_$(*D).f,build/pnr/$*/eq/in/ref.v,build/pnr/$*/eq/findings.txt) \
-	  > build/pnr/$*/eq/ref.log 2>&1 || { tail -n 20 build/pnr/$*/eq/ref.log; echo "eqcheck $*: FAIL, no reference"; exit 1; }
+	  > build/pnr/$*/eq/ref.log 2>&1 || { tail -n 20 build/pnr/$*/eq/ref.log; echo "equivalence $*: FAIL, no reference"; exit 1; }
 	@cp build/pnr/$*/results/asap7/$(*F)_$(*D)/base/6_final.v build/pnr/$*/eq/in/net.v
 	@cp -r build/pnr/$*/synth/stages build/pnr/$*/eq/in/stages
 	@printf '$(subst $(newline),\n,$(call EQUIV_JOB,$(*F),$(PNR_CLOCKS_$(*F)),$(EQUIV_LIBS)))\n' \
 	  > build/pnr/$*/eq/job.yaml
 	@($(call EQUIV_CMD,build/pnr/$*/eq)) > build/pnr/$*/eq/run.log 2>&1; status=$$?; \
 	  tail -n 5 build/pnr/$*/eq/run.log; \
-	  test $$status -eq 0 || { echo "eqcheck $*: FAIL, exit $$status"; exit 1; }
-	@echo "eqcheck $*: equivalent"; touch $@
+	  test $$status -eq 0 || { echo "equivalence $*: FAIL, exit $$status"; exit 1; }
+	@echo "equivalence $*: equivalent"; touch $@
 
 # Gate-level run of the small router from X: the routed netlist with the
 # slow corner's delays, or with GLS_STAGE=synth the synthesized netlist
