@@ -723,9 +723,10 @@ results.
   synthesis and repair its worst setup slack at WC was +8.5 ps with
   placement parasitics (from -472.9 ps at ``u_ni.u_req.aw_q`` before
   repair).
-* ``lny_ni`` stood at -353.3 ps (total -865 ns) in the repair after clock
-  tree synthesis, at ``u_sched.time_q[58]``, which registers the 64-bit
-  ``time_i`` port.
+* ``lny_ni`` reached global routing. After clock tree synthesis and
+  repair its worst setup slack at WC was +33.9 ps with placement
+  parasitics (from -353.3 ps before repair at ``u_sched.time_q[58]``,
+  which registers the 64-bit ``time_i`` port).
 * ``lny_switch`` was being synthesized for the layout.
 
 At the fast corner the Liberty of the simple cells lacks the A-to-Y arc
@@ -783,17 +784,18 @@ while its valid is set. Data fields of idle channels come from data
 registers that are not reset and may be X. Their cycles are counted and
 printed, not failed.
 
-The routed small router had not finished routing when these notes were
-written (see below), so the run was made on the synthesized netlist of the
-same RTL, without delays, by hand with the same testbench and options. It
+``make gls GLS_STAGE=synth`` runs the same test on the synthesized
+netlist, without delays. The routed small router had not finished routing
+when these notes were written (see above), so only this run was made. It
 fails. IDCODE (0x10002001) and TILE_XY (0x0101) read correctly, but from
 the first checked cycle (16 cycles after reset) ``link_tx_o``,
 ``sched_rx_valid_o`` and the handshakes of ``mem_req_o`` are X, and no
 link of the netlist trains within 3,000 cycles (its STATUS reads
-``0000XxXx``). The RTL in the same testbench passes in 879 cycles.
+``0000XxXx``). With the RTL router in the netlist's place (a wrapper run by hand, not
+part of the repository) the same test passes in 879 cycles.
 
 We traced the X back through the netlist from a dump one cycle after the
-core reset ends. By then 386 reset registers already hold X, loaded from
+core reset ends, by hand with a throwaway script. By then 386 reset registers already hold X, loaded from
 registers and memories that are not reset:
 
 .. list-table::
