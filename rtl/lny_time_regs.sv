@@ -128,7 +128,7 @@ module lny_time_regs
   assign borrow_in[0] = 1'b0;
 
   for (genvar section = 1; section < Sections; section++) begin : g_join
-    assign lead_one[section] = lead[section][SectionBits-1:0] == SectionBits'(1);
+    assign lead_one[section] = lead[section][SectionBits-1:0] == SectionBits'(1'b1);
     assign borrow_in[section] = lead[section-1][SectionBits] ||
         (borrow_in[section-1] && lead_zero[section-1]);
     assign joined_zero[section] = borrow_in[section] ? lead_one[section] : lead_zero[section];
@@ -324,7 +324,7 @@ module lny_time_regs
   assign lead_value = commit_time_q - time_i;
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lead_ok == (!lead_value[TimeBits-1] && lead_value >= TimeBits'(CommitLead)))
+      lead_ok == (!lead_value[TimeBits-1] && lead_value >= TimeBits'(unsigned'(CommitLead))))
   else $error("lny_time_regs: lead test disagrees with the lead");
 
   if (CommitLead != 2 ** LeadLowBits || LeadLowBits >= SectionBits) begin : g_lead_check

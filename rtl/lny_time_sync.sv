@@ -274,7 +274,7 @@ module lny_time_sync
 
   for (genvar section = 1; section < Sections; section++) begin : g_join
     assign section_zero[section] = stage_q.distance[section][SectionBits-1:0] == '0;
-    assign section_one[section] = stage_q.distance[section][SectionBits-1:0] == SectionBits'(1);
+    assign section_one[section] = stage_q.distance[section][SectionBits-1:0] == SectionBits'(1'b1);
     assign section_ones[section] = stage_q.distance[section][SectionBits-1:0] == '1;
     assign borrow_in[section] = stage_q.distance[section-1][SectionBits] ||
         (borrow_in[section-1] && section_zero[section-1]);
