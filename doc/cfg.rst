@@ -59,7 +59,9 @@ IDCODE (see :doc:`tap`).
    * - ``flit_valid_i``
      - in
      - ``logic [PortCount]``
-     - a flit leaves output port p in this cycle, for the counters
+     - a flit is sent on link p for the first time (``tx_sent_o`` of
+       ``lny_link``) or ejected at the local port in this cycle, for the
+       counters
    * - ``flit_vc_i``
      - in
      - ``vc_t [PortCount]``

@@ -78,6 +78,12 @@ the type parameters ``reg_req_t`` and ``reg_rsp_t``.
      - ``logic``
      - registered. A flit may be presented in any cycle in which it
        is high and in the first two cycles in which it is low.
+   * - ``tx_sent_o``, ``tx_sent_vc_o``
+     - out
+     - ``logic``, ``vc_t``
+     - registered. High in the cycle in which the word of a flit is on
+       the wires for the first time, with the flit's VC. Replays and
+       discarded flits do not raise it. For the flit counters.
    * - ``credit_i``
      - in
      - ``credit_t``

@@ -52,10 +52,17 @@ Reset zeroes every counter.
      - COUNT_CLEAR
      - writing 1 to bit 0 zeroes every counter
 
-A flit is counted on a mesh port when the link accepts it (``tx_valid``
-and ``tx_ready``) and on the local port when the switch ejects it. Its
-class follows its VC, so a demoted scheduled flit counts as best effort
-from the hop where it was demoted.
+A flit is counted on a mesh port when the link sends it on the wires for
+the first time, and on the local port when the switch ejects it. The
+link takes flits for two cycles after ``tx_ready`` falls, so counting at
+the router boundary on ``tx_valid`` and ``tx_ready`` would miss those.
+Replays after a rewind are not counted again (REWINDS counts the
+rewinds), and a flit that the link discards while it is down is never
+sent and not counted. The link raises its strobe in the cycle in which
+the flit's word is on the wires, and the rule above applies from that
+cycle. Its class
+follows its VC, so a demoted scheduled flit counts as best effort from
+the hop where it was demoted.
 
 Each link reports one event per cycle, the most severe first, so a CRC
 error in the same cycle as a rewind or retrain of that link is counted only

@@ -25,6 +25,8 @@ module lny_link
     input  logic                            tx_valid_i,
     input  flit_t                           tx_flit_i,
     output logic                            tx_ready_o,
+    output logic                            tx_sent_o,
+    output vc_t                             tx_sent_vc_o,
     input  credit_t                         credit_i,
     output credit_t                         credit_o,
     output logic                            rx_valid_o,
@@ -253,6 +255,8 @@ module lny_link
       .sync_tx_ready_o (sync_tx_ready_o),
       .tx_wires_o      (tx_wires_o),
       .queue_empty_o   (tx_queue_empty),
+      .sent_o          (tx_sent_o),
+      .sent_vc_o       (tx_sent_vc_o),
       .rewind_o        (rewind),
       .retry_exceeded_o(retry_exceeded)
   );

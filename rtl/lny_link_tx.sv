@@ -42,6 +42,8 @@ module lny_link_tx
     output logic                              sync_tx_ready_o,
     output link_wires_t                       tx_wires_o,
     output logic                              queue_empty_o,
+    output logic                              sent_o,
+    output vc_t                               sent_vc_o,
     output logic                              rewind_o,
     output logic                              retry_exceeded_o
 );
@@ -131,6 +133,8 @@ module lny_link_tx
   logic          [       VcSlots-1:0] cut_next;
   logic          [       GapBits-1:0] gap_q;
   logic                               sync_ready_q;
+  logic                               sent_q;
+  vc_t                                sent_vc_q;
 
   // New flits and credits only leave on an up link. While reloading, TX
   // launches the reload word and replays it until it is acknowledged.
@@ -458,6 +462,20 @@ module lny_link_tx
     end
   end
 
+  // Flits on their first launch, for the flit counters. Replays and
+  // flits discarded on a down link are not sent.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_q    <= 1'b0;
+      sent_vc_q <= VcNone;
+    end else begin
+      sent_q    <= send_flit;
+      sent_vc_q <= candidate.vc;
+    end
+  end
+
+  assign sent_o          = sent_q;
+  assign sent_vc_o       = sent_vc_q;
   assign tx_ready_o      = ready_q;
   assign sync_tx_ready_o = sync_ready_q && run;
   assign queue_empty_o   = queue_empty;

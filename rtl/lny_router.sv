@@ -52,6 +52,8 @@ module lny_router
   logic          [ MeshPorts-1:0] tx_valid;
   flit_t         [ MeshPorts-1:0] tx_flit;
   logic          [ MeshPorts-1:0] tx_ready;
+  logic          [ MeshPorts-1:0] tx_sent;
+  vc_t           [ MeshPorts-1:0] tx_sent_vc;
   credit_t       [ MeshPorts-1:0] credit_upstream;
   credit_t       [ MeshPorts-1:0] credit_downstream;
   logic          [ MeshPorts-1:0] rx_valid;
@@ -148,6 +150,8 @@ module lny_router
         .tx_valid_i        (tx_valid[port]),
         .tx_flit_i         (tx_flit[port]),
         .tx_ready_o        (tx_ready[port]),
+        .tx_sent_o         (tx_sent[port]),
+        .tx_sent_vc_o      (tx_sent_vc[port]),
         .credit_i          (credit_upstream[port]),
         .credit_o          (credit_downstream[port]),
         .rx_valid_o        (rx_valid[port]),
@@ -353,10 +357,10 @@ module lny_router
   /* verilator lint_on UNUSEDSIGNAL */
 `pragma diagnostic pop
 
-  // Flits leaving each output port, for the counters
+  // Flits sent on each link and ejected at the local port, for the counters
   for (genvar port = 0; port < MeshPorts; port++) begin : g_flit_count
-    assign flit_valid[port] = tx_valid[port] && tx_ready[port];
-    assign flit_vc[port]    = tx_flit[port].vc;
+    assign flit_valid[port] = tx_sent[port];
+    assign flit_vc[port]    = tx_sent_vc[port];
   end
   assign flit_valid[PORT_L] = eject_valid;
   assign flit_vc[PORT_L]    = eject_flit.vc;

@@ -83,7 +83,31 @@
 #define LNY_NI_ERRORS_IN      LNY_REG(0x0306)
 #define LNY_NI_ERRORS_OUT     LNY_REG(0x0307)
 
-/* Counter block. Flit counters wrap, event counters saturate. */
+/* Time base block */
+#define LNY_TIME_ROOT        LNY_REG(0x0400)
+#define LNY_TIME_CUT         LNY_REG(0x0401)
+#define LNY_TIME_LO          LNY_REG(0x0402)
+#define LNY_TIME_HI          LNY_REG(0x0403)
+#define LNY_TIME_LOAD_LO     LNY_REG(0x0404)
+#define LNY_TIME_LOAD_HI     LNY_REG(0x0405)
+#define LNY_TIME_COMMAND     LNY_REG(0x0406)
+#define LNY_TIME_STATUS      LNY_REG(0x0407)
+#define LNY_TIME_PHASE       LNY_REG(0x0408)
+#define LNY_TIME_EPOCH       LNY_REG(0x0409)
+#define LNY_COMMIT_LO        LNY_REG(0x040A)
+#define LNY_COMMIT_HI        LNY_REG(0x040B)
+#define LNY_COMMIT_ARM       LNY_REG(0x040C)
+#define LNY_COMMIT_DRAIN     LNY_REG(0x040D)
+#define LNY_TIME_HEADS       LNY_REG(0x040E)
+#define LNY_TIME_SYNCS       LNY_REG(0x040F)
+#define LNY_TIME_COMMAND_FLOOD  0x1u
+#define LNY_TIME_COMMAND_LOAD   0x2u
+#define LNY_TIME_COMMAND_DISARM 0x4u
+#define LNY_TIME_STATUS_VALID   0x1u
+#define LNY_COMMIT_LEAD         64u
+
+/* Counter block. Flit counters wrap, event counters saturate. Mesh flits
+ * are counted when the link sends them for the first time. */
 #define LNY_CLASS_REQ   0u
 #define LNY_CLASS_RSP   1u
 #define LNY_CLASS_SCHED 2u

@@ -445,6 +445,15 @@ module tb_mesh
             .wires_i(u_mesh.link_wires[t][p])
         );
 
+        tb_mesh_wire_count u_count (
+            .tile_i  (t),
+            .port_i  (p),
+            .clk_i   (clk[t]),
+            .tx_i    (u_mesh.link_wires[t][p]),
+            .rx_clk_i(u_mesh.rx_clk[Neighbour][p^2]),
+            .rx_i    (u_mesh.link_wires[t][p])
+        );
+
         // Dead links and stuck wires from the start
         initial begin
           wait (map_ready);

@@ -126,4 +126,40 @@ module tb_mesh_wire
       .wires_i(tx_i)
   );
 
+  tb_mesh_wire_count u_count (
+      .tile_i  (tile_i),
+      .port_i  (port_i),
+      .clk_i   (clk_i),
+      .tx_i    (tx_i),
+      .rx_clk_i(rx_clk_o),
+      .rx_i    (rx_o)
+  );
+
+endmodule
+
+// Independent counts of one link direction for the counters test. Words are
+// taken as launched, just after the transmitter's edge and before any flip,
+// and as the receiver's crossing samples them, on the falling edge of the
+// forwarded clock.
+module tb_mesh_wire_count
+  import lny_pkg::*;
+  import tb_mesh_pkg::*;
+(
+    input int          tile_i,
+    input int          port_i,
+    input logic        clk_i,
+    input link_wires_t tx_i,
+    input logic        rx_clk_i,
+    input link_wires_t rx_i
+);
+
+  always @(posedge clk_i) begin
+    if (wire_tally::on) begin
+      #(Period / 16);
+      wire_tally::sent_word(tile_i, port_i, tx_i);
+    end
+  end
+
+  always @(negedge rx_clk_i) if (wire_tally::on) wire_tally::received_word(tile_i, port_i, rx_i);
+
 endmodule
