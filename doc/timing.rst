@@ -61,30 +61,71 @@ NPROC=2``. A negative slack misses the clock.
      - 231,759
      - ``inject_flit_i`` through the slot unit's claim into its registered
        waiting test (``u_tdm.claim_empty_q``)
-   * - now: the link mask bit in the dead mask
+   * - the link mask bit in the dead mask
      - -37
      - -508
      - 231,981
      - ``u_alloc.send_q`` through the credit view, the requests and both
        arbiters into the request select ``u_in.request_moved_q``
+   * - the same RTL with banked turn masks, run again
+     - -44
+     - -540
+     - 231,831
+     - as above
+   * - now: allocate stage on registered flags
+     - -57
+     - -243
+     - 234,534
+     - ``inject_flit_i`` through the own-table lookup into the slot unit's
+       claim (``u_tdm.claim_single_q``). The allocate stage has +82 ps
+       (``u_in.request_moved_q`` from ``u_in.request_moved_q``).
 
-The switch misses the clock by 36.8 ps, in the allocate stage. The run
-before the link mask input met that stage with 14.6 ps to spare and
-failed by 1.6 ps only at the slot unit's registered waiting test. The
-mask input adds one term to the dead mask, which the allocate stage does
-not read, and the same RTL with the input left unused gave -68 ps, so the
-change is within the spread of runs. The allocate stage is a loop: the registered grant of one cycle selects the
-credit state and the requests of the next, which run through the input
-arbiter, VC allocation and the output arbiters into the next registered
-grant. Small changes of the RTL move the result by about 100 ps either way
-(the runs below), so a margin of a few tens of picoseconds in one run
-says little.
+The allocate stage now meets the clock with 82 ps to spare, and the input
+stage with 131 ps (``in_flit_i`` into ``u_in.front_choice_q``). The worst
+path of the switch alone starts at ``inject_flit_i``, which the
+constraints give 30% of the period outside the block, and runs through the
+own-table lookup of an injected head into the slot unit's claim. It came
+out between -71 ps and +46 ps in the runs below, none of which changed that
+path. Inside the tile that input comes from a register in the NI. The
+target margin of about 10% of the period (260 ps) before placement is not
+reached.
+
+Before the restructuring the allocate stage was a loop: the registered
+grant of one cycle selected the credit state and the requests of the
+next, which ran through the input arbiter, VC allocation and the output
+arbiters into the next registered grant. Small changes of the RTL moved
+the result by about 100 ps either way (the runs below), and they still do,
+so a margin of a few tens of picoseconds in one run says little.
 
 What was changed
 ----------------
 
-The structure is described in :doc:`router` (Pipeline). Against the switch
-as first written, these changes did most:
+The structure is described in :doc:`router` (Pipeline and Allocation).
+The last restructuring took the grant out of the allocate stage's own
+inputs:
+
+* Whether each output VC is free and whether it has a credit are flags,
+  worked out one cycle ahead from the next counts and ownership without
+  the grant of the current cycle. Where that grant could take the last
+  credit or the VC, the flag assumes that it did. The counts stay exact
+  and take the registered grant one cycle later, so the grant never
+  reaches the next cycle's requests through the credit state.
+* Every input registers its own copy of the flags and checks its requests
+  against them at the held and the chosen port, in parallel with the rest
+  of the request logic. The allocator starts with its arbiters.
+* The VC arbiters are gone. A head's output VC is granted by the output
+  arbiter with the output, and a head that loses keeps no VC.
+* A head behind a packet that ended on its output VC in the previous cycle
+  may take that VC again while the flags still show it held, which keeps
+  back-to-back packets on one VC at one flit per cycle.
+* Whether the pick removes a dropped head is registered with the pick, so
+  the capture that holds back drop requests needs no select over the VCs.
+* The queue view takes a pick register of its own, without the enable of
+  ``pick_q``. Synthesis merges registers that hold the same function, so
+  plain copies of the grant were merged back into one (the -71 ps run
+  below).
+
+Against the switch as first written, these changes did most:
 
 * The switch grant goes into flops and nothing else. The queue pointers,
   held choices, packet and output VC state and the round-robin pointers
@@ -133,7 +174,11 @@ The run at -2 ps had the allocate stage at +14 ps and its worst path in
 the slot unit. The next change touched only the slot unit's claim logic
 and moved the allocate stage to -72 ps, which shows how far runs of nearly
 the same RTL spread. Both later changes were taken out again, which gave
-back the run at -2 ps.
+back the run at -2 ps. The last five rows are the registered-flag
+allocate stage. Its own worst endpoint was at -167 ps, +80 ps, -20 ps,
++6 ps and +82 ps in them, and the worst path of the other rows lay in the
+input stage (-45 ps, from ``pick_q`` into ``front_choice_q``) or in the
+slot unit's claim (-71 ps and -57 ps).
 
 .. list-table::
    :header-rows: 1
@@ -183,9 +228,25 @@ back the run at -2 ps.
    * - a second send flop for packet ends (taken out)
      - -191
      - -8,684
-   * - the claim loop and decoded output requests taken out again (now)
+   * - the claim loop and decoded output requests taken out again
      - -2
      - -3
+   * - flags registered in the allocator, requests still checked there,
+       VC arbiters kept
+     - -167
+     - -6,710
+   * - requests checked in the inputs, VC granted with the output
+     - -45
+     - -48
+   * - copies of the grant per use (merged by synthesis)
+     - -71
+     - -848
+   * - queue view from a pick register of its own
+     - +6
+     - 0
+   * - capture registered with the pick (now)
+     - -57
+     - -243
 
 Worst path per stage
 --------------------
