@@ -206,8 +206,10 @@ gives the state of the last run of both builds.
    * - ``dead_wait``
      - A long ordered request holds the request escape VC at W while the W
        sink withholds its credits, and three ordered requests from S, L
-       and N wait for that VC. Then ``link_masked_i`` of W rises with the
-       link up. The waiting heads must be dropped with
+       and N wait for that VC. Single-flit packets on the other VCs of S
+       then arrive in every cycle, so that input always has a new head to
+       route. Then ``link_masked_i`` of W rises with the link up and the
+       holder's credits return. The waiting heads must be dropped with
        ``EVENT_DEAD_OUTPUT``, logged and passed to the NI, never sent, and
        the holder must still end its packet on W. A request arriving while
        the mask is set is dropped, and one after the clear leaves on W.
