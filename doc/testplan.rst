@@ -107,10 +107,13 @@ Each live tile is brought up over APB as software would do it:
 #. Read PORT_STATUS and check that the effective dead mask equals the
    map's and that no bank is live.
 
-When every live tile has finished, ROOT is written with 1 at the centre
-tile (or the first live tile if that one is dead), and TIME_STATUS is
-polled on every live tile until its time is valid, because an NI takes
-no request before that. Traffic then starts.
+The centre tile (or the first live tile if that one is dead) ends its
+bring-up by writing ROOT with 1. The time base then floods the mesh and
+reaches each tile as its links come up, because an NI takes no request
+before its time is valid. A tile brought up again after its own reset
+writes no ROOT and takes its time from its neighbours' syncs. Traffic
+starts when every live tile has finished, and a core's requests wait at
+its NI until its time is valid.
 
 Routing tables
 ~~~~~~~~~~~~~~

@@ -447,6 +447,19 @@ package tb_mesh_agent_pkg;
 
       // The effective dead mask must match the map once every live link is up
       void'(add(ApbStatus, 1'b0, RegPortStatus, '0));
+
+      // The root floods the time base, because an NI takes no request before
+      // its time is valid. The sync reaches each tile as its links come up. A
+      // tile brought up after its own reset takes its time from its neighbours.
+      if (!after_reset && tile == time_root()) void'(add(ApbWrite, 1'b1, RegTimeBase, 32'h1));
+    endfunction
+
+    // The centre tile, or the first live one if that one is dead
+    function int time_root();
+      int root = (rows / 2) * cols + cols / 2;
+      if (map.tile_alive(root)) return root;
+      for (int t = 0; t < rows * cols; t++) if (map.tile_alive(t)) return t;
+      return root;
     endfunction
 
     // A register access that a test asks for

@@ -84,41 +84,13 @@ class mesh_test;
              cycle, reset_tile, writes.size(), cycle - ready);
   endtask
 
-  // Every live tile configured over APB, then one time-base flood, because
-  // an NI takes no request before its time is valid
+  // Every live tile configured over APB
   virtual task bring_up();
     configured = 0;
     bring_up_round++;
     phase = PhaseTrain;
     while (configured < map.live_count()) wait_cycles(1);
-    sync_time();
     $display("cycle %0d: bring-up done on %0d tiles, traffic starts", cycle, configured);
-  endtask
-
-  // ROOT written at the centre tile, or the first live one, and TIME_STATUS
-  // polled on every live tile until it shows a valid time
-  task sync_time();
-    int         root = (rows / 2) * cols + cols / 2;
-    register_op flood = new();
-    if (!map.tile_alive(root))
-      for (int t = tiles - 1; t >= 0; t--) if (map.tile_alive(t)) root = t;
-    flood.write = 1'b1;
-    flood.addr = RegTimeBase;
-    flood.data = 32'h1;
-    register_access(root, flood);
-    if (flood.error) fail($sformatf("tile %0d: ROOT write answered with an error", root));
-    for (int t = 0; t < tiles; t++) begin
-      register_op status;
-      int         polls = 0;
-      if (!map.tile_alive(t)) continue;
-      do begin
-        status = new();
-        status.addr = RegTimeBase + 14'h007;
-        register_access(t, status);
-        polls++;
-      end while (!status.data[0] && polls < 1000);
-      if (!status.data[0]) fail($sformatf("tile %0d: no valid time after the bring-up flood", t));
-    end
   endtask
 
   // Until every live core has issued its share
