@@ -91,6 +91,13 @@ module tb_ni_sched;
       // which must be its launch time unless it is marked late. The time of
       // this cycle is the one sampled at its closing edge, set just now.
       now_time = time_value + 1'b1;
+
+      // The oldest flit, already in the front register, must be offered as
+      // soon as it can no longer go on time
+      if (cycles > 8 && time_valid && sent.size() > 0 && sent[0].launch_time < now_time + 2 &&
+          !inject_valid)
+        fail($sformatf("late flit for %0d not offered at time %0d", sent[0].launch_time, now_time));
+
       if (inject_valid && inject_taken) begin
         sched_tx_t   expected;
         sched_head_t head;
