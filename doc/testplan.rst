@@ -731,6 +731,16 @@ downstream router, so this last test only bounds the demotion from
 above. A bypass taken while an earlier flit of the input waited fails
 the run.
 
+These checks are themselves tried against four planted faults, rows s01
+to s04 of ``dv/mutants/mutants.tsv``: the bypass flit reaching the output
+register a cycle late, the slot counters starting one slot ahead, the late
+mark inverted in the demotion event, and a claim that ignores flits
+waiting in the input's scheduled VC. They are deliberate test bugs, applied
+to a copy of the RTL like the drawn mutants, and each must fail one of the
+two runs in ``dv/tb/mesh/runs.mutants`` (``make mutants
+MUTANT_UNITS=sched``). They are not in ``CI_MUTANT_UNITS``, because each
+one is a fresh build of the 2x2 mesh.
+
 Not covered yet
 ~~~~~~~~~~~~~~~
 
