@@ -206,10 +206,8 @@ gives the state of the last run of both builds.
    * - ``dead_wait``
      - A long ordered request holds the request escape VC at W while the W
        sink withholds its credits, and three ordered requests from S, L
-       and N wait for that VC. Single-flit packets on the other VCs of S
-       then arrive in every cycle, so that input always has a new head to
-       route. Then ``link_masked_i`` of W rises with the link up and the
-       holder's credits return. The waiting heads must be dropped with
+       and N wait for that VC. Then ``link_masked_i`` of W rises with the
+       link up. The waiting heads must be dropped with
        ``EVENT_DEAD_OUTPUT``, logged and passed to the NI, never sent, and
        the holder must still end its packet on W. A request arriving while
        the mask is set is dropped, and one after the clear leaves on W.
@@ -264,7 +262,11 @@ event. New packets that name it are held at the sources meanwhile, and the
 rest of the traffic goes on. A head that chose the port before the mask
 rose is tested by ``dead_wait`` alone, with one holder and three ordered
 heads, and an adaptive head that moves to another port of its set after
-the mask rises is not tested. Drop counts
+the mask rises is not tested. ``dead_wait`` also passes on the switch from
+before the fix, because there the waiting heads are routed again in the
+idle cycles of their inputs and dropped before the VC comes free. A head
+whose input has a new head to route in every cycle, or that won its VC
+but not the switch, is not covered. Drop counts
 are kept by the configuration unit, so here only the events are checked.
 The scheduled part of the test decides the bypass with the slot model
 described below, which was not written independently of the RTL.

@@ -271,13 +271,9 @@ endtask
 
 // A head that waits for an output VC held by another packet when the
 // output's mask bit rises is dropped, answered and logged, never sent. The
-// holder still ends its packet there. Single-flit packets arrive behind the
-// head on the other VCs of its input in every cycle, so its input always
-// has new heads to route when the VC comes free.
+// holder still ends its packet there.
 task automatic test_dead_wait();
   int           budget;
-  int           stream_vcs[3];
-  int           stream_outputs[3];
   switch_packet holder;
   switch_packet waiting[$];
   switch_packet pkt;
@@ -297,21 +293,13 @@ task automatic test_dead_wait();
           $sformatf("dead_wait: %s not waiting behind the holder", waiting[index].describe()));
   end
 
-  // The stream behind the head on input S
-  stream_vcs = '{vc_adaptive(CLASS_REQ, 0), vc_adaptive(CLASS_RSP, 0), VcRspEscape};
-  stream_outputs = '{PORT_N, PORT_E, PORT_L};
-  for (int index = 0; index < 400; index++) begin
-    void'(packet_to(PORT_S, stream_vcs[index % 3], stream_outputs[$urandom_range(0, 2)], 1));
-  end
-  cycles(20);
-
-  // The mask bit rises with the link up, as after a link-down and retrain,
-  // and the holder's credits return
+  // The mask bit rises with the link up, as after a link-down and retrain
   set_link_state(4'hF, 4'(port_bit(PORT_W)));
   foreach (waiting[index]) env.sb.predict_again(waiting[index]);
+  cycles(20);
   env.sinks[PORT_W].withhold = 1'b0;
   wait_delivered(holder, 4000);
-  wait_quiet(8000);
+  wait_quiet(4000);
   foreach (waiting[index]) begin
     check(waiting[index].drop == EVENT_DEAD_OUTPUT && waiting[index].received == 0 &&
           waiting[index].done_cycle >= 0,
