@@ -368,6 +368,13 @@ gave -26.3 ps (total -243 ps, 18 failing endpoints, 317,164 cells), all in
 the switch. Every time-unit endpoint now meets the clock inside both
 tiles (worst +186 ps small, +268 ps large).
 
+With the allocate stage on registered flags, the large build gives
++84.4 ps (no failing endpoint, 533,826 cells, worst path from
+``tile_xy_i`` into the link's ``u_tx.wires_q``, allocate stage +144.9 ps)
+and the small build +12.9 ps (no failing endpoint, 318,631 cells, worst
+path from ``tile_xy_i`` into the switch's registered flags, allocate stage
++35.9 ps).
+
 On its own, ``make synth SYNTH_TOP=lny_time BUILD=large`` gives -3.8 ps
 on one path, the 64-bit distance between our time and a sync's time
 behind the sync pick (+30 ps before the split). Writing that subtract in
