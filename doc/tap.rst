@@ -379,17 +379,17 @@ router. With ``+commit`` it also requires OpenOCD to exit without an error
 and every router of the row to change its epoch exactly once, in the cycle
 whose time is 0x9C40.
 
-At the real TCK the command cannot arm the commit in time. A CFGACC scan
-through the four-router chain takes about 58 TCK cycles (51 shifted bits
-and the state moves), and the session makes about 110 of them (82 for the
-table of the small build, the bank and IDCODE reads, three writes and a
-FAULT check for each router) besides the IR scans, about 6,500 TCK cycles
-in all. At 50 MHz that is 7.68 core cycles each, about 50,000 core cycles,
-while the routers refuse an arm less than 64 cycles ahead of 0x9C40, that
-is after time 39,936 counted from reset. ``lny_commit`` then stops with an
-error on the refused routers, so nothing commits at a wrong time. These
-are counts of the session's scans, not a measurement. Bring-up at 50 MHz
-therefore sets the time base first (a flood from the root, see
+At the real TCK the command cannot arm the commit in time. In the CI run
+(``make test TEST=tap_mesh``, TCK at half the core clock) OpenOCD finishes
+at core cycle 25,893 counted from reset, so the session takes at most
+12,900 TCK cycles, with 207 CFGACC scans, 180 of them to router 2 for its
+table. At 50 MHz, 7.68 core cycles a TCK cycle, the same session takes up
+to about 99,000 core cycles, and the arms come at its end, while the
+routers refuse an arm less than 64 cycles ahead of 0x9C40, that is after
+time 39,936 counted from reset. ``lny_commit`` then stops with an error
+on the refused routers, so nothing commits at a wrong time. The 50 MHz
+figure is scaled from the CI run, not measured at that TCK. Bring-up at
+50 MHz therefore sets the time base first (a flood from the root, see
 :doc:`time`), reads TIME_LO and TIME_HI of a router through CFGACC and
 passes ``lny_commit`` a T far enough ahead to cover the rest of the
 session, for example the time read plus 2^20 cycles (2.7 ms at 384 MHz,
