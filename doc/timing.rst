@@ -720,9 +720,11 @@ from the flow's logs of the runs that were still going, and are not
 results.
 
 * ``lny_router`` (small) reached detailed routing. After clock tree
-  synthesis and repair its worst setup slack at WC was +8.5 ps with
-  placement parasitics (from -472.9 ps at ``u_ni.u_req.aw_q`` before
-  repair).
+  synthesis and repair its worst setup slack was +8.5 ps with placement
+  parasitics (from -472.9 ps at ``u_ni.u_req.aw_q`` before repair), and
+  after global routing and repair +168.7 ps, with no setup or hold
+  violation, on 3.2 m of wire. The detailed router still had about 1,000
+  violations to clear after its fourth pass.
 * ``lny_ni`` reached global routing. After clock tree synthesis and
   repair its worst setup slack at WC was +33.9 ps with placement
   parasitics (from -353.3 ps before repair at ``u_sched.time_q[58]``,
