@@ -723,8 +723,13 @@ results.
   synthesis and repair its worst setup slack was +8.5 ps with placement
   parasitics (from -472.9 ps at ``u_ni.u_req.aw_q`` before repair), and
   after global routing and repair +168.7 ps, with no setup or hold
-  violation, on 3.2 m of wire. The detailed router still had about 1,000
-  violations to clear after its fourth pass.
+  violation, on 3.2 m of wire. Detailed routing ended after 62 minutes
+  with 2,051 violations left (this is the first attempt at this top), 1,970
+  of them on M4, where the pins are also placed. Most are spacing and
+  end-of-line rules in spots where pins or wires are hemmed in by
+  obstructions or supply wires, such as (30.41, 17.42) to (30.64, 18.74)
+  um. A second attempt would give the macros a wider halo than 2 um and
+  lower the utilization below 40 %.
 * ``lny_ni`` reached global routing. After clock tree synthesis and
   repair its worst setup slack at WC was +33.9 ps with placement
   parasitics (from -353.3 ps before repair at ``u_sched.time_q[58]``,
