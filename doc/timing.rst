@@ -724,7 +724,7 @@ results.
   parasitics (from -472.9 ps at ``u_ni.u_req.aw_q`` before repair), and
   after global routing and repair +168.7 ps, with no setup or hold
   violation, on 3.2 m of wire. Detailed routing ended after 62 minutes
-  with 2,051 violations left (this is the first attempt at this top), 1,970
+  with 2,051 violations left (this is the first attempt at this top), 1,830
   of them on M4, where the pins are also placed. Most are spacing and
   end-of-line rules in spots where pins or wires are hemmed in by
   obstructions or supply wires, such as (30.41, 17.42) to (30.64, 18.74)
