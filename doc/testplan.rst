@@ -902,9 +902,11 @@ reads immediate assertions and one-expression clocked assertions only, so
 the proofs read a copy of ``rtl/`` without each module's own assertion
 block, and every property is written twice in its checker: as immediate
 assertions under the define ``FORMAL`` and as concurrent SVA for
-simulation. A bind file puts the checker into every instance of the unit,
-and the unit's testbench compiles it, so the same properties are checked
-in every run of that testbench.
+simulation. A bind file puts the checker into every instance of the unit.
+The FIFO, arbiter and TAP testbenches compile their bind files, so the
+same properties are checked in every run of those testbenches. The link
+and tag checkers are not yet compiled by the link and network interface
+testbenches, because their full runs have not been done with them.
 
 A proof top drives the unit's inputs freely, with reset low in the first
 cycle, and states what the unit may assume of its neighbours as
