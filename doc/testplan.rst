@@ -962,7 +962,7 @@ so one proof step is one TCK cycle.
      - bounded, see below
 
 The link and tag proofs are bounded, 12 cycles from reset for the link and
-16 for the tags. For the link the helper properties make the window and
+11 for the tags. For the link the helper properties make the window and
 order properties inductive in principle, but k-induction over the 32-slot
 ring did not finish within ten minutes, and a PDR run without the helpers
 was stopped undecided after six minutes. A bounded check grows by about
@@ -970,8 +970,8 @@ half again per cycle here, so 12 cycles is what fits. It covers rewinds and
 resumes at short round trips, and it does not reach a full window of 32
 words, which the link testbench fills. For the tags the ownership property
 needs the free list contents counted per tag, and k-induction at depth 2
-with 8 tags did not finish within fifteen minutes. Sixteen cycles allocate
-all eight tags and hand a freed one out again.
+with 8 tags did not finish within fifteen minutes. Eleven cycles allocate
+all eight fresh tags and hand a freed one out again, once.
 
 Not yet proved: the input buffer's free list, the credit counters and the
 shared pool, the VC and switch allocators, the ROB generation check of
