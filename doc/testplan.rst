@@ -949,9 +949,11 @@ reads immediate assertions and one-expression clocked assertions only, so
 the proofs read a copy of ``rtl/`` without each module's own assertion
 block, and every property is written twice in its checker: as immediate
 assertions under the define ``FORMAL`` and as concurrent SVA for
-simulation. A bind file puts the checker into every instance of the unit,
-and the unit's testbench compiles it, so the same properties are checked
-in every run of that testbench.
+simulation. A bind file puts the checker into every instance of the unit.
+The FIFO, arbiter and TAP testbenches compile their bind files, so the
+same properties are checked in every run of those testbenches. The link
+and tag checkers are not yet compiled by the link and network interface
+testbenches, because their full runs have not been done with them.
 
 A proof top drives the unit's inputs freely, with reset low in the first
 cycle, and states what the unit may assume of its neighbours as
@@ -1006,13 +1008,17 @@ so one proof step is one TCK cycle.
        allocation, and responses are taken only when one is ready
      - bounded, see below
 
-The link and tag proofs are bounded. For the link the helper properties
-make the window and order properties inductive in principle, but
-k-induction over the 32-slot ring did not finish within ten minutes, and
-neither did a PDR run. For the tags the ownership property needs the free
-list contents counted per tag, and k-induction at depth 2 with 8 tags did
-not finish within fifteen minutes. The depth of each bounded proof is in
-its ``.sby`` file and is printed by ``make formal``.
+The link and tag proofs are bounded, 12 cycles from reset for the link and
+11 for the tags. For the link the helper properties make the window and
+order properties inductive in principle, but k-induction over the 32-slot
+ring did not finish within ten minutes, and a PDR run without the helpers
+was stopped undecided after six minutes. A bounded check grows by about
+half again per cycle here, so 12 cycles is what fits. It covers rewinds and
+resumes at short round trips, and it does not reach a full window of 32
+words, which the link testbench fills. For the tags the ownership property
+needs the free list contents counted per tag, and k-induction at depth 2
+with 8 tags did not finish within fifteen minutes. Eleven cycles allocate
+all eight fresh tags and hand a freed one out again, once.
 
 Not yet proved: the input buffer's free list, the credit counters and the
 shared pool, the VC and switch allocators, the ROB generation check of
