@@ -188,6 +188,20 @@ README's known-issues list carries it.
        commit, an acyclic one the ordinary commit); mesh test
        ``commit_turns`` (fault-free map to one with a new dead link,
        tables and masks differ, quiet commit)
+   * - DR-17
+     - A read from A to B stalls in B's SRAM. A is reset, waits out the
+       drain, and reuses the tag at generation zero. B's late response
+       matches tag and generation and completes the new read with old
+       data. Nothing bounds a packet's lifetime.
+     - high
+     - Requests carry their issue time. The remote NI drops a request
+       older than TIMEOUT - 64, the source drops a response whose stamp
+       differs from its tag's or that is older than TIMEOUT, and no
+       request is taken before the time is valid (:doc:`ni`, Packet
+       lifetime).
+     - mesh test ``stale_response`` (masks cleared at once, data held in
+       the SRAM past the timeout), mesh test ``aged_request``, NI tests
+       ``stale_stamp``, ``stale_age``, ``aged_request`` and ``time_gate``
    * - DR-18
      - Dead tile (3,3), and the builder forbids westbound-to-northbound at
        (2,2). For destination (2,6) the escape route from (3,2) leaves
@@ -213,20 +227,6 @@ README's known-issues list carries it.
        narrowest-cut bound, in the whole mesh's terms, beside its figure.
      - ``make saturation`` with ``MAP`` set to ``dead3``,
        ``random3_seed1``, ``edge3`` and ``pair3``
-   * - DR-17
-     - A read from A to B stalls in B's SRAM. A is reset, waits out the
-       drain, and reuses the tag at generation zero. B's late response
-       matches tag and generation and completes the new read with old
-       data. Nothing bounds a packet's lifetime.
-     - high
-     - Requests carry their issue time. The remote NI drops a request
-       older than TIMEOUT - 64, the source drops a response whose stamp
-       differs from its tag's or that is older than TIMEOUT, and no
-       request is taken before the time is valid (:doc:`ni`, Packet
-       lifetime).
-     - mesh test ``stale_response`` (masks cleared at once, data held in
-       the SRAM past the timeout), mesh test ``aged_request``, NI tests
-       ``stale_stamp``, ``stale_age``, ``aged_request`` and ``time_gate``
    * - DR-20
      - An old-epoch write W1 (AWID 3, address X) is delayed past its
        deadline. SLVERR lifts the NI's hold on new-epoch ordered requests,
