@@ -187,7 +187,8 @@ README's known-issues list carries it.
      - testbench ``tables``, commit runs (a cyclic pair chooses the quiet
        commit, an acyclic one the ordinary commit); mesh test
        ``commit_turns`` (fault-free map to one with a new dead link,
-       tables and masks differ, quiet commit)
+       tables and masks differ, quiet commit), listed as known because
+       it has not yet been run to its end
    * - DR-17
      - A read from A to B stalls in B's SRAM. A is reset, waits out the
        drain, and reuses the tag at generation zero. B's late response
