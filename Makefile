@@ -55,7 +55,7 @@ PLUSARGS := $(strip $(if $(MESH),+mesh=$(MESH)) $(if $(SEED),+seed=$(SEED)) \
   $(if $(LOAD),+load=$(LOAD)) $(if $(SCHED),+sched=$(SCHED)))
 TEST_SELECT := $(or $(TEST),$(if $(MESH)$(FAULTS)$(TRAFFIC)$(LOAD)$(SCHED),mesh))
 
-.PHONY: all tools lint elab test latency saturation tables ci-mutants model sim tap synth pnr eqcheck gls coverage formal mutants clean
+.PHONY: all tools lint elab test latency saturation tables ci-mutants model sim tap synth pnr equivalence gls coverage formal mutants clean
 
 all: lint test elab
 
@@ -196,7 +196,7 @@ build/pnr/%/layout.done: build/pnr/%/synth/netlist.v $(LAYOUT_SETTINGS)
 
 # Equivalence of each routed netlist with its RTL
 EQUIV_LIBS = $(SLOW_LIBS) $(MACRO_LIBS)
-eqcheck: $(addsuffix /equivalence.pass,$(PNR_DIRS))
+equivalence: $(addsuffix /equivalence.pass,$(PNR_DIRS))
 
 build/pnr/%/equivalence.pass: build/pnr/%/layout.done
 	@rm -f $@; rm -rf build/pnr/$*/eq; mkdir -p build/pnr/$*/eq/in

@@ -812,7 +812,7 @@ Hold paths through the A pin of these cells are therefore not timed at BC.
 Equivalence
 -----------
 
-``make eqcheck`` proves each routed netlist (``6_final.v``) equal to a
+``make equivalence`` proves each routed netlist (``6_final.v``) equal to a
 word-level reference written from its RTL. The register-file macros are
 black boxes compared at their pins. Registers are matched freely, and the
 inner stages of synthesis guide the search. An x in the reference (an
