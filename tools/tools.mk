@@ -68,3 +68,10 @@ SIM_CMD = poppy sim -f $(1) --top $(2) --seed $(3)
 # step check in the RTL neighbours fires at the first edge after reset in
 # four states: $(1) sources and options, $(2) top, $(3) seed
 GLS_CMD = poppy sim $(1) --top $(2) --seed $(3) -notimingchecks --no-assert
+
+# The equivalence checker's own name for the routed-netlist proofs, kept
+# from being the default goal
+tools_default_goal := $(.DEFAULT_GOAL)
+.PHONY: eqcheck
+eqcheck: equivalence
+.DEFAULT_GOAL := $(tools_default_goal)
