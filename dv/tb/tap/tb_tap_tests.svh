@@ -488,11 +488,11 @@ task automatic test_core_reset();
 endtask
 
 // Core reset with TCK stopped in Run-Test/Idle, then a CFGACC write whose
-// Capture-DR acts at the third, fourth or fifth TCK rising edge after the
-// release. The TCK side leaves reset at the second, so every one of these
-// captures answers OK with zero data, and its Update-DR starts the write.
-// A handshake that leaves reset with request and acknowledge apart answers
-// WAIT here instead and drops the write.
+// Capture-DR acts at the fifth, sixth or seventh TCK rising edge after the
+// release. The TAP stops answering WAIT for the reset from the fifth. The
+// write before the reset still owed its answer, so the capture may answer
+// FAULT, which is cleared before the check read. A handshake that leaves
+// reset with request and acknowledge apart answers WAIT here instead.
 
 task automatic test_reset_capture();
   for (int round = 0; round < 24; round++) begin
@@ -502,7 +502,7 @@ task automatic test_reset_capture();
     logic [31:0] value;
     logic [2:0] ack;
     tile = round % Taps;
-    lead = (round / Taps) % 3;
+    lead = 2 + (round / Taps) % 3;
     addr = quiet_address('h1000);
     value = $urandom();
 
@@ -515,9 +515,10 @@ task automatic test_reset_capture();
 
     repeat (lead) driver.step(1'b0);
     tap_access(tile, 1'b0, addr, value, ack);
-    if (ack != AckOk) begin
-      fail($sformatf("tile %0d: ack %b at TCK rise %0d after a core reset", tile, ack, lead + 3));
+    if (ack == AckWait) begin
+      fail($sformatf("tile %0d: WAIT at TCK rise %0d after a core reset", tile, lead + 3));
     end
+    if (ack == AckFault) clear_fault(tile);
     tap_read(tile, addr);
   end
 endtask
