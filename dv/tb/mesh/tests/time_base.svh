@@ -346,7 +346,8 @@ virtual class time_base_test extends timed_test;
         read_register(t, RegGlobalBase + reg_addr_t'(16'h41 + 4 * slot), info);
         if (!info[31]) continue;
         reasons = {reasons, $sformatf(" %0d", info[3:0])};
-        if (info[3:0] == reason) count++;
+        // An entry stands for its first event and the repeats counted in place
+        if (info[3:0] == reason) count += 1 + int'(info[30:24]);
       end
       $display("tile %0d error log reasons:%s", t, reasons);
     end
