@@ -12,6 +12,7 @@ RUNS    ?=
 TIMEOUT ?=
 
 comma  := ,
+space  := $(subst ,, )
 BUILDS := $(or $(BUILD),large small)
 NPROC  := $(shell nproc)
 
@@ -167,8 +168,6 @@ PNR_TOPS ?= small/lny_router large/lny_link large/lny_meso large/lny_switch larg
 PNR_DIRS := $(addprefix build/pnr/,$(PNR_TOPS))
 RTL_SOURCES := $(wildcard rtl/*.sv rtl/*.f)
 LAYOUT_SETTINGS := syn/config.mk syn/constraints.sdc syn/final_report.tcl
-comma := ,
-space := $(subst ,, )
 define newline
 
 
