@@ -391,10 +391,13 @@ Mesh tests
        tile's SRAM, which holds their data while the reader is reset and
        brought up again. The neighbours' masks are cleared as soon as
        that bring-up ends. The reader issues eight reads on the same IDs,
-       which take the same tags and generation, and the SRAM lets go once
-       the old reads are past TIMEOUT. All eight old answers must be
-       dropped by their stamp at the reader (STALE_RESPONSES), and every
-       new read must complete with OKAY and its own data.
+       which take the same tags and generation and queue behind the held
+       ones, and the SRAM lets go once the old reads are past TIMEOUT
+       (2,000). The new reads are issued 400 cycles before that and the
+       fence's random requests wait until it, so that their own timeouts
+       leave room for the bursts ahead of them. All eight old answers
+       must be dropped by their stamp at the reader (STALE_RESPONSES),
+       and every new read must complete with OKAY and its own data.
      - Packet lifetime and Reset (:doc:`ni`), DR-17
      - see the runs table
    * - ``aged_request``

@@ -8,11 +8,18 @@
 // reads are past the timeout. The old responses must be dropped by their
 // stamp at the reset tile and never complete a new read, and every new
 // read must succeed with its own data.
+//
+// The new reads queue at the target behind the held ones, and their
+// timeout counts that wait. They are therefore issued shortly before the
+// SRAM lets go, and the fence's random requests wait until then, so that
+// each has most of TIMEOUT left for the bursts ahead of it.
 class stale_response_test extends mesh_test;
   localparam reg_addr_t RegStaleResponses = RegNiBase + 14'h00A;
 
   int      target;
   int      reads = 8;
+  int      reset_delay = 800;
+  int      new_lead = 400;
   mesh_txn fenced[$];
 
   virtual function void configure();
@@ -91,23 +98,28 @@ class stale_response_test extends mesh_test;
     bring_up();
     phase = PhaseTraffic;
 
-    // Old reads taken by the target's SRAM, their data held
+    // Old reads taken by the target's SRAM, their data held. The reset
+    // comes late in the hold, so that the request presented as it ends
+    // still has enough of its timeout left if it goes to the target.
     sram_hold_reads[target] = 1;
     old_issue = cycle;
+    release_at = old_issue + timeout_cycles + 100;
     issue_reads(0);
-    wait_cycles(300);
+    wait_cycles(reset_delay);
     $display("cycle %0d: %0d reads of tile %0d held at tile %0d, reset starts", cycle, reads,
              reset_tile, target);
+    stop_traffic = 1;
     reset_now = 1;
     while (!tile_in_reset.exists(reset_tile)) wait_cycles(1);
     while (tile_in_reset.exists(reset_tile) || !masks_cleared) wait_cycles(1);
 
     // New reads on the same IDs, then the old data let go past the timeout
+    while (cycle < release_at - new_lead) wait_cycles(1);
     issue_reads(1);
-    release_at = old_issue + timeout_cycles + 100;
     if (release_at < cycle + 100) release_at = cycle + 100;
     while (cycle < release_at) wait_cycles(1);
     sram_hold_reads.delete(target);
+    stop_traffic = 0;
     $display("cycle %0d: tile %0d answers the old reads, %0d cycles after they were issued",
              cycle, target, cycle - old_issue);
 
