@@ -494,6 +494,19 @@ Mesh tests
        because with DRAIN at least TIMEOUT the answer comes after it
      - Drain and release (:doc:`time`)
      - see the runs table
+   * - ``commit_aged_write``
+     - a write from the tile farthest from the root to the root leaves on
+       its bank 0 path just before a commit, and that first link then
+       loses every word (retry limit 255), so the write waits in the
+       replay buffer past its timeout (600) and ends with SLVERR. Bank 1
+       routes around the link. A write with the same ID to the same
+       address follows the SLVERR on bank 1, and the link is clean again
+       before the old bank's release (DRAIN 1,600). The first write must
+       be dropped at the target NI for its age (STALE_REQUESTS grows by
+       one), the target's SRAM must take only the second write, which
+       completes with OKAY, and memory must hold its data.
+     - Packet lifetime and Epoch hold (:doc:`ni`), DR-20
+     - see the runs table
    * - ``sched_exact``
      - the schedule's flows under best-effort traffic at the full
        injection rate (every core keeps four requests queued, with no

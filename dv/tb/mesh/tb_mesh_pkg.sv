@@ -834,6 +834,7 @@ package tb_mesh_pkg;
   `include "tests/commit_time.svh"
   `include "tests/commit_straddle.svh"
   `include "tests/released_bank.svh"
+  `include "tests/commit_aged_write.svh"
   `include "tests/stuck_retrain.svh"
   `include "tests/sched_base.svh"
   `include "tests/sched_exact.svh"

@@ -118,6 +118,10 @@ function automatic mesh_test make_test(string name);
       mesh_test_aged_request test = new();
       return test;
     end
+    "commit_aged_write": begin
+      commit_aged_write_test test = new();
+      return test;
+    end
     "link_retry": begin
       mesh_test_link_retry test = new();
       return test;
