@@ -364,18 +364,18 @@ that comes while it waits is counted but not reported.
 For example, with TIMEOUT at 1,500, a read from A to B that waits 2,000
 cycles in B's SRAM returns to A with an age of about 2,000 and is
 dropped, although its tag has not yet been reused, so the core sees
-SLVERR from the timeout and never the old data.
-
-Note that the age covers the whole round trip, including the time a
-request waits at its destination behind earlier requests. A new read
-that A queues at B behind those held reads ends with SLVERR as well if
-B's SRAM lets go too late for the bursts ahead of it to leave within its
-own TIMEOUT. That is an ordinary timeout. The lifetime rules only
-promise that no read completes with another request's data. A write from A that is
+SLVERR from the timeout and never the old data. A write from A that is
 delayed 1,450 cycles on the old tables before it reaches B is dropped
 at B. If it had reached B after 1,400 cycles it would have been written
 before any later write of A to the same address could arrive, since A
 sends that write only after the first one's SLVERR.
+
+Note that the age covers the whole round trip, including the time a
+request waits at its destination behind earlier requests. A new read
+that A queues at B behind reads held in B's SRAM also ends with SLVERR
+if the SRAM lets go too late for the bursts ahead of it to leave within
+the new read's own TIMEOUT. That is an ordinary timeout. The lifetime
+rules only promise that no read completes with another request's data.
 
 All NIs of a mesh must have the same TIMEOUT, because the remote NI
 applies its own. TIMEOUT must be larger than 64 when it is not 0.
