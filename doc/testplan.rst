@@ -391,10 +391,13 @@ Mesh tests
        tile's SRAM, which holds their data while the reader is reset and
        brought up again. The neighbours' masks are cleared as soon as
        that bring-up ends. The reader issues eight reads on the same IDs,
-       which take the same tags and generation, and the SRAM lets go once
-       the old reads are past TIMEOUT. All eight old answers must be
-       dropped by their stamp at the reader (STALE_RESPONSES), and every
-       new read must complete with OKAY and its own data.
+       which take the same tags and generation and queue behind the held
+       ones, and the SRAM lets go once the old reads are past TIMEOUT
+       (2,000). The new reads are issued 400 cycles before that and the
+       fence's random requests wait until it, so that their own timeouts
+       leave room for the bursts ahead of them. All eight old answers
+       must be dropped by their stamp at the reader (STALE_RESPONSES),
+       and every new read must complete with OKAY and its own data.
      - Packet lifetime and Reset (:doc:`ni`), DR-17
      - see the runs table
    * - ``aged_request``
@@ -490,6 +493,19 @@ Mesh tests
        from the source's timeout (TIMEOUTS grows by their number),
        because with DRAIN at least TIMEOUT the answer comes after it
      - Drain and release (:doc:`time`)
+     - see the runs table
+   * - ``commit_aged_write``
+     - a write from the tile farthest from the root to the root leaves on
+       its bank 0 path just before a commit, and that first link then
+       loses every word (retry limit 255), so the write waits in the
+       replay buffer past its timeout (600) and ends with SLVERR. Bank 1
+       routes around the link. A write with the same ID to the same
+       address follows the SLVERR on bank 1, and the link is clean again
+       before the old bank's release (DRAIN 1,600). The first write must
+       be dropped at the target NI for its age (STALE_REQUESTS grows by
+       one), the target's SRAM must take only the second write, which
+       completes with OKAY, and memory must hold its data.
+     - Packet lifetime and Epoch hold (:doc:`ni`), DR-20
      - see the runs table
    * - ``sched_exact``
      - the schedule's flows under best-effort traffic at the full
