@@ -318,3 +318,65 @@ task automatic test_dead_wait();
   check(pkt.out_port == PORT_W, $sformatf("dead_wait: %s left on %s after the mask cleared",
                                           pkt.describe(), port_name(pkt.out_port)));
 endtask
+
+// As dead_wait, with the waiting head's input busy in every cycle. A
+// single-flit packet arrives on one of the input's other VCs in each cycle,
+// so its input stage always has a new head to route and no idle cycle in
+// which the waiting head would be routed again. The head must still be
+// dropped, answered and logged once the mask bit rises, never sent.
+task automatic test_dead_busy();
+  int           budget;
+  int           stream_vcs[3];
+  int           stream_outputs[3];
+  longint       raised;
+  longint       released;
+  bit           arrived[longint];
+  switch_packet holder;
+  switch_packet waiting;
+  switch_packet stream[$];
+
+  set_turn_masks('0, '0);
+  budget = env.model.reserve[VcReqEscape] + env.model.pool();
+  env.sinks[PORT_W].withhold = 1'b1;
+  holder = packet_to(PORT_E, VcReqEscape, PORT_W, budget + 8, 1'b1);
+  wait_received(PORT_W, budget);
+  waiting = packet_to(PORT_S, VcReqEscape, PORT_W, 2, 1'b1);
+  cycles(30);
+  check(waiting.sent == waiting.length() && waiting.received == 0 && waiting.drop == EVENT_NONE,
+        $sformatf("dead_busy: %s not waiting behind the holder", waiting.describe()));
+
+  // The stream on input S, started well before the mask rises
+  stream_vcs = '{vc_adaptive(CLASS_REQ, 0), vc_adaptive(CLASS_RSP, 0), VcRspEscape};
+  stream_outputs = '{PORT_N, PORT_E, PORT_L};
+  for (int index = 0; index < 600; index++) begin
+    stream.push_back(packet_to(PORT_S, stream_vcs[index % 3], stream_outputs[$urandom_range(0, 2)],
+                               1));
+  end
+  cycles(20);
+
+  // The mask bit rises with the link up, as after a link-down and retrain,
+  // and the holder's credits return while the stream goes on
+  set_link_state(4'hF, 4'(port_bit(PORT_W)));
+  raised = env.cycle;
+  env.sb.predict_again(waiting);
+  cycles(10);
+  env.sinks[PORT_W].withhold = 1'b0;
+  wait_delivered(holder, 4000);
+  released = env.cycle;
+  wait_quiet(8000);
+
+  // The stream must have covered every cycle up to the holder's end
+  foreach (stream[index]) arrived[stream[index].sent_cycle[0]] = 1'b1;
+  for (longint cycle = raised - 20; cycle <= released; cycle++) begin
+    if (!arrived.exists(cycle)) begin
+      fail($sformatf("dead_busy: no flit arrived on input S in cycle %0d", cycle));
+      break;
+    end
+  end
+  check(waiting.drop == EVENT_DEAD_OUTPUT && waiting.received == 0 && waiting.done_cycle >= 0,
+        $sformatf("dead_busy: %s reason %0d, %0d flits out, event cycle %0d", waiting.describe(),
+                  waiting.drop, waiting.received, waiting.done_cycle));
+  check(holder.out_port == PORT_W && holder.received == holder.length(),
+        $sformatf("dead_busy: holder %s did not end its packet on W", holder.describe()));
+  set_link_state(4'hF, '0);
+endtask

@@ -1174,6 +1174,7 @@ endtask
 
 `include "switch_sched_tests.svh"
 `include "switch_mask_tests.svh"
+`include "switch_alloc_tests.svh"
 
 initial begin
   if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1216,6 +1217,8 @@ initial begin
     "slot_check":   test_slot_check();
     "masked":       test_masked();
     "dead_wait":    test_dead_wait();
+    "dead_busy":    test_dead_busy();
+    "spec_order":   test_spec_order();
     default:        fail($sformatf("unknown test %s", test_name));
   endcase
   finish_test();
