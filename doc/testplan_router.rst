@@ -213,6 +213,33 @@ gives the state of the last run of both builds.
        the mask is set is dropped, and one after the clear leaves on W.
      - Allocation (dead output after the choice), T-2
      - passes, both builds
+   * - ``dead_busy``
+     - As ``dead_wait`` with one waiting ordered request on S, while
+       single-flit packets arrive on three other VCs of S in every cycle,
+       from 20 cycles before the mask bit of W rises until the holder's
+       last flit has left (the test checks that no cycle was missed). The
+       input stage of S therefore always has a new head to route. The
+       waiting head must be dropped with ``EVENT_DEAD_OUTPUT``, logged and
+       passed to the NI, never sent.
+     - Allocation (dead output after the choice), T-2
+     - passes, both builds. Fails on the switch from before the fix,
+       where the head leaves on W.
+   * - ``spec_order``
+     - Six rounds on random ports. A packet of 16 flits holds its output
+       VC, and ``out_ready_i`` of that output and of a second one is held
+       low while the rest of its flits are in the buffer. A head of the
+       other class on another VC of the same input (to the second output)
+       and a head at another input (to the first output) wait for the same
+       release. Both outputs rise in one cycle, and both heads must leave
+       after the holder's last flit. Then two dropped requests fill the
+       error head registers while the NI takes none, so a dropped request
+       of ten flits waits at the front of its VC with every flit buffered.
+       Once its first flit has been removed, a head on another VC of that
+       input gets its output, and it must leave after the last dropped
+       flit has been removed.
+     - Allocation (non-speculative requests first, removal of dropped
+       flits)
+     - passes, both builds
    * - ``reset``
      - Reset at a random point in random traffic, three times. No output
        may be active in the first two cycles, flits presented on all five
@@ -251,7 +278,10 @@ Not covered
 -----------
 
 The age flag and ``AGE_LIMIT`` are only read back, and no test checks that
-an aged request is served first. The round-robin order of error heads
+an aged request is served first. ``spec_order`` and ``dead_busy`` were
+written after reading the RTL lines of the mutants and of the fix they aim
+at, but their expected values come from the Allocation section of the
+switch document. The round-robin order of error heads
 between inputs is not checked, only the order within an input VC. The
 exact adaptive choice is checked only in the directed ``adaptive`` test,
 and random runs accept any allowed port.
@@ -260,13 +290,13 @@ The ``masked`` test changes the mask only while no packet that names the
 port (in its set or as primary) is in the switch or waits for its drop
 event. New packets that name it are held at the sources meanwhile, and the
 rest of the traffic goes on. A head that chose the port before the mask
-rose is tested by ``dead_wait`` alone, with one holder and three ordered
-heads, and an adaptive head that moves to another port of its set after
-the mask rises is not tested. ``dead_wait`` also passes on the switch from
-before the fix, because there the waiting heads are routed again in the
-idle cycles of their inputs and dropped before the VC comes free. A head
-whose input has a new head to route in every cycle, or that won its VC
-but not the switch, is not covered. Drop counts
+rose is tested by ``dead_wait``, with one holder and three ordered heads,
+and by ``dead_busy``, and an adaptive head that moves to another port of
+its set after the mask rises is not tested. ``dead_wait`` also passes on
+the switch from before the fix, because there the waiting heads are routed
+again in the idle cycles of their inputs and dropped before the VC comes
+free. ``dead_busy`` keeps its input busy in every cycle, so it fails there.
+Drop counts
 are kept by the configuration unit, so here only the events are checked.
 The scheduled part of the test decides the bypass with the slot model
 described below, which was not written independently of the RTL.
