@@ -39,9 +39,9 @@ MACRO_LIBS    := $(addprefix $(ASAP7_LIB_DIR)/, \
   fakeregfile_64x64.lib fakeregfile_128x64.lib fakeregfile_32x46.lib)
 
 # Units whose mutants run in CI: those whose own tests pass and kill every
-# row. The allocator and the input unit are out while m12, m48 and m50
-# survive the switch tests.
-CI_MUTANT_UNITS ?= lib route guard cfg time ni tdm link meso tap
+# row that is not proved equivalent or waived. The planted faults against
+# the scheduled checks (sched) stay out, because each needs a mesh build.
+CI_MUTANT_UNITS ?= lib route guard cfg time ni tdm link meso tap alloc in
 
 VERILATOR ?= verilator
 SLANG     ?= slang
