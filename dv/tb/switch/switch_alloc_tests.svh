@@ -1,12 +1,5 @@
 // Switch allocation order
 
-function automatic int mesh_port_except(int avoid_first, int avoid_second = -1);
-  int port;
-  do port = $urandom_range(0, MeshPorts - 1);
-  while (port == avoid_first || port == avoid_second);
-  return port;
-endfunction
-
 // Non-speculative requests win both arbiters. A packet that holds its
 // output VC is stopped by out_ready_i with the rest of its flits in the
 // buffer. A head on another VC of its input and a head at another input
@@ -27,8 +20,8 @@ task automatic test_spec_order();
   length = 16;
   for (int round = 0; round < 6; round++) begin
     input_port = $urandom_range(0, PortCount - 1);
-    output_port = mesh_port_except(input_port);
-    other_output = mesh_port_except(input_port, output_port);
+    output_port = other_port(input_port);
+    other_output = other_port(input_port, output_port);
     do other_input = $urandom_range(0, PortCount - 1);
     while (other_input == input_port || other_input == output_port);
 
