@@ -237,8 +237,12 @@ README's known-issues list carries it.
      - The remote NI's age check drops W1 once it is older than
        TIMEOUT - 64, so it is performed before its deadline or never.
      - NI test ``aged_request`` (W1 held in the network past its timeout,
-       W2 completed first, memory holds W2). The mesh commit test with W1
-       on the old tables is not yet written.
+       W2 completed first, memory holds W2) and mesh test
+       ``commit_aged_write`` (2x2, W1 stuck on the old tables' link across
+       the commit, one SRAM write, memory holds W2). The source NI's hold
+       on new-epoch ordered requests also keeps W2 back, so the mesh test
+       sees a missing age check in the stale count and the SRAM's write
+       count rather than in memory
    * - R2-1
      - A drift retrain under load. The sender has used all 52 places open
        to A0, 46 are in the receiver's buffer and 6 are unaccepted in
@@ -340,21 +344,22 @@ README's known-issues list carries it.
        neighbours. The rule assumes that no packet stays in the mesh
        longer than the drain interval. The review rated that assumption
        high, because nothing in the design enforces it (an SRAM that holds
-       a read, a late write), and proposed a tag check that survives a
-       reset. Not done, listed in the README.
-     - mesh test ``stale_response`` (2x2, fails with the mask input tied
-       off), ``tile_reset`` and the 8x8 ``sched_reset`` runs in
-       ``runs.long``; switch test ``masked``, link test ``mask``
+       a read, a late write). Requests and responses now carry the issue
+       time, so a packet's lifetime is bounded by the time base (DR-17).
+     - mesh test ``stale_response`` (2x2, masks cleared at once, old data
+       held past the timeout), ``tile_reset`` and the 8x8 ``sched_reset``
+       runs in ``runs.long``; switch test ``masked``, link test ``mask``
    * - T-2
      - A stale response chose the output toward the reset tile before the
        link went down and waits for an output VC held by another packet.
        The link retrains, the other packet's tail frees the VC, and the
        stale response is granted while the mask is still set.
      - medium
-     - None yet. The dead mask is applied when a head arrives. Listed in
-       the README.
-     - not covered; switch test ``masked`` changes the mask only while no
-       packet names the port
+     - The dead mask applies to every head not yet granted, which is
+       dropped, answered and logged as at arrival. A head granted in the
+       cycle the mask rises still leaves (README).
+     - switch tests ``dead_wait`` and ``dead_busy``. ``dead_busy`` keeps
+       the input busy in every cycle and fails on the RTL before the fix
    * - T-3
      - A tile is reset while one of its links is in a keep retrain, so the
        neighbour might restart training without a link-down and set no
@@ -363,7 +368,7 @@ README's known-issues list carries it.
      - A side in a keep retrain that receives a training message without
        the keep flag goes down (:doc:`link`, Link-down), which sets the
        mask.
-     - not covered by a test
+     - mesh test ``retrain_reset`` (2x2)
    * - T-4
      - The reset tile sends requests at once. Their answers are dropped at
        the masked neighbours and the requests end by timeout, possibly
@@ -379,7 +384,8 @@ README's known-issues list carries it.
      - medium
      - Software waits the drain interval after every LINK_DOWN and then
        clears the mask (:doc:`link`, Link-down).
-     - link test ``mask``; no mesh test brings a link down and back
+     - link test ``mask``; mesh test ``link_retry`` (2x2) brings a link
+       down on its retry limit under traffic and back after the drain
    * - T-6
      - A link-down and a mask clear in the same cycle, and a write of 1 to
        an enable that is already 1, had no stated outcome.
