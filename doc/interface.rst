@@ -6,7 +6,8 @@ goes into every compute tile, and ``lny_mesh`` places ``ROWS`` by ``COLS``
 routers and joins neighbours wire for wire. Both builds (large and small)
 come from the configuration struct ``lny_pkg::CFG``. The small build is
 selected at compile time with the define ``LNY_BUILD_SMALL`` (see
-``rtl/lny_small.f``).
+``rtl/lny_small.f``). How a chip places the tile and brings a mesh up is
+described in :doc:`integration`.
 
 All widths below are given for the large build, with the small build in
 parentheses where it differs.
