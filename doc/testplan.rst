@@ -756,7 +756,13 @@ waiting in the input's scheduled VC. They are deliberate test bugs, applied
 to a copy of the RTL like the drawn mutants, and each must fail one of the
 two runs in ``dv/tb/mesh/runs.mutants`` (``make mutants
 MUTANT_UNITS=sched``). They are not in ``CI_MUTANT_UNITS``, because each
-one is a fresh build of the 2x2 mesh.
+one is a fresh build of the 2x2 mesh. ``make mutants MUTANT_UNITS=sched
+NPROC=2`` killed all four, each by a failing run. On a loaded machine the
+whole target took 88 minutes, most of it compiling the mesh for the
+baseline and for each fault, and the rows took 341 s (s02), 417 s (s03),
+3,265 s (s04) and about 3,010 s (s01, after waiting 1,240 s for the
+baseline). The runner keeps no log of a killed row, so which check fired
+is not recorded.
 
 Not covered yet
 ~~~~~~~~~~~~~~~
