@@ -327,10 +327,10 @@ quickly:
 
 m15 and m23 are not simulated. Each is proved equivalent to the design
 from reset, without a bound, by ``dv/scripts/prove_mutant``, and
-``make mutants`` runs both proofs again (the table's comments give the
-engines and times). ``make mutants MUTANT_UNITS="link meso" NPROC=2`` killed the
+``dv/scripts/run_mutants --proofs`` runs both proofs again (the table's
+comments give the engines and times). ``make mutants MUTANT_UNITS="link meso" NPROC=2`` killed the
 other seven in 24 minutes, one mutant at a time, on a machine with a load
-average near 18 on eight cores, before the proofs were part of that run. Each mutant is a fresh build of the
+average near 18 on eight cores. Each mutant is a fresh build of the
 testbench, so most of that time is compilation. With more cores
 ``make ci-mutants`` runs one mutant per two cores.
 
