@@ -1030,3 +1030,32 @@ Not yet proved: the input buffer's free list, the credit counters and the
 shared pool, the VC and switch allocators, the ROB generation check of
 ``lny_ni_rx`` and the two table banks. Their checkers are not written yet.
 
+
+Equivalent mutants
+------------------
+
+A mutant that no test kills is proved equivalent to the design by
+``dv/scripts/prove_mutant``, which keeps the recorded proof of every such
+row. It has two modes, and both give an unbounded result or none.
+
+The partition proof runs eqy on two copies of the unit, the second with
+the fault. eqy matches the signals of the copies by name and proves each
+partition by temporal induction from any state, so it suits a fault that
+no state can expose (m31 to m33).
+
+The proof from reset suits a fault that only a reachable state hides, such
+as a reset value that is overwritten before use (m15). We build a miter of
+the two copies in SymbiYosys prove mode: reset is low in the first cycle,
+the inputs are free after it, and every output and every register of the
+two copies must agree. A register that the fault does change is named in
+the recorded proof, with the condition under which it may differ, for
+example ``pattern_count_q while state_q == 0``. Comparing the registers
+makes the property nearly inductive, so abc pdr, after scorr has merged
+the matching flops, only has to bound the fault's own difference. The
+register-file macros can be cut: both copies then read one shared free
+value, and the macros' address and data pins must agree while their
+enables are high. The flops without a reset start at zero in both copies.
+
+``dv/scripts/run_mutants --proofs`` runs every recorded proof again. The
+proofs take from 15 s (m33) to about 13 minutes (m15) on a loaded machine,
+so the CI target does not pass that option.
