@@ -772,7 +772,13 @@ waiting in the input's scheduled VC. They are deliberate test bugs, applied
 to a copy of the RTL like the drawn mutants, and each must fail one of the
 two runs in ``dv/tb/mesh/runs.mutants`` (``make mutants
 MUTANT_UNITS=sched``). They are not in ``CI_MUTANT_UNITS``, because each
-one is a fresh build of the 2x2 mesh.
+one is a fresh build of the 2x2 mesh. ``make mutants MUTANT_UNITS=sched
+NPROC=2`` killed all four, each by a failing run. On a loaded machine the
+whole target took 88 minutes, most of it compiling the mesh for the
+baseline and for each fault, and the rows took 341 s (s02), 417 s (s03),
+3,265 s (s04) and about 3,010 s (s01, after waiting 1,240 s for the
+baseline). The runner keeps no log of a killed row, so which check fired
+is not recorded.
 
 Not covered yet
 ~~~~~~~~~~~~~~~
@@ -1040,3 +1046,32 @@ Not yet proved: the input buffer's free list, the credit counters and the
 shared pool, the VC and switch allocators, the ROB generation check of
 ``lny_ni_rx`` and the two table banks. Their checkers are not written yet.
 
+
+Equivalent mutants
+------------------
+
+A mutant that no test kills is proved equivalent to the design by
+``dv/scripts/prove_mutant``, which keeps the recorded proof of every such
+row. It has two modes, and both give an unbounded result or none.
+
+The partition proof runs eqy on two copies of the unit, the second with
+the fault. eqy matches the signals of the copies by name and proves each
+partition by temporal induction from any state, so it suits a fault that
+no state can expose (m31 to m33).
+
+The proof from reset suits a fault that only a reachable state hides, such
+as a reset value that is overwritten before use (m15). We build a miter of
+the two copies in SymbiYosys prove mode: reset is low in the first cycle,
+the inputs are free after it, and every output and every register of the
+two copies must agree. A register that the fault does change is named in
+the recorded proof, with the condition under which it may differ, for
+example ``pattern_count_q while state_q == 0``. Comparing the registers
+makes the property nearly inductive, so abc pdr, after scorr has merged
+the matching flops, only has to bound the fault's own difference. The
+register-file macros can be cut: both copies then read one shared free
+value, and the macros' address and data pins must agree while their
+enables are high. The flops without a reset start at zero in both copies.
+
+``dv/scripts/run_mutants --proofs`` runs every recorded proof again. The
+proofs take from 15 s (m33) to about 13 minutes (m15) on a loaded machine,
+so the CI target does not pass that option.
