@@ -1,6 +1,7 @@
 [options]
 mode bmc
 depth 12
+timeout 900
 
 [engines]
 abc bmc3

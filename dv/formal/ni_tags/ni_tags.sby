@@ -1,6 +1,7 @@
 [options]
 mode bmc
 depth 11
+timeout 900
 
 [engines]
 abc bmc3

@@ -1,6 +1,7 @@
 [options]
 mode prove
 depth 4
+timeout 300
 
 [engines]
 smtbmc yices

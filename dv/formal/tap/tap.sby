@@ -1,6 +1,7 @@
 [options]
 mode prove
 depth 8
+timeout 300
 
 [engines]
 smtbmc yices
