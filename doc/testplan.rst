@@ -951,9 +951,20 @@ block, and every property is written twice in its checker: as immediate
 assertions under the define ``FORMAL`` and as concurrent SVA for
 simulation. A bind file puts the checker into every instance of the unit.
 The FIFO, arbiter and TAP testbenches compile their bind files, so the
-same properties are checked in every run of those testbenches. The link
-and tag checkers are not yet compiled by the link and network interface
-testbenches, because their full runs have not been done with them.
+same properties are checked in every run of those testbenches. The other
+checkers are not yet compiled by any testbench, because the full runs of
+those testbenches have not been done with them. Their simulation form has
+only been through Verilator's lint.
+
+Each ``.sby`` file gives its proof a solver time limit (``timeout``), and
+``make formal`` stops a proof a minute after that limit on the wall clock.
+A proof that reaches either limit is undecided and fails the target.
+
+A checker keeps its own record of what the unit was given (which slots,
+sends, heads or flits), built from the unit's ports and grants, and checks
+the unit's state against it. Where k-induction needs more than the main
+properties, the checker adds helper properties that tie the unit's
+registers to that record. They are proved like the others.
 
 A proof top drives the unit's inputs freely, with reset low in the first
 cycle, and states what the unit may assume of its neighbours as
@@ -1007,6 +1018,60 @@ so one proof step is one TCK cycle.
      - tags are allocated only when one is ready, injected once after
        allocation, and responses are taken only when one is ready
      - bounded, see below
+   * - ``in_buffer``
+     - no slot of the free list is handed out while held, a freed slot
+       was held, and the free count plus the VCs' counts equals
+       ``BufferFlits``. Helpers: the free pointers agree with the count,
+       every free-ring entry names a slot that is not held and records
+       that entry as its place, and each VC's held slots are numbered in
+       arrival order, with its three entries, its back and every link
+       following that order
+     - the upstream router sends only while a slot is free and on an
+       existing VC, and the input stage pops one VC that holds a flit
+     - bounded, see below
+   * - ``sw_alloc``
+     - at most one flit per output and one output per input, at most one
+       VC picked per input and only one that requests, a flit granted
+       only to the output its pick names and only while that output is
+       open, and no grant to an input held for a scheduled flit
+     - every request names one output
+     - k-induction
+   * - ``alloc``
+     - on a mesh output the VCs hold at most ``BufferFlits`` flits, the
+       shared pool counts exactly the flits above the VCs' reservations
+       and stays within its size, and the local output's VCs stay within
+       the NI's ejection depth. A head never takes an output VC that a
+       packet holds, two heads never take one VC in a cycle, and the
+       free flag of a held VC is never set. Helpers: sends granted in the
+       previous cycle are one per output and within the credits, and the
+       registered flags agree with the counts
+     - links are up and never reload, the reservations are constant and
+       fit in the buffer with the pool taking the rest, a credit comes
+       back only for a flit sent and not yet credited, and a request names
+       one open output and an existing VC whose credit flag is set. A head
+       asks only for a VC whose free flag is set, or for the VC that its
+       input's last packet freed in the previous cycle
+     - bounded, see below
+   * - ``ni_rx``
+     - the reorder buffer is written only for a data beat of an open
+       read response, at that packet's tag and beat and with the beat's
+       data, while the tag waits under the generation that the head
+       carried (4 tags, 2 response VCs). Helpers: the staged flit and
+       every open packet's tag, generation and beat match a copy kept
+       from the popped flits
+     - a response head names an existing tag
+     - k-induction
+   * - ``banks``
+     - a table write lands only in a bank that is not live, a turn mask
+       changes only in a bank that was not live, and the epoch changes
+       only when the time steps from T - 1 to T under an armed commit or
+       on an EPOCH write before the first arm, while such a step always
+       changes it and raises ``commit_o`` (:doc:`time`, Epochs and
+       commit). ``lny_time`` and ``lny_switch_regs`` are proved together
+     - one register access at a time to one of the two units, held until
+       it is answered. ``lny_time_sync`` is replaced by a stand-in with
+       free outputs, so the sync flood may load any time in any cycle
+     - k-induction
 
 The link and tag proofs are bounded, 12 cycles from reset for the link and
 11 for the tags. For the link the helper properties make the window and
@@ -1020,7 +1085,28 @@ needs the free list contents counted per tag, and k-induction at depth 2
 with 8 tags did not finish within fifteen minutes. Eleven cycles allocate
 all eight fresh tags and hand a freed one out again, once.
 
-Not yet proved: the input buffer's free list, the credit counters and the
-shared pool, the VC and switch allocators, the ROB generation check of
-``lny_ni_rx`` and the two table banks. Their checkers are not written yet.
+The input buffer and allocator proofs are bounded too, 5 cycles from
+reset. Their helper properties were written so that k-induction could
+close, but no induction step finished. For the input buffer, Yices at
+depth 1 ran out its ten minutes and a PDR run was stopped undecided after
+four, and an earlier set of helpers that counted slots fared no better.
+For the allocator, Yices at depth 4 with fewer helpers ran out fifteen
+minutes, and at depth 2 with the present helpers it was stopped
+undecided after six. A bounded check of either grows by two to five
+times per cycle. Five cycles cover arrivals, pops and
+releases in one cycle and the first grants, sends and credits, but they
+never wrap the free ring or fill the buffer, so no slot is handed out a
+second time within them, and no output runs out of credits. Those cases
+are reached only in simulation.
+
+Every proof reads the small build, because the sizes come from
+``lny_pkg`` and cannot be set per proof. The allocator proof leaves out
+link failures, credit reloads and reservation writes while flits are in
+flight, and the bank proof stops at the switch registers' write port, so
+the table arrays of ``lny_route`` are not read.
+
+The proof frontend ignores the ``anyconst`` and ``anyseq`` attributes.
+SymbiYosys turns an undriven signal into a free input in every cycle,
+which serves where ``anyseq`` was meant, and a proof top holds a value
+constant by registering a free input and assuming it unchanged.
 
