@@ -956,6 +956,15 @@ checkers are not yet compiled by any testbench, because the full runs of
 those testbenches have not been done with them. Their simulation form has
 only been through Verilator's lint.
 
+A passing proof says nothing if its assumptions never let the unit do
+the interesting thing, so the newer checkers also carry one cover
+statement each, and a ``_cover.sby`` file beside the proof must reach it:
+a slot taken and another freed in one cycle (``in_buffer``), two flits
+granted in one cycle (``sw_alloc``), an output VC taken while a packet
+frees another (``alloc``), a reorder buffer write (``ni_rx``), and a
+commit taking effect and a table write landing while the other bank is
+live (``banks``).
+
 Each ``.sby`` file gives its proof a solver time limit (``timeout``), and
 ``make formal`` stops a proof a minute after that limit on the wall clock.
 A proof that reaches either limit is undecided and fails the target.

@@ -168,7 +168,14 @@ module alloc_check
       assert (flags_ok);
     end
   end
+
+  // Reach: a VC taken by a head while a tail frees another
+  always_comb begin
+    if (rst_ni) cover (took != '0 && ended != '0);
+  end
 `else
+  cover property (@(posedge clk_i) disable iff (!rst_ni) took != '0 && ended != '0);
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) one_head)
   else $error("alloc_check: two heads took one output VC");
 

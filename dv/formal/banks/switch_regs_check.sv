@@ -55,7 +55,14 @@ module switch_regs_check
       assert (turn_to_idle);
     end
   end
+
+  // Reach: a table write landing while the other bank is live
+  always_comb begin
+    if (rst_ni) cover (table_write_o && bank_live_i != '0);
+  end
 `else
+  cover property (@(posedge clk_i) disable iff (!rst_ni) table_write_o && bank_live_i != '0);
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) table_to_idle)
   else $error("switch_regs_check: table write landed in live bank %0d", table_write_bank_o);
 

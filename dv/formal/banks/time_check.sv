@@ -90,7 +90,14 @@ module time_check
       assert (helpers_ok);
     end
   end
+
+  // Reach: a commit taking effect
+  always_comb begin
+    if (rst_ni) cover (reached);
+  end
 `else
+  cover property (@(posedge clk_i) disable iff (!rst_ni) reached);
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) flip_only_at_commit)
   else $error("time_check: epoch changed away from the commit time");
 

@@ -169,6 +169,11 @@ module in_buffer_check
       assert (queues_linked);
     end
   end
+
+  // Reach: a slot taken and one freed in the same cycle
+  always_comb begin
+    if (rst_ni) cover (arrive && release_any);
+  end
 `else
   assert property (@(posedge clk_i) disable iff (!rst_ni) given_once)
   else $error("in_buffer_check: slot %0d handed out twice", arrive_slot);
@@ -184,6 +189,8 @@ module in_buffer_check
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) ring_free)
   else $error("in_buffer_check: the free ring names a held slot or one slot twice");
+
+  cover property (@(posedge clk_i) disable iff (!rst_ni) arrive && release_any);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) queues_linked)
   else $error("in_buffer_check: a queue's entries do not follow its arrival order");

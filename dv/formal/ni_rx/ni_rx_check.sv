@@ -157,7 +157,14 @@ module ni_rx_check
       assert (state_agrees);
     end
   end
+
+  // Reach: a beat written to the reorder buffer
+  always_comb begin
+    if (rst_ni) cover (rob_write_o);
+  end
 `else
+  cover property (@(posedge clk_i) disable iff (!rst_ni) rob_write_o);
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) write_owned)
   else $error("ni_rx_check: reorder buffer write outside its tag's generation");
 

@@ -87,7 +87,14 @@ module sw_alloc_check
       assert (blocked_idle);
     end
   end
+
+  // Reach: two flits granted in one cycle
+  always_comb begin
+    if (rst_ni) cover ((success_o & (success_o - 1'b1)) != '0);
+  end
 `else
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (success_o & (success_o - 1'b1)) != '0);
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) one_per_output)
   else $error("sw_alloc_check: two flits granted to one output");
 
