@@ -973,7 +973,7 @@ A checker keeps its own record of what the unit was given (which slots,
 sends, heads or flits), built from the unit's ports and grants, and checks
 the unit's state against it. Where k-induction needs more than the main
 properties, the checker adds helper properties that tie the unit's
-registers to that record. They are proved like the others.
+registers to that record. They are checked like the others.
 
 A proof top drives the unit's inputs freely, with reset low in the first
 cycle, and states what the unit may assume of its neighbours as
