@@ -1097,8 +1097,9 @@ all eight fresh tags and hand a freed one out again, once.
 The input buffer and allocator proofs are bounded too, 5 cycles from
 reset. Their helper properties were written so that k-induction could
 close, but no induction step finished. For the input buffer, Yices at
-depth 1 ran out its ten minutes and a PDR run was stopped undecided after
-four, and an earlier set of helpers that counted slots fared no better.
+depth 1 ran out thirty-five minutes and a PDR run was stopped undecided
+after four, and an earlier set of helpers that counted slots fared no
+better.
 For the allocator, Yices at depth 4 with fewer helpers ran out fifteen
 minutes, and at depth 2 with the present helpers it was stopped
 undecided after six. A bounded check of either grows by two to five
