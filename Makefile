@@ -66,7 +66,7 @@ VERILATOR_VERSION := 5.052
 
 # Tools that CI expects to find installed
 tools:
-	@status=0; for tool in $(VERILATOR) $(SLANG) $(TEAM_TOOLS); do \
+	@status=0; for tool in $(VERILATOR) $(SLANG) $(TEAM_TOOLS) sby yosys yosys-abc; do \
 	  command -v $$tool > /dev/null || { echo "tools: $$tool is not on PATH"; status=1; }; \
 	done; exit $$status
 	@version=$$($(VERILATOR) --version | cut -d' ' -f2); test "$$version" = $(VERILATOR_VERSION) \
