@@ -53,11 +53,26 @@ read_rtl {*}$options {*}$sources
 set_design_rules -same_polarity
 read_sdc $sdc
 
+# A margin file tightens setup for the build only. Its uncertainty is
+# dropped again before the reports, which time against the clocks as the
+# constraints give them.
+set margin_sdc ""
+if {[info exists ::env(SYNTH_MARGIN_SDC)]} {
+  set margin_sdc $::env(SYNTH_MARGIN_SDC)
+}
+if {$margin_sdc ne ""} {
+  read_sdc $margin_sdc
+}
+
 # Inner stages guide the equivalence check of the layout
 if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
   synthesize -stages $::env(SYNTH_STAGES)
 } else {
   synthesize
+}
+
+if {$margin_sdc ne ""} {
+  unset_clock_uncertainty -setup [all_clocks]
 }
 
 file mkdir $out_dir
