@@ -195,27 +195,40 @@ module lny_route
     assign route_o[port] = (|hit) ? table_route : xy_route(neighbour, dst_q[port]);
   end
 
-  // Injection lookup in the own table
-  match_t inject_hit;
-  match_t inject_first;
-  route_t inject_table_route;
+  // Injection lookup in the own table. Both banks are searched and the
+  // epoch picks a result at the end, because the epoch bit arrives with the
+  // flit and would otherwise fan out to every entry ahead of the compares.
+  // The first match is found by a tree rather than a carry chain.
+  route_t [Banks-1:0] inject_bank_route;
+  logic   [Banks-1:0] inject_bank_hit;
 
-  for (genvar entry = 0; entry < RectCount; entry++) begin : g_inject
-    assign inject_hit[entry] = in_rect(tables_q[inject_epoch_i][PORT_L][entry].rect, inject_dst_i);
-  end
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_inject
+    match_t                 hit;
+    route_t [RectCount-1:0] routes;
 
-  assign inject_first = first_set(inject_hit);
+    for (genvar entry = 0; entry < RectCount; entry++) begin : g_entry
+      assign hit[entry] = in_rect(tables_q[bank][PORT_L][entry].rect, inject_dst_i);
+      assign routes[entry] = tables_q[bank][PORT_L][entry].route;
+    end
 
-  always_comb begin
-    inject_table_route = '0;
-    for (int entry = 0; entry < RectCount; entry++) begin
-      if (inject_first[entry]) begin
-        inject_table_route |= tables_q[inject_epoch_i][PORT_L][entry].route;
+    always_comb begin
+      match_t                 found;
+      route_t [RectCount-1:0] chosen;
+      found  = hit;
+      chosen = routes;
+      for (int level = RectBits - 1; level >= 0; level--) begin
+        for (int pair = 0; pair < (1 << level); pair++) begin
+          chosen[pair] = found[2*pair] ? chosen[2*pair] : chosen[2*pair+1];
+          found[pair]  = found[2*pair] || found[2*pair+1];
+        end
       end
+      inject_bank_hit[bank]   = found[0];
+      inject_bank_route[bank] = chosen[0];
     end
   end
 
-  assign inject_route_o = (|inject_hit) ? inject_table_route : xy_route(tile_xy_i, inject_dst_i);
+  assign inject_route_o = inject_bank_hit[inject_epoch_i] ? inject_bank_route[inject_epoch_i] :
+      xy_route(tile_xy_i, inject_dst_i);
 
   // Scheduled bypass lookups
   for (genvar port = 0; port < MeshPorts; port++) begin : g_bypass
@@ -245,6 +258,10 @@ module lny_route
   end
 
   // Assertions
+  if (RectCount != (1 << RectBits)) begin : g_rect_count_check
+    $error("lny_route: the injection lookup's tree needs a power-of-two table");
+  end
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(table_write_i && (int'(write_select_i) >= Tables)))
   else $error("lny_route: write to table %0d", write_select_i);

@@ -124,7 +124,7 @@ module lny_tdm
   // Claims
   head_base_t [PortCount-1:0]                                early_head;
   logic       [PortCount-1:0]                                early_sched;
-  logic       [PortCount-1:0]                                want;
+  logic       [PortCount-1:0][PortCount-1:0]                 want;
   logic       [PortCount-1:0]                                claim;
   port_e      [PortCount-1:0]                                claim_from;
   logic       [PortCount-1:0]                                claim_q;
@@ -285,26 +285,42 @@ module lny_tdm
   end
 
   // Claims from the early flits, one per output. Two claims on one output
-  // name different banks, and the old epoch wins.
+  // name different banks, and the old epoch wins. Whether an input may
+  // claim an output is worked out for both banks and every output from
+  // flops, so that the route of an injected head, which comes late from the
+  // own-table lookup, only selects among the answers.
   for (genvar port = 0; port < PortCount; port++) begin : g_want
     localparam entry_t SelfEntry = EntryBits'(port);
 
-    port_e primary;
-    logic  epoch;
+    port_e                           primary;
+    logic                            epoch;
+    logic                            eligible;
+    logic  [Banks-1:0][PortCount-1:0] owned;
 
     assign early_head[port] = head_base_t'(early_flit_i[port].data[HeadBaseBits-1:0]);
     assign early_sched[port] = early_valid_i[port] && vc_is_sched(early_flit_i[port].vc);
     assign primary = early_head[port].route.primary;
     assign epoch = early_head[port].epoch;
+    assign eligible = early_sched[port] && !early_flit_i[port].tail && !bank_released_i[epoch];
 
-    always_comb begin
-      want[port] = 1'b0;
-      if (early_sched[port] && !early_flit_i[port].tail && int'(primary) < PortCount &&
-          primary != port_e'(port) && !bank_released_i[epoch]) begin
-        want[port] = owner_ready_q[epoch][primary] && !start[epoch][primary] &&
-            (owner_q[epoch][primary] == SelfEntry) &&
-            ((primary == PORT_L) || !dead_i[primary[1:0]]);
+    for (genvar bank = 0; bank < Banks; bank++) begin : g_owned
+      for (genvar out_port = 0; out_port < PortCount; out_port++) begin : g_out
+        logic live;
+
+        if (out_port < MeshPorts) begin : g_mesh
+          assign live = !dead_i[out_port];
+        end else begin : g_local
+          assign live = 1'b1;
+        end
+
+        assign owned[bank][out_port] = (out_port != port) && live && owner_ready_q[bank][out_port] &&
+            !start[bank][out_port] && (owner_q[bank][out_port] == SelfEntry);
       end
+    end
+
+    for (genvar out_port = 0; out_port < PortCount; out_port++) begin : g_want_out
+      assign want[port][out_port] = eligible && (primary == port_e'(out_port)) &&
+          owned[epoch][out_port];
     end
   end
 
@@ -313,16 +329,14 @@ module lny_tdm
       logic old_claim;
       old_claim = 1'b0;
       for (int in_port = 0; in_port < PortCount; in_port++) begin
-        if (want[in_port] && early_head[in_port].route.primary == port_e'(out_port) &&
-            early_head[in_port].epoch != epoch_i) begin
+        if (want[in_port][out_port] && early_head[in_port].epoch != epoch_i) begin
           old_claim = 1'b1;
         end
       end
       claim[out_port]      = 1'b0;
       claim_from[out_port] = PORT_N;
       for (int in_port = PortCount - 1; in_port >= 0; in_port--) begin
-        if (want[in_port] && early_head[in_port].route.primary == port_e'(out_port) &&
-            (!old_claim || early_head[in_port].epoch != epoch_i)) begin
+        if (want[in_port][out_port] && (!old_claim || early_head[in_port].epoch != epoch_i)) begin
           claim[out_port]      = 1'b1;
           claim_from[out_port] = port_e'(in_port);
         end
