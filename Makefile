@@ -25,6 +25,9 @@ SYNTH_TOP   ?= lny_router
 SYNTH_BUILD ?= $(or $(BUILD),large)
 SYNTH_DIR   := build/synth/$(SYNTH_BUILD)/$(SYNTH_TOP)
 
+# Synthesis aims inside the clock by the margin in this file
+export SYNTH_MARGIN_SDC := syn/margin.sdc
+
 # Simulation models of the PDK macros, never synthesized
 MACRO_MODELS := $(sort $(wildcard dv/macros/*.sv))
 
@@ -176,7 +179,7 @@ endef
 pnr: $(addsuffix /layout.done,$(PNR_DIRS))
 	@python3 syn/layout_summary.py $(PNR_DIRS)
 
-build/pnr/%/synth/netlist.v: $(RTL_SOURCES) syn/constraints.sdc tools/synth.tcl
+build/pnr/%/synth/netlist.v: $(RTL_SOURCES) syn/constraints.sdc $(SYNTH_MARGIN_SDC) tools/synth.tcl
 	@rm -rf $(@D) && mkdir -p $(@D)
 	@$(call PNR_SYNTH_CMD,$(*F),rtl/lny_$(*D).f,syn/constraints.sdc,$(@D)) > $(@D)/synth.log 2>&1 \
 	  || { tail -n 40 $(@D)/synth.log; echo "pnr $*: synthesis FAIL"; exit 1; }
