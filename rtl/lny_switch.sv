@@ -241,20 +241,20 @@ module lny_switch
     if (inject_first) inject_routed.data[RouteBits-1:0] = inject_route;
   end
 
+  // The flit register is reset too, because the local input decodes its
+  // fields before looking at the valid.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       inject_valid_q <= 1'b0;
       inject_open_q  <= '0;
+      inject_flit_q  <= '0;
     end else begin
       inject_valid_q <= inject_valid_i;
       if (inject_valid_i && !vc_is_sched(inject_flit_i.vc)) begin
         inject_open_q[inject_flit_i.vc] <= !inject_last && (inject_first || inject_open);
       end
+      if (inject_valid_i) inject_flit_q <= inject_routed;
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (inject_valid_i) inject_flit_q <= inject_routed;
   end
 
   // Routing tables
