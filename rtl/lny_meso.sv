@@ -47,6 +47,7 @@ module lny_meso
   logic        [ FifoBits-1:0] sample_fall_q;
   logic        [ FifoBits-1:0] sample_fall_late_q;
   logic        [ FifoBits-1:0] read_pointer_q;
+  logic                        placed_q;
   logic        [PhaseBits-1:0] write_offset;
   logic                        use_fall;
   logic        [ FifoBits-1:0] write_sample;
@@ -121,17 +122,21 @@ module lny_meso
     if (!rst_ni) begin
       read_pointer_q  <= '0;
       trained_phase_q <= '0;
+      placed_q        <= 1'b0;
     end else if (align_i) begin
       read_pointer_q  <= write_sample + FifoBits'(extra_entry);
       trained_phase_q <= phase_i;
+      placed_q        <= 1'b1;
     end else begin
       read_pointer_q <= read_pointer_q + 1'b1;
     end
   end
 
   // Timing exception: this read is a path from write_clock flops, held
-  // stable by the read point for at least 39/64 cycle.
-  assign read_wires_o = entry_q[read_pointer_q];
+  // stable by the read point for at least 39/64 cycle. The entries are not
+  // reset, so the wires stay quiet until the first read point is placed,
+  // which is after the write side has run for a few cycles.
+  assign read_wires_o = placed_q ? entry_q[read_pointer_q] : '0;
   assign trained_phase_o = trained_phase_q;
   assign read_distance_o = read_distance(trained_phase_q);
 
