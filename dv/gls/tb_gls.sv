@@ -13,6 +13,7 @@ module tb_gls;
   localparam int Neighbours = MeshPorts;
   localparam int LinkTimeout = 3000;
   localparam int RunTimeout = 20000;
+  localparam int TimeFlood = 200;
   localparam int XCheckDelay = 16;
   localparam logic [31:0] IdcodeSmall = 32'h1000_2001;
 
@@ -346,8 +347,8 @@ module tb_gls;
   endtask
 
   initial begin
-    reg_data_t unused_data;
-    bit        unused_error;
+    reg_data_t answer_data;
+    bit        answer_error;
     errors = 0;
     cycle = 0;
     x_check = 0;
@@ -365,6 +366,15 @@ module tb_gls;
     check_register(14'h0000, IdcodeSmall, "IDCODE");
     check_register(14'h0001, {16'h0, 8'(CentreXy.y), 8'(CentreXy.x)}, "TILE_XY");
     wait_links();
+
+    // The netlist is the time root. No NI takes a request before its time
+    // is valid, so the flood must reach every neighbour first.
+    apb_access(1'b1, 14'h0400, 32'h1, answer_data, answer_error);
+    if (answer_error) begin
+      errors++;
+      $error("ROOT write to the netlist refused");
+    end
+    repeat (TimeFlood) @(posedge clk);
 
     // The centre's core to every neighbour: out through each mesh port, in
     // through the local port, answers back the other way
