@@ -255,6 +255,7 @@ module lny_ni_tags
   logic [TimeoutBits-1:0] elapsed;
   logic check_completed;
   logic expired;
+  logic stale_read;
 
   lny_ram #(
       .Depth(Tags),
@@ -271,6 +272,7 @@ module lny_ni_tags
   );
 
   assign elapsed = now_i - start_time;
+  assign stale_read = inject_last_q && inject_last_tag_q == check_tag_q;
 
   always_comb begin
     check_completed = 1'b0;
@@ -281,7 +283,9 @@ module lny_ni_tags
 
   // A start time read in the cycle its head was injected, or compared in
   // the cycle after, belongs to an older request, so we skip that tag
-  // until the next pass.
+  // until the next pass. The compare only counts for a waiting tag whose
+  // read was not stale, because the start time of a tag never injected is
+  // unwritten memory.
   assign expired = decide_q && over_q && waiting_q[decide_tag_q] && !check_completed && !skip_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -298,16 +302,16 @@ module lny_ni_tags
     end else begin
       check_q           <= sweep_i;
       inject_last_q     <= inject_i;
-      inject_last_tag_q <= inject_tag_i;
+      if (inject_i) inject_last_tag_q <= inject_tag_i;
       if (sweep_i) begin
         sweep_tag_q <= sweep_tag_q + 1'b1;
         check_tag_q <= sweep_tag_q;
       end
       decide_q <= check_q;
       decide_tag_q <= check_tag_q;
-      over_q <= (timeout_i != '0) && (elapsed >= TimeoutBits'(timeout_i));
-      skip_q      <= (inject_last_q && inject_last_tag_q == check_tag_q) ||
-          (inject_i && inject_tag_i == check_tag_q);
+      over_q <= waiting_q[check_tag_q] && !stale_read && (timeout_i != '0) &&
+          (elapsed >= TimeoutBits'(timeout_i));
+      skip_q <= stale_read || (inject_i && inject_tag_i == check_tag_q);
     end
   end
 
