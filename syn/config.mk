@@ -37,8 +37,11 @@ export CORE_UTILIZATION = 45
 export PLACE_DENSITY    = 0.60
 
 ifeq ($(LNY_TOP),lny_router)
-  export CORE_UTILIZATION = 40
-  export PLACE_DENSITY    = 0.55
+  # The detailed router left M4 shorts around the register files at 40 %
+  # with a 2 um halo, so the router whole gets more room beside them
+  export CORE_UTILIZATION = 35
+  export PLACE_DENSITY    = 0.50
+  export MACRO_PLACE_HALO = 10 10
 endif
 ifeq ($(LNY_TOP),lny_switch)
   export CORE_UTILIZATION = 40
