@@ -37,15 +37,11 @@ export CORE_UTILIZATION = 45
 export PLACE_DENSITY    = 0.60
 
 ifeq ($(LNY_TOP),lny_router)
-  # The register files' pins sit on M4 along one edge. With the rows cut
-  # only 2 um from a macro, the rails' vias up to M5 land among those pins
-  # and the detailed router leaves M4 shorts there, so the rows stop as far
-  # away as the placement halo.
-  export CORE_UTILIZATION  = 35
-  export PLACE_DENSITY     = 0.50
-  export MACRO_PLACE_HALO  = 10 10
-  export MACRO_ROWS_HALO_X = 10
-  export MACRO_ROWS_HALO_Y = 10
+  # The detailed router left M4 shorts around the register files at 40 %
+  # with a 2 um halo, so the router whole gets more room beside them
+  export CORE_UTILIZATION = 35
+  export PLACE_DENSITY    = 0.50
+  export MACRO_PLACE_HALO = 10 10
 endif
 ifeq ($(LNY_TOP),lny_switch)
   export CORE_UTILIZATION = 40
