@@ -37,8 +37,9 @@ export CORE_UTILIZATION = 45
 export PLACE_DENSITY    = 0.60
 
 ifeq ($(LNY_TOP),lny_router)
-  # The detailed router left M4 shorts around the register files at 40 %
-  # with a 2 um halo, so the router whole gets more room beside them
+  # The router whole gets a lower utilization and a 10 um halo beside the
+  # register files. Detailed routing still leaves M4 and M5 faults along
+  # the edges of the stacked register files.
   export CORE_UTILIZATION = 35
   export PLACE_DENSITY    = 0.50
   export MACRO_PLACE_HALO = 10 10
