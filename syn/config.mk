@@ -37,8 +37,12 @@ export CORE_UTILIZATION = 45
 export PLACE_DENSITY    = 0.60
 
 ifeq ($(LNY_TOP),lny_router)
-  export CORE_UTILIZATION = 40
-  export PLACE_DENSITY    = 0.55
+  # The router whole gets a lower utilization and a 10 um halo beside the
+  # register files. Detailed routing still leaves M4 and M5 faults along
+  # the edges of the stacked register files.
+  export CORE_UTILIZATION = 35
+  export PLACE_DENSITY    = 0.50
+  export MACRO_PLACE_HALO = 10 10
 endif
 ifeq ($(LNY_TOP),lny_switch)
   export CORE_UTILIZATION = 40
