@@ -43,7 +43,8 @@ MACRO_LIBS    := $(addprefix $(ASAP7_LIB_DIR)/, \
 
 # Units whose mutants run in CI: those whose own tests pass and kill every
 # row that is not proved equivalent or waived. The planted faults against
-# the scheduled checks (sched) stay out, because each needs a mesh build.
+# the scheduled checks (sched) stay out, because each needs a mesh build (the
+# four and their baseline took 48 minutes of processor time).
 CI_MUTANT_UNITS ?= lib route guard cfg time ni tdm link meso tap alloc in
 
 VERILATOR ?= verilator
@@ -263,9 +264,11 @@ synth:
 	@cat $(SYNTH_DIR)/results.rpt
 	@echo "synth: timing report in $(SYNTH_DIR)/timing.rpt"
 
+# MUTANT_PROOFS=1 also runs the recorded proof of every row marked equivalent,
+# about 25 minutes of processor time, which CI leaves out
 mutants:
 	@python3 dv/scripts/run_mutants --jobs $(NPROC) --macros "$(MACRO_MODELS)" \
-	  $(if $(MUTANT_UNITS),--units "$(MUTANT_UNITS)")
+	  $(if $(MUTANT_UNITS),--units "$(MUTANT_UNITS)") $(if $(MUTANT_PROOFS),--proofs)
 
 # The mutants of units whose tests pass, as CI runs them
 ci-mutants:
