@@ -59,13 +59,14 @@ time base, an AXI4 network interface, and JTAG and APB4 configuration.
   48-bit CFGACC register with posted reads) and APB4 on one register
   bus, per-router counters and an error log of the last 16 events.
 
-The specification is in `doc/`, starting with `doc/interface.rst`. The C
-register header is `sw/lny_regs.h`.
+The specification is in `doc/`, starting with `doc/interface.rst`.
+`doc/integration.rst` says how a chip places the tile and brings a mesh
+up. The C register header is `sw/lny_regs.h`.
 
 ## Usage
 
 ```
-make lint test elab ci-mutants # what CI runs, both builds
+make lint test elab ci-mutants formal # what CI runs, both builds
 make lint test elab BUILD=large
 make test TEST=link BUILD=small
 make test TEST=mesh RUNS=long  # 4x4 and 8x8 mesh runs, outside CI
@@ -75,7 +76,7 @@ make saturation MAP=tests/maps/dead3.map  # 8x8, fault-free against MAP
 make tables MAP=tests/maps/dead3.map      # one table file per router
 make tap                       # 4x4 mesh serving remote_bitbang to OpenOCD
 make model                     # protocol models, outside CI
-make formal                    # proofs of dv/formal, outside CI
+make formal                    # proofs of dv/formal
 make coverage                  # line and branch coverage, outside CI
 make synth SYNTH_TOP=lny_router
 make pnr                       # layout on ASAP7, outside CI
@@ -113,8 +114,9 @@ builds. At the mesh level it runs:
   stuck wires, a killed link, a link taken down by its retry limit and
   used again once its mask is cleared, a tile reset during a keep retrain,
   a tile reset with traffic through the tile once its neighbours' link
-  masks are cleared, requests held past their age at the target (answers
-  held past the timeout run as a known issue), time sync, commits at
+  masks are cleared, requests held past their age at the target, answers
+  held in the SRAM past the timeout and dropped by their stamp, an
+  old-epoch write held past its timeout across a commit, time sync, commits at
   T with packets straddling it, a released bank (dropped, answered and
   logged), a tile reset in mid-flood, scheduled traffic at L = 4 and 16
   (also with a schedule that leaves the scheduled reservation no slack)
@@ -132,16 +134,21 @@ builds. At the mesh level it runs:
 - the OpenOCD bring-up command against a 4x4 small mesh.
 
 Every mesh bring-up programs the drain interval, and link masks are cleared
-only after it. CI (`.ci/run`) runs `make lint test elab ci-mutants`.
-`make model`, `make formal`, `make coverage`, `make saturation`,
-`make sim`, `make pnr`, `make equivalence`, `make gls` and the runs of
-`dv/tb/mesh/runs.long` are outside CI.
+only after it. CI (`.ci/run`) runs `make lint test elab ci-mutants formal`.
+`make model`, `make coverage`, `make saturation`, `make sim`, `make pnr`,
+`make equivalence`, `make gls`, the runs of `dv/tb/mesh/runs.long`, the
+planted faults against the scheduled checks (`make mutants
+MUTANT_UNITS=sched`) and the recorded proofs of the equivalent mutants
+(`make mutants MUTANT_PROOFS=1`) are outside CI.
 
 ## Measured results
 
 Only figures measured by a make target are listed. Synthesis figures are
 from the synthesis tool's own timing at the ASAP7 slow corner with ideal
-clocks, before placement (see `doc/timing.rst`). In the scheduled runs the
+clocks, before placement (see `doc/timing.rst`). Synthesis constrains every
+unit with 260 ps of extra setup margin (`syn/margin.sdc`) and reports slack
+at the full 2,604 ps period, because the tool spends any spare slack on
+area. In the scheduled runs the
 testbench also checks that every flow's flits reach each router and the
 destination in launch order, and counts the best-effort requests that the
 cores present and the NIs take while the scheduled flits run. The mesh
@@ -167,6 +174,7 @@ again. Each synthesis and layout row names the RTL it was run on.
 | the requirements' 8x8 command, three dead tiles and two dead links | passes | 3,050 transactions on 61 tiles with the scoreboard and memory check clean, 7,907 cycles, 18 minutes on a loaded machine | `make test BUILD=small MESH=8x8 FAULTS=tests/maps/dead3_link2.map SEED=11` (run as its binary with the same options) |
 | largest counter difference, 2x2 mesh, after sync and after a retrain | at most one cycle | one cycle | `make test TEST=mesh` (test `time_sync`) |
 | largest counter difference, 8x8 small mesh with a random clock phase per tile, after sync and after a forced retrain of inner link 9 E | at most one cycle | one cycle over 64,000 samples in 1,000 cycles, both times, on seeds 31 and 32, and over 61,000 samples on seed 33 with `dead3.map`; seed 31 repeated with the same figures after the time count was split into halves | `make test TEST=mesh RUNS=long` (`time_sync`, seeds 31 to 33) |
+| largest counter difference, 8x8 small mesh, a random clock phase per tile on seeds 71 to 75 and tile clocks 1/64 cycle apart on seed 76, after sync and after a forced retrain of inner link 9 E | at most one cycle | one cycle after sync and after the retrain on all six runs (16 to 28 minutes each on a loaded machine); on 7c9f8cd, before the crossing's read wires were held quiet until placed | `make test TEST=mesh` with a runs file of the six `time_sync` lines of `runs.long` |
 | largest counter difference, 8x8 small mesh, after one tile's reset in mid-flood | at most one cycle | one cycle on seeds 34, 64 and 65 | `make test TEST=mesh RUNS=long` (`time_reset`, seed 34; seeds 64 and 65 run as the binary with `+seed`) |
 | commit at T, 2x2 mesh | same time value at every router | every router flips its epoch in the cycle whose time is T | `make test TEST=mesh` (test `commit_time`) |
 | commit under best-effort traffic, 4x4 large mesh | no loss, duplicate or misdelivery | scoreboard clean, 16 routers flip at T, 2 packets straddle T, 4 same-ID write pairs in order, a timed-out write answered | `make test TEST=mesh RUNS=long` (`commit_straddle`, seed 36) |
@@ -179,40 +187,42 @@ again. Each synthesis and layout row names the RTL it was run on.
 | OpenOCD bring-up command on a four-router chain | works as typed | four IDCODEs read, router 2's shadow bank holds the file's table, all four routers commit at 0x9C40 | `make test TEST=tap_mesh` |
 | link retry model | no error | no error, 901,705 states, 68 s on four threads (166 s loaded) | `make model` |
 | table-commit model | no error | no error, 1,356,786 states, 20 s on four threads (loaded) | `make model` |
-| worst slack, `lny_link` large | 0 or better at 384 MHz | +211 ps | `make synth SYNTH_TOP=lny_link BUILD=large` |
-| worst slack, `lny_switch` large, with the slot unit | 0 or better at 384 MHz | -56.6 ps (234,534 cells), on the injection port through the own-table lookup into the slot unit's claim; the allocate stage, which now reads only registered flags, at +82 ps; RTL of the allocate-stage change alone | `make synth SYNTH_TOP=lny_switch BUILD=large` |
-| worst slack, `lny_ni` large | 0 or better at 384 MHz | +241.2 ps (150,340 cells); the path into the shared credit count at +549.5 ps; RTL of the NI changes alone | `make synth SYNTH_TOP=lny_ni BUILD=large` |
-| worst slack, `lny_time` large | 0 or better at 384 MHz | +400.0 ps alone, +180.3 ps inside the large tile; RTL of the time-unit changes alone | `make synth SYNTH_TOP=lny_time BUILD=large` |
-| worst slack, `lny_tdm` large | 0 or better at 384 MHz | +426 ps | `make synth SYNTH_TOP=lny_tdm BUILD=large` |
+| worst slack, `lny_link` large | 0 or better at 384 MHz | +268.7 ps (34,371 cells), in the crossing from the FIFO's entries to the receiver's reload; the current RTL (a6dcc94) | `make synth SYNTH_TOP=lny_link BUILD=large` |
+| worst slack, `lny_meso` large | 0 or better at 384 MHz | +388.8 ps (14,445 cells); the current RTL (a6dcc94) | `make synth SYNTH_TOP=lny_meso BUILD=large` |
+| worst slack, `lny_switch` large, with the slot unit | 0 or better at 384 MHz | +106.1 ps (236,917 cells), in the local input's buffer (`free_read_q` to `first_q`); the injection port through the table lookup into the slot unit's claim at +365.0 ps; the current RTL (a6dcc94). +20.2 ps on 7c9f8cd, before the lookup was split | `make synth SYNTH_TOP=lny_switch BUILD=large` |
+| worst slack, `lny_ni` large | 0 or better at 384 MHz | +359.0 ps (151,218 cells), from `time_load_i` into the injection occupancy; the current RTL (a6dcc94) | `make synth SYNTH_TOP=lny_ni BUILD=large` |
+| worst slack, `lny_time` large | 0 or better at 384 MHz | +378.5 ps (6,588 cells), from the sync stage into the time's high half; the current RTL (a6dcc94) | `make synth SYNTH_TOP=lny_time BUILD=large` |
+| worst slack, `lny_tdm` large | 0 or better at 384 MHz | +426 ps on 63e6407, before the claim was computed ahead for both banks; not run alone since | `make synth SYNTH_TOP=lny_tdm BUILD=large` |
 | worst slack, `lny_cfg` large | 0 or better at 384 MHz | +256.8 ps, in the error log's compare chain; RTL of the error-log change | `make synth SYNTH_TOP=lny_cfg BUILD=large` |
-| worst slack, `lny_router` large, whole tile | 0 or better at 384 MHz | +84.4 ps (533,826 cells, no failing endpoint, allocate stage +144.9 ps) on the RTL of the allocate-stage change alone; the merged RTL was not synthesized | `make synth SYNTH_TOP=lny_router BUILD=large` |
-| worst slack, `lny_router` small, whole tile | 0 or better at 384 MHz | +12.9 ps (318,631 cells, allocate stage +35.9 ps) on the RTL of the allocate-stage change alone; -71.1 ps on the RTL of the NI changes with the old allocate stage | `make synth SYNTH_TOP=lny_router BUILD=small` |
+| worst slack, `lny_router` large, whole tile | 0 or better at 384 MHz | +103.5 ps (563,347 cells), in the link crossing (FIFO entries to the receiver's wire-error output); paths on the core clock alone from +196.8 ps; the current RTL (a6dcc94) | `make synth SYNTH_TOP=lny_router BUILD=large` |
+| worst slack, `lny_router` small, whole tile | 0 or better at 384 MHz | +176.2 ps (348,313 cells), in the link crossing into the slot unit's claim; paths on the core clock alone from +186.8 ps; the current RTL (a6dcc94) | `make synth SYNTH_TOP=lny_router BUILD=small` |
 | layout of `lny_link` large, `lny_meso` large, `lny_time` large and `lny_cfg` large on ASAP7 | setup 0 or better at the slow corner, hold clean at the fast corner, DRC clean | setup +148.2, +450.5, +362.9 and +1,172.3 ps at WC; hold +21.7, +22.6, +35.0 and +18.5 ps at BC; TCK +3,770.7 / +29.3 ps (`lny_cfg`); 0 DRC violations each; on 63e6407 | `make pnr` |
-| layout of `lny_router` small, whole | as above | +168.7 ps after global routing; detailed routing ended with 2,051 DRC violations (1,830 on M4); `lny_ni` and `lny_switch` did not finish; on 63e6407 | `make pnr` |
-| routed netlists against the RTL | equivalent | `lny_link`, `lny_meso`, `lny_time`, `lny_cfg` equivalent; on 63e6407 | `make equivalence` |
-| proofs | undecided fails | `lny_fifo`, `lny_rr_arb` and the TAP controller against the 16-state table by induction (seconds each); the link's replay window bounded at 12 cycles and the NI's tags at 11 cycles (about 4 minutes each on a loaded machine) | `make formal` |
+| layout of `lny_router` small, whole | as above | +254.8 ps after global routing at 35 % utilization with a 10 um halo around the register files; detailed routing left 1,352 faults on M4 and M5 at the pin edges of stacked register files, so no final report; a second attempt that also kept rows 10 um from the register files left 1,516. `lny_ni` and `lny_switch` were not laid out. On the current RTL (11be7f8) | `make pnr` |
+| routed netlists against the RTL | equivalent | `lny_link`, `lny_meso`, `lny_time`, `lny_cfg` equivalent; on 63e6407. No routed netlist of the current RTL exists to compare | `make equivalence` |
+| gate-level run of the synthesized small router, every flop starting at X | no X on an output after reset | passes: IDCODE and TILE_XY read, all four links trained by cycle 223, the netlist made time root, traffic through all five ports, no X on an output; idle data fields carry X, which the bench allows. The routed netlist was not run. On 344e8d1 | `make gls GLS_STAGE=synth` |
+| proofs | undecided fails | `lny_fifo`, `lny_rr_arb`, the TAP controller against the 16-state table, the switch allocator's grants, the NI receiver's generation check and the two banks with the commit at T, by induction (seconds each); the link's replay window bounded at 12 cycles, the NI's tags at 11, the input buffer's free list and the allocator's credits, pool and VC ownership at 5; 15 runs with 5 cover runs, 188 s with two jobs | `make formal` |
 | second slot model in the switch runs | no disagreement | 1,536 scheduled flits judged against `doc/slots.rst` over the 50 switch runs, none failed, 9 cases left open where the specification allows either outcome | `make test TEST=switch` |
 
 ## Known issues
 
 | item | reason |
 |---|---|
-| packet lifetime bound by the time base: the two 2x2 mesh tests are listed as known | requests carry the low 32 bits of the time base, the target NI discards a request older than TIMEOUT - 64 and the source drops an answer whose stamp or age is wrong (`doc/ni.rst`, Packet lifetime). The NI unit tests `time_gate`, `stale_stamp`, `stale_age`, `aged_request` and `quiet` pass and fail on a copy with the rules turned off. The mesh tests `stale_response` (masks cleared at once, answers held in the SRAM past the timeout) and `aged_request` are run in CI. `aged_request` passes. `stale_response` fails and is listed as known: a new read queued at the target behind the held old reads ends with SLVERR instead of OKAY, which was not traced further. The mesh commit test of review row DR-20 (an old-epoch write delayed past its timeout on the old tables) is not written; only the NI unit test `aged_request` covers it |
+| the mesh test `stale_response` issues its new reads late in the hold | a new read queued at the target behind the held old reads waits toward its own timeout (`doc/ni.rst`, Packet lifetime), and one issued at once after the reset ended with SLVERR, which the specification gives. The test now issues the new reads 400 cycles before the SRAM lets go and holds its random traffic until then, so every new read must end OKAY with its own data. The read presented as the reset ends waited 1,541 of its 2,000 cycles on seed 61, so a longer bring-up could end it by timeout. `commit_aged_write` shows a missing age check by the stale count and the SRAM's write count, because the source NI's hold on new-epoch ordered requests already keeps the later write back |
 | the target NI checks a request's age when it takes the request from its ejection buffer | a request already queued behind a stalled SRAM can still be performed after its source's timeout, though before any later request of that source. Every NI must have the same TIMEOUT, above 64, and a software load of the time shifts every age. Only one stale event of each kind waits to be logged, the others are counted |
-| a head granted in the cycle its output's mask rises still leaves, and a packet holding the output VC finishes on it | a head not yet granted no longer requests an output marked dead (review row T-2) and is dropped, answered and logged. The switch test `dead_wait` also passes on the RTL before the fix, which routed waiting heads again in idle cycles, so it does not show the fault. A test that keeps the input busy in every cycle is not written |
+| a head granted in the cycle its output's mask rises still leaves, and a packet holding the output VC finishes on it | a head not yet granted no longer requests an output marked dead (review row T-2) and is dropped, answered and logged. The switch test `dead_busy` keeps the input busy in every cycle, fails on the RTL before the fix (889dd51) and passes now; `dead_wait` passes on both |
 | VC and switch allocation are no longer separate stages | to keep the allocate stage on registered flags, a head's output VC is granted by the output arbiter together with the port, and a head that loses keeps no VC (`lny_vc_alloc` is gone). The requirements name separable VC and speculative switch allocation. The free and credit flags are conservative where a grant of the same cycle could take the last credit or VC, and no saturation run has measured what that costs |
 | under the scheduled order rule one demotion holds back the later scheduled flits of its input until it leaves | on an output whose reservation has no slack, a single missed bypass credit can then demote a run of flits. The no-slack schedule (`alternate4.slt`) failed this way until the NI returned the scheduled VC's ejection credit first, and now passes. Under full best-effort load a late flit waited about 30 cycles for its grant in a development run of `sched_demote` and demoted 18 on-time flits of other flows behind it, as `doc/slots.rst` allows. Why such flits wait that long was not traced |
 | the scheduled target's best-effort rate is printed, not checked | `sched_exact` counts the requests that the cores present and the NIs take, and fails below 99 % presented, but no run fails on a low rate taken, because the requirements give no best-effort figure for it |
 | the 8x8 reconfiguration runs use a 6,000-cycle NI timeout | their own load saturates the 8x8 small mesh, and with the 1,500-cycle timeout of the smaller meshes an atomic was answered, two hops short of its source, after the timeout had ended it (traced hop by hop). After a timeout across a commit a core's writes and atomics are held until the old bank is released, so one write waited about 7,000 cycles from its creation |
 | the 8x8 mesh targets are measured outside `make test` and were not run again on this RTL | they take 18 to 30 minutes each on an idle machine, and none finished on the loaded machine of this revision. CI runs one 8x8 small AXI run |
-| 8x8 time-base target: the error bound leaves no margin for some tile phases | `doc/time.rst` bounds the error at 20.3 ps a hop from code rounding plus 10 ps from the 20 ps flight asymmetry the tests allow, 243 ps over 8 hops, so the root's cut needs a gap of 486 ps (0.187 cycle) between tile phases. Random phases left widest gaps of 0.06 to 0.09 cycle in seeds 31 to 35, and tile clocks 1/64 cycle apart leave 41 ps, so a largest difference of 2 is possible there. The five new `time_sync` seeds (71 to 75) and the evenly spaced run (76, `+even_phases`) are in `runs.long` and did not finish on this revision's loaded machine |
+| 8x8 time-base target: the error bound leaves no margin for some tile phases | `doc/time.rst` bounds the error at 20.3 ps a hop from code rounding plus 10 ps from the 20 ps flight asymmetry the tests allow, 243 ps over 8 hops, so the root's cut needs a gap of 486 ps (0.187 cycle) between tile phases. Random phases left widest gaps of 0.06 to 0.09 cycle in seeds 31 to 35, and tile clocks 1/64 cycle apart leave 41 ps, so a largest difference of 2 is possible there. The `time_sync` runs with seeds 71 to 75 and with evenly spaced phases (76) all gave one cycle on 7c9f8cd, so the bound is not reached in the runs, and no run has shown a difference of 2 |
 | saturation throughput with three dead tiles is 29.9 % of the fault-free figure with dead3, against 70 % | the table builder now starts from XY's turn set, adds turns only near faults and builds a sink tree per destination (`doc/router.rst`). Detours stay in the row next to a dead tile, so the busiest escape link carries 315 to 365 routes against 128 for XY, and in the small build several routers per map lose their adaptive sets to fit eight rectangles. This is below the 52.0 % of the earlier up*/down* builder (one attempt at the new builder). The edge3 and pair3 maps were not run, and random3_seed1 gave 56.5 %. Offered 0.020 per tile, dead3 delivered 0.441 transactions a cycle with 1,545 open, which looks like a collapse rather than a knee; not traced |
 | the table builder falls back to up*/down* where its search does not settle | on the seed-1 16x16 maps with 1 % and 3 % of tiles and links dead the builder says so and falls back (self-check passes, largest table 13 and 18 rectangles, 59 and 168 routers over 8). The 128x128 maps were not run. A 16x16 seed-2 map at 1 % settled |
 | the faulty-table mesh runs were not run again with the new tables | `dr1`, the 4x4 fault runs, `commit_straddle` seeds 37, 46, 47 and the new `commit_turns` (a commit to tables with a new dead link and other turn masks, quiet where both banks' escape turns close a cycle) are in `runs.long` and were not run; `commit_turns` is listed known there. The 8x8 `dead3_link2` run in CI uses the new tables. No mesh run holds the adaptive VCs full at a router where review row DR-18 applies. `tests/maps/dead3.tbl` is still written by hand |
 | `make saturation` and `make sim` use four tile phases and one wire flight | with a phase per tile the 8x8 mesh ran too slowly to finish. A phase per tile needs the `sim` test's `+tile_phases` plusarg, which the make target does not pass |
-| the switch misses 384 MHz alone by 56.6 ps before placement | after the allocate-stage change the worst path is the injection port through the own-table lookup into the slot unit's claim (`u_tdm.claim_single_q`), which ranged from -71 to +46 ps over five runs of nearly the same RTL; the allocate stage has +82 ps, short of the aim of about 10 % of the period. Both tiles met on the RTL of that change alone (+84.4 ps large, +12.9 ps small); the merged RTL was not synthesized |
-| layout is incomplete | `make pnr` met every target on `lny_link`, `lny_meso`, `lny_time` and `lny_cfg` (large) on 63e6407. The small router whole ended detailed routing with 2,051 DRC violations; the next attempt would widen the macro halo and lower the utilization below 40 %. `lny_ni` and `lny_switch` did not finish. At the fast corner the library lacks the A-to-Y arcs of XOR2 and XNOR2, so hold through those pins is not timed. The equivalence runs match registers freely and, with several clocks, leave the crossings unchecked |
-| the gate-level run of the small router leaves X on its outputs | `make gls GLS_STAGE=synth` reads IDCODE and TILE_XY, then from cycle 26 the link wires and memory handshakes are X and no link trains. 386 reset registers take X right after reset from state that is not reset: the crossing FIFO's entries into the link receiver's training state, the switch's injection flit register into the local input's buffer state, and the NI's read queue storage and start-time RAM read register into its tag state. The same bench with the RTL router passes. The time unit's step assertion fires at the first edge after reset in four states, so the run turns assertions off in the RTL neighbours |
+| the switch meets 384 MHz alone by +106.1 ps, short of the aim of about 10 % of the period | the worst path is in the local input's buffer (`free_read_q` to `first_q`), through a gate driving 40 loads that synthesis times before buffering. The injection path through the table lookup into the slot claim is at +365 ps after both banks were searched in parallel and the claim flags computed ahead. Two attempts were made, the second with a 260 ps synthesis margin. Before placement the small tile has +176.2 ps and the large tile +103.5 ps, both limited by the link crossing |
+| layout is incomplete | `make pnr` met every target on `lny_link`, `lny_meso`, `lny_time` and `lny_cfg` (large) on 63e6407, and was not run again on the current RTL. The small router whole ended detailed routing with 1,352 faults on M4 and M5 where register files are stacked (x of about 29.5 and 65.0 um), after widening the macro halo to 10 um and lowering the utilization to 35 %. A second attempt, which also kept rows 10 um from the register files, left 1,516. The flow then stops before its final report, so the summary script fails as it should, and there is no routed netlist for the equivalence or gate-level runs. Layout places 44,542 tie cells on the set inputs of the small router's reset flops, which adds to the crowding. `lny_ni` and `lny_switch` were not laid out. At the fast corner the library lacks the A-to-Y arcs of XOR2 and XNOR2, so hold through those pins is not timed. The equivalence runs match registers freely and, with several clocks, leave the crossings unchecked |
+| the gate-level run covers the synthesized netlist only | `make gls GLS_STAGE=synth` passes after the crossing's read wires were held quiet until the first read point is placed, the switch's injection flit register was reset and the NI's tag state stopped loading from unwritten storage. The bench makes the netlist time root and waits 200 cycles before traffic, because no NI takes a request before its time is valid. In four-state runs the link transmitter's `sent_vc_q` loads X without a valid, and the TAP side's access registers stay X while TCK is idle. The time unit's step assertion fires at the first edge after reset in four states, so the run turns assertions off in the RTL neighbours |
 | a dead link direction under a CRC-error limit goes down about 1,000 cycles late | every window of CRC errors now counts toward the limit (so that a wire stuck at 1 on a quiet link retrains), so a direction that has really died first starts a keep retrain, which stalls until the 1,024-cycle step time-out (`doc/link.rst`) |
 | the link transmitter would replay an acknowledged word on a resume without a pause | found by the replay-window proof: reload word 0, resume, word 0 acknowledged with a round trip of 1, and word 0 is replayed. The training unit never resumes without a pause first, which the proof assumes rather than proves |
 | the flat 2x2 build does not delay the data wires and does not move the phase codes | the drift test therefore runs on the 4x4 build only |
@@ -220,11 +230,11 @@ again. Each synthesis and layout row names the RTL it was run on.
 | flows that share a source NI with a flow through a reset tile may arrive late | `doc/slots.rst` allows it (marked late, never lost). The `sched_reset` test pauses such senders, so the late path through a source NI is not exercised |
 | the NI's release of the old bank is local to its router | a timed-out old-epoch write can still land after a newer write if a router on its path has not released yet (`doc/time.rst`), unless the target's age check has already discarded it |
 | the fix of table-commit counterexample M-6 rests on an assumption | the 64-cycle commit lead must cover a link flight and the wait before a guard check. The model assumes this rather than counting cycles |
-| mutants: two rows are waived and several are equivalent by bounded proofs only | m24 (NI) and m42 (input buffer read address default) are waived, argued by reading the RTL; proofs from reset at depth 12 and 80 were started and stopped undecided. m15 (link) is proved equal only to depth 5 from reset, short of the 64 cycles after which its counter matters, and m43 (error log) likewise. m32 (TAP) is now killed by the TAP test `reset_capture`, and the TAP's rows run in CI. The TAP's reset change then made m32 equivalent (for three cycles after every core reset the acknowledge follows the request), proved by a partition proof of depth 5. m12 and m48 (allocator) and m50 survive the switch tests since the allocate-stage change, and a partition proof of m50 failed on the changed register, so the allocator's and the input unit's rows are out of CI (`CI_MUTANT_UNITS`) |
-| the planted faults against the scheduled checks are not shown failing | rows s01 to s04 (a bypass one cycle late, the slot index one ahead, a demotion not counted, a claim that ignores waiting flits) are in the mutant table as deliberate test bugs, outside CI because each is a fresh mesh build; `make mutants MUTANT_UNITS=sched` did not finish on the loaded machine. The lines for them were found by searching the RTL, and more of it was read than the table's comment first said |
+| mutants: one row is waived, and the equivalence proofs are not run in CI | m24 (NI, `ordered_q` written at allocation) is waived, argued by reading the RTL: a proof from reset was not decided (two engines timed out at 1,500 s each, and the k-induction step was open after 15 minutes). m31, m32 and m33 are proved by eqy's partition proof, which passes a partition only on a closed induction step, so it holds from any state. m15, m23, m42, m43 and m50 are proved from reset by a SymbiYosys miter of the two copies (`dv/scripts/prove_mutant`), which compares every output and register and starts the flops without a reset at zero in both copies, so it covers that one power-up state of the data flops. m15's proof rests on a written condition (`pattern_count_q` may differ while the training is off). m42 and m50 cut the buffer's register files and assume a pick comes with `pick_valid_i`, which the arbiter gives by a proof that is not committed. The recorded proofs take about 25 minutes of processor time, so CI prints the equivalent rows without running them and `make mutants MUTANT_PROOFS=1` runs them. The proofs read each unit with the parameters the design passes in; before, m43 was checked with one event input instead of 15. m12 and m48 are killed by the switch test `spec_order`, and m57 brings back the dropped `picked_first` row on the line that now does its job, killed by the switch tests. m07's line is gone since the table lookup was split, and m58 replaces it |
+| the planted faults against the scheduled checks run outside CI | `make mutants MUTANT_UNITS=sched` killed s01 to s04 (88 minutes on a loaded machine, 48 minutes of processor time, each row a fresh 2x2 mesh build). The runner keeps no log of a killed row, so which check fired is not recorded. The lines for them were found by searching the RTL, and more of it was read than the table's comment first said |
 | the two slot models meet only through the switch | each compares the switch with its own prediction, so they agree only in that neither fails a run. The second model does not check the bypass credit timing, the occupancy output or SLOT_CHECK and SLOT_PEAK |
-| proofs cover part of the list | the input buffer's free list, the credit counters and shared pool, the allocators, the reorder buffer's generation check and the two banks have no proof yet. The link replay window (12 cycles, which never fills the 32-word window) and the NI tags (11 cycles, 8 tags) are bounded because induction did not close in ten to fifteen minutes, and their proofs assume how the training unit and the callers behave |
-| `make coverage` has no figures | the target builds every bench with line and branch coverage, merges the data per unit and fails on a missing unit, but its full run did not finish on the loaded machine, so the coverage targets are not measured |
+| several proofs are bounded | the input buffer's free list and the allocator's credits, pool and VC ownership are proved to 5 cycles, which never wraps the free ring or runs out of credits, because k-induction did not close (35 minutes on the buffer, 15 on the allocator). The link replay window (12 cycles) and the NI tags (11 cycles) stay bounded. The allocator proof leaves out link failures, credit reloads and reservation writes, and the bank proof stops at the switch registers' write port. Every proof reads the small build. The proof frontend ignores `anyconst`, which the proofs avoid. The new checkers' concurrent assertions are linted but not compiled into a testbench |
+| `make coverage` has no figures | the target builds every bench with line and branch coverage, merges the data per unit and fails on a missing unit. A run on two cores of a loaded machine was stopped after 2 hours with 21 bench builds done (the large 4x4 and 2x2 mesh builds took 86 and 98 minutes each with coverage) and no run started, so the coverage targets are not measured |
 | the 2x2 mesh runs are the only simulation of `lny_mesh` itself | the 4x4 and 8x8 builds wire parameter-free tile wrappers around the router in the testbench, because a hierarchical block cannot take `lny_router`'s type parameters. The TAP mesh bench keeps a wrapper of its own |
 | the commit at 0x9C40 cannot be armed in time with TCK at 50 MHz | the OpenOCD session takes about 12,900 TCK cycles, about 99,000 core cycles at 50 MHz, past the last arm time of 39,936. `tap_mesh` in CI runs TCK at half the core clock. `doc/tap.rst` says bring-up floods first, reads TIME and gives `lny_commit` a later T; the 50 MHz run in `runs.long` was not run |
 | TRST_N forgets an answer owed, and LOST is not readable over APB | a core reset after TRST_N and before the next capture loses an access without FAULT (`doc/tap.rst`) |
@@ -233,4 +243,6 @@ again. Each synthesis and layout row names the RTL it was run on.
 | scheduled densities of the small build at L = 16 | the bypass credit loop is L + 9, so the small build holds a full-rate schedule only up to L = 13 and 88 % at L = 16. Derived in `doc/slots.rst`, not measured |
 | the hierarchical mesh build can race on a block's precompiled header or archive | `dv/scripts/run_tests` builds once more on exactly those failures |
 | register-file macro behaviour is assumed | `lny_ram` relies on the macro holding its read data between reads, an active-high write mask and old data on a read-write collision, which the Liberty files do not state |
+| the SDC's two ends of a link do not add up | the sending tile may deliver its link wires up to 911.4 ps after the forwarded clock's edge, while the receiving tile is timed for 781.2 ps, 130 ps short before any data-to-clock skew (`syn/constraints.sdc`, `doc/timing.rst`). The crossing's read margin is also given three ways (71/64 cycle in the SDC, 37/64 in `doc/link.rst`, 39/64 in `lny_meso`), and `doc/link.rst` puts the read path at about 0.6 cycle, above the SDC's 1,500 ps bound. The SDC has no exception for `rst_ni` or the static `tile_xy_i` and `mesh_max_i`, and no delay bound on the CFGACC data crossing from TCK. Found while writing `doc/integration.rst`, not yet fixed |
+| the bring-up documents differ on when a neighbour's mask is cleared | `doc/link.rst` counts the drain from the link-down, `doc/ni.rst` from the reset and `doc/testplan.rst` from the end of the reset tile's bring-up. `doc/integration.rst` uses the last. A rejoining root must also write CUT again, which `doc/time.rst` leaves out (reasoned, not run). Writing 0x2 or 0x4 to a link's CONTROL clears its enable and takes the link down; the values are 0x3 and 0x5 |
 | CI time on two cores is not measured | a fresh-clone `.ci/run` of commit c2c3c1a on an otherwise idle eight-core machine took 1,097 s (18 min 17 s): 274 passed, 0 failed, one known failure; mutants 29 killed, 0 survived, 6 equivalent, 1 waived; exit 0. The run pinned to two cores was not measured: one started beside a six-core run ended at once because the two package installs collided, and an earlier one was stopped after 75 minutes on a swapping machine, when its builds had taken 69 minutes of processor time (39 of them the three mesh builds). Builds now go through ccache, a mutant row stops at its first failing run, the link bench runs at -O1 (0.96 s against 17.4 s of processor time for `link_down`) and job counts follow the cores present |
