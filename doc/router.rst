@@ -359,7 +359,8 @@ set.
 
 The router does not check that the ports of a set lie on a minimal path.
 The table builder (see Table building below) puts only such ports into a
-set and keeps the primary port inside the set and inside the turn mask.
+set and keeps the primary port inside the turn mask. The primary need not
+be in the set, but a set is never empty.
 
 Tables
 ~~~~~~
@@ -420,11 +421,12 @@ waiting tile join is allowed.
 
 The allowed turns of all routers are then searched for a cycle of the
 escape channel-dependency graph (a channel is a directed link). Each
-cycle loses one turn, the one whose loss lengthens the escape routes
-least, preferring a turn that no detour asked for. On meshes of up to 64
-tiles the builder measures that by growing the affected trees again,
-and on larger ones the number of routes through the turn stands in for
-it. Trees that used a lost turn are grown again, and the search repeats
+cycle loses one turn, preferring a turn that no detour asked for. On
+meshes of up to 64 tiles the builder grows the affected trees again
+without each candidate turn and forbids the one that leaves the busiest
+escape link least loaded, weighing eight routes on that link like one
+added hop of route length. On larger meshes the number of routes through
+the turn stands in for this. Trees that used a lost turn are grown again, and the search repeats
 until no cycle is left. A router's turn mask holds its own forbidden
 turns, and both classes get the same mask.
 
@@ -442,15 +444,13 @@ or each tile's corner with the fewest XY routes through it) and both tree
 costs, and keeps the tables that fit with the least loaded busiest link.
 
 The adaptive port set of a destination holds the live ports on minimal
-paths of the live mesh, plus the primary port. Two kinds of port are left
-out:
-
-* a port whose next router's primary port points straight back, because
-  a packet arriving there on an adaptive VC could fall back to the escape
-  VC only by a U-turn;
-* a port into a router whose escape route is longer than its shortest
-  live path, because an adaptive packet there may take that longer
-  primary port on its adaptive VC and then come back on a minimal one.
+paths of the live mesh. A port whose next router's primary port points
+straight back is left out, because a packet arriving there on an adaptive
+VC could fall back to the escape VC only by a U-turn. The primary port
+joins the set only when no minimal port is left. If the escape route
+from that router is then longer than its shortest live path, the router
+is closed to adaptive packets for that destination, and the ports into it are left out of its neighbours'
+sets, which can close further routers in turn.
 
 A packet that has entered the escape VC stays there to its destination,
 so every adaptive hop shortens the live distance and every escape hop
@@ -460,9 +460,13 @@ of a minimal path is kept.
 The entries that differ from XY are covered greedily with rectangles,
 where dead tiles and cells already won by an earlier entry may be covered
 freely. A router whose table needs more than ``RectCount`` rectangles is
-named in the run's output with its excess, and its port sets are cut to
-the primary port, which the output also says. If the table still does
-not fit, the build fails. A fault-free mesh comes out as plain XY with
+named in the run's output with its excess. Its rectangles are then merged
+by narrowing port sets one destination at a time: a destination takes
+the common part of its set and the set of a neighbouring destination with
+the same primary, or its primary alone, whichever saves the most
+rectangles for the fewest ports. The output gives the number of ports
+taken out. If the table does not fit with primary ports alone, the build
+fails. A fault-free mesh comes out as plain XY with
 the reset turn mask and four quadrant rectangles per table.
 
 The builder then checks its own result and fails rather than hand out

@@ -352,6 +352,8 @@ package lny_ref_pkg;
     bit           quiet_log;
     int           closed_corner = -1;
     int           balance_gain = 64;
+    int           turn_penalty = 0;
+    int           load_weight = 8;
     string        error_text;
 
     // Table contents: port set in [7:3], primary in [2:0]
@@ -372,6 +374,10 @@ package lny_ref_pkg;
     int           turns_forbidden;
     int           rounds;
     int           narrowed;
+    int           ports_lost;
+    int           minimal_ports;
+    int           adaptive_ports;
+    bit           sets_strict;
 
     // Per-destination scratch
     int           level      [];
@@ -380,6 +386,7 @@ package lny_ref_pkg;
     int           children   [];
     int           distance   [];
     int           cost       [];
+    bit           via_new    [];
     bit           settled    [];
     int           mark       [];
 
@@ -404,9 +411,13 @@ package lny_ref_pkg;
       children = new[tiles];
       distance = new[tiles];
       cost = new[tiles];
+      via_new = new[tiles];
       settled = new[tiles];
       mark = new[tiles * 10];
       foreach (turn_mask[t]) turn_mask[t] = TurnMaskXy;
+      void'($value$plusargs("route_turn_penalty=%d", turn_penalty));
+      void'($value$plusargs("route_load_weight=%d", load_weight));
+      void'($value$plusargs("route_sets_strict=%d", sets_strict));
     endfunction
 
     function int xy_of(int here, int dst);
@@ -548,6 +559,7 @@ package lny_ref_pkg;
         level[t] = Unreached;
         cost[t] = Unreached;
         choice[t] = -1;
+        via_new[t] = 0;
         settled[t] = 0;
         code[t*tiles+dst] = NoRoute;
       end
@@ -593,6 +605,7 @@ package lny_ref_pkg;
             int here = map.neighbour(best_turn / 16, side);
             cost[here] = best_cost;
             choice[here] = side ^ 2;
+            via_new[here] = 0;
           end
           continue;
         end
@@ -602,22 +615,27 @@ package lny_ref_pkg;
           level[dst] = 0;
           set_code(dst, dst, 5'b10000, int'(PORT_L));
         end else begin
-          level[next] = level[map.neighbour(next, choice[next])] + 1;
+          int parent = map.neighbour(next, choice[next]);
+          if (via_new[next]) offer(parent * 16 + 4 * (choice[next] ^ 2) + primary_of(parent, dst));
+          level[next] = level[parent] + 1;
           set_code(next, dst, 5'(1 << choice[next]), choice[next]);
         end
         onward = primary_of(next, dst);
         for (int side = 0; side < 4; side++) begin
           int here;
           int total;
+          bit fresh;
           if (!map.link_alive(next, side)) continue;
           here = map.neighbour(next, side);
-          if (settled[here]) continue;
-          if (next != dst && (side == onward || !allowed[next][4*side+onward])) continue;
-          total = cost[next] + link_cost(here, side ^ 2, busiest);
+          if (settled[here] || (next != dst && side == onward)) continue;
+          fresh = next != dst && !allowed[next][4*side+onward];
+          if (fresh && (turn_penalty == 0 || locked[next][4*side+onward])) continue;
+          total = cost[next] + link_cost(here, side ^ 2, busiest) + (fresh ? turn_penalty : 0);
           if (total < cost[here] ||
               (total == cost[here] && better_parent(here, dst, side ^ 2, choice[here]))) begin
             cost[here] = total;
             choice[here] = side ^ 2;
+            via_new[here] = fresh;
           end
         end
       end
@@ -650,6 +668,14 @@ package lny_ref_pkg;
       allowed[turn/16][turn%16] = 1'b1;
       needed[turn/16][turn%16] = 1'b1;
       locked[turn/16][turn%16] = 1'b0;
+      turns_enabled++;
+    endfunction
+
+    // A turn that a tree takes to spread its load. Unlike a needed turn it
+    // is the first to go when it closes a cycle, and once forbidden it is
+    // never offered again.
+    function void offer(int turn);
+      allowed[turn/16][turn%16] = 1'b1;
       turns_enabled++;
     endfunction
 
@@ -803,6 +829,11 @@ package lny_ref_pkg;
         end
         cost += longint'(tree_length(dst) - length) + 100 * longint'(turns_enabled - enabled);
         count_tree(dst, 1);
+      end
+      if (cost < 1000000) begin
+        int busiest = 0;
+        foreach (link_load[i]) if (link_load[i] > busiest) busiest = link_load[i];
+        cost += longint'(load_weight) * longint'(busiest);
       end
       code = saved_code;
       allowed = saved_allowed;
@@ -1059,10 +1090,16 @@ package lny_ref_pkg;
     // Port sets: the live ports on minimal paths of the live mesh. A port is
     // left out when its next router's primary points straight back, because
     // an adaptive packet arriving there could only fall back by a U-turn.
-    // It is also left out when the next router's escape route is longer
-    // than its shortest live path: an adaptive packet may take that longer
-    // primary port and then come back on a minimal one, in a loop.
+    // The primary joins the set only where no other port is left. Where
+    // that primary is longer than the shortest path the router is closed to
+    // adaptive packets for the destination, since one could otherwise loop,
+    // and the ports into it are dropped from the sets around it. With
+    // sets_strict, a port into a router whose escape route is longer than
+    // its shortest live path is left out too and the primary always joins,
+    // as the first builder did.
     function void make_sets(bit with_adaptive);
+      bit closed[] = new[tiles];
+      minimal_ports = 0;
       for (int dst = 0; dst < tiles; dst++) begin
         int queue[$];
         if (!map.tile_alive(dst)) continue;
@@ -1080,22 +1117,39 @@ package lny_ref_pkg;
           end
         end
         tree_levels(dst);
-        for (int here = 0; here < tiles; here++) begin
-          int        primary;
-          port_set_t set;
-          if (!map.tile_alive(here) || here == dst) continue;
-          primary = primary_of(here, dst);
-          set = '0;
-          set[primary] = 1'b1;
-          if (with_adaptive)
+        foreach (closed[t]) closed[t] = 0;
+        for (bit again = 1; again;) begin
+          again = 0;
+          for (int here = 0; here < tiles; here++) begin
+            int        primary;
+            port_set_t set;
+            if (!map.tile_alive(here) || here == dst || closed[here]) continue;
+            primary = primary_of(here, dst);
+            set = '0;
             for (int port = 0; port < 4; port++) begin
               int next = map.neighbour(here, port);
-              if (map.link_alive(here, port) && distance[next] == distance[here] - 1 &&
-                  level[next] == distance[next] &&
-                  !(next != dst && primary_of(next, dst) == (port ^ 2)))
-                set[port] = 1'b1;
+              if (!map.link_alive(here, port) || distance[next] != distance[here] - 1) continue;
+              if (!with_adaptive || closed[next] ||
+                  (next != dst && primary_of(next, dst) == (port ^ 2)))
+                continue;
+              if (sets_strict && level[next] != distance[next]) continue;
+              set[port] = 1'b1;
             end
-          set_code(here, dst, set, primary);
+            if (set == '0 && !sets_strict && level[here] != distance[here]) begin
+              closed[here] = 1;
+              again = 1;
+            end
+            if (sets_strict || set == '0) set[primary] = 1'b1;
+            set_code(here, dst, set, primary);
+          end
+        end
+        for (int here = 0; here < tiles; here++) begin
+          if (!map.tile_alive(here) || here == dst) continue;
+          for (int port = 0; port < 4; port++) begin
+            int next = map.neighbour(here, port);
+            if (map.link_alive(here, port) && distance[next] == distance[here] - 1)
+              minimal_ports++;
+          end
         end
       end
     endfunction
@@ -1197,50 +1251,94 @@ package lny_ref_pkg;
       return count;
     endfunction
 
-    // Adaptive set of a fault-free mesh: the live ports toward dst
-    function port_set_t quadrant(int here, int dst);
-      port_set_t set = '0;
-      int        dx = map.tile_x(dst) - map.tile_x(here);
-      int        dy = map.tile_y(dst) - map.tile_y(here);
-      set[int'(PORT_E)] = dx > 0;
-      set[int'(PORT_W)] = dx < 0;
-      set[int'(PORT_S)] = dy > 0;
-      set[int'(PORT_N)] = dy < 0;
-      for (int port = 0; port < 4; port++) if (!map.link_alive(here, port)) set[port] = 1'b0;
-      return set;
+    function int port_count(port_set_t set);
+      int count = 0;
+      for (int port = 0; port < 5; port++) count += set[port];
+      return count;
+    endfunction
+
+    // Merges rectangles of one router until its table fits, by narrowing
+    // port sets one destination at a time. A destination may take the
+    // common part of its set and a neighbouring destination's set when both
+    // have the same primary, or its primary alone. Each step takes the
+    // change that saves the most rectangles for the fewest ports. Returns
+    // the ports given up.
+    function int merge_sets(int here, ref int count);
+      int dx[4] = '{1, -1, 0, 0};
+      int dy[4] = '{0, 0, 1, -1};
+      int lost = 0;
+      while (count > rect_budget) begin
+        int        best_dst = -1;
+        port_set_t best_set;
+        int        best_count = 0;
+        int        best_loss = 0;
+        for (int dst = 0; dst < tiles; dst++) begin
+          int        primary;
+          port_set_t set;
+          port_set_t options[$];
+          if (!map.tile_alive(dst) || dst == here) continue;
+          primary = primary_of(here, dst);
+          set = set_of(here, dst);
+          if (port_count(set) < 2) continue;
+          options.push_back(port_set_t'(1 << primary));
+          for (int k = 0; k < 4; k++) begin
+            int x = map.tile_x(dst) + dx[k];
+            int y = map.tile_y(dst) + dy[k];
+            int other;
+            if (!map.in_mesh(x, y)) continue;
+            other = map.tile_index(x, y);
+            if (!map.tile_alive(other) || other == here || primary_of(here, other) != primary)
+              continue;
+            if ((set & set_of(here, other)) != set) options.push_back(set & set_of(here, other));
+          end
+          foreach (options[i]) begin
+            int trial;
+            int loss = port_count(set) - port_count(options[i]);
+            set_code(here, dst, options[i], primary);
+            trial = compress(here, 0);
+            set_code(here, dst, set, primary);
+            if (best_dst < 0 || trial < best_count ||
+                (trial == best_count && loss < best_loss)) begin
+              best_dst = dst;
+              best_set = options[i];
+              best_count = trial;
+              best_loss = loss;
+            end
+          end
+        end
+        if (best_dst < 0) break;
+        set_code(here, best_dst, best_set, primary_of(here, best_dst));
+        lost += best_loss;
+        count = best_count;
+      end
+      return lost;
     endfunction
 
     // A router whose table does not fit is named with its excess. With
-    // narrow set its irregular adaptive sets shrink to the primary port,
-    // then all of them, and the run says so; without, the build fails.
+    // narrow set its port sets are narrowed until the rectangles merge into
+    // the budget, and the run says how many ports that cost; without, the
+    // build fails.
     function bit fit_tables();
       narrowed = 0;
+      ports_lost = 0;
       for (int here = 0; here < tiles; here++) begin
         int count = 0;
         if (map.tile_alive(here)) count = compress(here, 0);
         rect_wanted[here] = count;
         if (count > rect_budget) begin
+          int lost;
           if (!narrow) begin
             error_text = $sformatf("router %s needs %0d rectangles, %0d over the budget of %0d",
                                    tile_name(here), count, count - rect_budget, rect_budget);
             return 0;
           end
-          for (int cut = 0; cut < 2 && count > rect_budget; cut++) begin
-            for (int dst = 0; dst < tiles; dst++) begin
-              int primary;
-              if (!map.tile_alive(dst) || dst == here) continue;
-              primary = primary_of(here, dst);
-              if (cut == 1 || set_of(here, dst) != quadrant(here, dst))
-                set_code(here, dst, 5'(1 << primary), primary);
-            end
-            count = compress(here, 0);
-            if (!quiet_log)
-              $display("route model: router %s needs %0d rectangles, %0d over the budget of %0d, so %s cut to the primary port (%0d rectangles)",
-                       tile_name(here), rect_wanted[here], rect_wanted[here] - rect_budget,
-                       rect_budget, cut ? "all its adaptive sets are" :
-                       "its adaptive sets that differ from the fault-free ones are", count);
-          end
+          lost = merge_sets(here, count);
+          if (!quiet_log)
+            $display("route model: router %s needs %0d rectangles, %0d over the budget of %0d, so %0d adaptive ports are taken out of its sets to merge them into %0d",
+                     tile_name(here), rect_wanted[here], rect_wanted[here] - rect_budget,
+                     rect_budget, lost, count);
           narrowed++;
+          ports_lost += lost;
           if (count > rect_budget) begin
             error_text = $sformatf("router %s needs %0d rectangles with primary ports alone, %0d over the budget of %0d",
                                    tile_name(here), count, count - rect_budget, rect_budget);
@@ -1548,6 +1646,23 @@ package lny_ref_pkg;
       return largest;
     endfunction
 
+    // Escape routes over every link, one row of the mesh a line: each tile
+    // gives its N, E, S and W outbound loads
+    function void print_loads();
+      int unused;
+      void'(escape_load(unused));
+      for (int y = 0; y < map.rows; y++) begin
+        string line = "";
+        for (int x = 0; x < map.cols; x++) begin
+          int t = map.tile_index(x, y);
+          if (!map.tile_alive(t)) line = {line, "    ---- dead ---- "};
+          else line = {line, $sformatf(" %4d%4d%4d%4d ", link_load[t*4], link_load[t*4+1],
+                                       link_load[t*4+2], link_load[t*4+3])};
+        end
+        $display("route loads: row %0d:%s", y, line);
+      end
+    endfunction
+
     // Register words of one table entry
     function logic [31:0] entry_word(int owner, int entry, int word);
       rect_t rect = rects[owner*rect_budget+entry];
@@ -1569,11 +1684,17 @@ package lny_ref_pkg;
         if (rect_wanted[t] > wanted) wanted = rect_wanted[t];
       end
       if (updown) method = "up*/down* fallback";
+      adaptive_ports = 0;
+      for (int here = 0; here < tiles; here++)
+        for (int dst = 0; dst < tiles; dst++)
+          if (here != dst && map.tile_alive(here) && map.tile_alive(dst))
+            adaptive_ports += port_count(set_of(here, dst));
       foreach (turn_mask[t]) if (map.tile_alive(t) && turn_mask[t] != TurnMaskXy) changed++;
-      $display("route model: %0dx%0d, %0d faults, %s, adaptive %0d, %0d turns allowed and %0d forbidden against XY in %0d rounds, %0d turn masks changed, rectangles %0d total, %0d largest of %0d (%0d wanted, %0d routers narrowed), busiest escape link %s %s with %0d routes",
+      $display("route model: %0dx%0d, %0d faults, %s, adaptive %0d, %0d turns allowed and %0d forbidden against XY in %0d rounds, %0d turn masks changed, rectangles %0d total, %0d largest of %0d (%0d wanted, %0d routers narrowed by %0d ports), sets of %0d ports for %0d minimal ones, busiest escape link %s %s with %0d routes",
                map.rows, map.cols, map.fault_count(), method,
                adaptive, turns_enabled, turns_forbidden,
-               rounds, changed, total, largest, rect_budget, wanted, narrowed,
+               rounds, changed, total, largest, rect_budget, wanted, narrowed, ports_lost,
+               adaptive_ports, minimal_ports,
                busiest >= 0 ? tile_name(busiest / 4) : "-",
                busiest >= 0 ? port_name(busiest % 4) : "-", load);
     endfunction

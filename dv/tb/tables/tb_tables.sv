@@ -105,6 +105,7 @@ module tb_tables;
       if (route.rect_wanted[t] > 8) over_small++;
     end
     route.report();
+    if ($test$plusargs("print_loads")) route.print_loads();
     begin
       string where;
       real   bound = map.cut_bound(where);
