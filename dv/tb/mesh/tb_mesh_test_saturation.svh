@@ -9,6 +9,12 @@ class mesh_test_saturation extends mesh_test;
   real   knee_fraction = 0.9;
   real   required_ratio = 0.7;
 
+  // Link loads and progress over the window, with +saturation_trace
+  bit    trace;
+  int    trace_step = 250;
+  longint link_flits[];
+  longint escape_flits[];
+
   virtual function void configure();
     string text;
     int    value;
@@ -21,6 +27,33 @@ class mesh_test_saturation extends mesh_test;
     if ($value$plusargs("window=%d", value)) window_cycles = value;
     if ($value$plusargs("warm=%d", value)) warm_cycles = value;
     if ($value$plusargs("loads=%s", text)) parse_loads(text);
+    if ($value$plusargs("saturation_trace=%d", value)) trace = value != 0;
+    tile_views = trace;
+  endfunction
+
+  // Flits leaving each router on each mesh port, and those on an escape VC
+  virtual function void tile_edge(int tile);
+    if (link_flits.size() == 0) return;
+    for (int p = 0; p < MeshPorts; p++) begin
+      flit_t flit;
+      if (!tile_view[tile].tx_valid[p]) continue;
+      flit = tile_view[tile].tx_flit[p];
+      link_flits[tile*MeshPorts+p]++;
+      if (!vc_is_sched(flit.vc) && flit.vc % VcsPerClass == AdaptiveVcs)
+        escape_flits[tile*MeshPorts+p]++;
+    end
+  endfunction
+
+  // Busiest links of the window in flits per cycle, with their escape share
+  function void trace_links(string name, longint cycles);
+    int order[$];
+    for (int i = 0; i < link_flits.size(); i++) if (link_flits[i] > 0) order.push_back(i);
+    order.rsort() with (link_flits[item]);
+    for (int i = 0; i < order.size() && i < 6; i++)
+      $display("saturation %s: link %s %s carries %.3f flits per cycle, %.0f %% on escape VCs",
+               name, route.tile_name(order[i] / MeshPorts), port_name(order[i] % MeshPorts),
+               real'(link_flits[order[i]]) / real'(cycles),
+               100.0 * real'(escape_flits[order[i]]) / real'(link_flits[order[i]]));
   endfunction
 
   // Every distinct clock or flight edge costs a pass over the whole mesh, and
@@ -113,7 +146,19 @@ class mesh_test_saturation extends mesh_test;
       start_count = scoreboard.completed;
       start_beats = scoreboard.beats_completed;
       start_cycle = cycle;
-      wait_cycles(window_cycles);
+      if (trace) begin
+        link_flits = new[tiles * MeshPorts];
+        escape_flits = new[tiles * MeshPorts];
+        for (int step = 0; step < window_cycles; step += trace_step) begin
+          int done = scoreboard.completed;
+          wait_cycles(trace_step);
+          $display("saturation %s: offered %.3f, cycle %0d: %0d completed in %0d cycles, %0d open",
+                   name, offered, cycle, scoreboard.completed - done, trace_step,
+                   scoreboard.open_count());
+        end
+        trace_links(name, cycle - start_cycle);
+        link_flits.delete();
+      end else wait_cycles(window_cycles);
       accepted = real'(scoreboard.completed - start_count) / real'(cycle - start_cycle);
       beats = real'(scoreboard.beats_completed - start_beats) / real'(cycle - start_cycle);
       $display("saturation %s: offered %.3f accepted %.4f per tile, mesh %.3f transactions (%.2f beats) per cycle, %0d open",
