@@ -3,7 +3,9 @@
 class mesh_test_saturation extends mesh_test;
 
   string fault_path = "tests/maps/dead3.map";
-  int    loads[$] = '{10, 20, 25, 30, 35, 40, 50, 70};
+  // Past its knee the mesh delivers less and less as the open count climbs
+  // to the outstanding limit, so the steps are close where the knee falls
+  int    loads[$] = '{10, 15, 18, 21, 25, 30, 35, 40, 50, 70};
   int    warm_cycles = 500;
   int    window_cycles = 1500;
   real   knee_fraction = 0.9;
