@@ -364,9 +364,9 @@ masks as they are.
 ``tile_X_Y.tbl``, into ``build/tables/<map name>``, with the turn line
 first, then the router's own table and its neighbours' tables. The build
 is small unless ``BUILD=large`` is given, which sets the rectangle count
-that the tables must fit. ``tests/maps/dead3.tbl`` is written by hand for
-the router at column 2 of row 0 of a 4x4 mesh with the dead tiles (1,1),
-(2,2) and (0,3), and holds no turn line.
+that the tables must fit. ``tests/maps/dead3.tbl`` is the file that
+``make tables MAP=tests/maps/dead3_4x4.map`` writes for the router at
+column 2 of row 0 of a 4x4 mesh with the dead tiles (1,1), (2,2) and (0,3).
 
 Simulation with OpenOCD
 -----------------------

@@ -413,12 +413,16 @@ module tb_tap_mesh
     $display("tap_mesh: OpenOCD finished at cycle %0d with status %0d", cycles, exit_status);
   endtask
 
-  // Expected table words from the table file
+  // Expected table words and turn masks from the table file; the masks stay
+  // at their reset value when the file has no turn line
+  reg_data_t expected_turns[2];
+
   task automatic expected_table(output reg_data_t words[TableWords]);
     int    file;
     int    number = 0;
     string line;
     foreach (words[index]) words[index] = '0;
+    expected_turns = '{32'h0A0A, 32'h0A0A};
     file = $fopen(TableFile, "r");
     if (file == 0) begin
       fail($sformatf("cannot read %s", TableFile));
@@ -434,6 +438,7 @@ module tb_tap_mesh
       logic [4:0] port_set;
       number++;
       if (line.len() == 0 || line[0] == "#" || line[0] == "\n") continue;
+      if ($sscanf(line, "turn %h %h", expected_turns[0], expected_turns[1]) == 2) continue;
       if ($sscanf(line, "%s %d %d %d %d %d %s %s", table_name, entry, x_lo, x_hi, y_lo, y_hi, ports,
                   primary) != 8) begin
         fail($sformatf("%s:%0d: cannot read the line", TableFile, number));
@@ -491,6 +496,16 @@ module tb_tap_mesh
         end
       end
       if (mismatches > 4) fail($sformatf("router %0d: %0d table words wrong", column, mismatches));
+      if (column == TableRouter)
+        for (int class_index = 0; class_index < 2; class_index++) begin
+          reg_addr_t addr = reg_addr_t'(14'h0208 + 6 * bank + class_index);
+          apb_access(tile, 1'b0, addr, '0, value, error);
+          if (error || value !== expected_turns[class_index]) begin
+            mismatches++;
+            fail($sformatf("router %0d turn mask %h: %h, expected %h", column, addr, value,
+                           expected_turns[class_index]));
+          end
+        end
       if (column == TableRouter && mismatches == 0) begin
         $display("tap_mesh: router %0d bank %0d holds the table of %s", column, bank, TableFile);
       end
