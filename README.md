@@ -171,7 +171,7 @@ again. Each synthesis and layout row names the RTL it was run on.
 | the same at L = 16 | exactly 2 + L over at least 10,000 flits | 18 cycles on all 27,224 hops of 10,624 flits, 0 deviations, order kept; a request presented in 100 % of core cycles, 0.0143 taken a cycle per tile (lowest 0.0054), 842 s | `make test TEST=mesh RUNS=long` (`sched_exact`, seed 42) |
 | scheduled flits across a commit, 8x8 small mesh, a phase per tile | every hop 2 + L, each flit on its own epoch's bank | 15,220 flits with 0 deviations and order kept, 100 of them crossing the commit, first new-epoch launch at T + 3, 64 routers flipping at T (1,303 s) | `make test TEST=mesh RUNS=long` (`sched_commit`, seed 43) |
 | core reset of one tile in mid-schedule, 8x8 small mesh, a phase per tile | passes: flows that avoid the tile exact, scoreboard clean, an access in the first cycle after reset | passes with 4,000 and 12,000 flits (28 and 30 minutes); 98 and 321 flits crossed the tile after its neighbours' masks were cleared; on the RTL before the link's link-down-cycle fix | `make test TEST=mesh RUNS=long` (`sched_reset`, seed 44) |
-| the requirements' 8x8 command, three dead tiles and two dead links | passes | 3,050 transactions on 61 tiles with the scoreboard and memory check clean, 7,907 cycles, 18 minutes on a loaded machine | `make test BUILD=small MESH=8x8 FAULTS=tests/maps/dead3_link2.map SEED=11` (run as its binary with the same options) |
+| the requirements' 8x8 command, three dead tiles and two dead links | passes | 3,050 transactions on 61 tiles with the scoreboard and memory check clean, 7,487 cycles, 815 s, on the current tables (51c446f) | `make test BUILD=small MESH=8x8 FAULTS=tests/maps/dead3_link2.map SEED=11` (run as its binary with the same options) |
 | largest counter difference, 2x2 mesh, after sync and after a retrain | at most one cycle | one cycle | `make test TEST=mesh` (test `time_sync`) |
 | largest counter difference, 8x8 small mesh with a random clock phase per tile, after sync and after a forced retrain of inner link 9 E | at most one cycle | one cycle over 64,000 samples in 1,000 cycles, both times, on seeds 31 and 32, and over 61,000 samples on seed 33 with `dead3.map`; seed 31 repeated with the same figures after the time count was split into halves | `make test TEST=mesh RUNS=long` (`time_sync`, seeds 31 to 33) |
 | largest counter difference, 8x8 small mesh, a random clock phase per tile on seeds 71 to 75 and tile clocks 1/64 cycle apart on seed 76, after sync and after a forced retrain of inner link 9 E | at most one cycle | one cycle after sync and after the retrain on all six runs (16 to 28 minutes each on a loaded machine); on 7c9f8cd, before the crossing's read wires were held quiet until placed | `make test TEST=mesh` with a runs file of the six `time_sync` lines of `runs.long` |
@@ -181,9 +181,9 @@ again. Each synthesis and layout row names the RTL it was run on.
 | commit under best-effort traffic, 8x8 small mesh, a phase per tile | no loss, duplicate or misdelivery | scoreboard and memory check clean on seeds 37, 46 and 47: 64 routers flip at T, 15 to 32 packets straddle T, 4 same-ID write pairs in order (about 24,000 cycles and 31 to 40 minutes each) | `make test TEST=mesh RUNS=long` (`commit_straddle`, seeds 37, 46, 47) |
 | commit at T, 8x8 small mesh, a phase per tile | same time value at every router | all 64 routers flip at T, largest counter difference 1 across the commit | `make test TEST=mesh RUNS=long` (`commit_time`, seed 35) |
 | phase drift past half a cycle, 4x4 large mesh | retrain, scoreboard clean | one keep retrain on each end at 33 steps, nothing lost | `make test TEST=mesh` (test `drift`) |
-| saturation throughput with `dead3.map` against the fault-free mesh, 8x8 small | 70 % or more | 29.9 % with the XY-based table builder (0.605 against 2.023 transactions per cycle, seed 21; narrowest-cut bound 79.8 %, busiest escape link (1,1) E with 319 routes), on a mesh build of the builder before its last changes; 52.0 % and 53.3 % with the earlier up*/down* builder on 63e6407 | `make saturation` |
-| saturation throughput with `random3_seed1.map`, 8x8 small | 70 % or more | 56.5 % (1.142 against 2.023; cut bound 81.3 %, busiest escape link (2,5) N with 292 routes); the binary run with `+saturation_map` | `make saturation MAP=tests/maps/random3_seed1.map` |
-| busiest escape link of the builder's tables, 8x8 | | dead3 315, dead3_link2 362, random3_seed1 288, edge3 284, pair3 365 routes, against 128 for XY on the fault-free mesh | `make test TEST=tables` |
+| saturation throughput with `dead3.map` against the fault-free mesh, 8x8 small | 70 % or more | 50.7 % (1.039 against 2.049 transactions per cycle, seed 21; narrowest-cut bound 79.8 %, busiest escape link (6,3) S with 284 routes) with the current table builder and load steps (51c446f); 52.3 % (1.087 against 2.080) with the same builder and the earlier, coarser steps; 52.0 % and 53.3 % with the earlier up*/down* builder on 63e6407, the best figure of the two builders | `make saturation` |
+| saturation throughput with `edge3.map` and `pair3.map`, 8x8 small | 70 % or more | edge3 59.2 % (1.214 against 2.049; cut bound 79.8 %, busiest escape link (3,1) E with 286 routes), pair3 40.9 % (0.837 against 2.049; cut bound 75.0 %, (3,0) W with 386 routes), on 51c446f; random3_seed1 gave 56.5 % with the first XY-based builder and was not run again | `make saturation MAP=tests/maps/edge3.map` (the binary run with `+saturation_map`) |
+| busiest escape link of the builder's tables, 8x8 small | | dead3 284, dead3_link2 284, random3_seed1 288, edge3 286, pair3 386 routes, against 128 for XY on the fault-free mesh | `make test TEST=tables` |
 | OpenOCD bring-up command on a four-router chain | works as typed | four IDCODEs read, router 2's shadow bank holds the file's table, all four routers commit at 0x9C40 | `make test TEST=tap_mesh` |
 | link retry model | no error | no error, 901,705 states, 68 s on four threads (166 s loaded) | `make model` |
 | table-commit model | no error | no error, 1,356,786 states, 20 s on four threads (loaded) | `make model` |
@@ -216,9 +216,9 @@ again. Each synthesis and layout row names the RTL it was run on.
 | the 8x8 reconfiguration runs use a 6,000-cycle NI timeout | their own load saturates the 8x8 small mesh, and with the 1,500-cycle timeout of the smaller meshes an atomic was answered, two hops short of its source, after the timeout had ended it (traced hop by hop). After a timeout across a commit a core's writes and atomics are held until the old bank is released, so one write waited about 7,000 cycles from its creation |
 | the 8x8 mesh targets are measured outside `make test` and were not run again on this RTL | they take 18 to 30 minutes each on an idle machine, and none finished on the loaded machine of this revision. CI runs one 8x8 small AXI run |
 | 8x8 time-base target: the error bound leaves no margin for some tile phases | `doc/time.rst` bounds the error at 20.3 ps a hop from code rounding plus 10 ps from the 20 ps flight asymmetry the tests allow, 243 ps over 8 hops, so the root's cut needs a gap of 486 ps (0.187 cycle) between tile phases. Random phases left widest gaps of 0.06 to 0.09 cycle in seeds 31 to 35, and tile clocks 1/64 cycle apart leave 41 ps, so a largest difference of 2 is possible there. The `time_sync` runs with seeds 71 to 75 and with evenly spaced phases (76) all gave one cycle on 7c9f8cd, so the bound is not reached in the runs, and no run has shown a difference of 2 |
-| saturation throughput with three dead tiles is 29.9 % of the fault-free figure with dead3, against 70 % | the table builder now starts from XY's turn set, adds turns only near faults and builds a sink tree per destination (`doc/router.rst`). Detours stay in the row next to a dead tile, so the busiest escape link carries 315 to 365 routes against 128 for XY, and in the small build several routers per map lose their adaptive sets to fit eight rectangles. This is below the 52.0 % of the earlier up*/down* builder (one attempt at the new builder). The edge3 and pair3 maps were not run, and random3_seed1 gave 56.5 %. Offered 0.020 per tile, dead3 delivered 0.441 transactions a cycle with 1,545 open, which looks like a collapse rather than a knee; not traced |
+| saturation throughput with three dead tiles is 50.7 to 52.3 % of the fault-free figure with dead3, against 70 % | two attempts at the XY-based table builder (`doc/router.rst`) gave 29.9 % and then 50.7 to 52.3 %, and neither beats the 53.3 % of the earlier up*/down* builder. The 29.9 % was partly an artifact of coarse load steps that stepped past the knee. The second attempt merges rectangles instead of cutting a router's adaptive sets, chooses the turn that breaks a cycle by the busiest escape link, and keeps non-minimal primaries out of the adaptive sets. The knee comes from escape-link saturation (link (4,3) N carried 0.855 flits a cycle at 0.020 per tile, 77 % on escape VCs, with the earlier builder). Past the knee both the fault-free and the faulty meshes deliver less and less as open transactions climb to the outstanding limit of 2,048. It is not a deadlock (completions never stop and the network drains), and its cause in the RTL was not traced. edge3 gives 59.2 % and pair3 40.9 % |
 | the table builder falls back to up*/down* where its search does not settle | on the seed-1 16x16 maps with 1 % and 3 % of tiles and links dead the builder says so and falls back (self-check passes, largest table 13 and 18 rectangles, 59 and 168 routers over 8). The 128x128 maps were not run. A 16x16 seed-2 map at 1 % settled |
-| the faulty-table mesh runs were not run again with the new tables | `dr1`, the 4x4 fault runs, `commit_straddle` seeds 37, 46, 47 and the new `commit_turns` (a commit to tables with a new dead link and other turn masks, quiet where both banks' escape turns close a cycle) are in `runs.long` and were not run; `commit_turns` is listed known there. The 8x8 `dead3_link2` run in CI uses the new tables. No mesh run holds the adaptive VCs full at a router where review row DR-18 applies. `tests/maps/dead3.tbl` is still written by hand |
+| the faulty-table mesh runs were not run again with the new tables | `commit_turns` (a commit to tables with a new dead link and other turn masks) passes as a quiet commit on 51c446f, but no packet straddled the commit, so it does not show old-epoch packets crossing it. `dr1`, the 4x4 fault runs and `commit_straddle` seeds 37, 46 and 47 are in `runs.long` and were not run. No mesh run holds the adaptive VCs full at a router where review row DR-18 applies. `tests/maps/dead3.tbl` is now generated by `make tables` from `tests/maps/dead3_4x4.map`, and the TAP mesh bench checks its turn masks in the shadow bank, a check not shown failing on a wrong mask |
 | `make saturation` and `make sim` use four tile phases and one wire flight | with a phase per tile the 8x8 mesh ran too slowly to finish. A phase per tile needs the `sim` test's `+tile_phases` plusarg, which the make target does not pass |
 | the switch meets 384 MHz alone by +106.1 ps, short of the aim of about 10 % of the period | the worst path is in the local input's buffer (`free_read_q` to `first_q`), through a gate driving 40 loads that synthesis times before buffering. The injection path through the table lookup into the slot claim is at +365 ps after both banks were searched in parallel and the claim flags computed ahead. Two attempts were made, the second with a 260 ps synthesis margin. Before placement the small tile has +176.2 ps and the large tile +103.5 ps, both limited by the link crossing |
 | layout is incomplete | `make pnr` met every target on `lny_link`, `lny_meso`, `lny_time` and `lny_cfg` (large) on 63e6407, and was not run again on the current RTL. The small router whole ended detailed routing with 1,352 faults on M4 and M5 where register files are stacked (x of about 29.5 and 65.0 um), after widening the macro halo to 10 um and lowering the utilization to 35 %. A second attempt, which also kept rows 10 um from the register files, left 1,516. The flow then stops before its final report, so the summary script fails as it should, and there is no routed netlist for the equivalence or gate-level runs. Layout places 44,542 tie cells on the set inputs of the small router's reset flops, which adds to the crowding. `lny_ni` and `lny_switch` were not laid out. At the fast corner the library lacks the A-to-Y arcs of XOR2 and XNOR2, so hold through those pins is not timed. The equivalence runs match registers freely and, with several clocks, leave the crossings unchecked |
