@@ -72,23 +72,50 @@ NPROC=2``. A negative slack misses the clock.
      - -540
      - 231,831
      - as above
-   * - now: allocate stage on registered flags
+   * - allocate stage on registered flags
      - -57
      - -243
      - 234,534
      - ``inject_flit_i`` through the own-table lookup into the slot unit's
        claim (``u_tdm.claim_single_q``). The allocate stage has +82 ps
        (``u_in.request_moved_q`` from ``u_in.request_moved_q``).
+   * - the same, merged with the NI, time and error-log changes (7c9f8cd)
+     - +20.2
+     - 0
+     - 237,069
+     - ``inject_flit_i`` into ``u_tdm.claim_single_q``
+   * - both banks searched at injection, claim flags per output (no
+       margin file)
+     - -129
+     -
+     -
+     - a gate of the local input's buffer that drives 40 loads, timed
+       before buffering
+   * - now: the same RTL synthesized with 260 ps of extra setup margin
+       (``syn/margin.sdc``), slack reported at the full period
+     - +106.1
+     - 0
+     - 236,917
+     - the local input's buffer (``free_read_q`` into ``first_q``). The
+       injection path into the claim has +365.0 ps
 
-The allocate stage now meets the clock with 82 ps to spare, and the input
-stage with 131 ps (``in_flit_i`` into ``u_in.front_choice_q``). The worst
-path of the switch alone starts at ``inject_flit_i``, which the
-constraints give 30% of the period outside the block, and runs through the
-own-table lookup of an injected head into the slot unit's claim. It came
-out between -71 ps and +46 ps in the runs below, none of which changed that
-path. Inside the tile that input comes from a register in the NI. The
-target margin of about 10% of the period (260 ps) before placement is not
-reached.
+The worst path of the switch used to start at ``inject_flit_i``, which the
+constraints give 30% of the period outside the block, and run through the
+own-table lookup of an injected head into the slot unit's claim. The lookup
+now searches both banks in parallel and finds the first matching rectangle
+with a tree, and the epoch picks one result at the end. The slot unit works
+out for both banks and every output whether the input may claim it, so the
+late route only selects a flag. That path now has +365 ps.
+
+Synthesis spends spare slack on area, so without a margin every unit comes
+out just meeting the clock and small changes of the RTL move the worst
+path by 100 ps or more. Synthesis therefore runs with 260 ps of extra setup
+uncertainty and reports slack at the full period. The switch then meets
+the clock with 106 ps to spare, about 4% of the period, short of the 10%
+aimed for before placement. The worst path lies in the local input's
+buffer, through a gate with a fan-out of 40 that layout's repair would
+normally buffer. The allocate stage and the input stage are not the worst
+paths any more.
 
 Before the restructuring the allocate stage was a loop: the registered
 grant of one cycle selected the credit state and the requests of the
