@@ -230,7 +230,7 @@ again. Each synthesis and layout row names the RTL it was run on.
 | flows that share a source NI with a flow through a reset tile may arrive late | `doc/slots.rst` allows it (marked late, never lost). The `sched_reset` test pauses such senders, so the late path through a source NI is not exercised |
 | the NI's release of the old bank is local to its router | a timed-out old-epoch write can still land after a newer write if a router on its path has not released yet (`doc/time.rst`), unless the target's age check has already discarded it |
 | the fix of table-commit counterexample M-6 rests on an assumption | the 64-cycle commit lead must cover a link flight and the wait before a guard check. The model assumes this rather than counting cycles |
-| mutants: one row is waived, and the equivalence proofs are not run in CI | m24 (NI, `ordered_q` written at allocation) is waived, argued by reading the RTL: a proof from reset was not decided (two engines timed out at 1,500 s each, and the k-induction step was open after 15 minutes). m31, m32 and m33 are proved by eqy's partition proof, which passes a partition only on a closed induction step, so it holds from any state. m15, m23, m42, m43 and m50 are proved from reset by a SymbiYosys miter of the two copies (`dv/scripts/prove_mutant`), which compares every output and register and starts the flops without a reset at zero in both copies, so it covers that one power-up state of the data flops. m15's proof rests on a written condition (`pattern_count_q` may differ while the training is off). m42 and m50 cut the buffer's register files and assume a pick comes with `pick_valid_i`, which the arbiter gives by a proof that is not committed. The recorded proofs take about 25 minutes of processor time, so CI prints the equivalent rows without running them and `make mutants MUTANT_PROOFS=1` runs them. The proofs read each unit with the parameters the design passes in; before, m43 was checked with one event input instead of 15. m12 and m48 are killed by the switch test `spec_order`, and m57 brings back the dropped `picked_first` row on the line that now does its job, killed by the switch tests. m07's line is gone since the table lookup was split, and m58 replaces it |
+| mutants: two rows are waived, and the equivalence proofs are not run in CI | m24 (NI, `ordered_q` written at allocation) is waived, argued by reading the RTL: a proof from reset was not decided (two engines timed out at 1,500 s each, and the k-induction step was open after 15 minutes). m58 (the table read value for a table number of 5 or more, drawn to replace m07) is waived because the register block passes the route's read data only for mapped addresses, whose table number is below 5; a proof across the register block and the route was not tried. m31, m32 and m33 are proved by eqy's partition proof, which passes a partition only on a closed induction step, so it holds from any state. m15, m23, m42, m43 and m50 are proved from reset by a SymbiYosys miter of the two copies (`dv/scripts/prove_mutant`), which compares every output and register and starts the flops without a reset at zero in both copies, so it covers that one power-up state of the data flops. m15's proof rests on a written condition (`pattern_count_q` may differ while the training is off). m42 and m50 cut the buffer's register files and assume a pick comes with `pick_valid_i`, which the arbiter gives by a proof that is not committed. The recorded proofs take about 25 minutes of processor time, so CI prints the equivalent rows without running them and `make mutants MUTANT_PROOFS=1` runs them. The proofs read each unit with the parameters the design passes in; before, m43 was checked with one event input instead of 15. m12 and m48 are killed by the switch test `spec_order`, and m57 brings back the dropped `picked_first` row on the line that now does its job, killed by the switch tests. m07's line is gone since the table lookup was split; m58 replaces it, and m59 and m60 were drawn from the slot unit's changed lines and are killed |
 | the planted faults against the scheduled checks run outside CI | `make mutants MUTANT_UNITS=sched` killed s01 to s04 (88 minutes on a loaded machine, 48 minutes of processor time, each row a fresh 2x2 mesh build). The runner keeps no log of a killed row, so which check fired is not recorded. The lines for them were found by searching the RTL, and more of it was read than the table's comment first said |
 | the two slot models meet only through the switch | each compares the switch with its own prediction, so they agree only in that neither fails a run. The second model does not check the bypass credit timing, the occupancy output or SLOT_CHECK and SLOT_PEAK |
 | several proofs are bounded | the input buffer's free list and the allocator's credits, pool and VC ownership are proved to 5 cycles, which never wraps the free ring or runs out of credits, because k-induction did not close (35 minutes on the buffer, 15 on the allocator). The link replay window (12 cycles) and the NI tags (11 cycles) stay bounded. The allocator proof leaves out link failures, credit reloads and reservation writes, and the bank proof stops at the switch registers' write port. Every proof reads the small build. The proof frontend ignores `anyconst`, which the proofs avoid. The new checkers' concurrent assertions are linted but not compiled into a testbench |
