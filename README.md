@@ -202,6 +202,8 @@ again. Each synthesis and layout row names the RTL it was run on.
 | gate-level run of the synthesized small router, every flop starting at X | no X on an output after reset | passes: IDCODE and TILE_XY read, all four links trained by cycle 223, the netlist made time root, traffic through all five ports, no X on an output; idle data fields carry X, which the bench allows. The routed netlist was not run. On 344e8d1 | `make gls GLS_STAGE=synth` |
 | proofs | undecided fails | `lny_fifo`, `lny_rr_arb`, the TAP controller against the 16-state table, the switch allocator's grants, the NI receiver's generation check and the two banks with the commit at T, by induction (seconds each); the link's replay window bounded at 12 cycles, the NI's tags at 11, the input buffer's free list and the allocator's credits, pool and VC ownership at 5; 15 runs with 5 cover runs, 188 s with two jobs | `make formal` |
 | second slot model in the switch runs | no disagreement | 1,536 scheduled flits judged against `doc/slots.rst` over the 50 switch runs, none failed, 9 cases left open where the specification allows either outcome | `make test TEST=switch` |
+| mutants | every drawn row killed or proved equivalent, at most two waived | 38 killed, 0 survived, 8 equivalent (their recorded proofs not run again), 2 waived; every unit's rows, the allocator's and the input unit's included; on e172d12 | `make ci-mutants` |
+| CI time | under 90 minutes on two cores, under 30 on eight | 65.6 min on two cores (b7630f7) and 26.9 min on six cores (e172d12), fresh clones run side by side | `.ci/run` pinned with `taskset` |
 
 ## Known issues
 
@@ -245,4 +247,4 @@ again. Each synthesis and layout row names the RTL it was run on.
 | register-file macro behaviour is assumed | `lny_ram` relies on the macro holding its read data between reads, an active-high write mask and old data on a read-write collision, which the Liberty files do not state |
 | the SDC's two ends of a link do not add up | the sending tile may deliver its link wires up to 911.4 ps after the forwarded clock's edge, while the receiving tile is timed for 781.2 ps, 130 ps short before any data-to-clock skew (`syn/constraints.sdc`, `doc/timing.rst`). The crossing's read margin is also given three ways (71/64 cycle in the SDC, 37/64 in `doc/link.rst`, 39/64 in `lny_meso`), and `doc/link.rst` puts the read path at about 0.6 cycle, above the SDC's 1,500 ps bound. The SDC has no exception for `rst_ni` or the static `tile_xy_i` and `mesh_max_i`, and no delay bound on the CFGACC data crossing from TCK. Found while writing `doc/integration.rst`, not yet fixed |
 | the bring-up documents differ on when a neighbour's mask is cleared | `doc/link.rst` counts the drain from the link-down, `doc/ni.rst` from the reset and `doc/testplan.rst` from the end of the reset tile's bring-up. `doc/integration.rst` uses the last. A rejoining root must also write CUT again, which `doc/time.rst` leaves out (reasoned, not run). Writing 0x2 or 0x4 to a link's CONTROL clears its enable and takes the link down; the values are 0x3 and 0x5 |
-| CI time on two cores is not measured | a fresh-clone `.ci/run` of commit c2c3c1a on an otherwise idle eight-core machine took 1,097 s (18 min 17 s): 274 passed, 0 failed, one known failure; mutants 29 killed, 0 survived, 6 equivalent, 1 waived; exit 0. The run pinned to two cores was not measured: one started beside a six-core run ended at once because the two package installs collided, and an earlier one was stopped after 75 minutes on a swapping machine, when its builds had taken 69 minutes of processor time (39 of them the three mesh builds). Builds now go through ccache, a mutant row stops at its first failing run, the link bench runs at -O1 (0.96 s against 17.4 s of processor time for `link_down`) and job counts follow the cores present |
+| the CI time on two cores was measured one revision back | `.ci/run` pinned to two cores passed on b7630f7 in 3,936 s (65.6 min), and on e172d12 pinned to six cores in 1,613 s (26.9 min), each a fresh clone with an empty HOME while the other run used the remaining cores. The commits after b7630f7 add three mutant rows of the switch bench (each 46 to 112 s in the six-core run) and a slower tables test (67 to 76 s of processor time per build, from 16 to 18 s), which were not timed on two cores. On two cores about 46 minutes went to lint and tests, in which the three mesh builds took 38 minutes of processor time, 19 minutes to elaboration and the mutant rows, and 71 s to the proofs. The recorded equivalence proofs (about 25 minutes of processor time) and the planted scheduled faults (48 minutes) are kept out of CI to stay within the time |
