@@ -201,7 +201,7 @@ again. Each synthesis and layout row names the RTL it was run on.
 | routed netlists against the RTL | equivalent | `lny_link`, `lny_meso`, `lny_time`, `lny_cfg` equivalent; on 63e6407. No routed netlist of the current RTL exists to compare | `make equivalence` |
 | gate-level run of the synthesized small router, every flop starting at X | no X on an output after reset | passes: IDCODE and TILE_XY read, all four links trained by cycle 223, the netlist made time root, traffic through all five ports, no X on an output; idle data fields carry X, which the bench allows. The routed netlist was not run. On 344e8d1 | `make gls GLS_STAGE=synth` |
 | proofs | undecided fails | `lny_fifo`, `lny_rr_arb`, the TAP controller against the 16-state table, the switch allocator's grants, the NI receiver's generation check and the two banks with the commit at T, by induction (seconds each); the link's replay window bounded at 12 cycles, the NI's tags at 11, the input buffer's free list and the allocator's credits, pool and VC ownership at 5; 15 runs with 5 cover runs, 188 s with two jobs | `make formal` |
-| second slot model in the switch runs | no disagreement | 1,536 scheduled flits judged against `doc/slots.rst` over the 50 switch runs of 7c9f8cd, none failed, 9 cases left open where the specification allows either outcome | `make test TEST=switch` |
+| second slot model in the switch runs | no disagreement | 1,536 scheduled flits judged against `doc/slots.rst` over the 50 switch runs of the bench before `spec_order` and `dead_busy` were added, none failed, 9 cases left open where the specification allows either outcome | `make test TEST=switch` |
 | mutants | every drawn row killed or proved equivalent, at most two waived | 38 killed, 0 survived, 8 equivalent (their recorded proofs not run again), 2 waived; every unit's rows, the allocator's and the input unit's included; on e172d12 | `make ci-mutants` |
 | CI time | under 90 minutes on two cores, under 30 on eight | 65.6 min on two cores (b7630f7) and 26.9 min on six cores (e172d12), fresh clones run side by side | `.ci/run` pinned with `taskset` |
 
