@@ -9,15 +9,34 @@ set input_min_share 0.05
 set output_max_share 0.30
 set output_min_share 0.05
 
+# Link wires, from the forwarded clock's rising edge at a tile's pins. The
+# sender brings its wires out within 25 % of the period, the wires may lag
+# their clock by 5 % more, and the receiver takes them at 30 %, as it does
+# every other input. The far end writes on the falling edge.
+set link_sender_max [expr {$core_period * 0.25}]
+set link_skew_max [expr {$core_period * 0.05}]
+set link_receiver_max [expr {$link_sender_max + $link_skew_max}]
+
 create_clock -name core_clk -period $core_period [get_ports clk_i]
 
-# TCK. The TAP reaches the register bus only through synchronized
-# handshakes in lny_cfg_tap, so no path between the two clocks is timed.
+# TCK. The TAP reaches the register bus through the CFGACC handshake in
+# lny_cfg_tap: the request and acknowledge toggles pass two-flop
+# synchronizers, and the address, data and direction are held on TCK from
+# the request edge until the acknowledge. The core reads them at least two
+# core cycles after its synchronizer first sees the request, and the TAP
+# reads the answer a TCK cycle after the acknowledge is through. We bound
+# every path between the clocks to one core period, clock latency ignored,
+# which keeps the held fields inside that window and the synchronizer
+# inputs short. Hold is not timed, because the fields do not change while
+# they are read.
 set tck_clock_ports [get_ports -quiet tck_i]
 set tck_data_ports [get_ports -quiet {tms_i tdi_i trst_ni tdo_o}]
 if {[llength $tck_clock_ports] > 0} {
   create_clock -name tck -period $tck_period $tck_clock_ports
-  set_clock_groups -asynchronous -group core_clk -group tck
+  set_max_delay -ignore_clock_latency -from [get_clocks tck] -to [get_clocks core_clk] $core_period
+  set_max_delay -ignore_clock_latency -from [get_clocks core_clk] -to [get_clocks tck] $core_period
+  set_false_path -hold -from [get_clocks tck] -to [get_clocks core_clk]
+  set_false_path -hold -from [get_clocks core_clk] -to [get_clocks tck]
 }
 
 # Forwarded clocks of the inbound links. They run at the core frequency
@@ -33,24 +52,29 @@ foreach port $rx_clock_ports {
   incr index
 }
 
-# The read point keeps every read at least 71/64 cycle after its write
-# (2.9 ns), so an entry read within 1.5 ns of its write clock settles in
-# time. The write reset and the running flag pass through two-flop
-# synchronizers and take the same bound. Hold across the crossing is
-# given by the same distance and not by the clocks, so it is not timed.
+# The read point puts every read 71 to 134 sixty-fourths of a cycle after
+# its write, by the phase code, and the true distance is up to one code
+# step less. Drift shrinks it until the monitor has seen 33 steps, and the
+# new read point takes effect a cycle later, so with drift under one step
+# a cycle the distance stays above 36/64 cycle (1,465 ps). The entries,
+# the write reset and the running flag are therefore bounded at 1,450 ps,
+# clock latency ignored. Hold across the crossing is given by the same
+# distance and the four entries, not by the clocks, so it is not timed.
 foreach clock $rx_clocks {
-  set_max_delay -ignore_clock_latency -from [get_clocks $clock] -to [get_clocks core_clk] 1500
-  set_max_delay -ignore_clock_latency -from [get_clocks core_clk] -to [get_clocks $clock] 1500
+  set_max_delay -ignore_clock_latency -from [get_clocks $clock] -to [get_clocks core_clk] 1450
+  set_max_delay -ignore_clock_latency -from [get_clocks core_clk] -to [get_clocks $clock] 1450
   set_false_path -hold -from [get_clocks $clock] -to [get_clocks core_clk]
   set_false_path -hold -from [get_clocks core_clk] -to [get_clocks $clock]
 }
 
 # The write pointer is sampled on whichever core edge the phase code puts
-# at least a quarter cycle (651 ps) from the write, so the sample must
-# settle within that quarter.
+# at least a quarter cycle (16 steps, 651 ps) from the write. The falling
+# edge's sample is taken up to 1.5 cycles before the code that picks it,
+# so drift can take 1.5 steps off that, and the sample is bounded at
+# 550 ps.
 set pointer_samples [get_cells -quiet -hierarchical {*sample_rise_q* *sample_fall_q*}]
 if {[llength $rx_clocks] > 0 && [llength $pointer_samples] > 0} {
-  set_max_delay -ignore_clock_latency -from [get_clocks $rx_clocks] -to $pointer_samples 600
+  set_max_delay -ignore_clock_latency -from [get_clocks $rx_clocks] -to $pointer_samples 550
 }
 
 # Forwarded clocks of the outbound links: the core clock itself, leaving
@@ -64,16 +88,15 @@ foreach port $tx_clock_ports {
   incr index
 }
 
-proc set_port_delays {clock period inputs outputs {edge rise}} {
+proc set_port_delays {clock period inputs outputs} {
   global input_max_share input_min_share output_max_share output_min_share
-  set edge_option [expr {$edge eq "fall" ? "-clock_fall" : ""}]
   if {[llength $inputs] > 0} {
-    set_input_delay -clock $clock {*}$edge_option -max [expr {$period * $input_max_share}] $inputs
-    set_input_delay -clock $clock {*}$edge_option -min [expr {$period * $input_min_share}] $inputs
+    set_input_delay -clock $clock -max [expr {$period * $input_max_share}] $inputs
+    set_input_delay -clock $clock -min [expr {$period * $input_min_share}] $inputs
   }
   if {[llength $outputs] > 0} {
-    set_output_delay -clock $clock {*}$edge_option -max [expr {$period * $output_max_share}] $outputs
-    set_output_delay -clock $clock {*}$edge_option -min [expr {$period * $output_min_share}] $outputs
+    set_output_delay -clock $clock -max [expr {$period * $output_max_share}] $outputs
+    set_output_delay -clock $clock -min [expr {$period * $output_min_share}] $outputs
   }
 }
 
@@ -101,19 +124,38 @@ proc ports_of_link {ports links link} {
 set rx_data_ports [get_ports -quiet {link_rx_i* rx_wires_i*}]
 set rx_count [llength $rx_clocks]
 foreach port $rx_clock_ports clock $rx_clocks {
-  set link [port_bit $port]
-  set_port_delays $clock $core_period [ports_of_link $rx_data_ports $rx_count $link] {}
+  set ports [ports_of_link $rx_data_ports $rx_count [port_bit $port]]
+  if {[llength $ports] > 0} {
+    set_input_delay -clock $clock -max $link_receiver_max $ports
+    set_input_delay -clock $clock -min [expr {$core_period * $input_min_share}] $ports
+  }
 }
 
-# Outbound link wires are written at the far end on the falling edge of
-# their forwarded clock, so they are timed against that edge, half a
-# cycle after the launch.
+# Outbound link wires are timed against the falling edge of their
+# forwarded clock, on which the far end writes them. The minimum delays of
+# both ends leave hold half a cycle of room and constrain nothing.
 set tx_data_ports [get_ports -quiet {link_tx_o* tx_wires_o*}]
 set tx_count [llength $tx_clocks]
+set half_period [expr {$core_period / 2.0}]
 foreach port $tx_clock_ports clock $tx_clocks {
-  set link [port_bit $port]
-  set_port_delays $clock [expr {$core_period / 2}] {} \
-    [ports_of_link $tx_data_ports $tx_count $link] fall
+  set ports [ports_of_link $tx_data_ports $tx_count [port_bit $port]]
+  if {[llength $ports] > 0} {
+    set_output_delay -clock $clock -clock_fall -max [expr {$half_period - $link_sender_max}] $ports
+    set_output_delay -clock $clock -clock_fall -min [expr {$half_period * $output_min_share}] $ports
+  }
+}
+
+# Straps and the reset. tile_xy_i and mesh_max_i are wired to constants
+# for a tile, so no path from them is timed. The tile's rst_ni only clears
+# the two flops of its reset synchronizer, which retime its release, so it
+# is not timed either. Inside a unit alone rst_ni is the synchronized
+# reset and stays timed.
+set strap_ports [get_ports -quiet {tile_xy_i* mesh_max_i*}]
+if {[llength $strap_ports] > 0} {
+  set_false_path -from $strap_ports
+}
+if {[llength [get_cells -quiet {u_rst_sync*}]] > 0} {
+  set_false_path -from [get_ports rst_ni]
 }
 
 # Every other data port belongs to the core clock but the TAP ones
