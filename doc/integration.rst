@@ -173,7 +173,8 @@ Flight
 
 The one-way flight f is the time from the sender's launch to the
 receiver's port. The data and the forwarded clock of one direction travel
-together, and their skew must stay within the port budgets below.
+together, and the data may lag the clock by at most 130.2 ps on the way
+(see `Port budgets`_).
 Training measures the sum of both directions' flights and shows it as 2f
 in ROUND_TRIP (see :doc:`regs_link`).
 
@@ -311,11 +312,12 @@ are written would miss them and be routed by XY.
      - bits 3:0 equal the expected dead mask, bits 5:4 are 0
    * - masks cleared
      - STATUS (link + 0x03), CONTROL (link + 0x00), IRQ_STATUS (0x0004)
-     - For every link whose bit 3 (mask) is set, wait DRAIN cycles after
-       its LINK_DOWN, then write 0x5 to CONTROL (enable kept, mask
-       cleared) and 1 to its IRQ_STATUS bit. After a reset elsewhere this
-       is the neighbours' step. A link-down in the cycle of the clear
-       wins.
+     - For every link whose bit 3 (mask) is set, wait DRAIN cycles, then
+       write 0x5 to CONTROL (enable kept, mask cleared) and 1 to its
+       IRQ_STATUS bit. The wait starts at the LINK_DOWN, or at the end of
+       the neighbour's bring-up if the neighbour was reset (see
+       :doc:`link`, Link-down). After a reset elsewhere this is the
+       neighbours' step.
    * - traffic
      - none
      - The cores may send.
@@ -325,12 +327,10 @@ link latency to the check except time sync and cut placement. Its
 LATENCY is back at 8, so a mesh that runs another L must retrain the
 tile's links after writing it. It writes both banks' tables and turn
 masks (bank 1 at 0x020E and 0x020F), since neither bank is live before
-its next arm. It writes no ROOT, because it takes its time from its
-neighbours. If it was the root, software writes CUT with the mesh's
-value before ROOT, because CUT returns to 128 on reset and a flood with
-another cut moves by one cycle the counters of routers whose phase lies
-between the two cuts. New tables later go in by a commit, which
-:doc:`regs_time` describes (Committing new tables).
+its next arm. It takes its time from its neighbours and writes no ROOT,
+unless it was the root. A rejoining root writes CUT with the mesh's
+value and then ROOT (see :doc:`time`, Reset). New tables later go in by
+a commit, which :doc:`regs_time` describes (Committing new tables).
 
 The OpenOCD procs of :doc:`tap` load tables and commit over the TAP. At a
 real TCK of 50 MHz the OpenOCD run takes far longer than in simulation, so
@@ -390,8 +390,11 @@ Port budgets
 ------------
 
 ``syn/constraints.sdc`` gives each data port an external share of the
-period, 30 % for the maximum and 5 % for the minimum delay. The table
-gives the values for the tile top (``lny_router``).
+period, 30 % for the maximum and 5 % for the minimum delay, except the
+link outputs. The table gives the values for the tile top
+(``lny_router``). How the half cycle of a link is split between the
+sender, the wires and the receiver is set out in :doc:`timing` (Link
+budget).
 
 .. list-table::
    :header-rows: 1
@@ -429,25 +432,36 @@ gives the values for the tile top (``lny_router``).
      - 520.8 ps to the crossing FIFO, which writes on the falling edge
    * - ``link_tx_o[p]``
      - falling edge of ``tx_clk_p``
-     - 390.6
+     - 651.0
      - 65.1
-     - 911.4 ps from the rising edge. The shares are of half a period.
+     - 651.0 ps from the rising edge
    * - ``tms_i``, ``tdi_i``, ``trst_ni``, ``tdo_o``
      - rising edge of ``tck``
      - 6,000
      - 1,000
      - 14,000 ps for the inputs, 4,000 ps for ``tdo_o``, which changes
        on the falling edge
-   * - every other input and output, including ``rst_ni``, ``tile_xy_i``,
-       ``mesh_max_i`` and ``link_phase_i``
+   * - every other input and output, including ``link_phase_i``
      - rising edge of ``core_clk``
      - 781.2
      - 130.2
      - 1,822.8 ps
+   * - ``rst_ni``, ``tile_xy_i``, ``mesh_max_i``
+     - as above, but not timed
+     -
+     -
+     - see below
 
 The forwarded clock outputs carry a clock and have no delays. Both link
 checks capture on a falling edge, which leaves hold half a cycle of
-room.
+room, so the minimum delays of the link ports constrain nothing.
+
+The integrator's part of the link budget is the wiring between two tiles.
+At the receiver's pins the data wires of one direction may lag their
+forwarded clock by at most 130.2 ps more than they did at the sender's
+pins. They may lead it by almost half a cycle, because the capture is on
+the falling edge. The flight itself is free up to the limit under
+`Flight`_.
 
 Crossings and exceptions
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -461,57 +475,47 @@ Crossings and exceptions
      - reason given
    * - ``rx_clk_p`` (crossing FIFO entries, running flag)
      - ``core_clk``
-     - at most 1,500 ps, clock latency ignored, hold not timed
-     - The read point keeps every read well after its write, so an entry
-       read within 1.5 ns of its write clock settles, and the same
-       distance gives hold.
+     - at most 1,450 ps, clock latency ignored, hold not timed
+     - The read point keeps every read more than 36/64 cycle (1,465 ps)
+       after its write up to the drift retrain, and the same distance
+       gives hold (see :doc:`link`, Drift).
    * - ``core_clk`` (write-side reset)
      - ``rx_clk_p``
-     - at most 1,500 ps, hold not timed
+     - at most 1,450 ps, hold not timed
      - the reset passes a two-flop synchronizer
    * - ``rx_clk_p`` (write pointer)
      - ``sample_rise_q``, ``sample_fall_q``
-     - at most 600 ps
+     - at most 550 ps
      - Each sample is used only when the phase code puts the write at
-       least a quarter cycle (651 ps) from the sampling edge.
-   * - ``core_clk``
-     - ``tck``, both ways
-     - asynchronous clock groups, nothing timed
-     - The TAP reaches the register bus only through synchronized
-       handshakes.
+       least a quarter cycle (651 ps) from the sampling edge, less the
+       drift of 1.5 cycles.
+   * - ``core_clk`` and ``tck``
+     - each other
+     - at most 2,604 ps, clock latency ignored, hold not timed
+     - The CFGACC fields are held on TCK from the request toggle to the
+       acknowledge, and the core reads them at least two core cycles
+       after its synchronizer first sees the request. The bound keeps
+       them and the synchronizer inputs inside that time.
+   * - ``rst_ni``
+     - the tile's reset synchronizer
+     - not timed
+     - It may rise at any time, and ``lny_rst_sync`` retimes its release.
+   * - ``tile_xy_i``, ``mesh_max_i``
+     - anywhere
+     - not timed
+     - straps, constant for a tile
 
-These are the only exceptions. Note that the read distance shrinks with
-drift. At training it is at least 71/64 cycle, which the SDC's comment
-quotes, but just before a drift retrain it can be 37/64 cycle (1,505 ps),
-which leaves the 1,500 ps bound about 5 ps (see :doc:`link`, Timing
-notes).
+These are the only exceptions. Inside a unit laid out alone, ``rst_ni``
+is the synchronized reset and stays timed. The SDC sets no clock
+uncertainty, input transition, driving cell or output load. A chip flow
+adds its own.
 
-The CFGACC fields that cross with the handshake (data, address and
-direction, written on TCK) fall in the asynchronous group as well, so
-nothing bounds their delay against the two core cycles that the request
-takes through its synchronizer. The margin is wide in practice, but
-layout does not check it.
-
-The SDC sets no clock uncertainty, input transition, driving cell or
-output load. A chip flow adds its own. ``rst_ni`` is timed as an ordinary
-core input, although ``lny_rst_sync`` makes its release safe at any time,
-and the static inputs ``tile_xy_i`` and ``mesh_max_i`` are timed as
-ordinary inputs too. The worst path of
-``make synth SYNTH_TOP=lny_router BUILD=large`` on the RTL of commit
-63e6407 starts at ``tile_xy_i`` (see :doc:`timing`). With these
-constraints ``make pnr`` met setup and hold on ``lny_link``, ``lny_meso``,
-``lny_time`` and ``lny_cfg`` of the large build on that commit. The whole
+The crossing bound ignores clock latency, so the difference between the
+insertion delays of the forwarded clock's tree and the core clock's tree
+counts against the 15 ps that the bound leaves below 1,465 ps. A core
+tree that is later than the forwarded clock's tree adds room. The whole
 tile has not been laid out to the end, so the budgets have not been
 checked on a finished tile.
-
-The two ends of a link do not add up exactly. The sender may bring its
-wires to its pins up to 911.4 ps after the forwarded clock's rising edge,
-while the receiver was timed for wires that arrive at most 781.2 ps
-after that edge at its own pins. A link whose sender used its whole
-budget would leave the receiver 130 ps less than its check assumed,
-before any skew between the data and clock wires. The outbound wires come
-straight from the TX register, so a laid-out sender should be far inside
-its budget, but this has not been measured on a tile.
 
 Open points
 -----------
@@ -522,8 +526,5 @@ Open points
   difference it allows between the forwarded and core clock trees, are
   not specified.
 * The macro behaviours above are assumed, not taken from a datasheet.
-* The link budgets of the two ends do not compose, as shown above.
-* The CFGACC fields crossing from TCK to the core clock have no delay
-  bound in the SDC.
 * The time base's bound has been worked out only for 8x8. On larger
   meshes it grows with the hop count, and no run has measured it there.

@@ -237,8 +237,8 @@ Path budget
      - router samples ``rx_valid_o``
 
 The read edge r is the first receiver edge whose distance D from the
-FIFO write lies in [71, 134] sixty-fourths of a cycle (see
-:ref:`read-point`). The unpadded one-way path is therefore
+FIFO write lies in [71, 134] sixty-fourths of a cycle by the phase code
+(see :ref:`read-point`). The unpadded one-way path is therefore
 r - t = f + T/2 + D, which is between 1.61 and 2.61 cycles plus the
 flight. Counted in edges, this is the three-cycle unpadded path of the
 budget: TX register, crossing write and crossing read, with the router
@@ -358,7 +358,7 @@ corrupts only the words whose bit on it differs from the stuck level,
 so the words that pass keep the link up and every corrupted word is
 replayed. With CRC_LIMIT set, a window of CRC_WINDOW cycles that holds
 CRC_LIMIT errors starts a keep retrain (see `Training`_), and software
-can start one by writing CONTROL.retrain. Either way the retrain maps
+can start one by writing 0x3 to CONTROL. Either way the retrain maps
 the wire onto a spare without losing a flit or a credit. With CRC_LIMIT
 at its reset value of 0, only the link-down rules end the errors (see
 `Link-down`_).
@@ -485,9 +485,11 @@ Training
 
 Training runs after reset (when ``present_i`` and CONTROL.enable are
 set, and once the write side of the crossing has left reset), after a
-link-down, on drift, on a write to CONTROL.retrain and when the CRC
-error limit is reached. A training started by drift, by CONTROL.retrain
-or by the CRC error limit keeps the replay buffers, sequence numbers and
+link-down, on drift, on a write of 1 to CONTROL.retrain and when the
+CRC error limit is reached. Software writes 0x3 (enable kept, retrain),
+because a write of 0x2 would clear the enable and take the link down.
+A training started by drift, by CONTROL.retrain or by the CRC error
+limit keeps the replay buffers, sequence numbers and
 credit counters (a "keep" retrain), while the other two start from empty
 (a "full" retrain). A keep retrain becomes a full one when the neighbour
 has lost its state.
@@ -602,7 +604,8 @@ the credit reload.
 
 A side that fails training stays down, drives zero on its wires,
 raises a TRAIN_FAIL event and shows the reason in STATUS. It waits for
-CONTROL.retrain or for CONTROL.enable to be cleared and set again.
+a write of 0x3 to CONTROL (retrain) or for CONTROL.enable to be cleared
+and set again.
 
 .. _read-point:
 
@@ -614,11 +617,22 @@ which is where the FIFO write (the falling edge of ``rx_clk_i``) falls
 after a local rising edge. It samples the write pointer at the local
 edge farther from the write, the rising edge when q is 16 to 47 and the
 falling edge otherwise, and from that sample starts the read pointer so
-that each read edge reads the entry written D = 64j - q sixty-fourths
-of a cycle earlier, with j = 2 for q up to 57 and j = 3 above. D is
-therefore 71 to 134. The read path (FIFO mux, un-remap and CRC, about
-0.6 cycle) fits in D even after half a cycle of drift, and the FIFO has
-four entries, so an entry is not overwritten before it is read.
+that each read edge takes the entry written D = 64j - q sixty-fourths
+of a cycle earlier, with j = 2 for q up to 57 and j = 3 above. The read
+edge here is the edge that registers the word after the FIFO mux,
+un-remap and CRC check. D is therefore 71 to 134 by the code.
+
+The code is rounded down, so the true distance is up to one step less
+than D, just above 70/64 cycle at worst. For example, a code of 25 puts
+the write at q = 57, so the falling-edge sample is taken, one entry is
+added and D is 71 (j = 2). With the true phase at 25.9 steps the read
+comes 70.1 steps (2,852 ps) after its write.
+
+The read path (FIFO mux, un-remap, CRC and the checks behind it) takes
+1,205 ps to its slowest register, the pad's length, in
+``make synth SYNTH_TOP=lny_link BUILD=large``. That fits in the distance
+left after drift (see `Drift`_ and `Timing notes`_). The FIFO has four
+entries, so an entry is not overwritten before it is read.
 
 Flight and clock offset
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -668,10 +682,29 @@ event is raised. The mask bit stays set until software clears it, even
 after the link comes back, and the router treats the port as dead while
 it is set (``masked_o``). A full retrain then starts. A link-down without
 a tile reset behind it (a retry limit, a CRC run or a failed retrain)
-therefore also leaves the port dead until software acts. Software handles
-every LINK_DOWN event the same way: it waits the drain interval, so that
-packets from before the link-down have left the mesh, and then clears
-the mask bit.
+therefore also leaves the port dead until software acts.
+
+Software clears the mask bit by writing 0x5 to CONTROL (enable kept,
+mask cleared), because a write of 0x4 would also clear the enable. It
+waits the drain interval (DRAIN) first, so that packets from before the
+link-down have left the mesh. The interval is counted as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cause of the LINK_DOWN
+     - the drain interval starts at
+   * - any cause but a tile reset (retry limit, CRC run, failed
+       retrain, CONTROL.enable cleared)
+     - the LINK_DOWN event
+   * - a core reset of the tile at the other end
+     - the end of that tile's bring-up
+
+After a tile reset the later start also covers the tile's own bring-up,
+which must have written its tables and epoch before any packet reaches
+it. A link-down in the cycle of the clear wins. The mesh tests follow
+these rules (``link_retry``, and ``tile_reset``, ``sched_reset`` and
+``retrain_reset`` for the tile reset).
 
 While the link is not up after a link-down:
 
@@ -766,14 +799,25 @@ Drift
 ``lny_meso`` follows the phase code from the trained value, unwrapping
 steps of less than half a cycle between cycles. When the accumulated
 change exceeds 32 (half a cycle) either way, it starts a keep retrain.
-Each code is rounded down, so training's D is up to one step above the
-true distance, and a change of 33 codes is a true move of 32 to 34
-steps. For drift slower than one code step per cycle, the true read
-distance at the retrain is therefore above 37 and at most 167
-sixty-fourths of a cycle, which the read path and the four-entry FIFO
-still cover. ``link_up_o`` stays high and
-``tx_ready_o`` low during a keep retrain, and the flits in the pad are
-delivered.
+``link_up_o`` stays high and ``tx_ready_o`` low during a keep retrain,
+and the flits in the pad are delivered.
+
+Drift moves the read distance by the true change of phase. With the
+code at p and the trained read distance D, the true distance of a read
+lies between D - (p - p0) - 1 and D - (p - p0), where p0 is the trained
+code, because the rounding of the current code is all that is left.
+The monitor flags the drift in the cycle in which p - p0 reaches 33,
+and the new read point takes effect one cycle later, so the old one
+serves one more read. For drift slower than one code step per cycle the
+true read distance before the new read point is therefore above 36 and
+at most 168 sixty-fourths of a cycle. The read path and the four-entry
+FIFO cover that range.
+
+The flag is acted on while the link is up or training. A link that is
+settling after DONE (32 cycles) or waiting for the credit reload (up to
+1,024 cycles) acts on it only when it comes up, so the range above
+holds only if the phase moves by much less than a step over those
+cycles. The slow wander of tiles on one reference does.
 
 .. _pad-change:
 
@@ -815,9 +859,9 @@ CRC failures or training messages without the keep flag, goes down,
 raises LINK_DOWN and sets its mask bit, and retrains when the reset
 tile starts training. The neighbour's mask bit stays set until software
 clears it, because a reset tile has empty tables and no time, and
-because packets from before the reset must not reach it (see the reset
-rules in :doc:`ni`). The reset tile's own mask bits are clear after its
-reset, so it could send at once, but the answers to its requests are
+because packets from before the reset must not reach it (see
+`Link-down`_ for when, and the reset rules in :doc:`ni`). The reset
+tile's own mask bits are clear after its reset, so it could send at once, but the answers to its requests are
 dropped at the neighbours until their masks are cleared, and the requests
 end by timeout with SLVERR. A write or atomic ended that way may still
 have been performed. Software therefore holds the tile's core traffic
@@ -874,9 +918,17 @@ Timing notes
 
 The crossing read is a path from the FIFO entries, written on
 ``rx_clk_i``, to flops on ``clk_i``. Its timing is guaranteed by the
-read point, which leaves more than 37/64 cycle (1,505 ps) up to the
-drift retrain, so it takes a maximum-delay constraint of 1.5 ns instead
-of a clock relation. Note that this leaves only about 5 ps. The write-pointer sample taken on the falling edge of
-``clk_i`` gets the same treatment with 0.6 ns. With P = 0 the early
-outputs come combinationally from the crossing read and take the same
-constraint.
+read point, which leaves more than 36/64 cycle (1,465 ps) up to the
+drift retrain, so it takes a maximum-delay bound of 1,450 ps, clock
+latency ignored, instead of a clock relation. Where the forwarded
+clock's tree is later than the core clock's tree, the difference counts
+against the 15 ps that the bound leaves. The write reset and the running flag
+cross with the same bound.
+
+The write-pointer samples are used only when the code puts the write at
+least 16 steps (651 ps) from the sampling edge. The falling-edge sample
+is taken up to 1.5 cycles before the code that selects it, so drift may
+take 1.5 steps off, and the samples are bounded at 550 ps. With P = 0
+the early outputs come combinationally from the crossing read and take
+the crossing's bound. The figures of both bounds are in :doc:`timing`
+(Constraints).

@@ -667,7 +667,8 @@ links down, and each neighbour sets the mask bit of its link to the
 tile. The router treats a masked port as dead, so a packet that would
 leave toward the reset tile is dropped at the neighbour (a response is
 dropped and logged, a request is answered with an error). Software
-clears those mask bits after the drain interval has passed since the
-reset. A packet that already holds the neighbour's output VC when the
-link goes down is discarded by the link to its tail, even after the link
-comes back (see :doc:`link`).
+clears those mask bits, with 0x5 to each link's CONTROL, once the drain
+interval has passed since the end of the reset tile's bring-up (see
+Link-down in :doc:`link`). A packet that already holds the neighbour's
+output VC when the link goes down is discarded by the link to its tail,
+even after the link comes back (see :doc:`link`).

@@ -58,7 +58,7 @@ IDCODE register (0x0000) reads the same value.
    * - 31:28
      - version
      - ``IdVersion``
-     - 0x1
+     - 0x1, release 1.0
    * - 27:12
      - part number
      - ``IdPart``

@@ -243,11 +243,11 @@ the reset value 0x10000. The tile is then brought up again.
 The neighbours of the reset tile set the mask bits of their links toward
 it when those links went down, and drop every packet toward it until
 software clears them (Reset in :doc:`ni`). The testbench writes 0x5
-(enable and clear mask) to CONTROL of each of those links on every live
-neighbour once the fence interval has passed since the end of the tile's
-bring-up. The interval is the drain interval that bring-up wrote to DRAIN,
-as Link-down in :doc:`link` asks of software after every link-down, unless
-the test or ``+fence=N`` sets it. Until the
+(enable kept, mask cleared) to CONTROL of each of those links on every
+live neighbour once the fence interval has passed since the end of the
+tile's bring-up. The interval is the drain interval that bring-up wrote
+to DRAIN, as Link-down in :doc:`link` asks of software after a tile
+reset, unless the test or ``+fence=N`` sets it. Until the
 masks are cleared, a request to, from or through the tile may end with
 SLVERR, but none may complete with OKAY and wrong data. After that the
 tile counts as undisturbed, and every live core issues 20 more random
@@ -790,8 +790,8 @@ slot-counter start after a sync near the 64-bit wrap (DR-15) is left to the
 switch testbench. The mesh test does not
 measure latency. After a tile reset, transactions that touch the tile may
 fail only until the neighbours' masks are cleared. The tests clear them
-one drain interval after the tile's bring-up, as the rule of :doc:`ni`
-(Reset) asks.
+one drain interval after the tile's bring-up, as Link-down in
+:doc:`link` asks.
 
 Planned tests for parts not built
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

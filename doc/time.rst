@@ -277,7 +277,7 @@ Retrain
 
 After a link finishes any training (``link_trained_i``), a router whose
 time is valid sends a fresh sync on it. Software can force this on one
-link by writing CONTROL.retrain of that link on either side (see
+link by writing 0x3 to CONTROL of that link on either side (see
 :doc:`regs_link`), which starts a keep retrain of both ends. If that
 sync reaches the other side on its parent link, and is of its current
 generation, the receiver recomputes its time from it as if it were new. When the result differs
@@ -466,5 +466,10 @@ trained again, the neighbours send fresh syncs, and the reset router
 takes its time from the first of them whatever its generation, then
 sends syncs on its own links, which its neighbours see as not new. Its
 epoch is 0 and its tables are empty. Software must load both banks and
-set EPOCH to the mesh's epoch before the core sends traffic, and set
-ROOT again if the reset router was the root.
+set EPOCH to the mesh's epoch before the core sends traffic.
+
+If the reset router was the root, software writes CUT with the mesh's
+value and then ROOT with 1. CUT returns to 128 on reset, and the root
+sends its own CUT in the flood that the ROOT write starts, so a flood
+with another cut would move by one cycle the counters of the routers
+whose phase lies between the two cuts. No mesh test resets the root.

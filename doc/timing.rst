@@ -714,29 +714,40 @@ Constraints
      - 2,604 ps (384 MHz)
      -
    * - ``tck_i``
-     - 20,000 ps (50 MHz), asynchronous to the core clock
-     - the TAP reaches the register bus only through synchronized
-       handshakes
+     - 20,000 ps (50 MHz). Paths to and from the core clock at most
+       2,604 ps, clock latency ignored, not checked for hold
+     - the CFGACC fields are held on TCK until the core has read them,
+       at least two core cycles after its synchronizer sees the request
    * - ``link_rx_clk_i``, ``rx_clk_i`` (forwarded clocks)
-     - 2,604 ps each, crossings to and from the core clock at most 1,500 ps
-       as data, not checked for hold
-     - the read point keeps every read at least 71/64 cycle after its
-       write, and the same distance gives hold
+     - 2,604 ps each, crossings to and from the core clock at most 1,450 ps,
+       clock latency ignored, not checked for hold
+     - the read point keeps every read more than 36/64 cycle (1,465 ps)
+       after its write up to the drift retrain (:doc:`link`, Drift), and
+       the same distance gives hold
    * - write pointer samples (``sample_rise_q``, ``sample_fall_q``)
-     - at most 600 ps from the forwarded clock
+     - at most 550 ps from the forwarded clock
      - each sample is used only when the write is at least a quarter cycle
-       (651 ps) from its edge
+       (651 ps) from its edge, and drift can take 1.5 steps (61 ps) off
+       that before the sample is used
    * - ``link_tx_clk_o``, ``tx_clk_o``
      - generated from ``clk_i``
      - the outbound forwarded clock, against which the link wires are
        timed
    * - link outputs (``link_tx_o``, ``tx_wires_o``)
-     - max 30 % and min 5 % of half a period, from the falling edge of
-       their forwarded clock
-     - the far end writes its crossing FIFO on that edge
+     - within 651.0 ps of the rising edge of their forwarded clock, timed
+       against its falling edge
+     - the far end writes its crossing FIFO on that edge (`Link budget`_)
    * - link inputs (``link_rx_i``, ``rx_wires_i``)
-     - max 30 % and min 5 % of the period, on their own forwarded clock
-     -
+     - max 781.2 ps and min 130.2 ps after the rising edge of their own
+       forwarded clock
+     - `Link budget`_
+   * - ``tile_xy_i``, ``mesh_max_i``
+     - not timed
+     - straps, constant for a tile
+   * - ``rst_ni`` of the tile top
+     - not timed
+     - it only clears the reset synchronizer, which retimes its release.
+       In a unit alone ``rst_ni`` is the synchronized reset and is timed.
    * - TAP ports
      - max 30 % and min 5 % of the TCK period
      -
@@ -746,6 +757,52 @@ Constraints
 
 Every data port thus has a separate minimum and maximum delay. The
 forwarded clock outputs carry a clock and have none.
+
+Link budget
+~~~~~~~~~~~
+
+A link direction is timed in two tiles, the sender and the receiver, and
+the wires between them belong to neither. Both ends count from the rising
+edge of the forwarded clock at their own pins. The receiver writes its
+crossing FIFO on the falling edge of that clock, so the word has half a
+period (1,302 ps) from the edge to the write. The one-way flight of the
+clock does not enter, because the data travels beside it. Only the lag of
+the data wires behind their clock does.
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - time from the forwarded clock's rising edge (ps)
+     - share of the period
+     - where it is checked
+   * - sender, TX register to its pins
+     - 651.0
+     - 25 %
+     - output delay of the link outputs, 651.0 ps before the falling edge
+   * - wires, lag of the data behind the forwarded clock
+     - 130.2 (781.2 at the receiver's pins)
+     - 5 %
+     - by the integrator (:doc:`integration`, Port budgets)
+   * - receiver, pins to the crossing FIFO
+     - 520.8 (1,302 at the write)
+     - 20 %
+     - input delay of the link inputs, 781.2 ps
+   * - setup of the FIFO entry
+     - inside the receiver's 520.8 ps
+     -
+     -
+
+The minimum delays of both ends constrain nothing, because the capture on
+the falling edge leaves hold half a cycle of room.
+
+The receiver's figure is the 30 % that every other input gets. The
+sender's figure is tighter than the 70 % of the half period that it had
+before, when the two ends did not add up: the sender could then deliver
+its wires 911.4 ps after the edge while the receiver was timed for
+781.2 ps. The outbound wires come straight from the TX register, so the
+sender uses little of its 651.0 ps (see Results of the constraint change
+below).
 
 Results
 -------
