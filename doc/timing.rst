@@ -801,8 +801,112 @@ sender's figure is tighter than the 70 % of the half period that it had
 before, when the two ends did not add up: the sender could then deliver
 its wires 911.4 ps after the edge while the receiver was timed for
 781.2 ps. The outbound wires come straight from the TX register, so the
-sender uses little of its 651.0 ps (see Results of the constraint change
-below).
+sender uses little of its 651.0 ps (see `Results of the constraint
+change`_).
+
+Results of the constraint change
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The constraints above replaced a version in which the sender had
+911.4 ps, the crossing was bounded at 1,500 ps and the pointer samples
+at 600 ps, TCK was asynchronous to the core clock with nothing timed
+between them, and the straps and ``rst_ni`` were timed as core inputs.
+The RTL is that of e172d12 in both columns. The "before" figures are
+those of the same targets on a6dcc94, whose RTL is the same, and
+synthesis gives the same netlist for the same inputs (the ``lny_link``
+run with the old constraints was repeated and gave +268.7 ps again).
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - before (ps)
+     - after (ps)
+     - worst path after
+   * - ``make synth SYNTH_TOP=lny_router BUILD=large``
+     - +103.5 (563,347 cells)
+     - +136.1 (562,387 cells)
+     - crossing FIFO entry to ``u_rx.wire_error_o``. Paths on the core
+       clock alone from +191.5 (+196.8 before), link outputs +551.5,
+       link inputs +456.5, pointer samples +326.1
+   * - ``make synth SYNTH_TOP=lny_router BUILD=small``
+     - +176.2 (348,313 cells)
+     - +105.1 (347,835 cells)
+     - crossing FIFO entry through the early outputs into the slot
+       unit's claim (``u_tdm.claim_empty_q``). Paths on the core clock
+       alone from +262.4 (+186.8 before)
+   * - ``make synth SYNTH_TOP=lny_link BUILD=large``
+     - +268.7 (34,371 cells)
+     - +208.3 (34,405 cells)
+     - crossing FIFO entry to the pad's ``length_q`` (1,205 ps). Link
+       outputs +554.8, link inputs +458.3
+   * - ``make synth SYNTH_TOP=lny_meso BUILD=large``
+     - +388.8 (14,445 cells)
+     - +338.8 (14,441 cells)
+     - ``write_pointer_q`` to ``sample_rise_q``, 50 ps less with the
+       550 ps bound
+
+Both tiles still meet the clock. The crossing lost the 50 ps by which its
+bound was tightened, and the two tiles' syntheses moved by a further
++83 ps (large) and -21 ps (small), which is the spread of runs seen
+before. No path from ``tile_xy_i`` or ``rst_ni`` is timed any more. The
+CFGACC fields are now timed into the core. A timing of the small tile's
+netlist by hand, with the same libraries and constraints and not part of
+the repository, gave +944.8 ps on the worst of them, ``addr_o`` through
+the register decode into an event counter (arrival 1,619 ps against the
+2,604 ps bound). Synthesis does not report hold, so hold at the link
+ports was only checked in layout.
+
+``make pnr PNR_TOPS="large/lny_link large/lny_meso"`` laid out both units
+again at the first attempt, with the floorplans of ``syn/config.mk``
+unchanged, and ``make equivalence`` with the same tops proved both
+routed netlists equal to the RTL. Slacks are per clock as
+``syn/layout_summary.py`` prints them, in picoseconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - top
+     - clock
+     - setup WC
+     - hold WC
+     - setup BC
+     - hold BC
+   * - ``lny_link`` (large)
+     - ``core_clk``
+     - +155.0
+     - +44.2
+     - +419.0
+     - +11.5
+   * -
+     - ``rx_clk_0``
+     - +551.9
+     - +68.1
+     - +540.8
+     - +30.3
+   * -
+     - ``tx_clk_0``
+     - +457.5
+     - +1,415.3
+     - +555.4
+     - +1,388.8
+   * - ``lny_meso`` (large)
+     - ``core_clk``
+     - +401.6
+     - +51.1
+     - +484.1
+     - +17.2
+   * -
+     - ``rx_clk_0``
+     - +558.4
+     - +68.1
+     - +543.1
+     - +30.6
+
+``lny_link`` has 40,202 cells, 6 macros and 49.1 % utilization,
+``lny_meso`` 17,206 cells and 27.7 %. Neither has a DRC violation. The
+earlier layouts in the table below were made on older RTL (63e6407), so
+the two sets of figures differ by more than the constraints.
 
 Results
 -------
