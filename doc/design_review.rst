@@ -340,7 +340,8 @@ README's known-issues list carries it.
      - A link's mask bit, set by every link-down, makes the port dead in
        the router until software clears it. Software clears the
        neighbours' mask bits only after the drain interval has passed
-       since the reset, so packets from before it are dropped at the
+       since the end of the reset tile's bring-up (:doc:`link`,
+       Link-down), so packets from before the reset are dropped at the
        neighbours. The rule assumes that no packet stays in the mesh
        longer than the drain interval. The review rated that assumption
        high, because nothing in the design enforces it (an SRAM that holds
