@@ -832,9 +832,9 @@ run with the old constraints was repeated and gave +268.7 ps again).
    * - ``make synth SYNTH_TOP=lny_router BUILD=small``
      - +176.2 (348,313 cells)
      - +105.1 (347,835 cells)
-     - crossing FIFO entry through the early outputs into the slot
-       unit's claim (``u_tdm.claim_empty_q``). Paths on the core clock
-       alone from +262.4 (+186.8 before)
+     - crossing FIFO entry into the slot unit's claim
+       (``u_tdm.claim_empty_q``). Paths on the core clock alone from
+       +262.4 (+186.8 before)
    * - ``make synth SYNTH_TOP=lny_link BUILD=large``
      - +268.7 (34,371 cells)
      - +208.3 (34,405 cells)
