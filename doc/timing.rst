@@ -714,29 +714,40 @@ Constraints
      - 2,604 ps (384 MHz)
      -
    * - ``tck_i``
-     - 20,000 ps (50 MHz), asynchronous to the core clock
-     - the TAP reaches the register bus only through synchronized
-       handshakes
+     - 20,000 ps (50 MHz). Paths to and from the core clock at most
+       2,604 ps, clock latency ignored, not checked for hold
+     - the CFGACC fields are held on TCK until the core has read them,
+       at least two core cycles after its synchronizer sees the request
    * - ``link_rx_clk_i``, ``rx_clk_i`` (forwarded clocks)
-     - 2,604 ps each, crossings to and from the core clock at most 1,500 ps
-       as data, not checked for hold
-     - the read point keeps every read at least 71/64 cycle after its
-       write, and the same distance gives hold
+     - 2,604 ps each, crossings to and from the core clock at most 1,450 ps,
+       clock latency ignored, not checked for hold
+     - the read point keeps every read more than 36/64 cycle (1,465 ps)
+       after its write up to the drift retrain (:doc:`link`, Drift), and
+       the same distance gives hold
    * - write pointer samples (``sample_rise_q``, ``sample_fall_q``)
-     - at most 600 ps from the forwarded clock
+     - at most 550 ps from the forwarded clock
      - each sample is used only when the write is at least a quarter cycle
-       (651 ps) from its edge
+       (651 ps) from its edge, and drift can take 1.5 steps (61 ps) off
+       that before the sample is used
    * - ``link_tx_clk_o``, ``tx_clk_o``
      - generated from ``clk_i``
      - the outbound forwarded clock, against which the link wires are
        timed
    * - link outputs (``link_tx_o``, ``tx_wires_o``)
-     - max 30 % and min 5 % of half a period, from the falling edge of
-       their forwarded clock
-     - the far end writes its crossing FIFO on that edge
+     - within 651.0 ps of the rising edge of their forwarded clock, timed
+       against its falling edge
+     - the far end writes its crossing FIFO on that edge (`Link budget`_)
    * - link inputs (``link_rx_i``, ``rx_wires_i``)
-     - max 30 % and min 5 % of the period, on their own forwarded clock
-     -
+     - max 781.2 ps and min 130.2 ps after the rising edge of their own
+       forwarded clock
+     - `Link budget`_
+   * - ``tile_xy_i``, ``mesh_max_i``
+     - not timed
+     - straps, constant for a tile
+   * - ``rst_ni`` of the tile top
+     - not timed
+     - it only clears the reset synchronizer, which retimes its release.
+       In a unit alone ``rst_ni`` is the synchronized reset and is timed.
    * - TAP ports
      - max 30 % and min 5 % of the TCK period
      -
@@ -746,6 +757,156 @@ Constraints
 
 Every data port thus has a separate minimum and maximum delay. The
 forwarded clock outputs carry a clock and have none.
+
+Link budget
+~~~~~~~~~~~
+
+A link direction is timed in two tiles, the sender and the receiver, and
+the wires between them belong to neither. Both ends count from the rising
+edge of the forwarded clock at their own pins. The receiver writes its
+crossing FIFO on the falling edge of that clock, so the word has half a
+period (1,302 ps) from the edge to the write. The one-way flight of the
+clock does not enter, because the data travels beside it. Only the lag of
+the data wires behind their clock does.
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - time from the forwarded clock's rising edge (ps)
+     - share of the period
+     - where it is checked
+   * - sender, TX register to its pins
+     - 651.0
+     - 25 %
+     - output delay of the link outputs, 651.0 ps before the falling edge
+   * - wires, lag of the data behind the forwarded clock
+     - 130.2 (781.2 at the receiver's pins)
+     - 5 %
+     - by the integrator (:doc:`integration`, Port budgets)
+   * - receiver, pins to the crossing FIFO
+     - 520.8 (1,302 at the write)
+     - 20 %
+     - input delay of the link inputs, 781.2 ps
+   * - setup of the FIFO entry
+     - inside the receiver's 520.8 ps
+     -
+     -
+
+The minimum delays of both ends constrain nothing, because the capture on
+the falling edge leaves hold half a cycle of room.
+
+The receiver's figure is the 30 % that every other input gets. The
+sender's figure is tighter than the 70 % of the half period that it had
+before, when the two ends did not add up: the sender could then deliver
+its wires 911.4 ps after the edge while the receiver was timed for
+781.2 ps. The outbound wires come straight from the TX register, so the
+sender uses little of its 651.0 ps (see `Results of the constraint
+change`_).
+
+Results of the constraint change
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The constraints above replaced a version in which the sender had
+911.4 ps, the crossing was bounded at 1,500 ps and the pointer samples
+at 600 ps, TCK was asynchronous to the core clock with nothing timed
+between them, and the straps and ``rst_ni`` were timed as core inputs.
+The RTL is that of e172d12 in both columns. The "before" figures are
+those of the same targets on a6dcc94, whose RTL is the same, and
+synthesis gives the same netlist for the same inputs (the ``lny_link``
+run with the old constraints was repeated and gave +268.7 ps again).
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - before (ps)
+     - after (ps)
+     - worst path after
+   * - ``make synth SYNTH_TOP=lny_router BUILD=large``
+     - +103.5 (563,347 cells)
+     - +136.1 (562,387 cells)
+     - crossing FIFO entry to ``u_rx.wire_error_o``. Paths on the core
+       clock alone from +191.5 (+196.8 before), link outputs +551.5,
+       link inputs +456.5, pointer samples +326.1
+   * - ``make synth SYNTH_TOP=lny_router BUILD=small``
+     - +176.2 (348,313 cells)
+     - +105.1 (347,835 cells)
+     - crossing FIFO entry into the slot unit's claim
+       (``u_tdm.claim_empty_q``). Paths on the core clock alone from
+       +262.4 (+186.8 before)
+   * - ``make synth SYNTH_TOP=lny_link BUILD=large``
+     - +268.7 (34,371 cells)
+     - +208.3 (34,405 cells)
+     - crossing FIFO entry to the pad's ``length_q`` (1,205 ps). Link
+       outputs +554.8, link inputs +458.3
+   * - ``make synth SYNTH_TOP=lny_meso BUILD=large``
+     - +388.8 (14,445 cells)
+     - +338.8 (14,441 cells)
+     - ``write_pointer_q`` to ``sample_rise_q``, 50 ps less with the
+       550 ps bound
+
+Both tiles still meet the clock. The crossing lost the 50 ps by which its
+bound was tightened, and the two tiles' syntheses moved by a further
++83 ps (large) and -21 ps (small), which is the spread of runs seen
+before. No path from ``tile_xy_i`` or ``rst_ni`` is timed any more. The
+CFGACC fields are now timed into the core. A timing of the small tile's
+netlist by hand, with the same libraries and constraints and not part of
+the repository, gave +944.8 ps on the worst of them, ``addr_o`` through
+the register decode into an event counter (arrival 1,619 ps against the
+2,604 ps bound). Synthesis does not report hold, so hold at the link
+ports was only checked in layout.
+
+``make pnr PNR_TOPS="large/lny_link large/lny_meso"`` laid out both units
+again at the first attempt, with the floorplans of ``syn/config.mk``
+unchanged, and ``make equivalence`` with the same tops proved both
+routed netlists equal to the RTL. Slacks are per clock as
+``syn/layout_summary.py`` prints them, in picoseconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - top
+     - clock
+     - setup WC
+     - hold WC
+     - setup BC
+     - hold BC
+   * - ``lny_link`` (large)
+     - ``core_clk``
+     - +155.0
+     - +44.2
+     - +419.0
+     - +11.5
+   * -
+     - ``rx_clk_0``
+     - +551.9
+     - +68.1
+     - +540.8
+     - +30.3
+   * -
+     - ``tx_clk_0``
+     - +457.5
+     - +1,415.3
+     - +555.4
+     - +1,388.8
+   * - ``lny_meso`` (large)
+     - ``core_clk``
+     - +401.6
+     - +51.1
+     - +484.1
+     - +17.2
+   * -
+     - ``rx_clk_0``
+     - +558.4
+     - +68.1
+     - +543.1
+     - +30.6
+
+``lny_link`` has 40,202 cells, 6 macros and 49.1 % utilization,
+``lny_meso`` 17,206 cells and 27.7 %. Neither has a DRC violation. The
+earlier layouts in the table below were made on older RTL (63e6407), so
+the two sets of figures differ by more than the constraints.
 
 Results
 -------
