@@ -132,10 +132,12 @@ module lny_meso
     end
   end
 
-  // Timing exception: this read is a path from write_clock flops, held
-  // stable by the read point for at least 39/64 cycle. The entries are not
-  // reset, so the wires stay quiet until the first read point is placed,
-  // which is after the write side has run for a few cycles.
+  // Timing exception: this read is a path from write_clock flops. The read
+  // point keeps each entry stable for more than 70/64 cycle after training
+  // and for more than 36/64 cycle (1,465 ps) until a drift retrain moves
+  // it, which the constraints bound at 1,450 ps. The entries are not reset,
+  // so the wires stay quiet until the first read point is placed, which is
+  // after the write side has run for a few cycles.
   assign read_wires_o = placed_q ? entry_q[read_pointer_q] : '0;
   assign trained_phase_o = trained_phase_q;
   assign read_distance_o = read_distance(trained_phase_q);
