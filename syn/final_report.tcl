@@ -1,8 +1,12 @@
-# Summary of the routed top, after the flow's final timing: slacks per
-# corner and clock, area, cell counts and utilization
+# Summary of the routed top for syn/layout_summary.py, after the flow's final timing
 
 set summary_file $::env(REPORTS_DIR)/6_summary.rpt
 set summary [open $summary_file w]
+
+# Clock periods, so that the summary can hold them to the targets
+foreach clock [all_clocks] {
+  puts $summary [format "period %s %.1f" [get_name $clock] [get_property $clock period]]
+}
 
 # Worst slack of the paths each clock captures, setup and hold at each corner
 foreach corner $::env(CORNERS) {
@@ -43,6 +47,23 @@ foreach instance [$block getInsts] {
     set cell_area [expr {$cell_area + $area}]
   }
 }
+
+# Signal nets with two or more pins and no wire
+set nets 0
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  incr nets
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+
 set core [$block getCoreArea]
 set core_area [expr {double([$core dx]) * [$core dy] / $units / $units}]
 set die [$block getDieArea]
@@ -55,6 +76,8 @@ puts $summary [format "macro_area %.1f" $macro_area]
 puts $summary [format "die_area %.1f" $die_area]
 puts $summary [format "utilization %.1f" \
   [expr {100.0 * ($cell_area + $macro_area) / $core_area}]]
+puts $summary [format "nets %d" $nets]
+puts $summary [format "unrouted %d" $unrouted]
 close $summary
 
 # Delays of the slow corner for the gate-level run

@@ -7,11 +7,16 @@ import re
 import sys
 
 SLACK = re.compile(r"slack (\w+) (\S+) (setup|hold) (none|-?\d+\.\d)$")
-COUNT = re.compile(r"(cells|macros|cell_area|macro_area|die_area|utilization) (\d+(?:\.\d+)?)$")
+COUNT = re.compile(r"(cells|macros|cell_area|macro_area|die_area|utilization|nets|unrouted) (\d+(?:\.\d+)?)$")
+PERIOD = re.compile(r"period (\w+) (\d+\.\d)$")
 VIOLATIONS = re.compile(r"Number of violations = (\d+)\.")
 POWER_TOTAL = re.compile(r"^Total +[-+.e0-9]+ +[-+.e0-9]+ +[-+.e0-9]+ +([-+.e0-9]+) ", re.MULTILINE)
 SETUP_CORNER = "WC"
 HOLD_CORNER = "BC"
+
+# Clock periods in ps: the core and link clocks at 384 MHz, TCK at 50 MHz
+TARGET_PERIODS = {"core_clk": 2604.0, "tck": 20000.0}
+LINK_CLOCK = re.compile(r"(rx|tx)_clk_\d+$")
 
 
 class ReportError(Exception):
@@ -24,25 +29,44 @@ def read(path):
     return path.read_text()
 
 
+def target_period(clock):
+    if LINK_CLOCK.match(clock):
+        return TARGET_PERIODS["core_clk"]
+    return TARGET_PERIODS.get(clock)
+
+
 def read_summary(path):
     slacks = {}
     figures = {}
+    periods = {}
     for line in read(path).splitlines():
         if not line.strip():
             continue
         slack = SLACK.match(line)
         count = COUNT.match(line)
+        period = PERIOD.match(line)
         if slack:
             corner, clock, check, value = slack.groups()
             slacks[(corner, clock, check)] = None if value == "none" else float(value)
         elif count:
             figures[count.group(1)] = float(count.group(2))
+        elif period:
+            periods[period.group(1)] = float(period.group(2))
         else:
             raise ReportError(f"{path}: cannot parse '{line}'")
-    missing = {"cells", "macros", "cell_area", "macro_area", "utilization"} - figures.keys()
+    missing = {"cells", "macros", "cell_area", "macro_area", "utilization", "nets", "unrouted"} - figures.keys()
     if missing or not slacks:
         raise ReportError(f"{path}: no {', '.join(sorted(missing)) or 'slacks'}")
-    return slacks, figures
+
+    # Every clock must run at its target period
+    for clock in sorted({clock for _, clock, _ in slacks}):
+        if clock not in periods:
+            raise ReportError(f"{path}: no period of clock {clock}")
+        if target_period(clock) is None:
+            raise ReportError(f"{path}: clock {clock} has no target period")
+        if periods[clock] != target_period(clock):
+            raise ReportError(f"{path}: clock {clock} at {periods[clock]} ps, target {target_period(clock)} ps")
+    return slacks, figures, periods
 
 
 def read_drc(path):
@@ -66,12 +90,19 @@ def read_power(path):
 
 def worst_path(path):
     text = read(path)
-    section = text.partition("finish report_checks -path_delay max\n")[2]
-    start = re.search(r"Startpoint: (\S+)", section)
-    end = re.search(r"Endpoint: (\S+)", section)
-    if not start or not end:
+    section = text.partition("finish report_checks -path_delay max\n")[2].partition("=" * 20)[0]
+    paths = []
+    for block in section.split("Startpoint: ")[1:]:
+        end = re.search(r"Endpoint: (\S+)", block)
+        corner = re.search(r"Corner: (\S+)", block)
+        slack = re.search(r"(-?\d+\.\d+) +slack \((?:MET|VIOLATED)\)", block)
+        if not end or not corner or not slack:
+            raise ReportError(f"{path}: cannot parse the setup path from {block.split()[0]}")
+        paths.append((float(slack.group(1)), block.split()[0], end.group(1), corner.group(1)))
+    if not paths:
         raise ReportError(f"{path}: no worst setup path")
-    return start.group(1), end.group(1)
+    slack, start, end, corner = min(paths)
+    return start, end, corner, slack
 
 
 def summarize(top_dir):
@@ -79,10 +110,10 @@ def summarize(top_dir):
     nickname = f"{top}_{build}"
     reports = top_dir / "reports/asap7" / nickname / "base"
     logs = top_dir / "logs/asap7" / nickname / "base"
-    slacks, figures = read_summary(reports / "6_summary.rpt")
+    slacks, figures, periods = read_summary(reports / "6_summary.rpt")
     drc = read_drc(logs / "5_2_route.log")
     power = read_power(reports / "6_finish.rpt")
-    start, end = worst_path(reports / "6_finish.rpt")
+    start, end, path_corner, path_slack = worst_path(reports / "6_finish.rpt")
 
     print(f"{top} ({build})")
     clocks = sorted({clock for _, clock, _ in slacks})
@@ -93,24 +124,28 @@ def summarize(top_dir):
             for check in ("setup", "hold"):
                 value = slacks.get((corner, clock, check))
                 cells.append(f"{corner} {check} " + ("-" if value is None else f"{value:+.1f}"))
-        print(f"  {clock:10} " + "  ".join(cells) + " ps")
+        print(f"  {clock:10} {periods[clock]:.0f} ps: " + "  ".join(cells) + " ps")
     print(f"  cells {int(figures['cells'])}, macros {int(figures['macros'])}, "
           f"cell area {figures['cell_area']:.0f} um2, macro area {figures['macro_area']:.0f} um2, "
           f"utilization {figures['utilization']:.1f} %")
-    print(f"  DRC violations {drc}, power {power * 1e3:.2f} mW at {SETUP_CORNER} (default activity)")
-    print(f"  worst setup path {start} -> {end}")
+    print(f"  DRC violations {drc}, unrouted nets {int(figures['unrouted'])} of {int(figures['nets'])}, "
+          f"power {power * 1e3:.2f} mW at {SETUP_CORNER} (default activity)")
+    print(f"  worst setup path {start} -> {end}, {path_slack:+.1f} ps at {path_corner}")
 
-    setup = [v for (c, _, k), v in slacks.items() if c == SETUP_CORNER and k == "setup" and v is not None]
-    hold = [v for (c, _, k), v in slacks.items() if c == HOLD_CORNER and k == "hold" and v is not None]
-    if not setup or not hold:
-        raise ReportError(f"{top_dir}: no setup slack at {SETUP_CORNER} or hold slack at {HOLD_CORNER}")
+    # Setup is signed off at the slow corner and hold at the fast one, but a
+    # negative slack at the other corner fails as well
     misses = []
-    if min(setup) < 0:
-        misses.append(f"setup {min(setup):+.1f} ps at {SETUP_CORNER}")
-    if min(hold) < 0:
-        misses.append(f"hold {min(hold):+.1f} ps at {HOLD_CORNER}")
+    for corner in (SETUP_CORNER, HOLD_CORNER):
+        for check in ("setup", "hold"):
+            values = [v for (c, _, k), v in slacks.items() if c == corner and k == check and v is not None]
+            if not values and (corner, check) in ((SETUP_CORNER, "setup"), (HOLD_CORNER, "hold")):
+                raise ReportError(f"{top_dir}: no {check} slack at {corner}")
+            if values and min(values) < 0:
+                misses.append(f"{check} {min(values):+.1f} ps at {corner}")
     if drc:
         misses.append(f"{drc} DRC violations")
+    if figures["unrouted"]:
+        misses.append(f"{int(figures['unrouted'])} unrouted nets")
     print(f"  {top} ({build}): " + ("FAIL, " + ", ".join(misses) if misses else "pass"))
     return not misses
 
