@@ -48,6 +48,13 @@ ifeq ($(LNY_TOP),lny_switch)
   export CORE_UTILIZATION = 40
   export PLACE_DENSITY    = 0.55
 endif
+ifeq ($(LNY_TOP),lny_ni)
+  # The reorder buffer's 32 register files route with faults at their pin
+  # edges when packed 2 um apart, so they get a wider halo and an M5 track
+  # along the inner end of their pins (see macro_tracks.tcl).
+  export MACRO_PLACE_HALO     = 5 5
+  export POST_MACRO_PLACE_TCL = $(LNY_ROOT)/syn/macro_tracks.tcl
+endif
 ifeq ($(LNY_TOP),lny_meso)
   # Few cells but hundreds of ports: the die must hold the pins
   export CORE_UTILIZATION = 25
