@@ -49,9 +49,10 @@ ifeq ($(LNY_TOP),lny_switch)
   export PLACE_DENSITY    = 0.55
 endif
 ifeq ($(LNY_TOP),lny_ni)
-  # The reorder buffer's 32 register files route with faults at their pin
-  # edges when packed 2 um apart, so they get a wider halo and an M5 track
-  # along the inner end of their pins (see macro_tracks.tcl).
+  # The reorder buffer's 32 register files left 3,407 routing faults at
+  # their pin edges when packed 2 um apart. A wider halo and an M5 track
+  # along the inner end of their pins (macro_tracks.tcl) bring that down to
+  # 580, still on M4 at the pin edges of five of them.
   export MACRO_PLACE_HALO     = 5 5
   export POST_MACRO_PLACE_TCL = $(LNY_ROOT)/syn/macro_tracks.tcl
 endif

@@ -110,7 +110,16 @@ def summarize(top_dir):
     nickname = f"{top}_{build}"
     reports = top_dir / "reports/asap7" / nickname / "base"
     logs = top_dir / "logs/asap7" / nickname / "base"
-    slacks, figures, periods = read_summary(reports / "6_summary.rpt")
+    # A layout with shorts stops before its final report, so the router's
+    # count is given with the missing report
+    try:
+        slacks, figures, periods = read_summary(reports / "6_summary.rpt")
+    except ReportError as error:
+        try:
+            note = f" (detailed routing left {read_drc(logs / '5_2_route.log')} violations)"
+        except ReportError:
+            note = ""
+        raise ReportError(f"{error}{note}") from error
     drc = read_drc(logs / "5_2_route.log")
     power = read_power(reports / "6_finish.rpt")
     start, end, path_corner, path_slack = worst_path(reports / "6_finish.rpt")
