@@ -1,12 +1,12 @@
 # Register-file columns on the M5 track grid
 #
 # The register files bring their pins out on M4 along one vertical edge,
-# 0.024 um from the ends of their own M4 supply rails, and the router's
-# faults beside them sit in that gap. In the routed network interface all
-# eight macros with 244 to 416 faults had an M5 track within the pins,
-# while the nine whose nearest track ran along the inner end of the pins
-# had 13 or fewer. So each macro is moved sideways by under half a track
-# pitch to put a track there.
+# 0.024 um from the ends of their own M4 supply rails, and the faults of
+# detailed routing beside them sit in that gap. In the routed network
+# interface all eight macros with 244 to 416 faults had an M5 track within
+# the pins, while the nine with a track within 0.007 um of the inner end of
+# the pins had 13 or fewer. So each macro is moved sideways by under half a
+# track pitch to put a track exactly there.
 
 set block [ord::get_db_block]
 set m5_grid [$block findTrackGrid [[ord::get_db_tech] findLayer M5]]
