@@ -110,8 +110,9 @@ def summarize(top_dir):
     nickname = f"{top}_{build}"
     reports = top_dir / "reports/asap7" / nickname / "base"
     logs = top_dir / "logs/asap7" / nickname / "base"
-    # A layout with shorts stops before its final report, so the router's
-    # count is given with the missing report
+
+    # A layout with shorts stops before its final report, so the fault
+    # count of detailed routing goes with the missing report
     try:
         slacks, figures, periods = read_summary(reports / "6_summary.rpt")
     except ReportError as error:
