@@ -1168,6 +1168,15 @@ register-file macros can be cut: both copies then read one shared free
 value, and the macros' address and data pins must agree while their
 enables are high. The flops without a reset start at zero in both copies.
 
+Where the compared registers already make the property inductive, we use
+k-induction to depth 2 (smtbmc with bitwuzla) instead, which closes at
+length 1 on miters where pdr ran out of time (m24). A fault that only a
+neighbouring unit hides is proved on a small wrapper that connects the two
+units as the design does. For m58 that is ``dv/mutants/route_regs_top.sv``,
+the switch register block with the route, whose read data reaches the bus
+only for a mapped address.
+
 ``dv/scripts/run_mutants --proofs`` runs every recorded proof again. The
-proofs take from 15 s (m33) to about 13 minutes (m15) on a loaded machine,
-so the CI target does not pass that option.
+proofs take from 15 s (m33) to about 15 minutes (m58, most of it to
+elaborate the copies) on a loaded machine, so the CI target does not pass
+that option.
