@@ -151,11 +151,13 @@ at the full 2,604 ps period, because the tool spends any spare slack on
 area. In the scheduled runs the
 testbench also checks that every flow's flits reach each router and the
 destination in launch order, and counts the best-effort requests that the
-cores present and the NIs take while the scheduled flits run. The mesh
-figures of `make test TEST=mesh RUNS=long`, `make sim` and `make model`
-were measured on commit 63e6407, before the allocate-stage, packet-lifetime,
-time-unit, error-log and table-builder changes, and have not been run
-again. Each synthesis and layout row names the RTL it was run on.
+cores present and the NIs take while the scheduled flits run. Every figure
+below was measured on the release RTL (that of e172d12, unchanged since but
+for one comment) unless its row says otherwise. The long mesh runs are from
+one `make test TEST=mesh RUNS=long` on a fresh clone, with the entries of
+`runs.long` put in another order and five simulations at once on a loaded
+machine, so their times are only a guide. Synthesis and layout use the
+constraints of c26cca6.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -164,38 +166,38 @@ again. Each synthesis and layout row names the RTL it was run on.
 | single-VC link throughput | full rate with the shared pool | 100 % at L = 4 and 16 with the shared pool; 18.2 % (L = 4) and 8.7 % (L = 16) with the two reserved credits alone, both builds | `make test TEST=link` (test `throughput`) |
 | NI read round trip covered at full rate by 1,024 beats | about 1,080 cycles | 1,083 cycles (99 % at 1,093) | `make test TEST=ni` (test `throughput`) |
 | NI manager throughput with one request in five an atomic | | 96.9 % (large) and 92.2 % (small) of the same stream without atomics | `make test TEST=ni` (test `mixed`) |
-| scheduled hop latency, 2x2 mesh at L = 4 under full best-effort load | exactly 2 + L | 6 cycles on all 636 hops of 424 flits, no variation; a best-effort request presented in every core cycle, 0.0731 taken a cycle per tile (lowest 0.0511) | `make test TEST=mesh` (test `sched_exact`) |
-| scheduled hop latency, 4x4 large mesh at L = 16 under full best-effort load | exactly 2 + L | 18 cycles on all 4,422 hops of 2,144 flits; a request presented in every core cycle, 0.0589 taken a cycle per tile (lowest 0.0368) | `make test TEST=mesh RUNS=long` (`sched_exact`, seed 45) |
-| scheduled hop latency, 8x8 small mesh, L = 8, uniform best effort at load 0.9, four tile phases | exactly 2 + L | 10 cycles on all 11,808 hops of 4,608 flits, none demoted; a request presented in 99.96 % of core cycles, 0.0248 taken a cycle per tile | `make sim MESH=8x8 TRAFFIC=uniform LOAD=0.9 SCHED=tests/sched/ring64.slt` (as typed, 9 minutes with the build) |
-| scheduled hop latency, 8x8 small mesh at L = 4, a random clock phase per tile, wire flights of 60 to 300 ps, best effort at the full injection rate | exactly 2 + L over at least 10,000 flits | 6 cycles on all 26,896 hops of 10,496 flits, 0 deviations, none demoted, none late, order kept; a request presented in 100 % of core cycles at every tile, 0.0227 taken a cycle per tile (lowest 0.0097), 796 s | `make test TEST=mesh RUNS=long` (`sched_exact`, seed 41) |
-| the same at L = 16 | exactly 2 + L over at least 10,000 flits | 18 cycles on all 27,224 hops of 10,624 flits, 0 deviations, order kept; a request presented in 100 % of core cycles, 0.0143 taken a cycle per tile (lowest 0.0054), 842 s | `make test TEST=mesh RUNS=long` (`sched_exact`, seed 42) |
-| scheduled flits across a commit, 8x8 small mesh, a phase per tile | every hop 2 + L, each flit on its own epoch's bank | 15,220 flits with 0 deviations and order kept, 100 of them crossing the commit, first new-epoch launch at T + 3, 64 routers flipping at T (1,303 s) | `make test TEST=mesh RUNS=long` (`sched_commit`, seed 43) |
+| scheduled hop latency, 2x2 mesh at L = 4 under full best-effort load | exactly 2 + L | 6 cycles on all 636 hops of 424 flits, no variation; a best-effort request presented in every core cycle, 0.0734 taken a cycle per tile (lowest 0.0663) | `make test TEST=mesh` (test `sched_exact`) |
+| scheduled hop latency, 4x4 large mesh at L = 16 under full best-effort load | exactly 2 + L | 18 cycles on all 4,422 hops of 2,144 flits, 0 deviations; a request presented in every core cycle, 0.0610 taken a cycle per tile (lowest 0.0415) | `make test TEST=mesh RUNS=long` (`sched_exact`, seed 45) |
+| scheduled hop latency, 8x8 small mesh, L = 8, uniform best effort at load 0.9, four tile phases | exactly 2 + L | 10 cycles on all 11,808 hops of 4,608 flits, 0 deviations, none demoted or late; a request presented in 99.97 % of core cycles, 0.0276 taken a cycle per tile (lowest 0.0115) | `make sim MESH=8x8 TRAFFIC=uniform LOAD=0.9 SCHED=tests/sched/ring64.slt` (as typed on a fresh clone, 469 s with the 8x8 build already in the compiler cache) |
+| scheduled hop latency, 8x8 small mesh at L = 4, a random clock phase per tile, wire flights of 60 to 300 ps, best effort at the full injection rate | exactly 2 + L over at least 10,000 flits | 6 cycles on all 26,896 hops of 10,496 flits, 0 deviations, none demoted, none late, order kept; a request presented in 100 % of core cycles at every tile, 0.0237 taken a cycle per tile (lowest 0.0077), 913 s | `make test TEST=mesh RUNS=long` (`sched_exact`, seed 41) |
+| the same at L = 16 | exactly 2 + L over at least 10,000 flits | 18 cycles on all 27,224 hops of 10,624 flits, 0 deviations, none demoted, order kept; a request presented in 100 % of core cycles, 0.0154 taken a cycle per tile (lowest 0.0076), 958 s | `make test TEST=mesh RUNS=long` (`sched_exact`, seed 42) |
+| scheduled flits across a commit, 8x8 small mesh, a phase per tile | every hop 2 + L, each flit on its own epoch's bank | 15,220 flits with 0 deviations and order kept, 104 of them crossing the commit, first new-epoch launch at T + 3, 64 routers flipping at T (950 s) | `make test TEST=mesh RUNS=long` (`sched_commit`, seed 43) |
 | core reset of one tile in mid-schedule, 8x8 small mesh, a phase per tile | passes: flows that avoid the tile exact, scoreboard clean, an access in the first cycle after reset | passes with 4,000 and 12,000 flits (28 and 30 minutes); 98 and 321 flits crossed the tile after its neighbours' masks were cleared; on the RTL before the link's link-down-cycle fix | `make test TEST=mesh RUNS=long` (`sched_reset`, seed 44) |
-| the requirements' 8x8 command, three dead tiles and two dead links | passes | 3,050 transactions on 61 tiles with the scoreboard and memory check clean, 7,487 cycles, 815 s, on the current tables (51c446f) | `make test BUILD=small MESH=8x8 FAULTS=tests/maps/dead3_link2.map SEED=11` (run as its binary with the same options) |
+| the requirements' 8x8 command, three dead tiles and two dead links | passes | 3,050 transactions on 61 tiles with the scoreboard and memory check clean (9,695 beats), 7,487 cycles; 1,986 s as typed on a fresh clone (782 s build, 1,203 s run) on five cores of a loaded machine | `make test BUILD=small MESH=8x8 FAULTS=tests/maps/dead3_link2.map SEED=11` |
 | largest counter difference, 2x2 mesh, after sync and after a retrain | at most one cycle | one cycle | `make test TEST=mesh` (test `time_sync`) |
-| largest counter difference, 8x8 small mesh with a random clock phase per tile, after sync and after a forced retrain of inner link 9 E | at most one cycle | one cycle over 64,000 samples in 1,000 cycles, both times, on seeds 31 and 32, and over 61,000 samples on seed 33 with `dead3.map`; seed 31 repeated with the same figures after the time count was split into halves | `make test TEST=mesh RUNS=long` (`time_sync`, seeds 31 to 33) |
-| largest counter difference, 8x8 small mesh, a random clock phase per tile on seeds 71 to 75 and tile clocks 1/64 cycle apart on seed 76, after sync and after a forced retrain of inner link 9 E | at most one cycle | one cycle after sync and after the retrain on all six runs (16 to 28 minutes each on a loaded machine); on 7c9f8cd, before the crossing's read wires were held quiet until placed | `make test TEST=mesh` with a runs file of the six `time_sync` lines of `runs.long` |
-| largest counter difference, 8x8 small mesh, after one tile's reset in mid-flood | at most one cycle | one cycle on seeds 34, 64 and 65 | `make test TEST=mesh RUNS=long` (`time_reset`, seed 34; seeds 64 and 65 run as the binary with `+seed`) |
+| largest counter difference, 8x8 small mesh with a random clock phase per tile, after sync and after a forced retrain of inner link 9 E | at most one cycle | one cycle over 64,000 samples in 1,000 cycles, both times, on seeds 31 and 32, and over 61,000 samples on seed 33 with `dead3.map` | `make test TEST=mesh RUNS=long` (`time_sync`, seeds 31 to 33) |
+| largest counter difference, 8x8 small mesh, a random clock phase per tile on seeds 71 to 75 and tile clocks 1/64 cycle apart on seed 76, after sync and after a forced retrain of inner link 9 E | at most one cycle | one cycle after sync and after the retrain on all six runs (513 to 630 s each) | `make test TEST=mesh RUNS=long` (`time_sync`, seeds 71 to 76) |
+| largest counter difference, 8x8 small mesh, after one tile's reset in mid-flood | at most one cycle | one cycle on seed 34 (tile 20 reset); seeds 64 and 65 gave one cycle on earlier RTL and were not run again | `make test TEST=mesh RUNS=long` (`time_reset`, seed 34) |
 | commit at T, 2x2 mesh | same time value at every router | every router flips its epoch in the cycle whose time is T | `make test TEST=mesh` (test `commit_time`) |
-| commit under best-effort traffic, 4x4 large mesh | no loss, duplicate or misdelivery | scoreboard clean, 16 routers flip at T, 2 packets straddle T, 4 same-ID write pairs in order, a timed-out write answered | `make test TEST=mesh RUNS=long` (`commit_straddle`, seed 36) |
+| commit under best-effort traffic, 4x4 large mesh | no loss, duplicate or misdelivery | scoreboard clean, 16 routers flip at T, 3 packets straddle T, 4 same-ID write pairs in order, a timed-out write answered | `make test TEST=mesh RUNS=long` (`commit_straddle`, seed 36) |
 | commit under best-effort traffic, 8x8 small mesh, a phase per tile | no loss, duplicate or misdelivery | scoreboard and memory check clean on seeds 37, 46 and 47: 64 routers flip at T, 15 to 32 packets straddle T, 4 same-ID write pairs in order (about 24,000 cycles and 31 to 40 minutes each) | `make test TEST=mesh RUNS=long` (`commit_straddle`, seeds 37, 46, 47) |
-| commit at T, 8x8 small mesh, a phase per tile | same time value at every router | all 64 routers flip at T, largest counter difference 1 across the commit | `make test TEST=mesh RUNS=long` (`commit_time`, seed 35) |
+| commit at T, 8x8 small mesh, a phase per tile | same time value at every router | all 64 routers flip at T, largest counter difference 1 across the commit (64,000 samples) | `make test TEST=mesh RUNS=long` (`commit_time`, seed 35) |
 | phase drift past half a cycle, 4x4 large mesh | retrain, scoreboard clean | one keep retrain on each end at 33 steps, nothing lost | `make test TEST=mesh` (test `drift`) |
-| saturation throughput with `dead3.map` against the fault-free mesh, 8x8 small | 70 % or more | 50.7 % (1.039 against 2.049 transactions per cycle, seed 21; narrowest-cut bound 79.8 %, busiest escape link (6,3) S with 284 routes) with the current table builder and load steps (51c446f); 52.3 % (1.087 against 2.080) with the same builder and the earlier, coarser steps; 52.0 % and 53.3 % with the earlier up*/down* builder on 63e6407, the best figure of the two builders | `make saturation` |
-| saturation throughput with `edge3.map` and `pair3.map`, 8x8 small | 70 % or more | edge3 59.2 % (1.214 against 2.049; cut bound 79.8 %, busiest escape link (3,1) E with 286 routes), pair3 40.9 % (0.837 against 2.049; cut bound 75.0 %, (3,0) W with 386 routes), on 51c446f; random3_seed1 gave 56.5 % with the first XY-based builder and was not run again | `make saturation MAP=tests/maps/edge3.map` (the binary run with `+saturation_map`) |
+| saturation throughput with `dead3.map` against the fault-free mesh, 8x8 small | 70 % or more | 50.7 % (1.039 against 2.049 transactions per cycle, seed 21; narrowest-cut bound 79.8 %, busiest escape link (6,3) S with 284 routes); 52.3 % with the same builder and the earlier, coarser load steps, and 52.0 % and 53.3 % with the earlier up*/down* builder on 63e6407, the best figure of the two builders | `make test TEST=mesh RUNS=long` (`saturation`, seed 21, a `known` entry); `make saturation` runs the same |
+| saturation throughput with `edge3.map`, `pair3.map` and `random3_seed1.map`, 8x8 small | 70 % or more | edge3 59.2 % (1.214 against 2.049; cut bound 79.8 %, busiest escape link (3,1) E with 286 routes), pair3 40.9 % (0.837; cut bound 75.0 %, (3,0) W with 386 routes), random3_seed1 58.5 % (1.199; cut bound 81.3 %, (2,4) N with 288 routes) | `make test TEST=mesh RUNS=long` (`saturation` with `+saturation_map`, `known` entries) |
 | busiest escape link of the builder's tables, 8x8 small | | dead3 284, dead3_link2 284, random3_seed1 288, edge3 286, pair3 386 routes, against 128 for XY on the fault-free mesh | `make test TEST=tables` |
-| OpenOCD bring-up command on a four-router chain | works as typed | four IDCODEs read, router 2's shadow bank holds the file's table, all four routers commit at 0x9C40 | `make test TEST=tap_mesh` |
+| OpenOCD bring-up command on a four-router chain | works as typed | four IDCODEs read, router 2's shadow bank holds the file's table, all four routers commit at 0x9C40 (`make test TEST=tap_mesh`, TCK at half the core clock). As typed on a fresh clone against `make tap`: four IDCODEs 0x10002001, 11 table entries written without a fault, all four armed at 0x9C40, the server stopped by itself; 1,003 s for `make tap` with its build and 747 s for the OpenOCD session. `make tap` stops at cycle 26,349, before T, so the flip is checked only by `tap_mesh` | `make test TEST=tap_mesh`, `make tap` |
 | link retry model | no error | no error, 901,705 states, 68 s on four threads (166 s loaded) | `make model` |
 | table-commit model | no error | no error, 1,356,786 states, 20 s on four threads (loaded) | `make model` |
-| worst slack, `lny_link` large | 0 or better at 384 MHz | +268.7 ps (34,371 cells), in the crossing from the FIFO's entries to the receiver's reload; the current RTL (a6dcc94) | `make synth SYNTH_TOP=lny_link BUILD=large` |
-| worst slack, `lny_meso` large | 0 or better at 384 MHz | +388.8 ps (14,445 cells); the current RTL (a6dcc94) | `make synth SYNTH_TOP=lny_meso BUILD=large` |
-| worst slack, `lny_switch` large, with the slot unit | 0 or better at 384 MHz | +106.1 ps (236,917 cells), in the local input's buffer (`free_read_q` to `first_q`); the injection port through the table lookup into the slot unit's claim at +365.0 ps; the current RTL (a6dcc94). +20.2 ps on 7c9f8cd, before the lookup was split | `make synth SYNTH_TOP=lny_switch BUILD=large` |
-| worst slack, `lny_ni` large | 0 or better at 384 MHz | +359.0 ps (151,218 cells), from `time_load_i` into the injection occupancy; the current RTL (a6dcc94) | `make synth SYNTH_TOP=lny_ni BUILD=large` |
-| worst slack, `lny_time` large | 0 or better at 384 MHz | +378.5 ps (6,588 cells), from the sync stage into the time's high half; the current RTL (a6dcc94) | `make synth SYNTH_TOP=lny_time BUILD=large` |
-| worst slack, `lny_tdm` large | 0 or better at 384 MHz | +426 ps on 63e6407, before the claim was computed ahead for both banks; not run alone since | `make synth SYNTH_TOP=lny_tdm BUILD=large` |
-| worst slack, `lny_cfg` large | 0 or better at 384 MHz | +256.8 ps, in the error log's compare chain; RTL of the error-log change | `make synth SYNTH_TOP=lny_cfg BUILD=large` |
-| worst slack, `lny_router` large, whole tile | 0 or better at 384 MHz | +103.5 ps (563,347 cells), in the link crossing (FIFO entries to the receiver's wire-error output); paths on the core clock alone from +196.8 ps; the current RTL (a6dcc94) | `make synth SYNTH_TOP=lny_router BUILD=large` |
-| worst slack, `lny_router` small, whole tile | 0 or better at 384 MHz | +176.2 ps (348,313 cells), in the link crossing into the slot unit's claim; paths on the core clock alone from +186.8 ps; the current RTL (a6dcc94) | `make synth SYNTH_TOP=lny_router BUILD=small` |
+| worst slack, `lny_link` large | 0 or better at 384 MHz | +208.3 ps (34,405 cells), in the crossing from the FIFO's entries to the latency pad's length | `make synth SYNTH_TOP=lny_link BUILD=large` |
+| worst slack, `lny_meso` large | 0 or better at 384 MHz | +338.8 ps (14,441 cells), from the write pointer into its sample under the 550 ps bound | `make synth SYNTH_TOP=lny_meso BUILD=large` |
+| worst slack, `lny_switch` large, with the slot unit | 0 or better at 384 MHz | +169.4 ps (236,297 cells) | `make synth SYNTH_TOP=lny_switch BUILD=large` |
+| worst slack, `lny_ni` large | 0 or better at 384 MHz | +149.1 ps (150,989 cells), from `time_valid_i` through a gate driving 60 loads into a read tag's `ordered_q`; +359.0 ps with the constraints before c26cca6, which timed the straps | `make synth SYNTH_TOP=lny_ni BUILD=large` |
+| worst slack, `lny_time` large | 0 or better at 384 MHz | +378.5 ps (6,588 cells), from the sync stage into the time's high half | `make synth SYNTH_TOP=lny_time BUILD=large` |
+| worst slack, `lny_tdm` large | 0 or better at 384 MHz | +489.6 ps (31,037 cells) | `make synth SYNTH_TOP=lny_tdm BUILD=large` |
+| worst slack, `lny_cfg` large | 0 or better at 384 MHz | +382.3 ps (34,093 cells) | `make synth SYNTH_TOP=lny_cfg BUILD=large` |
+| worst slack, `lny_router` large, whole tile | 0 or better at 384 MHz | +136.1 ps (562,387 cells), in the link crossing (FIFO entries to the receiver's wire-error output); paths on the core clock alone from +191.5 ps | `make synth SYNTH_TOP=lny_router BUILD=large` |
+| worst slack, `lny_router` small, whole tile | 0 or better at 384 MHz | +105.1 ps (347,835 cells), in the link crossing into the slot unit's claim; paths on the core clock alone from +262.4 ps | `make synth SYNTH_TOP=lny_router BUILD=small` |
 | layout of `lny_link` large, `lny_meso` large, `lny_time` large and `lny_cfg` large on ASAP7 | setup 0 or better at the slow corner, hold clean at the fast corner, DRC clean | setup +148.2, +450.5, +362.9 and +1,172.3 ps at WC; hold +21.7, +22.6, +35.0 and +18.5 ps at BC; TCK +3,770.7 / +29.3 ps (`lny_cfg`); 0 DRC violations each; on 63e6407 | `make pnr` |
 | layout of `lny_router` small, whole | as above | +254.8 ps after global routing at 35 % utilization with a 10 um halo around the register files; detailed routing left 1,352 faults on M4 and M5 at the pin edges of stacked register files, so no final report; a second attempt that also kept rows 10 um from the register files left 1,516. `lny_ni` and `lny_switch` were not laid out. On the current RTL (11be7f8) | `make pnr` |
 | routed netlists against the RTL | equivalent | `lny_link`, `lny_meso`, `lny_time`, `lny_cfg` equivalent; on 63e6407. No routed netlist of the current RTL exists to compare | `make equivalence` |
