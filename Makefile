@@ -246,9 +246,11 @@ PNR_CLOCKS_lny_switch := clk_i
 PNR_CLOCKS_lny_ni     := clk_i
 PNR_CLOCKS_lny_time   := clk_i
 
-# Line and branch coverage of rtl/ over the runs of make test, both builds
+# Line and branch coverage of rtl/ over the runs of make test, both builds.
+# The hierarchical mesh builds are left out unless COVERAGE_ALL=1.
 coverage:
-	@python3 dv/scripts/coverage --jobs $(NPROC) --macros "$(MACRO_MODELS)"
+	@python3 dv/scripts/coverage --jobs $(NPROC) --macros "$(MACRO_MODELS)" \
+	  $(if $(COVERAGE_ALL),--all) $(if $(TEST),--test $(TEST)) $(if $(TIMEOUT),--timeout $(TIMEOUT))
 
 # Proofs of dv/formal, each folder one unit; an undecided proof fails
 formal:
