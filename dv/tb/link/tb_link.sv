@@ -192,6 +192,23 @@ module tb_link;
   bit     down_since_clear [2];
   bit     down_event_before[2];
 
+  // Link events by side, reason and link state
+  covergroup link_cover with function sample (int side, event_reason_e reason, bit up);
+    side_point: coverpoint side {bins side[] = {[0 : 1]};}
+    reason_point: coverpoint reason {
+      bins link_down = {EVENT_LINK_DOWN};
+      bins retrain = {EVENT_RETRAIN};
+      bins crc_error = {EVENT_CRC_ERROR};
+      bins rewind = {EVENT_REWIND};
+      bins train_fail = {EVENT_TRAIN_FAIL};
+    }
+    up_point: coverpoint up;
+    side_reason: cross side_point, reason_point;
+    reason_up: cross reason_point, up_point;
+  endgroup
+
+  link_cover link_points = new();
+
   // Clock generators
   for (genvar s = 0; s < 2; s++) begin : g_clock
     initial begin
@@ -403,6 +420,7 @@ module tb_link;
       reason = int'(port.link_event.reason);
       event_count[s][reason]++;
       event_since_reset[s][reason]++;
+      link_points.sample(s, port.link_event.reason, up);
       if (port.link_event.port != PortOf[s] || port.link_event.vc != '0 || port.link_event.head != '0) begin
         board.fail($sformatf("side %0d: event fields port %0d vc %0d head %0h", s,
                              port.link_event.port, port.link_event.vc, port.link_event.head));

@@ -1,6 +1,23 @@
 // Per-ID order and contents of R and B at one core port
 
+// Completed transactions: kind, burst type and length, atomic opcode and response
+covergroup ni_txn_cover with function sample (txn_kind_e kind, logic [1:0] burst, atomic_e op,
+                                              int len, axi_resp_e resp);
+  kind_point: coverpoint kind {bins read = {TXN_READ}; bins write = {TXN_WRITE}; bins atomic = {TXN_ATOMIC};}
+  burst_point: coverpoint burst {bins fixed = {2'b00}; bins incr = {2'b01}; bins wrap = {2'b10};
+                                 bins reserved = {2'b11};}
+  atomic_point: coverpoint op iff (kind == TXN_ATOMIC) {bins fetch_add = {ATOMIC_FETCH_ADD};
+                                                        bins cas = {ATOMIC_CAS};}
+  len_point: coverpoint len {bins single = {0}; bins short_burst = {[1 : 7]};
+                             bins long_burst = {[8 : 14]}; bins full = {15}; bins over = {[16 : 255]};}
+  resp_point: coverpoint resp {bins okay = {RESP_OKAY}; bins slverr = {RESP_SLVERR};
+                               bins decerr = {RESP_DECERR};}
+  kind_burst: cross kind_point, burst_point;
+  kind_resp: cross kind_point, resp_point;
+endgroup
+
 class ni_scoreboard;
+  ni_txn_cover points;
   string       name;
   ni_ref_model model;
   ni_txn       r_expect[int][$];
@@ -18,6 +35,7 @@ class ni_scoreboard;
   function new(string name_value, ni_ref_model model_value);
     name  = name_value;
     model = model_value;
+    points = new();
   endfunction
 
   function void fail(string message);
@@ -50,6 +68,8 @@ class ni_scoreboard;
     txn.done_cycle = cycle;
     latency_sum += cycle - txn.push_cycle;
     latency_count++;
+    points.sample(txn.kind, txn.burst, txn.op, txn.len,
+                  txn.kind == TXN_READ ? txn.got_resp : txn.got_b_resp);
     case (txn.kind)
       TXN_READ:  reads_done++;
       TXN_WRITE: writes_done++;

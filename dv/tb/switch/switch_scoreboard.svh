@@ -1,6 +1,19 @@
 // Delivery, drop, event and error-head checks
 
+// Heads leaving the switch, with the slot outcome of every scheduled flit
+covergroup switch_cover with function sample (int in_port, int out_port, int out_vc, int traffic,
+                                              bit sched, bit bypass);
+  in_point: coverpoint in_port {bins port[] = {[0 : PortCount - 1]};}
+  out_point: coverpoint out_port {bins port[] = {[0 : PortCount - 1]};}
+  vc_point: coverpoint out_vc {bins vc[] = {[0 : VcCount - 1]};}
+  class_point: coverpoint traffic {bins request = {0}; bins response = {1}; bins scheduled = {2};}
+  slot_point: coverpoint bypass iff (sched) {bins demoted = {0}; bins hit = {1};}
+  port_pair: cross in_point, out_point;
+  class_vc: cross class_point, vc_point;
+endgroup
+
 class switch_scoreboard;
+  switch_cover  points;
   switch_model  model;
   switch_packet live[int unsigned];
   switch_packet dropped[int unsigned];
@@ -22,6 +35,7 @@ class switch_scoreboard;
   function new(switch_model model_value);
     model = model_value;
     next_id = 1;
+    points = new();
   endfunction
 
   function int unsigned allocate_id();
@@ -116,6 +130,8 @@ class switch_scoreboard;
                        last_arrival[key], port_name(output_port), flit.vc));
       end
       last_arrival[key] = pkt.arrival_index;
+      points.sample(pkt.port, output_port, int'(flit.vc),
+                    pkt.sched ? 2 : int'(vc_class(vc_t'(flit.vc))), pkt.sched, pkt.bypass);
       if (!pkt.sched && pkt.length() > 1) open_packet[output_port][flit.vc] = pkt;
     end else if (output_port != pkt.out_port || flit.vc != pkt.out_vc) begin
       fail($sformatf("flit %0d of %s on output %s VC %0d, head left on %s VC %0d", index,

@@ -26,15 +26,38 @@ package tap_env_pkg;
   localparam int AddrTapStatus = 'h000A;
   localparam int AddrGlobalUnused = 'h0007;
 
+  // Instructions selected and acknowledgments captured, per TAP
+  covergroup tap_instruction_cover with function sample (int tap, int instruction);
+    tap_point: coverpoint tap {bins tap[] = {[0 : Taps - 1]};}
+    instruction_point: coverpoint instruction {
+      bins idcode = {0}; bins cfgacc = {1}; bins bypass = {2}; bins other = {3};
+    }
+    tap_instruction: cross tap_point, instruction_point;
+  endgroup
+
+  covergroup tap_ack_cover with function sample (int tap, logic [2:0] ack);
+    tap_point: coverpoint tap {bins tap[] = {[0 : Taps - 1]};}
+    ack_point: coverpoint ack {bins ok = {AckOk}; bins wait_ack = {AckWait}; bins fault = {AckFault};}
+    tap_ack: cross tap_point, ack_point;
+  endgroup
+
   function automatic logic [ScanBits-1:0] random_bits();
     logic [ScanBits-1:0] bits;
     for (int i = 0; i < ScanBits; i += 32) bits[i+:32] = $urandom();
     return bits;
   endfunction
 
+  function automatic int instruction_kind(logic [IrBits-1:0] instruction);
+    if (instruction == IrIdcode) return 0;
+    if (instruction == IrCfgacc) return 1;
+    if (instruction == IrBypass) return 2;
+    return 3;
+  endfunction
+
   class tap_driver;
     virtual tap_if  bus;
     tap_chain_model model;
+    tap_instruction_cover instruction_points;
     int             errors;
     int             checked_bits;
     int             arcs              [TapStates][2];
@@ -47,6 +70,7 @@ package tap_env_pkg;
       errors = 0;
       checked_bits = 0;
       foreach (arcs[s, tms]) arcs[s][tms] = 0;
+      instruction_points = new();
     endfunction
 
     // One TCK cycle. TMS and TDI change at the falling edge and TDO is
@@ -150,6 +174,7 @@ package tap_env_pkg;
       bits = '0;
       for (int t = 0; t < Taps; t++) bits[(Taps-1-t)*IrBits+:IrBits] = instructions[t];
       scan(1'b1, bits, ChainIrBits, out);
+      foreach (instructions[t]) instruction_points.sample(t, instruction_kind(instructions[t]));
     endtask
 
     task select_one(int tap, logic [IrBits-1:0] instruction);
@@ -236,6 +261,7 @@ package tap_env_pkg;
     int          log_index;
     int          errors;
     int          acks       [3];
+    tap_ack_cover ack_points;
     int          tap_accesses;
     int          ignored_in_reset;
     bit          strict_log;
@@ -247,6 +273,7 @@ package tap_env_pkg;
       ignored_in_reset = 0;
       strict_log = 1'b1;
       foreach (acks[i]) acks[i] = 0;
+      ack_points = new();
       for (int t = 0; t < Taps; t++) begin
         flight[t] = '{default: 0};
         fault[t] = 1'b0;
@@ -454,6 +481,7 @@ package tap_env_pkg;
       if (ack == AckOk) acks[0]++;
       else if (ack == AckWait) acks[1]++;
       else if (ack == AckFault) acks[2]++;
+      ack_points.sample(tile, ack);
       if (captured[47:35] != '0) begin
         fail($sformatf("tile %0d: capture bits 47:35 %h", tile, captured[47:35]));
       end
