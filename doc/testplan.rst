@@ -676,8 +676,8 @@ log keeps the histogram cycle by cycle.
 Cover points
 ~~~~~~~~~~~~
 
-The covergroups of the mesh testbench are collected when it is built with
-``--coverage-user``.
+The covergroups of the mesh testbench are collected by ``make coverage``
+(see Line and branch coverage).
 
 .. list-table::
    :header-rows: 1
@@ -961,6 +961,310 @@ with a bit-level model of the controllers and a CFGACC checker (see
        specification
      - Meeting an APB access (:doc:`tap`), Requests that meet
        (:doc:`interface`)
+
+Line and branch coverage
+------------------------
+
+``make coverage`` measures how much of the RTL the runs of ``make test``
+reach. It builds every testbench again with Verilator's line coverage,
+runs every line of its ``runs`` file, merges the data of both builds and
+counts the points per unit. Verilator places a line point on each block of
+statements and a branch point on each arm of an ``if``, a ``case`` or a
+conditional operator. A point is counted once in its unit however many
+instances hold it, and it is reached when any instance reached it in any
+run. ``build/coverage/uncovered.txt`` lists every point never reached, and
+``build/coverage/annotated`` holds the sources with their counts.
+
+Every unit must reach 90 % of its line points and 85 % of its branch
+points. A point that no test can reach is listed below under Coverage
+exclusions with its reason (unreachable in this build, reset-only or
+assertion-only) and is then left out of its unit's count. A point that is
+merely not reached is listed as such and still counts. The target fails on
+a unit below either figure, on a unit without data, on a run that does not
+pass, on a line of the merged data it cannot read and on a covergroup
+missing from the data.
+
+The units are groups of files in ``rtl/``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - files (``lny_`` prefix left off)
+   * - lib
+     - ``ram``, ``sync``, ``rst_sync``, ``crc16``, ``fifo``, ``rr_arb``
+   * - link
+     - ``link``, ``link_pkg``, ``link_regs``, ``link_rx``, ``link_train``,
+       ``link_tx``
+   * - meso
+     - ``meso``, ``meso_pad``
+   * - in
+     - ``in``, ``in_buffer``, ``in_choice``
+   * - route, guard
+     - ``route``, ``guard``
+   * - alloc
+     - ``alloc``, ``sw_alloc``, ``vc_alloc``
+   * - switch
+     - ``switch``, ``switch_regs``, ``xbar``
+   * - ni
+     - ``ni`` and its ``ni_*`` blocks
+   * - cfg
+     - ``cfg``, ``cfg_answer``, ``cfg_apb``, ``cfg_bus``, ``cfg_count``,
+       ``cfg_global``, ``cfg_log``
+   * - tap
+     - ``cfg_tap``, ``cfg_tap_core``
+   * - tdm
+     - ``tdm``, ``tdm_check``, ``tdm_regs``, ``tdm_rem``
+   * - time
+     - ``time``, ``time_regs``, ``time_sync``
+   * - router
+     - ``router``, ``mesh``, ``pkg``
+
+Builds in the merge
+~~~~~~~~~~~~~~~~~~~
+
+The coverage builds compile all their C++ at ``-O0``, whatever the
+testbench's ``optimize`` file says, because with coverage the C++ compile
+takes longer than the runs. The flat 2x2 mesh built in 813 s (724 s of
+processor time) at ``-O0`` on two shared cores, where an earlier attempt at
+the ``make test`` levels took 98 minutes for the same build. Its 31 runs
+then took 16 to 211 s of processor time each. One build is compiled at a
+time, the largest first, and the runs of a finished build go on the other
+job while the next one compiles.
+
+Three builds of ``make test`` are left out of the merge unless
+``COVERAGE_ALL=1`` is given, because each compiles the router as a
+hierarchical block and was not measured at ``-O0``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - runs left out
+   * - ``dv/tb/mesh``, 4x4 large, tile block
+     - 7: ``smoke``, ``random``, ``ordering``, ``link_kill``, ``flips``,
+       ``stuck``, ``drift``
+   * - ``dv/tb/mesh``, 8x8 small, tile block
+     - 1: ``random`` on ``dead3_link2``
+   * - ``dv/tb/tap_mesh``, 4x4 small
+     - 1: the OpenOCD bring-up command
+
+The figures therefore hold no mesh run of the small build, no phase drift
+past half a cycle at the mesh level, and no TAP chain across routers. The
+small build's units are reached by their own testbenches. ``lny_mesh``
+itself is simulated only by the flat 2x2 mesh, which is in the merge. The
+table builder's testbench (``dv/tb/tables``) is not built at all, because
+it instantiates no RTL module and its data holds no point in ``rtl/``.
+
+Results
+~~~~~~~
+
+Measured by ``make coverage`` (both builds merged, 266 runs) with the
+exclusions below. The data were taken on one tree in three invocations,
+and a single uninterrupted run of the target has not been timed. The
+first, ``make coverage NPROC=2``, ran the flat mesh and the link
+testbench and was stopped after 62 minutes while it ran the table
+builder, which was then found to add no point. The second,
+``make coverage NPROC=2 TEST=`` with the other testbenches, took 20
+minutes. The third ran ``TEST=link`` again once the link testbench had
+its covergroup. All ran on two cores shared with other jobs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - lines
+     - branches
+   * - lib
+     - 14 of 14 (100 %), 21 excluded
+     - 34 of 34 (100 %), 4 excluded
+   * - link
+     - 185 of 185 (100 %)
+     - 197 of 202 (97.5 %)
+   * - meso
+     - 24 of 24 (100 %)
+     - 27 of 28 (96.4 %)
+   * - in
+     - 66 of 66 (100 %)
+     - 121 of 122 (99.2 %)
+   * - route
+     - 20 of 20 (100 %)
+     - 24 of 24 (100 %)
+   * - guard
+     - 10 of 10 (100 %)
+     - 10 of 10 (100 %)
+   * - alloc
+     - 62 of 62 (100 %)
+     - 53 of 54 (98.1 %)
+   * - switch
+     - 37 of 37 (100 %)
+     - 63 of 64 (98.4 %)
+   * - ni
+     - 185 of 189 (97.9 %)
+     - 388 of 392 (99.0 %)
+   * - cfg
+     - 102 of 103 (99.0 %)
+     - 81 of 82 (98.8 %)
+   * - tap
+     - 52 of 53 (98.1 %)
+     - 70 of 70 (100 %)
+   * - tdm
+     - 52 of 52 (100 %)
+     - 71 of 72 (98.6 %)
+   * - time
+     - 59 of 59 (100 %)
+     - 107 of 108 (99.1 %)
+   * - router
+     - 1 of 1 (100 %)
+     - none
+
+The router unit is wiring: ``lny_router`` holds one line point and no
+branch, and ``lny_mesh`` and ``lny_pkg`` hold no point at all, so its
+branch figure is given as a dash. Without the exclusions, lib reaches 14
+of 35 line points (40.0 %) and 34 of 38 branch points (89.5 %).
+
+Coverage exclusions
+~~~~~~~~~~~~~~~~~~~
+
+The script reads this table. Each row names a file, its lines and the kind
+of point, and the reason starts with one of the three accepted ones.
+
+.. list-table::
+   :header-rows: 1
+
+   * - points
+     - reason
+   * - ``rtl/lny_crc16.sv:25,29,32,41,44 line``
+     - unreachable in this build: ``crc_masks`` and ``crc_constant`` only
+       set the localparams ``Masks`` and ``Constant``, so they run at
+       elaboration and never in simulation
+   * - ``rtl/lny_crc16.sv:35 branch``
+     - unreachable in this build: inside ``crc_masks``, run at elaboration
+   * - ``rtl/lny_ram.sv:30,32-34,38,40-42,47,49-51,55,59,64,67 line``
+     - unreachable in this build: the macro choice (``pick_macro`` and
+       the functions it calls) only sets the localparams of the tiling, so
+       it runs at elaboration and never in simulation
+   * - ``rtl/lny_ram.sv:68 branch``
+     - unreachable in this build: inside ``pick_macro``, run at
+       elaboration
+
+Points not reached
+~~~~~~~~~~~~~~~~~~
+
+These points are not reached by any test. Each lies in a unit above its
+figures, so no test was added for it, and every one still counts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - condition never met
+   * - ``rtl/lny_link_regs.sv:233 branch``
+     - a write to ``CRC_WINDOW``
+   * - ``rtl/lny_link_regs.sv:248,249 branch``
+     - a counter cleared, and a counter stepped below its top, in the
+       function that ``if`` arm belongs to
+   * - ``rtl/lny_link_train.sv:544 branch``
+     - the probe count reaching ``ProbeLimit``
+   * - ``rtl/lny_link_train.sv:572 branch``
+     - a negative pad length
+   * - ``rtl/lny_meso.sv:161 branch``
+     - the drift sum held while ``drift_q`` is set
+   * - ``rtl/lny_in.sv:805 branch``
+     - a VC age already at ``AgeMax``
+   * - ``rtl/lny_alloc.sv:456 branch``
+     - negative space in the credit level
+   * - ``rtl/lny_switch_regs.sv:151 branch``
+     - a reservation read at an offset past the VCs
+   * - ``rtl/lny_ni_mgr.sv:567 branch``
+     - an atomic whose read part fails
+   * - ``rtl/lny_ni_mgr_rsp.sv:172,181 branch``
+     - a bad beat, and a memory B response other than OKAY
+   * - ``rtl/lny_ni_regs.sv:137 line``
+     - the default arm of the register write
+   * - ``rtl/lny_ni_rx.sv:100-102 line``
+     - none of the arms of ``read_space``, although it is called from a
+       continuous assignment and a register update; this was not looked
+       into further
+   * - ``rtl/lny_ni_rx.sv:232 branch``
+     - a read response tail matching its head in that state
+   * - ``rtl/lny_cfg_bus.sv:143 line``
+     - a picked access to an unmapped target in that arm
+   * - ``rtl/lny_cfg_count.sv:73 branch``
+     - a scheduled VC in the class function
+   * - ``rtl/lny_cfg_tap.sv:119 line``
+     - the ``default`` arm of the TAP controller, which all 16 states
+       leave unused
+   * - ``rtl/lny_tdm_check.sv:82 branch``
+     - the drop count wrapping at the slot length
+   * - ``rtl/lny_time_regs.sv:291 branch``
+     - ``lost_i`` raised
+
+Covergroups
+~~~~~~~~~~~
+
+Verilator 5.052 writes the bins of every covergroup into the coverage data
+whenever a coverage option is given, so the line coverage builds collect
+them too. ``make coverage`` prints the bins hit of each coverpoint and
+cross and lists every empty cross bin. Two limits of that release matter
+here: a coverpoint on an enum without bins of its own gets 64 automatic
+bins over the range of the base type instead of one per value, and
+``get_coverage()`` returns 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - testbench
+     - covergroup
+     - coverpoints and crosses
+   * - mesh
+     - ``txn_cover``
+     - kind, response, burst length, partial strobes, kind x response
+   * - mesh
+     - ``hop_cover``
+     - escape route length, detour
+   * - mesh
+     - ``event_cover``
+     - fault and reset events
+   * - switch
+     - ``switch_cover``
+     - input port, output port, output VC, class (request, response,
+       scheduled), slot hit or demotion of a scheduled flit, port pair,
+       class x VC
+   * - link
+     - ``link_cover``
+     - side, event reason (link down, retrain, CRC error, rewind, training
+       failure), link up, side x reason, reason x link up
+   * - TAP
+     - ``tap_instruction_cover``, ``tap_ack_cover``
+     - TAP, instruction (IDCODE, CFGACC, BYPASS, other), acknowledgment
+       (OK, WAIT, FAULT), TAP x instruction, TAP x acknowledgment
+   * - NI
+     - ``ni_txn_cover``
+     - kind, AxBURST, atomic opcode, length, response, kind x burst, kind
+       x response
+
+Measured by ``make coverage``, the empty cross bins are these:
+
+* ``txn_cover`` kind x response: the kind is an ``int`` enum, so all six
+  kinds fall into the first of 64 automatic bins and 253 of the 256 cross
+  bins are empty. The cross says nothing until the kind gets bins of its
+  own. Of the response point's four bins, EXOKAY is never hit.
+* ``hop_cover`` (no cross): only the local and 1 to 2 hop lengths are hit,
+  because the 2x2 mesh has no longer route, and no route takes a detour.
+* ``event_cover`` (no cross): the TAP reset is never sampled by the 2x2
+  runs.
+* ``switch_cover`` port pair: the five U-turns (an input to its own
+  output), which the route never gives.
+* ``switch_cover`` class x VC: 12 of 21. The VC numbers of the two builds
+  differ, and the merge adds them bin by bin, so most empty bins are a
+  class on another class's VC.
+* ``link_cover`` reason x link up: a CRC error, a rewind and a link down
+  with the link down, and a training failure with the link up.
+* ``ni_txn_cover`` kind x burst: a write and an atomic with the reserved
+  AxBURST value.
+* ``tap_instruction_cover`` and ``tap_ack_cover``: none.
+
 
 Formal proofs
 -------------
