@@ -1027,7 +1027,9 @@ The coverage builds compile all their C++ at ``-O0``, whatever the
 testbench's ``optimize`` file says, because with coverage the C++ compile
 takes longer than the runs. The flat 2x2 mesh built in 813 s (724 s of
 processor time) at ``-O0`` on two shared cores, where an earlier attempt at
-the ``make test`` levels took 98 minutes for the same build. Its 31 runs
+the ``make test`` levels took 98 minutes for the same build. Note that the
+compiler cache held 46 of its 347 objects from a build stopped a few
+minutes before. Its 31 runs
 then took 16 to 211 s of processor time each. One build is compiled at a
 time, the largest first, and the runs of a finished build go on the other
 job while the next one compiles.
