@@ -1069,7 +1069,7 @@ testbench and was stopped after 62 minutes while it ran the table
 builder, which was then found to add no point. The second,
 ``make coverage NPROC=2 TEST=`` with the other testbenches, took 20
 minutes. The third ran ``TEST=link`` again once the link testbench had
-its covergroup. All ran on two cores shared with other jobs.
+its covergroup and took 15 minutes. All ran on two cores shared with other jobs.
 
 .. list-table::
    :header-rows: 1
@@ -1081,7 +1081,7 @@ its covergroup. All ran on two cores shared with other jobs.
      - 14 of 14 (100 %), 21 excluded
      - 34 of 34 (100 %), 4 excluded
    * - link
-     - 185 of 185 (100 %)
+     - 184 of 185 (99.5 %)
      - 197 of 202 (97.5 %)
    * - meso
      - 24 of 24 (100 %)
@@ -1166,6 +1166,10 @@ figures, so no test was added for it, and every one still counts.
    * - ``rtl/lny_link_regs.sv:248,249 branch``
      - a counter cleared, and a counter stepped below its top, in the
        function that ``if`` arm belongs to
+   * - ``rtl/lny_link_train.sv:351 line``
+     - a keep retrain that fails. The link runs reached it before the
+       covergroup was added to their testbench and no longer do, so the
+       point depends on the random initial state of those runs
    * - ``rtl/lny_link_train.sv:544 branch``
      - the probe count reaching ``ProbeLimit``
    * - ``rtl/lny_link_train.sv:572 branch``
