@@ -1164,8 +1164,10 @@ figures, so no test was added for it, and every one still counts.
    * - ``rtl/lny_link_regs.sv:233 branch``
      - a write to ``CRC_WINDOW``
    * - ``rtl/lny_link_regs.sv:248,249 branch``
-     - a counter cleared, and a counter stepped below its top, in the
-       function that ``if`` arm belongs to
+     - the ``if`` arms of the counter function ``count``: a write that
+       clears the CRC-error, rewind or retrain counter, and a step of one
+       of them. Their ``else`` arms are reached. Why no step is counted
+       was not looked into
    * - ``rtl/lny_link_train.sv:351 line``
      - a keep retrain that fails. The link runs reached it before the
        covergroup was added to their testbench and no longer do, so the
