@@ -1029,10 +1029,9 @@ takes longer than the runs. The flat 2x2 mesh built in 813 s (724 s of
 processor time) at ``-O0`` on two shared cores, where an earlier attempt at
 the ``make test`` levels took 98 minutes for the same build. Note that the
 compiler cache held 46 of its 347 objects from a build stopped a few
-minutes before. Its 31 runs
-then took 16 to 211 s of processor time each. One build is compiled at a
-time, the largest first, and the runs of a finished build go on the other
-job while the next one compiles.
+minutes before. Its 31 runs then took 16 to 211 s of processor time each.
+One build is compiled at a time, the largest first, and the runs of a
+finished build go on the other job while the next one compiles.
 
 Three builds of ``make test`` are left out of the merge unless
 ``COVERAGE_ALL=1`` is given, because each compiles the router as a
@@ -1052,11 +1051,13 @@ hierarchical block and was not measured at ``-O0``:
      - 1: the OpenOCD bring-up command
 
 The figures therefore hold no mesh run of the small build, no phase drift
-past half a cycle at the mesh level, and no TAP chain across routers. The
-small build's units are reached by their own testbenches. ``lny_mesh``
-itself is simulated only by the flat 2x2 mesh, which is in the merge. The
-table builder's testbench (``dv/tb/tables``) is not built at all, because
-it instantiates no RTL module and its data holds no point in ``rtl/``.
+past half a cycle at the mesh level, and no TAP chain across routers. In
+the small build only the units' own testbenches run, and its
+``lny_router`` is not simulated. ``lny_mesh`` itself is simulated only by
+the flat 2x2 mesh, which is in the merge. The table builder's testbench
+(``dv/tb/tables``) is not built at all, because it instantiates no RTL
+module, and the data of the one of its runs that finished held no point in
+``rtl/``.
 
 Results
 ~~~~~~~
@@ -1069,7 +1070,8 @@ testbench and was stopped after 62 minutes while it ran the table
 builder, which was then found to add no point. The second,
 ``make coverage NPROC=2 TEST=`` with the other testbenches, took 20
 minutes. The third ran ``TEST=link`` again once the link testbench had
-its covergroup and took 15 minutes. All ran on two cores shared with other jobs.
+its covergroup and took 15 minutes. All ran on two cores shared with other
+jobs.
 
 .. list-table::
    :header-rows: 1
