@@ -608,9 +608,12 @@ package tb_mesh_agent_pkg;
       scoreboard.event_points.sample(0);
     endfunction
 
-    // Forwarded clock period, which only drift may stretch or shrink
+    // Forwarded clock period, which only drift may stretch or shrink. The
+    // period is measured from the first edge after the mesh reset, because
+    // with no flight the line's initial value can rise at time zero.
     function void clock_rise(longint now);
       longint period_ps = now - last_rise;
+      if (phase == PhaseReset) return;
       if (last_rise >= 0 && (period_ps > Period + PeriodSlack || period_ps < Period - PeriodSlack))
         fail($sformatf("tile %0d port %s: forwarded clock period %0d ps", tile, port_name(port),
                        period_ps));
