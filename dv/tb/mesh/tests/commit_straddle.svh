@@ -12,6 +12,7 @@ class commit_straddle_test extends time_base_test;
   mesh_txn        ordered_second[$];
   mesh_txn        timed_out;
   mesh_txn        after_timeout;
+  mesh_txn        held_open     [$];
 
   // This load saturates the 8x8 small mesh, where a random request's
   // answer can take longer than 1,500 cycles and would end by the timeout
@@ -143,6 +144,17 @@ class commit_straddle_test extends time_base_test;
 
     wait_time(root, at - 900);
     sram_hold[timeout_target] = 1;
+
+    // The hold outlasts TIMEOUT, so a request not yet performed there ends by
+    // its timeout with SLVERR, and one already performed is answered OKAY.
+    foreach (scoreboard.open[serial]) begin
+      mesh_txn txn = scoreboard.open[serial];
+      if (txn.dst != timeout_target || txn.kind == TXN_ERROR) continue;
+      txn.may_fail = 1;
+      held_open.push_back(txn);
+    end
+    $display("cycle %0d: SRAM of tile %0d held with %0d requests to it open", cycle,
+             timeout_target, held_open.size());
     wait_time(timeout_source, at - 800);
     timed_out = scoreboard.make_write(timeout_source, timeout_target, 1, timeout_first, 16);
     timed_out.resp = RESP_SLVERR;
@@ -165,6 +177,10 @@ class commit_straddle_test extends time_base_test;
   endtask
 
   virtual function void results();
+    int held_failed = 0;
+    foreach (held_open[i]) if (held_open[i].failed) held_failed++;
+    $display("commit_straddle: %0d of %0d requests open at the hold ended with SLVERR",
+             held_failed, held_open.size());
     $display("commit_straddle: %0d packets straddled the commit, %0d same-ID pairs, %0d heads with a wrong epoch",
              straddles, ordered_second.size(), epoch_errors);
     if (straddles == 0) fail("no packet had its head and tail on both sides of the commit");
