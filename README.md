@@ -172,7 +172,7 @@ constraints of c26cca6.
 | scheduled hop latency, 8x8 small mesh at L = 4, a random clock phase per tile, wire flights of 60 to 300 ps, best effort at the full injection rate | exactly 2 + L over at least 10,000 flits | 6 cycles on all 26,896 hops of 10,496 flits, 0 deviations, none demoted, none late, order kept; a request presented in 100 % of core cycles at every tile, 0.0237 taken a cycle per tile (lowest 0.0077), 913 s | `make test TEST=mesh RUNS=long` (`sched_exact`, seed 41) |
 | the same at L = 16 | exactly 2 + L over at least 10,000 flits | 18 cycles on all 27,224 hops of 10,624 flits, 0 deviations, none demoted, order kept; a request presented in 100 % of core cycles, 0.0154 taken a cycle per tile (lowest 0.0076), 958 s | `make test TEST=mesh RUNS=long` (`sched_exact`, seed 42) |
 | scheduled flits across a commit, 8x8 small mesh, a phase per tile | every hop 2 + L, each flit on its own epoch's bank | 15,220 flits with 0 deviations and order kept, 104 of them crossing the commit, first new-epoch launch at T + 3, 64 routers flipping at T (950 s) | `make test TEST=mesh RUNS=long` (`sched_commit`, seed 43) |
-| core reset of one tile in mid-schedule, 8x8 small mesh, a phase per tile | passes: flows that avoid the tile exact, scoreboard clean, an access in the first cycle after reset | passes with 4,000 and 12,000 flits (28 and 30 minutes); 98 and 321 flits crossed the tile after its neighbours' masks were cleared; on the RTL before the link's link-down-cycle fix | `make test TEST=mesh RUNS=long` (`sched_reset`, seed 44) |
+| core reset of one tile in mid-schedule, 8x8 small mesh, a phase per tile | passes: flows that avoid the tile exact, scoreboard clean, an access in the first cycle after reset | fails with 4,000 and with 12,000 flits (570 and 1,305 s): the testbench's scheduled input-order check fires behind a flit that the guard dropped at a dead primary port (see known issues). Both counts passed on the RTL before the link's link-down-cycle fix, before the order check was added | `make test TEST=mesh RUNS=long` (`sched_reset`, seed 44, `known` entries) |
 | the requirements' 8x8 command, three dead tiles and two dead links | passes | 3,050 transactions on 61 tiles with the scoreboard and memory check clean (9,695 beats), 7,487 cycles; 1,986 s as typed on a fresh clone (782 s build, 1,203 s run) on five cores of a loaded machine | `make test BUILD=small MESH=8x8 FAULTS=tests/maps/dead3_link2.map SEED=11` |
 | largest counter difference, 2x2 mesh, after sync and after a retrain | at most one cycle | one cycle | `make test TEST=mesh` (test `time_sync`) |
 | largest counter difference, 8x8 small mesh with a random clock phase per tile, after sync and after a forced retrain of inner link 9 E | at most one cycle | one cycle over 64,000 samples in 1,000 cycles, both times, on seeds 31 and 32, and over 61,000 samples on seed 33 with `dead3.map` | `make test TEST=mesh RUNS=long` (`time_sync`, seeds 31 to 33) |
@@ -180,15 +180,15 @@ constraints of c26cca6.
 | largest counter difference, 8x8 small mesh, after one tile's reset in mid-flood | at most one cycle | one cycle on seed 34 (tile 20 reset); seeds 64 and 65 gave one cycle on earlier RTL and were not run again | `make test TEST=mesh RUNS=long` (`time_reset`, seed 34) |
 | commit at T, 2x2 mesh | same time value at every router | every router flips its epoch in the cycle whose time is T | `make test TEST=mesh` (test `commit_time`) |
 | commit under best-effort traffic, 4x4 large mesh | no loss, duplicate or misdelivery | scoreboard clean, 16 routers flip at T, 3 packets straddle T, 4 same-ID write pairs in order, a timed-out write answered | `make test TEST=mesh RUNS=long` (`commit_straddle`, seed 36) |
-| commit under best-effort traffic, 8x8 small mesh, a phase per tile | no loss, duplicate or misdelivery | scoreboard and memory check clean on seeds 37, 46 and 47: 64 routers flip at T, 15 to 32 packets straddle T, 4 same-ID write pairs in order (about 24,000 cycles and 31 to 40 minutes each) | `make test TEST=mesh RUNS=long` (`commit_straddle`, seeds 37, 46, 47) |
+| commit under best-effort traffic, 8x8 small mesh, a phase per tile | no loss, duplicate or misdelivery | scoreboard and memory check clean on seeds 37, 46 and 47: 64 routers flip at T, 34 and 22 packets straddle T on seeds 37 and 46, 4 same-ID write pairs in order (about 24,000 cycles, 15 to 31 minutes each). Seed 47 passed after the test allowed SLVERR on the one request still open at the held target when its hold began, which `doc/ni.rst` gives for a request that times out | `make test TEST=mesh RUNS=long` (`commit_straddle`, seeds 37, 46, 47) |
 | commit at T, 8x8 small mesh, a phase per tile | same time value at every router | all 64 routers flip at T, largest counter difference 1 across the commit (64,000 samples) | `make test TEST=mesh RUNS=long` (`commit_time`, seed 35) |
 | phase drift past half a cycle, 4x4 large mesh | retrain, scoreboard clean | one keep retrain on each end at 33 steps, nothing lost | `make test TEST=mesh` (test `drift`) |
 | saturation throughput with `dead3.map` against the fault-free mesh, 8x8 small | 70 % or more | 50.7 % (1.039 against 2.049 transactions per cycle, seed 21; narrowest-cut bound 79.8 %, busiest escape link (6,3) S with 284 routes); 52.3 % with the same builder and the earlier, coarser load steps, and 52.0 % and 53.3 % with the earlier up*/down* builder on 63e6407, the best figure of the two builders | `make test TEST=mesh RUNS=long` (`saturation`, seed 21, a `known` entry); `make saturation` runs the same |
 | saturation throughput with `edge3.map`, `pair3.map` and `random3_seed1.map`, 8x8 small | 70 % or more | edge3 59.2 % (1.214 against 2.049; cut bound 79.8 %, busiest escape link (3,1) E with 286 routes), pair3 40.9 % (0.837; cut bound 75.0 %, (3,0) W with 386 routes), random3_seed1 58.5 % (1.199; cut bound 81.3 %, (2,4) N with 288 routes) | `make test TEST=mesh RUNS=long` (`saturation` with `+saturation_map`, `known` entries) |
 | busiest escape link of the builder's tables, 8x8 small | | dead3 284, dead3_link2 284, random3_seed1 288, edge3 286, pair3 386 routes, against 128 for XY on the fault-free mesh | `make test TEST=tables` |
 | OpenOCD bring-up command on a four-router chain | works as typed | four IDCODEs read, router 2's shadow bank holds the file's table, all four routers commit at 0x9C40 (`make test TEST=tap_mesh`, TCK at half the core clock). As typed on a fresh clone against `make tap`: four IDCODEs 0x10002001, 11 table entries written without a fault, all four armed at 0x9C40, the server stopped by itself; 1,003 s for `make tap` with its build and 747 s for the OpenOCD session. `make tap` stops at cycle 26,349, before T, so the flip is checked only by `tap_mesh` | `make test TEST=tap_mesh`, `make tap` |
-| link retry model | no error | no error, 901,705 states, 68 s on four threads (166 s loaded) | `make model` |
-| table-commit model | no error | no error, 1,356,786 states, 20 s on four threads (loaded) | `make model` |
+| link retry model | no error | no error, 901,705 states, 266 s on four threads of a loaded machine | `make model` |
+| table-commit model | no error | no error, 1,356,786 states, 30 s on four threads (loaded) | `make model` |
 | worst slack, `lny_link` large | 0 or better at 384 MHz | +208.3 ps (34,405 cells), in the crossing from the FIFO's entries to the latency pad's length | `make synth SYNTH_TOP=lny_link BUILD=large` |
 | worst slack, `lny_meso` large | 0 or better at 384 MHz | +338.8 ps (14,441 cells), from the write pointer into its sample under the 550 ps bound | `make synth SYNTH_TOP=lny_meso BUILD=large` |
 | worst slack, `lny_switch` large, with the slot unit | 0 or better at 384 MHz | +169.4 ps (236,297 cells) | `make synth SYNTH_TOP=lny_switch BUILD=large` |
@@ -201,10 +201,11 @@ constraints of c26cca6.
 | layout of `lny_link` large, `lny_meso` large, `lny_time` large and `lny_cfg` large on ASAP7 | setup 0 or better at the slow corner, hold clean at the fast corner, DRC clean | setup +148.2, +450.5, +362.9 and +1,172.3 ps at WC; hold +21.7, +22.6, +35.0 and +18.5 ps at BC; TCK +3,770.7 / +29.3 ps (`lny_cfg`); 0 DRC violations each; on 63e6407 | `make pnr` |
 | layout of `lny_router` small, whole | as above | +254.8 ps after global routing at 35 % utilization with a 10 um halo around the register files; detailed routing left 1,352 faults on M4 and M5 at the pin edges of stacked register files, so no final report; a second attempt that also kept rows 10 um from the register files left 1,516. `lny_ni` and `lny_switch` were not laid out. On the current RTL (11be7f8) | `make pnr` |
 | routed netlists against the RTL | equivalent | `lny_link`, `lny_meso`, `lny_time`, `lny_cfg` equivalent; on 63e6407. No routed netlist of the current RTL exists to compare | `make equivalence` |
-| gate-level run of the synthesized small router, every flop starting at X | no X on an output after reset | passes: IDCODE and TILE_XY read, all four links trained by cycle 223, the netlist made time root, traffic through all five ports, no X on an output; idle data fields carry X, which the bench allows. The routed netlist was not run. On 344e8d1 | `make gls GLS_STAGE=synth` |
+| gate-level run of the synthesized small router, every flop starting at X | no X on an output after reset | passes: IDCODE and TILE_XY read, all four links trained by cycle 223, the netlist made time root, traffic through all five ports over 1,086 cycles, no X on an output; idle data fields carry X, which the bench allows. The routed netlist was not run | `make gls GLS_STAGE=synth` |
 | proofs | undecided fails | `lny_fifo`, `lny_rr_arb`, the TAP controller against the 16-state table, the switch allocator's grants, the NI receiver's generation check and the two banks with the commit at T, by induction (seconds each); the link's replay window bounded at 12 cycles, the NI's tags at 11, the input buffer's free list and the allocator's credits, pool and VC ownership at 5; 15 runs with 5 cover runs, 188 s with two jobs | `make formal` |
 | second slot model in the switch runs | no disagreement | 1,536 scheduled flits judged against `doc/slots.rst` over the 50 switch runs of the bench before `spec_order` and `dead_busy` were added, none failed, 9 cases left open where the specification allows either outcome | `make test TEST=switch` |
-| mutants | every drawn row killed or proved equivalent, at most two waived | 38 killed, 0 survived, 8 equivalent (their recorded proofs not run again), 2 waived; every unit's rows, the allocator's and the input unit's included; on e172d12 | `make ci-mutants` |
+| mutants | every drawn row killed or proved equivalent, at most two waived | 38 killed, 0 survived, 10 proved equivalent with every recorded proof run again, 0 waived; 54 min 41 s on two loaded cores (07a6a22, the release RTL) | `make mutants MUTANT_PROOFS=1 MUTANT_UNITS="lib route guard cfg time ni tdm link meso tap alloc in"` |
+| line and branch coverage per unit, both builds merged | 90 % of lines and 85 % of branches in every unit | every unit meets both, the lowest being the NI at 97.9 % of lines and the link at 97.5 % of branches; the library's figures after 25 elaboration-only points are excluded (40.0 % of lines without). From 266 runs of the unit benches and the flat 2x2 mesh; the hierarchical 4x4, 8x8 and TAP mesh builds are left out (see known issues) | `make coverage` |
 | CI time | under 90 minutes on two cores, under 30 on eight | 65.6 min on two cores (b7630f7) and 26.9 min on six cores (e172d12), fresh clones run side by side | `.ci/run` pinned with `taskset` |
 
 ## Known issues
@@ -218,27 +219,28 @@ constraints of c26cca6.
 | under the scheduled order rule one demotion holds back the later scheduled flits of its input until it leaves | on an output whose reservation has no slack, a single missed bypass credit can then demote a run of flits. The no-slack schedule (`alternate4.slt`) failed this way until the NI returned the scheduled VC's ejection credit first, and now passes. Under full best-effort load a late flit waited about 30 cycles for its grant in a development run of `sched_demote` and demoted 18 on-time flits of other flows behind it, as `doc/slots.rst` allows. Why such flits wait that long was not traced |
 | the scheduled target's best-effort rate is printed, not checked | `sched_exact` counts the requests that the cores present and the NIs take, and fails below 99 % presented, but no run fails on a low rate taken, because the requirements give no best-effort figure for it |
 | the 8x8 reconfiguration runs use a 6,000-cycle NI timeout | their own load saturates the 8x8 small mesh, and with the 1,500-cycle timeout of the smaller meshes an atomic was answered, two hops short of its source, after the timeout had ended it (traced hop by hop). After a timeout across a commit a core's writes and atomics are held until the old bank is released, so one write waited about 7,000 cycles from its creation |
-| the 8x8 mesh targets are measured outside `make test` and were not run again on this RTL | they take 18 to 30 minutes each on an idle machine, and none finished on the loaded machine of this revision. CI runs one 8x8 small AXI run |
+| the long mesh runs are outside CI | `make test TEST=mesh RUNS=long` ran every entry in 82 minutes on five cores of a loaded machine; the 8x8 runs take 9 to 31 minutes each. CI runs one 8x8 small AXI run |
+| the 8x8 `sched_reset` runs fail | both seed 44 entries of `runs.long` fail the testbench's scheduled input-order check. In the 4,000-flit run a scheduled flit for the reset tile reached tile 19 W, the guard dropped it at the dead primary port (`EVENT_DEAD_OUTPUT`, seen with a probe on a copy of the tree) and the next flit of that input took the bypass, which the order model flags because it never removes a dropped flit. The 12,000-flit run fails the same way at tile 12 E (not probed). The drop came 34 cycles after the flit arrived, after the tile had left reset, and whether `doc/slots.rst` (dropped when it reaches a router) allows that delay is not decided. The entries are marked `known` |
 | 8x8 time-base target: the error bound leaves no margin for some tile phases | `doc/time.rst` bounds the error at 20.3 ps a hop from code rounding plus 10 ps from the 20 ps flight asymmetry the tests allow, 243 ps over 8 hops, so the root's cut needs a gap of 486 ps (0.187 cycle) between tile phases. Random phases left widest gaps of 0.06 to 0.09 cycle in seeds 31 to 35, and tile clocks 1/64 cycle apart leave 41 ps, so a largest difference of 2 is possible there. The `time_sync` runs with seeds 71 to 75 and with evenly spaced phases (76) all gave one cycle on 7c9f8cd, so the bound is not reached in the runs, and no run has shown a difference of 2 |
 | saturation throughput with three dead tiles is 50.7 to 52.3 % of the fault-free figure with dead3, against 70 % | two attempts at the XY-based table builder (`doc/router.rst`) gave 29.9 % and then 50.7 to 52.3 %, and neither beats the 53.3 % of the earlier up*/down* builder. The 29.9 % was partly an artifact of coarse load steps that stepped past the knee. The second attempt merges rectangles instead of cutting a router's adaptive sets, chooses the turn that breaks a cycle by the busiest escape link, and keeps non-minimal primaries out of the adaptive sets. The knee comes from escape-link saturation (link (4,3) N carried 0.855 flits a cycle at 0.020 per tile, 77 % on escape VCs, with the earlier builder). Past the knee both the fault-free and the faulty meshes deliver less and less as open transactions climb to the outstanding limit of 2,048. It is not a deadlock (completions never stop and the network drains), and its cause in the RTL was not traced. edge3 gives 59.2 % and pair3 40.9 % |
 | the table builder falls back to up*/down* where its search does not settle | on the seed-1 16x16 maps with 1 % and 3 % of tiles and links dead the builder says so and falls back (self-check passes, largest table 13 and 18 rectangles, 59 and 168 routers over 8). The 128x128 maps were not run. A 16x16 seed-2 map at 1 % settled |
-| the faulty-table mesh runs were not run again with the new tables | `commit_turns` (a commit to tables with a new dead link and other turn masks) passes as a quiet commit on 51c446f, but no packet straddled the commit, so it does not show old-epoch packets crossing it. `dr1`, the 4x4 fault runs and `commit_straddle` seeds 37, 46 and 47 are in `runs.long` and were not run. No mesh run holds the adaptive VCs full at a router where review row DR-18 applies. `tests/maps/dead3.tbl` is now generated by `make tables` from `tests/maps/dead3_4x4.map`, and the TAP mesh bench checks its turn masks in the shadow bank, a check not shown failing on a wrong mask |
+| the faulty-table mesh runs show little of a commit to new tables | `commit_turns` passes as a quiet commit with no packet straddling it, so it does not show old-epoch packets crossing it. `dr1` saw 131 fall-backs, 3 of them at a masked turn. No mesh run holds the adaptive VCs full at a router where review row DR-18 applies. The 128x128 maps were not run. `tests/maps/dead3.tbl` is generated by `make tables` from `tests/maps/dead3_4x4.map`, and the TAP mesh bench checks its turn masks in the shadow bank, a check not shown failing on a wrong mask |
 | `make saturation` and `make sim` use four tile phases and one wire flight | with a phase per tile the 8x8 mesh ran too slowly to finish. A phase per tile needs the `sim` test's `+tile_phases` plusarg, which the make target does not pass |
-| the switch meets 384 MHz alone by +106.1 ps, short of the aim of about 10 % of the period | the worst path is in the local input's buffer (`free_read_q` to `first_q`), through a gate driving 40 loads that synthesis times before buffering. The injection path through the table lookup into the slot claim is at +365 ps after both banks were searched in parallel and the claim flags computed ahead. Two attempts were made, the second with a 260 ps synthesis margin. Before placement the small tile has +176.2 ps and the large tile +103.5 ps, both limited by the link crossing |
+| the switch meets 384 MHz before placement by +169.4 ps, short of the aim of about 10 % of the period | 6.5 % of the period with the constraints of c26cca6 (+106.1 ps before them, on the same RTL). Synthesis spends spare slack on area, so the figure moves by tens of picoseconds with the constraints. Two attempts were made, the second with a 260 ps synthesis margin |
 | layout is incomplete | `make pnr` met every target on `lny_link`, `lny_meso`, `lny_time` and `lny_cfg` (large) on 63e6407, and was not run again on the current RTL. The small router whole ended detailed routing with 1,352 faults on M4 and M5 where register files are stacked (x of about 29.5 and 65.0 um), after widening the macro halo to 10 um and lowering the utilization to 35 %. A second attempt, which also kept rows 10 um from the register files, left 1,516. The flow then stops before its final report, so the summary script fails as it should, and there is no routed netlist for the equivalence or gate-level runs. Layout places 44,542 tie cells on the set inputs of the small router's reset flops, which adds to the crowding. `lny_ni` and `lny_switch` were not laid out. At the fast corner the library lacks the A-to-Y arcs of XOR2 and XNOR2, so hold through those pins is not timed. The equivalence runs match registers freely and, with several clocks, leave the crossings unchecked |
 | the gate-level run covers the synthesized netlist only | `make gls GLS_STAGE=synth` passes after the crossing's read wires were held quiet until the first read point is placed, the switch's injection flit register was reset and the NI's tag state stopped loading from unwritten storage. The bench makes the netlist time root and waits 200 cycles before traffic, because no NI takes a request before its time is valid. In four-state runs the link transmitter's `sent_vc_q` loads X without a valid, and the TAP side's access registers stay X while TCK is idle. The time unit's step assertion fires at the first edge after reset in four states, so the run turns assertions off in the RTL neighbours |
 | a dead link direction under a CRC-error limit goes down about 1,000 cycles late | every window of CRC errors now counts toward the limit (so that a wire stuck at 1 on a quiet link retrains), so a direction that has really died first starts a keep retrain, which stalls until the 1,024-cycle step time-out (`doc/link.rst`) |
 | the link transmitter would replay an acknowledged word on a resume without a pause | found by the replay-window proof: reload word 0, resume, word 0 acknowledged with a round trip of 1, and word 0 is replayed. The training unit never resumes without a pause first, which the proof assumes rather than proves |
 | the flat 2x2 build does not delay the data wires and does not move the phase codes | the drift test therefore runs on the 4x4 build only |
-| mesh test `dr1` (4x4) is outside CI | it takes about 7 minutes. Each run sees only 3 to 7 fall-backs at a masked turn, so other seeds may see none |
+| mesh test `dr1` (4x4) is outside CI | it takes 5 to 7 minutes. The release run saw 131 fall-backs, 3 at a masked turn, so other seeds may see none at a masked turn |
 | flows that share a source NI with a flow through a reset tile may arrive late | `doc/slots.rst` allows it (marked late, never lost). The `sched_reset` test pauses such senders, so the late path through a source NI is not exercised |
 | the NI's release of the old bank is local to its router | a timed-out old-epoch write can still land after a newer write if a router on its path has not released yet (`doc/time.rst`), unless the target's age check has already discarded it |
 | the fix of table-commit counterexample M-6 rests on an assumption | the 64-cycle commit lead must cover a link flight and the wait before a guard check. The model assumes this rather than counting cycles |
-| mutants: two rows are waived, and the equivalence proofs are not run in CI | m24 (NI, `ordered_q` written at allocation) is waived, argued by reading the RTL: a proof from reset was not decided (two engines timed out at 1,500 s each, and the k-induction step was open after 15 minutes). m58 (the table read value for a table number of 5 or more, drawn to replace m07) is waived because the register block passes the route's read data only for mapped addresses, whose table number is below 5; a proof across the register block and the route was not tried. m31, m32 and m33 are proved by eqy's partition proof, which passes a partition only on a closed induction step, so it holds from any state. m15, m23, m42, m43 and m50 are proved from reset by a SymbiYosys miter of the two copies (`dv/scripts/prove_mutant`), which compares every output and register and starts the flops without a reset at zero in both copies, so it covers that one power-up state of the data flops. m15's proof rests on a written condition (`pattern_count_q` may differ while the training is off). m42 and m50 cut the buffer's register files and assume a pick comes with `pick_valid_i`, which the arbiter gives by a proof that is not committed. The recorded proofs take about 25 minutes of processor time, so CI prints the equivalent rows without running them and `make mutants MUTANT_PROOFS=1` runs them. The proofs read each unit with the parameters the design passes in; before, m43 was checked with one event input instead of 15. m12 and m48 are killed by the switch test `spec_order`, and m57 brings back the dropped `picked_first` row on the line that now does its job, killed by the switch tests. m07's line is gone since the table lookup was split; m58 replaces it, and m59 and m60 were drawn from the slot unit's changed lines and are killed |
+| the mutants' equivalence proofs are not run in CI | no row is waived. m31, m32 and m33 are proved by eqy's partition proof, which passes a partition only on a closed induction step, so it holds from any state. m15, m23, m24, m42, m43, m50 and m58 are proved from reset by a SymbiYosys miter of the two copies (`dv/scripts/prove_mutant`), which compares every output and register and starts the flops without a reset at zero in both copies, so it covers that one power-up state of the data flops. m15's proof rests on a written condition (`pattern_count_q` may differ while the training is off), and m24's on another (`ordered_q` may differ where `waiting_q` is clear). m24 and m58 close by k-induction at length 1. m58 is proved on a wrapper of the switch register block and the route (`dv/mutants/route_regs_top.sv`) with the route's lookup ports tied off, so the lookups are not part of that proof, and only for the large build. m42 and m50 cut the buffer's register files and assume a pick comes with `pick_valid_i`, which the arbiter gives by a proof that is not committed. The ten recorded proofs took 1,995 s in one run on two loaded cores, so CI prints the equivalent rows without running them and `make mutants MUTANT_PROOFS=1` runs them |
 | the planted faults against the scheduled checks run outside CI | `make mutants MUTANT_UNITS=sched` killed s01 to s04 (88 minutes on a loaded machine, 48 minutes of processor time, each row a fresh 2x2 mesh build). The runner keeps no log of a killed row, so which check fired is not recorded. The lines for them were found by searching the RTL, and more of it was read than the table's comment first said |
 | the two slot models meet only through the switch | each compares the switch with its own prediction, so they agree only in that neither fails a run. The second model does not check the bypass credit timing, the occupancy output or SLOT_CHECK and SLOT_PEAK |
 | several proofs are bounded | the input buffer's free list and the allocator's credits, pool and VC ownership are proved to 5 cycles, which never wraps the free ring or runs out of credits, because k-induction did not close (35 minutes on the buffer, 15 on the allocator). The link replay window (12 cycles) and the NI tags (11 cycles) stay bounded. The allocator proof leaves out link failures, credit reloads and reservation writes, and the bank proof stops at the switch registers' write port. Every proof reads the small build. The proof frontend ignores `anyconst`, which the proofs avoid. The new checkers' concurrent assertions are linted but not compiled into a testbench |
-| `make coverage` has no figures | the target builds every bench with line and branch coverage, merges the data per unit and fails on a missing unit. A run on two cores of a loaded machine was stopped after 2 hours with 21 bench builds done (the large 4x4 and 2x2 mesh builds took 86 and 98 minutes each with coverage) and no run started, so the coverage targets are not measured |
+| `make coverage` leaves out the hierarchical mesh builds | the 4x4 large and 8x8 small mesh builds and the TAP mesh bench (9 runs of `make test`) were not timed at `-O0` and are taken in only with `COVERAGE_ALL=1`, so the figures hold no mesh run of the small build, no mesh-level drift and no TAP chain. The figures came from three invocations on one tree (62 minutes, stopped in the table builder's bench, which holds no RTL, then 20 and 15 minutes on two shared cores), not one timed run. 21 points in units above target are listed in `doc/testplan.rst` as not reached by any test. The step arm of the link's error counters (`lny_link_regs`) and the NI receiver's `read_space` show no count although the counters test checks the counters, and neither was looked into. Verilator 5.052 gives the mesh covergroup's `int` enum kind point 64 automatic bins, so its kind by response cross means nothing until the kind gets explicit bins |
 | the 2x2 mesh runs are the only simulation of `lny_mesh` itself | the 4x4 and 8x8 builds wire parameter-free tile wrappers around the router in the testbench, because a hierarchical block cannot take `lny_router`'s type parameters. The TAP mesh bench keeps a wrapper of its own |
 | the commit at 0x9C40 cannot be armed in time with TCK at 50 MHz | the OpenOCD session takes about 12,900 TCK cycles, about 99,000 core cycles at 50 MHz, past the last arm time of 39,936. `tap_mesh` in CI runs TCK at half the core clock. `doc/tap.rst` says bring-up floods first, reads TIME and gives `lny_commit` a later T; the 50 MHz run in `runs.long` was not run |
 | TRST_N forgets an answer owed, and LOST is not readable over APB | a core reset after TRST_N and before the next capture loses an access without FAULT (`doc/tap.rst`) |
@@ -247,6 +249,8 @@ constraints of c26cca6.
 | scheduled densities of the small build at L = 16 | the bypass credit loop is L + 9, so the small build holds a full-rate schedule only up to L = 13 and 88 % at L = 16. Derived in `doc/slots.rst`, not measured |
 | the hierarchical mesh build can race on a block's precompiled header or archive | `dv/scripts/run_tests` builds once more on exactly those failures |
 | register-file macro behaviour is assumed | `lny_ram` relies on the macro holding its read data between reads, an active-high write mask and old data on a read-write collision, which the Liberty files do not state |
-| the SDC's two ends of a link do not add up | the sending tile may deliver its link wires up to 911.4 ps after the forwarded clock's edge, while the receiving tile is timed for 781.2 ps, 130 ps short before any data-to-clock skew (`syn/constraints.sdc`, `doc/timing.rst`). The crossing's read margin is also given three ways (71/64 cycle in the SDC, 37/64 in `doc/link.rst`, 39/64 in `lny_meso`), and `doc/link.rst` puts the read path at about 0.6 cycle, above the SDC's 1,500 ps bound. The SDC has no exception for `rst_ni` or the static `tile_xy_i` and `mesh_max_i`, and no delay bound on the CFGACC data crossing from TCK. Found while writing `doc/integration.rst`, not yet fixed |
-| the bring-up documents differ on when a neighbour's mask is cleared | `doc/link.rst` counts the drain from the link-down, `doc/ni.rst` from the reset and `doc/testplan.rst` from the end of the reset tile's bring-up. `doc/integration.rst` uses the last. A rejoining root must also write CUT again, which `doc/time.rst` leaves out (reasoned, not run). Writing 0x2 or 0x4 to a link's CONTROL clears its enable and takes the link down; the values are 0x3 and 0x5 |
+| the crossing's read bound leaves 15 ps for the clock trees and assumes drift is acted on at once | the read point keeps a read more than 36/64 cycle (1,465 ps) after its write up to the drift retrain, and `syn/constraints.sdc` bounds the crossing at 1,450 ps with clock latency ignored, so a forwarded clock tree later than the core tree by more than 15 ps eats the margin. Nothing constrains that difference, and no whole tile has been laid out. A link that is settling (32 cycles) or waiting for its reload (up to 1,024 cycles) acts on the drift flag only when it is up (`doc/link.rst`, Drift) |
+| a rejoining root's CUT write is reasoned, not run | `doc/time.rst` (Reset) has a reset root write CUT with the mesh's value before ROOT, from the RTL (CUT resets to 128 and the root sends its own CUT in its floods). No mesh test resets the root |
+| hold at the fast corner rests on many delay buffers | the routed switch holds 72,932 hold buffers and the NI 31,326, because the port minimum delays (5 % of the period) are taken from the ideal clock edge while the clock tree's latency is 294 to 605 ps, and the register files' clock pins are reached about 300 ps before the flops. Clock skew is about 300 ps in both |
+| the equivalence runs' reference reports reads past the end of an array | `lny_tdm_regs.sv` lines 141 and 142, `lny_tdm.sv` 205 and 406, `lny_in.sv` 618, `lny_switch.sv` 408, `lny_ram.sv` 193, `lny_fifo.sv` 62, `lny_ni_inject.sv` 241 and `lny_cfg_count.sv` 162 can index past an array's end for some input values, and the equivalence check treats what they read as don't-care. Whether any of them is reachable was not checked |
 | the CI time on two cores was measured one revision back | `.ci/run` pinned to two cores passed on b7630f7 in 3,936 s (65.6 min), and on e172d12 pinned to six cores in 1,613 s (26.9 min), each a fresh clone with an empty HOME while the other run used the remaining cores. The commits after b7630f7 add three mutant rows of the switch bench (each 46 to 112 s in the six-core run) and a slower tables test (67 to 76 s of processor time per build, from 16 to 18 s), which were not timed on two cores. On two cores about 46 minutes went to lint and tests, in which the three mesh builds took 38 minutes of processor time, 19 minutes to elaboration and the mutant rows, and 71 s to the proofs. The recorded equivalence proofs (about 25 minutes of processor time) and the planted scheduled faults (48 minutes) are kept out of CI to stay within the time |
