@@ -45,8 +45,10 @@ ifeq ($(LNY_TOP),lny_router)
   export MACRO_PLACE_HALO = 10 10
 endif
 ifeq ($(LNY_TOP),lny_switch)
-  export CORE_UTILIZATION = 40
-  export PLACE_DENSITY    = 0.55
+  # At 40 % and 0.55 global routing ran out of tracks at the die edge
+  # beside the input buffers' register files
+  export CORE_UTILIZATION = 35
+  export PLACE_DENSITY    = 0.50
 endif
 ifeq ($(LNY_TOP),lny_ni)
   # The reorder buffer's 32 register files left 3,407 routing faults at
