@@ -698,8 +698,9 @@ slot unit, ``lny_ni``, ``lny_time`` and ``lny_cfg``. The small router (about
 ``build/pnr/<build>/<top>/``, and a top is laid out again only when its
 netlist or the layout settings change. ``syn/layout_summary.py`` reads
 the flow's reports and prints the figures below. It fails when a report
-or a section is missing or a line does not parse, and when a top misses
-setup at WC, hold at BC or has a DRC violation.
+or a section is missing or a line does not parse, when a clock does not
+run at its target period, and when a top has a negative setup or hold
+slack at either corner, a DRC violation or an unrouted net.
 
 Constraints
 -----------
@@ -904,18 +905,16 @@ routed netlists equal to the RTL. Slacks are per clock as
      - +30.6
 
 ``lny_link`` has 40,202 cells, 6 macros and 49.1 % utilization,
-``lny_meso`` 17,206 cells and 27.7 %. Neither has a DRC violation. The
-earlier layouts in the table below were made on older RTL (63e6407), so
-the two sets of figures differ by more than the constraints.
+``lny_meso`` 17,206 cells and 27.7 %. Neither has a DRC violation.
 
 Results
 -------
 
-The RTL is that of commit 63e6407. Each row is one run of
-``make pnr``, read by ``syn/layout_summary.py``. Slacks are in
-picoseconds after detailed routing with extracted parasitics. Power is
-the flow's own figure at WC with its default switching activity, so it is
-a rough guide only.
+The RTL is the release RTL (that of e172d12) and the constraints those of
+c26cca6. Each row is one run of ``make pnr PNR_TOPS=<top>``, read by
+``syn/layout_summary.py``. Slacks are in picoseconds after detailed routing
+with extracted parasitics. Power is the flow's own figure at WC with its
+default switching activity, so it is a rough guide only.
 
 .. list-table::
    :header-rows: 1
@@ -930,67 +929,82 @@ a rough guide only.
      - DRC
      - power (mW)
    * - ``lny_link`` (large)
-     - +148.2
-     - +21.7 (core)
+     - +155.0
+     - +11.5 (core)
      -
-     - 41,189
+     - 40,202
      - 6
-     - 49.7 %
+     - 49.1 %
      - 0
-     - 18.4
+     - 18.5
    * - ``lny_meso`` (large)
-     - +450.5
-     - +22.6 (core)
+     - +401.6
+     - +17.2 (core)
      -
-     - 16,983
+     - 17,206
      - 0
-     - 27.5 %
+     - 27.7 %
      - 0
      - 3.5
    * - ``lny_time`` (large)
-     - +362.9
-     - +35.0 (core)
+     - +644.8
+     - +33.0 (core)
      -
-     - 8,223
+     - 7,785
      - 0
-     - 38.7 %
+     - 38.6 %
      - 0
-     - 1.8
+     - 1.9
    * - ``lny_cfg`` (large)
-     - +1,172.3
-     - +18.5 (core)
-     - +3,770.7 / +29.3
-     - 26,612
+     - +886.5
+     - +19.2 (core)
+     - +1,686.8 / +31.0
+     - 40,852
      - 0
-     - 51.8 %
+     - 51.0 %
      - 0
-     - 5.8
+     - 8.1
 
-These four tops meet every target: setup at WC and hold at BC on every
-clock, TCK at 50 MHz and no DRC violation. Each worst setup path in the
-core clock starts at ``rst_ni`` (the recovery check of a reset register).
+   * - ``lny_switch`` (large)
+     - -50.9
+     - +11.7 (core)
+     -
+     - 345,827
+     - 60
+     - 43.0 %
+     - 0
+     - 180.0
 
-The small router, ``lny_ni`` and ``lny_switch`` did not finish in the time
-we had, on a machine shared with many other runs. The figures below are
-from the flow's logs of the runs that were still going, and are not
-results.
+The switch misses setup by 50.9 ps at WC on a port path (``in_valid_i[0]``
+to ``bypass_flit_q``), which inside the tile starts at a link register
+rather than 30 % of the period outside. That is the second attempt with
+these constraints. The first, at 40 % utilization and a placement density
+of 0.55, ran out of tracks in global routing beside the input buffers'
+register files, so the second lowered them to 35 % and 0.50. With the
+constraints before c26cca6, which differ for the switch only in timing
+the straps, the same RTL at 40 % and 0.55 routed with +37.4 ps at WC and
++7.6 ps of hold at BC.
 
-* ``lny_router`` (small) reached detailed routing. After clock tree
-  synthesis and repair its worst setup slack was +8.5 ps with placement
-  parasitics (from -472.9 ps at ``u_ni.u_req.aw_q`` before repair), and
-  after global routing and repair +168.7 ps, with no setup or hold
-  violation, on 3.2 m of wire. Detailed routing ended after 62 minutes
-  with 2,051 violations left (this is the first attempt at this top), 1,830
-  of them on M4, where the pins are also placed. Most are spacing and
-  end-of-line rules in spots where pins or wires are hemmed in by
-  obstructions or supply wires, such as (30.41, 17.42) to (30.64, 18.74)
-  um. A second attempt would give the macros a wider halo than 2 um and
-  lower the utilization below 40 %.
-* ``lny_ni`` reached global routing. After clock tree synthesis and
-  repair its worst setup slack at WC was +33.9 ps with placement
-  parasitics (from -353.3 ps before repair at ``u_sched.time_q[58]``,
-  which registers the 64-bit ``time_i`` port).
-* ``lny_switch`` was being synthesized for the layout.
+Two tops miss, each after two attempts:
+
+* ``lny_ni`` (large) ends detailed routing with faults on M4 at the pin
+  edges of the reorder buffer's 32 ``fakeregfile_128x64`` macros, whose
+  own M4 supply rails end 0.024 um from their signal pins. With a 2 um
+  halo 3,407 faults were left. A 5 um halo and a sideways shift that puts
+  an M5 track at the inner end of each macro's pins
+  (``syn/macro_tracks.tcl``) left 580 on five macros. The flow then stops
+  before its final report. After global routing the worst setup slack was
+  +224.3 ps at WC and the worst hold slack +1.0 ps at BC.
+* ``lny_router`` (small, whole) ended detailed routing with 2,051, 1,352
+  and 1,516 faults on M4 and M5 at the pin edges of stacked register
+  files in three attempts (40 % and then 35 % utilization, a 10 um halo,
+  and rows kept 10 um from the register files), on earlier RTL. After
+  global routing its worst setup slack was +254.8 ps. It was not laid out
+  again on the release RTL.
+
+Hold at BC is met only with many delay buffers (72,932 in the switch and
+31,326 in the NI), because the port minimum delays are taken from the
+ideal clock edge while the clock tree's latency is 294 to 605 ps.
 
 At the fast corner the Liberty of the simple cells lacks the A-to-Y arc
 group of ``XOR2x1``, ``XOR2x2``, ``XNOR2x1`` and ``XNOR2x2`` that the slow
@@ -1008,7 +1022,8 @@ unwritten memory word, a read past the end of an array) may take any
 value in the netlist. On tops with more than one clock the check does not
 look for glitches on clocks and resets, and it does not check the clock
 crossings themselves. Only a proof passes. A failed or undecided proof
-fails the target.
+fails the target. Every row below is a run on the release RTL, from the
+layouts of the results table above unless it says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -1028,6 +1043,13 @@ fails the target.
    * - ``lny_cfg`` (large)
      - equivalent
      - 0
+   * - ``lny_switch`` (large)
+     - equivalent
+     - 60
+   * - ``lny_ni`` (large)
+     - equivalent, on the netlist of the layout that failed detailed
+       routing (constraints before c26cca6)
+     - 44
 
 Gate-level run
 --------------
@@ -1048,58 +1070,26 @@ registers that are not reset and may be X. Their cycles are counted and
 printed, not failed.
 
 ``make gls GLS_STAGE=synth`` runs the same test on the synthesized
-netlist, without delays. The routed small router had not finished routing
-when these notes were written (see above), so only this run was made. It
-fails. IDCODE (0x10002001) and TILE_XY (0x0101) read correctly, but from
-the first checked cycle (16 cycles after reset) ``link_tx_o``,
-``sched_rx_valid_o`` and the handshakes of ``mem_req_o`` are X, and no
-link of the netlist trains within 3,000 cycles (its STATUS reads
-``0000XxXx``). With the RTL router in the netlist's place (a wrapper run by hand, not
-part of the repository) the same test passes in 879 cycles.
-
-We traced the X back through the netlist from a dump one cycle after the
-core reset ends, by hand with a throwaway script. By then 386 reset registers already hold X, loaded from
-registers and memories that are not reset:
-
-.. list-table::
-   :header-rows: 1
-
-   * - reset registers that take X
-     - from
-   * - the link receiver's registered decode (``u_rx.bad_o``,
-       ``train_valid_o``, ``train_inverted_o``, ``peer_good_o``,
-       ``peer_ack_o``, ``credit_o``)
-     - unwritten entries of the crossing FIFO (``u_meso.entry_q``), which
-       the receiver decodes in every cycle before its partner's first words
-       arrive
-   * - the local input's buffer positions, offers and front flags
-       (``u_switch.g_in[4].u_in.u_buffer.position_q``, ``offer_q``,
-       ``front_last_q``)
-     - the injection register ``u_switch.inject_flit_q``
-   * - ``u_ni.u_write_tags.inject_last_tag_q``
-     - the NI's read queue storage (``u_req.u_read_queue.storage_q``)
-   * - ``u_ni.u_read_tags.over_q``, ``u_ni.u_write_tags.over_q``
-     - the read register of the start-time RAMs
-       (``u_start_time.g_flops.read_data_q``)
-
-From there the X spreads to the link training state, the crossbar's
-``out_valid_q``, the NI manager's command queue and ``ar_valid_q``, and the
-scheduled ejection count. The RTL hides these cases, because a condition
-that is X takes the else branch there. Each must be fixed in the RTL
-(qualify or reset the source) before the gate-level run can pass.
+netlist, without delays. It passes on the release RTL: IDCODE and TILE_XY
+read, all four links trained by cycle 223, traffic through all five
+ports over 1,086 cycles and no X on an output. Idle data fields carry X in
+1,061 cycles, which the test allows. The first runs failed because reset
+registers loaded X from unwritten storage (the crossing FIFO's entries,
+the injection register, the NI's read queue and the start-time RAMs),
+which the RTL hid because an X condition takes the else branch there. The
+RTL now keeps the crossing's read wires quiet until the first read point
+is placed, resets the injection register and no longer loads the NI's tag
+state from unwritten storage. The routed small router has no final
+netlist, so the test was not run with delays.
 
 Synthesis of every unit
 -----------------------
 
 Every unit and both tiles were synthesized with
-``make synth SYNTH_TOP=<top> BUILD=<build>`` on the RTL of commit 63e6407,
-with the constraints of the layout above (the link outputs are timed
-against the falling edge of their forwarded clock). The figures are the
-synthesis tool's own, with ideal clocks and before placement. Each port
-has 30 % of the period outside the block, so units whose outputs are
-combinational (``lny_route``, ``lny_guard``, ``lny_in``'s lookup outputs,
-``lny_alloc``'s reservation input) are timed port to port on 40 % of the
-period. Their figures say little about the same logic inside the tile.
+``make synth SYNTH_TOP=<top> BUILD=<build>`` on the release RTL with the
+constraints of c26cca6 and the 260 ps synthesis margin, reported at the
+full period. The figures are the synthesis tool's own, with ideal clocks
+and before placement. No endpoint fails in any of them.
 
 .. list-table::
    :header-rows: 1
@@ -1107,88 +1097,43 @@ period. Their figures say little about the same logic inside the tile.
    * - top
      - cells
      - worst slack (ps)
-     - total negative slack (ps)
-     - failing endpoints
      - worst path
    * - ``lny_link``
-     - 34,370
-     - +211.3
-     - 0
-     - 0
-     - ``tx_flit_i`` to ``u_tx.wires_q``
+     - 34,405
+     - +208.3
+     - crossing FIFO entry to the pad's ``length_q``
    * - ``lny_meso``
-     - 14,438
-     - +388.8
-     - 0
-     - 0
+     - 14,441
+     - +338.8
      - ``write_pointer_q`` to ``sample_rise_q``
-   * - ``lny_in``
-     - 16,484
-     - +159.1
-     - 0
-     - 0
-     - ``in_flit_i`` to ``lookup_dst_o``
-   * - ``lny_route``
-     - 90,916
-     - -59.6
-     - -612
-     - 21
-     - ``resolve_port_i`` to ``route_o``, port to port
-   * - ``lny_guard``
-     - 841
-     - +659.5
-     - 0
-     - 0
-     - ``dead_i`` to ``reason_o``, port to port
-   * - ``lny_alloc``
-     - 14,242
-     - -328.4
-     - -16,806
-     - 72
-     - ``reservation_i`` to ``level_o``
    * - ``lny_tdm``
-     - 30,998
-     - +505.5
-     - 0
-     - 0
-     - ``sched_injected_i`` to ``u_regs.injected_q``
+     - 31,037
+     - +489.6
+     - ``sched_delivered_i`` to ``u_regs.delivered_q``
    * - ``lny_switch``
-     - 231,981
-     - -36.8
-     - -508
-     - 21
-     - ``u_alloc.send_q`` to ``g_in[1].u_in.request_moved_q``
+     - 236,297
+     - +169.4
+     - ``in_flit_i`` to the input's ``second_choice_q``
    * - ``lny_ni``
-     - 133,611
-     - +24.1
-     - 0
-     - 0
-     - ``u_sched.time_q`` to ``u_sched.ahead_q``
+     - 150,989
+     - +149.1
+     - ``time_valid_i`` through a gate driving 60 loads to
+       ``u_read_tags.ordered_q``
    * - ``lny_time``
-     - 7,017
-     - -3.8
-     - -3.8
-     - 1
-     - ``u_sync.held_valid_q`` to ``u_sync.stage_q``
+     - 6,588
+     - +378.5
+     - sync stage into the time's high half
    * - ``lny_cfg``
-     - 20,994
-     - +702.3
-     - 0
-     - 0
-     - ``u_count.count_q`` to itself
+     - 34,093
+     - +382.3
+     - the error log's ``capture_valid_q`` to ``place_sequence_q``
    * - ``lny_router`` (large)
-     - 532,782
-     - -65.7
-     - -656
-     - 24
-     - ``tile_xy_i`` to ``u_switch.u_alloc.shared_below_q``
+     - 562,387
+     - +136.1
+     - crossing FIFO entry to ``u_rx.wire_error_o``; core clock alone
+       from +191.5
    * - ``lny_router`` (small)
-     - 316,463
-     - -2.5
-     - -10.9
-     - 5
-     - ``u_switch.u_alloc.send_q`` to ``g_in[4].u_in.request_moved_q``
-
-Every failing endpoint of both tiles lies in the switch's allocate stage
-(``u_alloc.shared_below_q``, ``u_alloc.level_o`` and the request selects
-``u_in.request_moved_q``).
+     - 347,835
+     - +105.1
+     - crossing FIFO entry to ``u_tdm.claim_empty_q``; core clock alone
+       from +262.4

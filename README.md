@@ -100,6 +100,21 @@ tool runs each step.
 
 ## Status
 
+This is release 1.0. Every router answers IDCODE with version field 0x1
+(`doc/tap.rst`), and the misses against the requirements' figures are in
+the known issues below.
+
+The requirements' commands were run as typed on a fresh clone of the
+release, on five cores of an 8-core machine that other jobs kept loaded:
+
+| command | result | time |
+|---|---|---|
+| `make lint test elab BUILD=large` | 170 passed, 0 failed; lint and elaboration pass | 1,278 s |
+| `make test BUILD=small MESH=8x8 FAULTS=tests/maps/dead3_link2.map SEED=11` | 1 passed | 1,986 s (782 s build, 1,203 s run) |
+| `make sim MESH=8x8 TRAFFIC=uniform LOAD=0.9 SCHED=tests/sched/ring64.slt` | passes | 469 s, the 8x8 build taken from the compiler cache |
+| `make tap`, then the OpenOCD command below | four IDCODEs, the table written, all four routers armed | 1,003 s for `make tap` (251 s build), 747 s for the OpenOCD session |
+| `make pnr` | not run as one command; it starts with the small router, whose detailed routing fails (see known issues) | per top: 5.5 min for `lny_cfg` and `lny_time`, 7.4 min for `lny_link` and `lny_meso`, 15 min for `lny_switch` (and 30 min for its first attempt, which failed), 14 and 29 min for the two failed `lny_ni` attempts |
+
 All units are built and joined in `lny_router` and `lny_mesh`. `make test`
 runs the unit testbenches of the library, the configuration unit and its
 counters, the TAP (a four-TAP chain against a reference TAP model, with a
@@ -191,16 +206,16 @@ constraints of c26cca6.
 | table-commit model | no error | no error, 1,356,786 states, 30 s on four threads (loaded) | `make model` |
 | worst slack, `lny_link` large | 0 or better at 384 MHz | +208.3 ps (34,405 cells), in the crossing from the FIFO's entries to the latency pad's length | `make synth SYNTH_TOP=lny_link BUILD=large` |
 | worst slack, `lny_meso` large | 0 or better at 384 MHz | +338.8 ps (14,441 cells), from the write pointer into its sample under the 550 ps bound | `make synth SYNTH_TOP=lny_meso BUILD=large` |
-| worst slack, `lny_switch` large, with the slot unit | 0 or better at 384 MHz | +169.4 ps (236,297 cells) | `make synth SYNTH_TOP=lny_switch BUILD=large` |
+| worst slack, `lny_switch` large, with the slot unit | 0 or better at 384 MHz | +169.4 ps (236,297 cells), from `in_flit_i` into the input's `second_choice_q` | `make synth SYNTH_TOP=lny_switch BUILD=large` |
 | worst slack, `lny_ni` large | 0 or better at 384 MHz | +149.1 ps (150,989 cells), from `time_valid_i` through a gate driving 60 loads into a read tag's `ordered_q`; +359.0 ps with the constraints before c26cca6, which timed the straps | `make synth SYNTH_TOP=lny_ni BUILD=large` |
 | worst slack, `lny_time` large | 0 or better at 384 MHz | +378.5 ps (6,588 cells), from the sync stage into the time's high half | `make synth SYNTH_TOP=lny_time BUILD=large` |
-| worst slack, `lny_tdm` large | 0 or better at 384 MHz | +489.6 ps (31,037 cells) | `make synth SYNTH_TOP=lny_tdm BUILD=large` |
-| worst slack, `lny_cfg` large | 0 or better at 384 MHz | +382.3 ps (34,093 cells) | `make synth SYNTH_TOP=lny_cfg BUILD=large` |
+| worst slack, `lny_tdm` large | 0 or better at 384 MHz | +489.6 ps (31,037 cells), from `sched_delivered_i` into the slot counters | `make synth SYNTH_TOP=lny_tdm BUILD=large` |
+| worst slack, `lny_cfg` large | 0 or better at 384 MHz | +382.3 ps (34,093 cells), in the error log's sequence | `make synth SYNTH_TOP=lny_cfg BUILD=large` |
 | worst slack, `lny_router` large, whole tile | 0 or better at 384 MHz | +136.1 ps (562,387 cells), in the link crossing (FIFO entries to the receiver's wire-error output); paths on the core clock alone from +191.5 ps | `make synth SYNTH_TOP=lny_router BUILD=large` |
 | worst slack, `lny_router` small, whole tile | 0 or better at 384 MHz | +105.1 ps (347,835 cells), in the link crossing into the slot unit's claim; paths on the core clock alone from +262.4 ps | `make synth SYNTH_TOP=lny_router BUILD=small` |
-| layout of `lny_link` large, `lny_meso` large, `lny_time` large and `lny_cfg` large on ASAP7 | setup 0 or better at the slow corner, hold clean at the fast corner, DRC clean | setup +148.2, +450.5, +362.9 and +1,172.3 ps at WC; hold +21.7, +22.6, +35.0 and +18.5 ps at BC; TCK +3,770.7 / +29.3 ps (`lny_cfg`); 0 DRC violations each; on 63e6407 | `make pnr` |
-| layout of `lny_router` small, whole | as above | +254.8 ps after global routing at 35 % utilization with a 10 um halo around the register files; detailed routing left 1,352 faults on M4 and M5 at the pin edges of stacked register files, so no final report; a second attempt that also kept rows 10 um from the register files left 1,516. `lny_ni` and `lny_switch` were not laid out. On the current RTL (11be7f8) | `make pnr` |
-| routed netlists against the RTL | equivalent | `lny_link`, `lny_meso`, `lny_time`, `lny_cfg` equivalent; on 63e6407. No routed netlist of the current RTL exists to compare | `make equivalence` |
+| layout of `lny_link`, `lny_meso`, `lny_time` and `lny_cfg` (large) on ASAP7 | setup 0 or better at 384 MHz at the slow corner, hold clean at the fast corner, TCK at 50 MHz, DRC clean | setup +155.0, +401.6, +644.8 and +886.5 ps at WC; hold +11.5, +17.2, +33.0 and +19.2 ps at BC; TCK +1,686.8 ps setup and +31.0 ps hold (`lny_cfg`); 0 DRC violations and 0 unrouted nets each | `make pnr` (with `PNR_TOPS`) |
+| layout of `lny_switch` (large, with the slot unit), `lny_ni` (large) and `lny_router` (small, whole) | as above | missed. `lny_switch`: setup -50.9 ps at WC (`in_valid_i[0]` to `bypass_flit_q`), hold +11.7 ps at BC, 0 DRC, 345,827 cells, 43.0 % utilization, 15 minutes; +37.4 ps with the constraints before c26cca6. `lny_ni`: detailed routing left 580 faults, so no final report (+224.3 ps after global routing). `lny_router` small: 1,352 and 1,516 faults on earlier RTL, not run again | `make pnr` (with `PNR_TOPS`) |
+| routed netlists against the RTL | equivalent | `lny_link`, `lny_meso`, `lny_time`, `lny_cfg` and `lny_switch` equivalent (the switch in 282 s with its 60 register files compared at their pins); `lny_ni`'s netlist from the layout that failed detailed routing also equivalent; no netlist of the small router | `make equivalence` (with `PNR_TOPS`) |
 | gate-level run of the synthesized small router, every flop starting at X | no X on an output after reset | passes: IDCODE and TILE_XY read, all four links trained by cycle 223, the netlist made time root, traffic through all five ports over 1,086 cycles, no X on an output; idle data fields carry X, which the bench allows. The routed netlist was not run | `make gls GLS_STAGE=synth` |
 | proofs | undecided fails | `lny_fifo`, `lny_rr_arb`, the TAP controller against the 16-state table, the switch allocator's grants, the NI receiver's generation check and the two banks with the commit at T, by induction (seconds each); the link's replay window bounded at 12 cycles, the NI's tags at 11, the input buffer's free list and the allocator's credits, pool and VC ownership at 5; 15 runs with 5 cover runs, 188 s with two jobs | `make formal` |
 | second slot model in the switch runs | no disagreement | 1,536 scheduled flits judged against `doc/slots.rst` over the 50 switch runs of the bench before `spec_order` and `dead_busy` were added, none failed, 9 cases left open where the specification allows either outcome | `make test TEST=switch` |
@@ -227,7 +242,7 @@ constraints of c26cca6.
 | the faulty-table mesh runs show little of a commit to new tables | `commit_turns` passes as a quiet commit with no packet straddling it, so it does not show old-epoch packets crossing it. `dr1` saw 131 fall-backs, 3 of them at a masked turn. No mesh run holds the adaptive VCs full at a router where review row DR-18 applies. The 128x128 maps were not run. `tests/maps/dead3.tbl` is generated by `make tables` from `tests/maps/dead3_4x4.map`, and the TAP mesh bench checks its turn masks in the shadow bank, a check not shown failing on a wrong mask |
 | `make saturation` and `make sim` use four tile phases and one wire flight | with a phase per tile the 8x8 mesh ran too slowly to finish. A phase per tile needs the `sim` test's `+tile_phases` plusarg, which the make target does not pass |
 | the switch meets 384 MHz before placement by +169.4 ps, short of the aim of about 10 % of the period | 6.5 % of the period with the constraints of c26cca6 (+106.1 ps before them, on the same RTL). Synthesis spends spare slack on area, so the figure moves by tens of picoseconds with the constraints. Two attempts were made, the second with a 260 ps synthesis margin |
-| layout is incomplete | `make pnr` met every target on `lny_link`, `lny_meso`, `lny_time` and `lny_cfg` (large) on 63e6407, and was not run again on the current RTL. The small router whole ended detailed routing with 1,352 faults on M4 and M5 where register files are stacked (x of about 29.5 and 65.0 um), after widening the macro halo to 10 um and lowering the utilization to 35 %. A second attempt, which also kept rows 10 um from the register files, left 1,516. The flow then stops before its final report, so the summary script fails as it should, and there is no routed netlist for the equivalence or gate-level runs. Layout places 44,542 tie cells on the set inputs of the small router's reset flops, which adds to the crowding. `lny_ni` and `lny_switch` were not laid out. At the fast corner the library lacks the A-to-Y arcs of XOR2 and XNOR2, so hold through those pins is not timed. The equivalence runs match registers freely and, with several clocks, leave the crossings unchecked |
+| layout misses on three tops | each after two attempts or more. `lny_switch` routes clean but misses setup by 50.9 ps at WC on a port path (`in_valid_i[0]` to `bypass_flit_q`, 30 % of the period outside); at 40 % utilization and density 0.55 global routing ran out of tracks beside the input buffers' register files, so the committed floorplan is 35 % and 0.50. With the constraints before c26cca6 (the straps still timed) the same RTL at 40 % routed with +37.4 ps. `lny_ni` ends detailed routing with 580 faults on M4 at the pin edges of five of the reorder buffer's `fakeregfile_128x64` macros, whose own M4 supply rails end 0.024 um from their signal pins (3,407 with a 2 um halo, 580 with a 5 um halo and `syn/macro_tracks.tcl`). The small router whole ended detailed routing with 2,051, 1,352 and 1,516 faults where register files are stacked, on earlier RTL, and was not laid out again; layout places 44,542 tie cells on the set inputs of its reset flops, which adds to the crowding. So there is no routed small router for the gate-level run, and `make pnr` as typed fails at its first top. At the fast corner the library lacks the A-to-Y arcs of XOR2 and XNOR2, so hold through those pins is not timed. The equivalence runs match registers freely and, with several clocks, leave the crossings unchecked |
 | the gate-level run covers the synthesized netlist only | `make gls GLS_STAGE=synth` passes after the crossing's read wires were held quiet until the first read point is placed, the switch's injection flit register was reset and the NI's tag state stopped loading from unwritten storage. The bench makes the netlist time root and waits 200 cycles before traffic, because no NI takes a request before its time is valid. In four-state runs the link transmitter's `sent_vc_q` loads X without a valid, and the TAP side's access registers stay X while TCK is idle. The time unit's step assertion fires at the first edge after reset in four states, so the run turns assertions off in the RTL neighbours |
 | a dead link direction under a CRC-error limit goes down about 1,000 cycles late | every window of CRC errors now counts toward the limit (so that a wire stuck at 1 on a quiet link retrains), so a direction that has really died first starts a keep retrain, which stalls until the 1,024-cycle step time-out (`doc/link.rst`) |
 | the link transmitter would replay an acknowledged word on a resume without a pause | found by the replay-window proof: reload word 0, resume, word 0 acknowledged with a round trip of 1, and word 0 is replayed. The training unit never resumes without a pause first, which the proof assumes rather than proves |
