@@ -221,7 +221,7 @@ constraints of c26cca6.
 | second slot model in the switch runs | no disagreement | 1,536 scheduled flits judged against `doc/slots.rst` over the 50 switch runs of the bench before `spec_order` and `dead_busy` were added, none failed, 9 cases left open where the specification allows either outcome | `make test TEST=switch` |
 | mutants | every drawn row killed or proved equivalent, at most two waived | 38 killed, 0 survived, 10 proved equivalent with every recorded proof run again, 0 waived; 54 min 41 s on two loaded cores (07a6a22, the release RTL) | `make mutants MUTANT_PROOFS=1 MUTANT_UNITS="lib route guard cfg time ni tdm link meso tap alloc in"` |
 | line and branch coverage per unit, both builds merged | 90 % of lines and 85 % of branches in every unit | every unit meets both, the lowest being the NI at 97.9 % of lines and the link at 97.5 % of branches; the library's figures after 25 elaboration-only points are excluded (40.0 % of lines without). From 266 runs of the unit benches and the flat 2x2 mesh; the hierarchical 4x4, 8x8 and TAP mesh builds are left out (see known issues) | `make coverage` |
-| CI time | under 90 minutes on two cores, under 30 on eight | 65.6 min on two cores (b7630f7) and 26.9 min on six cores (e172d12), fresh clones run side by side | `.ci/run` pinned with `taskset` |
+| CI time | under 90 minutes on two cores, under 30 on eight | 20.2 min on six cores (19df951, the release code and tests): 280 passed, 0 failed; mutants 38 killed, 0 survived, 10 equivalent, 0 waived; 15 proofs. 65.6 min on two cores, last measured on b7630f7 | `.ci/run` on a fresh clone with an empty HOME, pinned with `taskset` |
 
 ## Known issues
 
@@ -257,7 +257,7 @@ constraints of c26cca6.
 | several proofs are bounded | the input buffer's free list and the allocator's credits, pool and VC ownership are proved to 5 cycles, which never wraps the free ring or runs out of credits, because k-induction did not close (35 minutes on the buffer, 15 on the allocator). The link replay window (12 cycles) and the NI tags (11 cycles) stay bounded. The allocator proof leaves out link failures, credit reloads and reservation writes, and the bank proof stops at the switch registers' write port. Every proof reads the small build. The proof frontend ignores `anyconst`, which the proofs avoid. The new checkers' concurrent assertions are linted but not compiled into a testbench |
 | `make coverage` leaves out the hierarchical mesh builds | the 4x4 large and 8x8 small mesh builds and the TAP mesh bench (9 runs of `make test`) were not timed at `-O0` and are taken in only with `COVERAGE_ALL=1`, so the figures hold no mesh run of the small build, no mesh-level drift and no TAP chain. The figures came from three invocations on one tree (62 minutes, stopped in the table builder's bench, which holds no RTL, then 20 and 15 minutes on two shared cores), not one timed run. 21 points in units above target are listed in `doc/testplan.rst` as not reached by any test. The step arm of the link's error counters (`lny_link_regs`) and the NI receiver's `read_space` show no count although the counters test checks the counters, and neither was looked into. Verilator 5.052 gives the mesh covergroup's `int` enum kind point 64 automatic bins, so its kind by response cross means nothing until the kind gets explicit bins |
 | the 2x2 mesh runs are the only simulation of `lny_mesh` itself | the 4x4 and 8x8 builds wire parameter-free tile wrappers around the router in the testbench, because a hierarchical block cannot take `lny_router`'s type parameters. The TAP mesh bench keeps a wrapper of its own |
-| the commit at 0x9C40 cannot be armed in time with TCK at 50 MHz | the OpenOCD session takes about 12,900 TCK cycles, about 99,000 core cycles at 50 MHz, past the last arm time of 39,936. `tap_mesh` in CI runs TCK at half the core clock. `doc/tap.rst` says bring-up floods first, reads TIME and gives `lny_commit` a later T; the 50 MHz run in `runs.long` was not run |
+| the commit at 0x9C40 cannot be armed in time with TCK at 50 MHz | the OpenOCD session takes about 12,900 TCK cycles, about 99,000 core cycles at 50 MHz, past the last arm time of 39,936. `tap_mesh` in CI runs TCK at half the core clock. `doc/tap.rst` says bring-up floods first, reads TIME and gives `lny_commit` a later T. Of the two runs of `dv/tb/tap_mesh/runs.long` (every tile clocked, TCK near 48 MHz, the commit not judged), the small one passed in 804 s and the large one was stopped by the runner's 2,400 s limit with the session still writing the table (1,457 s of processor time on a loaded machine) |
 | TRST_N forgets an answer owed, and LOST is not readable over APB | a core reset after TRST_N and before the next capture loses an access without FAULT (`doc/tap.rst`) |
 | the error log merges a repeat only with the entry just before it | a flood that alternates between two ports still fills the 16 entries; the lost count says how many events were lost |
 | the counters test's wire counts assume no remapped wire | CRC_ERRORS is checked only as a bound, because a link reports one event per cycle |
@@ -268,4 +268,4 @@ constraints of c26cca6.
 | a rejoining root's CUT write is reasoned, not run | `doc/time.rst` (Reset) has a reset root write CUT with the mesh's value before ROOT, from the RTL (CUT resets to 128 and the root sends its own CUT in its floods). No mesh test resets the root |
 | hold at the fast corner rests on many delay buffers | the routed switch holds 72,932 hold buffers and the NI 31,326, because the port minimum delays (5 % of the period) are taken from the ideal clock edge while the clock tree's latency is 294 to 605 ps, and the register files' clock pins are reached about 300 ps before the flops. Clock skew is about 300 ps in both |
 | the equivalence runs' reference reports reads past the end of an array | `lny_tdm_regs.sv` lines 141 and 142, `lny_tdm.sv` 205 and 406, `lny_in.sv` 618, `lny_switch.sv` 408, `lny_ram.sv` 193, `lny_fifo.sv` 62, `lny_ni_inject.sv` 241 and `lny_cfg_count.sv` 162 can index past an array's end for some input values, and the equivalence check treats what they read as don't-care. Whether any of them is reachable was not checked |
-| the CI time on two cores was measured one revision back | `.ci/run` pinned to two cores passed on b7630f7 in 3,936 s (65.6 min), and on e172d12 pinned to six cores in 1,613 s (26.9 min), each a fresh clone with an empty HOME while the other run used the remaining cores. The commits after b7630f7 add three mutant rows of the switch bench (each 46 to 112 s in the six-core run) and a slower tables test (67 to 76 s of processor time per build, from 16 to 18 s), which were not timed on two cores. On two cores about 46 minutes went to lint and tests, in which the three mesh builds took 38 minutes of processor time, 19 minutes to elaboration and the mutant rows, and 71 s to the proofs. The recorded equivalence proofs (about 25 minutes of processor time) and the planted scheduled faults (48 minutes) are kept out of CI to stay within the time |
+| the CI time on two cores was measured on older code | `.ci/run` pinned to two cores passed on b7630f7 in 3,936 s (65.6 min). Since then the switch bench gained three mutant rows (46 to 112 s each on six cores), the tables test slowed (67 to 76 s of processor time per build, from 16 to 18 s) and four unit benches gained covergroups, none of which was timed on two cores. On six cores the release code took 1,212 s (20.2 min) with a layout running on the other two. On two cores about 46 minutes went to lint and tests, in which the three mesh builds took 38 minutes of processor time, 19 minutes to elaboration and the mutant rows, and 71 s to the proofs. The recorded equivalence proofs (about 33 minutes on two cores) and the planted scheduled faults (48 minutes of processor time) are kept out of CI to stay within the time |
