@@ -257,7 +257,7 @@ constraints of c26cca6.
 | several proofs are bounded | the input buffer's free list and the allocator's credits, pool and VC ownership are proved to 5 cycles, which never wraps the free ring or runs out of credits, because k-induction did not close (35 minutes on the buffer, 15 on the allocator). The link replay window (12 cycles) and the NI tags (11 cycles) stay bounded. The allocator proof leaves out link failures, credit reloads and reservation writes, and the bank proof stops at the switch registers' write port. Every proof reads the small build. The proof frontend ignores `anyconst`, which the proofs avoid. The new checkers' concurrent assertions are linted but not compiled into a testbench |
 | `make coverage` leaves out the hierarchical mesh builds | the 4x4 large and 8x8 small mesh builds and the TAP mesh bench (9 runs of `make test`) were not timed at `-O0` and are taken in only with `COVERAGE_ALL=1`, so the figures hold no mesh run of the small build, no mesh-level drift and no TAP chain. The figures came from three invocations on one tree (62 minutes, stopped in the table builder's bench, which holds no RTL, then 20 and 15 minutes on two shared cores), not one timed run. 21 points in units above target are listed in `doc/testplan.rst` as not reached by any test. The step arm of the link's error counters (`lny_link_regs`) and the NI receiver's `read_space` show no count although the counters test checks the counters, and neither was looked into. Verilator 5.052 gives the mesh covergroup's `int` enum kind point 64 automatic bins, so its kind by response cross means nothing until the kind gets explicit bins |
 | the 2x2 mesh runs are the only simulation of `lny_mesh` itself | the 4x4 and 8x8 builds wire parameter-free tile wrappers around the router in the testbench, because a hierarchical block cannot take `lny_router`'s type parameters. The TAP mesh bench keeps a wrapper of its own |
-| the commit at 0x9C40 cannot be armed in time with TCK at 50 MHz | the OpenOCD session takes about 12,900 TCK cycles, about 99,000 core cycles at 50 MHz, past the last arm time of 39,936. `tap_mesh` in CI runs TCK at half the core clock. `doc/tap.rst` says bring-up floods first, reads TIME and gives `lny_commit` a later T. Of the two runs of `dv/tb/tap_mesh/runs.long` (every tile clocked, TCK near 48 MHz, the commit not judged), the small one passed in 804 s and the large one was stopped by the runner's 2,400 s limit with the session still writing the table (1,457 s of processor time on a loaded machine) |
+| the commit at 0x9C40 cannot be armed in time with TCK at 50 MHz | the OpenOCD session takes about 12,900 TCK cycles, about 99,000 core cycles at 50 MHz, past the last arm time of 39,936. `tap_mesh` in CI runs TCK at half the core clock. `doc/tap.rst` says bring-up floods first, reads TIME and gives `lny_commit` a later T. Of the two runs of `dv/tb/tap_mesh/runs.long` (every tile clocked, TCK near 48 MHz, the commit not judged), both pass (the small in 804 s; the large in 2,634 s once the runner's limit was raised from its 2,400 s default, which stopped it the first time). In both, OpenOCD read the four IDCODEs and wrote the table, and all four routers refused the commit at 0x9C40 because the session had passed its last arm time (the small one ended at cycle 58,356), as this row says |
 | TRST_N forgets an answer owed, and LOST is not readable over APB | a core reset after TRST_N and before the next capture loses an access without FAULT (`doc/tap.rst`) |
 | the error log merges a repeat only with the entry just before it | a flood that alternates between two ports still fills the 16 entries; the lost count says how many events were lost |
 | the counters test's wire counts assume no remapped wire | CRC_ERRORS is checked only as a bound, because a link reports one event per cycle |
