@@ -232,10 +232,13 @@ fixed as follows, or stated to be free.
    * - case
      - outcome
    * - two AXI writes from one core with the same AWID to one tile
-     - performed at the destination in issue order, because writes are
-       ordered requests on the escape VC
+     - performed at the destination in issue order. The NI sends the
+       later write ordered behind the earlier one, or holds it until the
+       earlier one has completed (see Ordering in :doc:`ni`). A write
+       whose earlier one timed out is performed after it or the earlier
+       one is never performed.
    * - two AXI writes from one core with different IDs, or from two cores,
-       to one address
+       or one AWID's writes to different tiles, to one address
      - order is free. The last one performed at the destination wins.
    * - an AXI read and an AXI write from one core to one address
      - order is free unless the core waits for the write's B before

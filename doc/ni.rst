@@ -217,17 +217,177 @@ after. To keep this, AR handshakes wait while an accepted atomic has
 not yet been given its read tag. Nothing is ordered between different
 IDs.
 
-Reads use the adaptive request VCs. Writes and atomics are ordered
-requests: they use the request escape VC, and the router keeps them on
-the primary port at every hop, so writes of one ID to one tile are
-performed there in AW order.
+Since the NI restores the B order itself, the network only has to keep
+the order of writes and atomics that share an AWID and a destination
+tile (a pair below). Reads, and writes that need no order, are sent
+adaptive. A write that must stay behind an earlier one of its pair is
+sent ordered, which means ``ordered`` is set in its head, it takes the
+request escape VC, and every router keeps it on the primary port. Two
+ordered requests of one epoch from one NI to one tile therefore arrive
+in the order they were sent. In this section a write is a write or an
+atomic.
+
+Decision
+^^^^^^^^
+
+Writes pass one decision stage in AW order, once the whole burst is in
+the write buffer. The stage looks at the write tags and at a mode bit
+per AWID and sends each write one of three ways. In the rules below e is
+the registered epoch (``epoch_i`` of the previous cycle) in the cycle of
+the decision, and a write of the pair is outstanding from its own
+decision until it completes (see below).
+
+1. If an outstanding write of the pair went adaptive, or went ordered in
+   epoch !e, the write waits in the park buffer. It leaves when no such
+   write is left, goes ordered, and sets its AWID's mode bit. Leaving
+   the park buffer is its decision, so e is sampled again then.
+2. Otherwise it goes ordered if its AWID's mode bit is set, if an
+   outstanding write of the pair went ordered in epoch e, or if the next
+   write queued behind it belongs to the same pair.
+3. Otherwise it goes adaptive, with ``ordered`` clear, like a read.
+
+A write counts as outstanding from the cycle after its decision, before
+its head has been injected, so a write decided in the next cycle
+already sees it. A plain write completes with its response or its
+timeout. An atomic completes when its B is released, which follows its
+R beat (see `Atomics`_). A timed-out write stops counting at its
+timeout even if it is still in the network, because its destination
+discards it once it is older than TIMEOUT - 64 cycles (see `Packet
+lifetime`_).
+
+The next write queued behind a write is the next AW the NI accepted
+that goes to the network (an AW answered locally with an error is
+skipped). It counts when its AW handshake came before the handshake of
+the first write's last W beat, unless it is an atomic still waiting in
+the AW stage for a read tag. One that came later counts only if its
+write tag was given out at least a cycle before the first write's
+decision, which the core cannot see, so a test must accept either way
+for it.
+
+The mode bit of an AWID is set when a parked write of that AWID leaves
+the park buffer. It is cleared once the NI holds no write of that AWID,
+that is, every write it accepted with that AWID has completed and its
+B has been queued for the core.
+
+Head fields are fixed at the decision. ``ordered`` is as above, and
+``base.epoch`` of a write or atomic is e. That same value selects the
+epoch hold below, and the router looks up the own table of the tile in
+the bank it names. Reads take ``epoch_i`` at injection as before.
+
+Park buffer
+^^^^^^^^^^^
+
+The park buffer holds two writes with their data. Writes of other pairs
+pass a parked write, so a write that waits for a lost or slow
+predecessor does not hold up unrelated traffic. A write whose pair
+matches a parked write also parks, behind it, and writes of one pair
+leave the park buffer in AW order. When a write has to park and both
+entries are taken, the decision stage stops and the writes behind it
+wait as well. A parked write that can leave goes ahead of the next
+decision in that cycle. The write buffer holds four bursts in all, so
+two can stream while two are parked.
+
+After a write has been decided, writes and atomics go to the network in
+decision order. A parked write therefore rejoins behind the writes
+decided while it waited.
+
+Examples
+^^^^^^^^
+
+In these examples the round trip R is the time from a write's decision
+to its completion, and writes are 16-beat bursts (17 flits).
+
+* Writes W1, W2, W3 with AWID 3 to tile D, with W2's AW accepted
+  before W1's last W beat. W1 goes ordered because W2 is queued behind
+  it, W2 goes ordered because W1 is outstanding and ordered, and so on.
+  Nothing waits.
+* The same, but W2's AW arrives well after W1's last beat. W1 goes
+  adaptive. W2 parks until W1's B arrives, goes ordered and sets mode
+  bit 3. Every later write of AWID 3 goes ordered while any write of
+  AWID 3 is left in the NI.
+* AWID 3 alternates between tiles A and B (A1, B1, A2, B2 and so on),
+  back to back. A1 and B1 go adaptive, A2 and B2 park, and A3 stops the
+  decision stage because it must park behind A2. When A1 completes A2
+  leaves ordered and sets mode bit 3, B2 leaves when B1 completes, and
+  from then on every write goes ordered.
+* AWID 3 rotates over tiles A, B, C and D. A1 to D1 go adaptive, A2 and
+  B2 park, and C2 stops the decision stage. A2 and B2 leave as A1 and
+  B1 complete, and C2 and D2 wait for C1 and D1 in turn, ordered
+  because the mode bit is set by then.
+* Writes with AWIDs 0 to 15, each to its own tile, or one AWID whose
+  writes never follow another of the same pair, all go adaptive and
+  none waits.
+* At T the epoch changes from 0 to 1. W1 (AWID 3, D) was decided in
+  epoch 0 and is outstanding. W2 of the same pair decided in epoch 1
+  parks until W1 completes, then goes ordered in epoch 1. A write to
+  another tile decided at T goes ordered or adaptive by the rules and
+  is not parked.
+
+Write rate
+^^^^^^^^^^
+
+The table gives the rate at which one core can keep writing once the
+first round trip of a period of activity is over. A period of activity
+of an AWID starts when its mode bit is clear. The NI sends at most one
+flit per cycle, which is 16/17 of a beat per cycle for 16-beat writes,
+and keeps 64 writes outstanding, so a round trip above 1,088 cycles
+limits every pattern to 64 writes per round trip.
+
+.. list-table::
+   :header-rows: 1
+
+   * - pattern
+     - wait in a period of activity
+     - rate after it
+   * - one AWID, one tile
+     - none if the second AW comes before the first write's last W
+       beat, else one round trip before the second write
+     - full injection rate
+   * - one AWID rotating over two tiles
+     - one round trip, from the third write on
+     - full injection rate
+   * - one AWID rotating over four tiles
+     - one round trip, from the fifth write on, plus the time between
+       the completions of the first and last write of the first round
+     - full injection rate
+   * - many AWIDs, no pair repeated while outstanding
+     - none
+     - full injection rate
+
+Full injection rate here is the rate that the NI's injection port and
+the router's local input grant, shared with reads and responses.
+
+Timeouts and order
+^^^^^^^^^^^^^^^^^^
+
+A write behind a timed-out write of its pair stays parked until that
+timeout, then goes ordered. Its own deadline runs from its own AW
+handshake, so it can time out as well. When that happens before its
+head has left, it still completes with SLVERR at its timeout, and its
+packet is still sent when its turn comes and is discarded at the
+destination as stale. For example, with TIMEOUT at 2,000, W1 (adaptive)
+is lost in a dead tile, and W2 of the same pair is accepted 100 cycles
+later. W1 times out between 2,000 and 2,130 cycles after its AW. W2
+then leaves with at most 100 cycles of its own deadline left, or it has
+already timed out, answered SLVERR, and is discarded at its
+destination.
+
+Where order is free
+^^^^^^^^^^^^^^^^^^^
+
+Writes of different AWIDs, and writes of one AWID to different tiles,
+may be performed at their destinations in any order, and so may a read
+and a write. The last write performed at an address wins. Only the B
+order per ID, the R order per ID and the order of writes within a pair
+are kept.
 
 Write data
 ~~~~~~~~~~
 
 The NI buffers a whole write burst before it injects the packet, so
 W beats are accepted only for an AW that has been accepted, and a
-write packet is sent without gaps. Two bursts can be buffered. The core
+write packet is sent without gaps. Four bursts can be buffered, two of
+them parked (see `Park buffer`_). The core
 may offer W beats before or together with their AW, but the first beat
 of a burst is taken two cycles after the AW handshake at the earliest.
 
@@ -283,17 +443,25 @@ has been queued, but either can reach the core first.
 Timeout and generations
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-A request has a deadline once its head flit is injected. The deadline is
-TIMEOUT cycles later (see :doc:`regs_ni`, 0 disables it). A sweep visits
-one tag per cycle, alternating between read tags and write tags, so each
-tag is checked every 128 cycles. The check is pipelined over three
-cycles (start time read, compare, time-out). A request times out no
-earlier than TIMEOUT cycles after its head was injected, and normally
-within TIMEOUT + 130 cycles. The sweep pauses while a timeout event
-waits to be reported, which can add a cycle per earlier timeout. A
-request that times out completes with SLVERR (all beats of a read, data
-zero) and the NI reports ``EVENT_TIMEOUT`` on ``event_o``. An atomic is
-timed by its read tag, and its B completes with its R.
+A request has a deadline from its AR or AW handshake. The deadline is
+TIMEOUT cycles later (see :doc:`regs_ni`, 0 disables it), and it runs
+while the request waits for W beats, in the park buffer or behind an
+epoch hold. A sweep visits one tag per cycle, alternating between read
+tags and write tags, so each tag is checked every 128 cycles. The check
+is pipelined over three cycles (start time read, compare, time-out). A
+request times out no earlier than TIMEOUT cycles after its handshake,
+and normally within TIMEOUT + 130 cycles. The sweep pauses while a
+timeout event waits to be reported, which can add a cycle per earlier
+timeout. A request that times out completes with SLVERR (all beats of a
+read, data zero) and the NI reports ``EVENT_TIMEOUT`` on ``event_o``.
+An atomic is timed by its read tag, and its B completes with its R. A
+request answered locally with an error (see `Supported transactions`_)
+has no deadline.
+
+A request that times out before its head has been injected is still
+sent when its turn comes. Its stamp is then older than TIMEOUT, so its
+destination discards it (see `Packet lifetime`_), and no response
+comes back.
 
 Each tag has an 8-bit generation (``GenBits``), zero after reset, that
 is sent in the request head and returned in the response. It advances by
@@ -326,14 +494,23 @@ Generations alone cannot tell a late response from a new one after a
 reset, when every tag starts again at generation zero. The time base
 can, because it keeps running through a tile reset and is loaded again
 by the sync. Every request head therefore carries ``stamp``, the low 32
-bits of the time (``time_i``, registered on entry) in the cycle its head
-is chosen for injection, and the tag keeps the same value. The response
-returns it unchanged.
+bits of the time (``time_i``, registered on entry) in the cycle of its
+AR or AW handshake, and the tag keeps the same value. The response
+returns it unchanged. The stamp and the deadline start together, so a
+request is performed at its destination before its source can time it
+out, or never.
 
-The NI takes no AR or AW, and no request from the network, until
-``time_valid_i`` has been high for a cycle after reset. AR and AW
-readies stay low until then, and network requests wait in the ejection
-buffer.
+The NI takes no request from the network until ``time_valid_i`` has
+been high for a cycle after reset, and network requests wait in the
+ejection buffer until then. It takes no AR or AW of its own core until
+TIMEOUT cycles have passed since that cycle, as counted with the
+TIMEOUT value of each cycle (HOLD bit 5). AR and AW readies stay low
+until then. A request that the tile sent before its reset has by then
+been performed or will be discarded at its destination, so no new
+request can overtake it. With TIMEOUT at its reset value of 65,536
+this wait is about 171 us at 384 MHz, and software that programs a
+smaller TIMEOUT right after reset shortens it. With TIMEOUT at 0 the
+readies rise one cycle after ``time_valid_i``.
 
 Ages are taken modulo 2^32 as signed values, so a stamp up to 2^31 - 1
 cycles old (5.6 s at 384 MHz) is read correctly, and one that is ahead
@@ -398,8 +575,9 @@ the poisoned tail.
 A write or atomic that completes with SLVERR may have been performed
 at its destination in whole, in part or not at all. A request lost in
 the network is never performed, while a timed-out one can still be
-performed after its SLVERR. The NI does not hold later requests of the
-same ID back until such an error is known. An atomic issued behind a
+performed after its SLVERR. Beyond the waits described under
+`Ordering`_, the NI does not hold later requests of the same ID back
+until such an error is known. An atomic issued behind a
 failed write of its ID therefore works on whatever the word holds when
 the atomic is performed, and the write's SLVERR can arrive after the
 atomic's R beat.
@@ -407,23 +585,26 @@ atomic's R beat.
 Epoch hold
 ~~~~~~~~~~
 
-The NI registers ``epoch_i`` on entry. Every injected packet carries
-``epoch_i`` of the cycle before the one in which its head flit is
-chosen, which is two cycles before the flit appears on
-``inject_flit_o``, because that port is driven from flops too. The epoch
-hold below works on the same registered value. Because the primary path
-can change with the epoch, an ordered request (write or atomic) of one
-epoch could overtake an earlier one of the other epoch. To avoid this
-the NI counts its outstanding ordered requests per epoch, and holds the
-next ordered request, without stopping reads, while any ordered request
-of epoch ``!epoch_i`` is outstanding. A completion reaches these counts
-one cycle after it happens, so the hold can last a cycle longer than the
+The NI registers ``epoch_i`` on entry. A read carries the registered
+epoch of the cycle in which its head is chosen for injection, which is
+``epoch_i`` two cycles before the flit appears on ``inject_flit_o``. A
+write or atomic carries the registered epoch of its decision (see
+`Decision`_), and the hold below uses that same value. Because the
+primary path can change with the epoch, an ordered request of one epoch
+could overtake an earlier one of the other epoch. To avoid this the NI
+counts its outstanding ordered requests per epoch, as defined under
+`Decision`_, and holds an ordered request of epoch e at injection,
+without stopping reads, while any ordered request of epoch !e is
+outstanding. Adaptive writes are not counted and are not held
+themselves, but they leave in decision order, so one behind a held
+ordered request waits with it. A completion reaches these counts one
+cycle after it happens, so the hold can last a cycle longer than the
 last request it waits for.
 
 A timed-out ordered request may still be in the network or being
 performed at its destination. When an ordered request of epoch e times
-out, the NI also marks epoch e stale. While epoch ``!epoch_i`` is
-stale, ordered requests are held until ``old_bank_released_i`` has
+out after its head was injected, the NI also marks epoch e stale. While
+epoch ``!epoch_i`` is stale, ordered requests are held until ``old_bank_released_i`` has
 been high for SETTLE cycles in a row, and then the mark is cleared.
 Release of the old bank means that no packet of that epoch is still
 moving, and the destination NI performs requests in the order they
@@ -538,10 +719,10 @@ router fills it.
      - request, adaptive
    * - ``KIND_WRITE_REQ``
      - head, strobe flits if ``strobed``, AWLEN + 1 data flits
-     - request, escape
+     - request, escape if ordered, else adaptive
    * - ``KIND_ATOMIC_REQ``
      - head, one operand flit (the W beat's data unchanged)
-     - request, escape
+     - request, escape if ordered, else adaptive
    * - ``KIND_READ_RSP``
      - head, ``len`` + 1 data flits
      - response, adaptive
@@ -567,7 +748,7 @@ Head fields sent by the NI:
      - ``KIND_READ_RSP``, ``KIND_WRITE_RSP``
      - ``KIND_ERROR_RSP``
    * - ``base.epoch``
-     - ``epoch_i``
+     - see `Epoch hold`_ and `Quiet commit`_
      - ``epoch_i``, the request's during a quiet drain
      - ``epoch_i``, the request's during a quiet drain
    * - ``base.src``
@@ -579,9 +760,9 @@ Head fields sent by the NI:
      - request's ``src``
      - request's ``src``
    * - ``ordered``
-     - 0 read, 1 write and atomic
+     - 0 read, write and atomic see `Decision`_
      - 0
-     - request's ``ordered``
+     - 1 when it answers a write or atomic, else 0
    * - ``poison``
      - 0
      - 0
@@ -615,7 +796,7 @@ Head fields sent by the NI:
      - 0
      - 0
    * - ``stamp``
-     - issue time (see `Packet lifetime`_)
+     - time of the AR or AW handshake (see `Packet lifetime`_)
      - request's ``stamp``
      - request's ``stamp``
 
@@ -653,7 +834,9 @@ Reset
 
 Reset clears every tag, counter and buffer of the NI. All AXI ready
 signals, ``guard_error_ready_o`` and the register bus ``ready`` are low
-during reset and in the first cycle after ``rst_ni`` rises. R, B, AR,
+during reset and in the first cycle after ``rst_ni`` rises. AR and AW
+readies then wait for the time base and one TIMEOUT (see `Packet
+lifetime`_). R, B, AR,
 AW and W valids and ``inject_valid_o`` are low during reset.
 
 Transactions in flight are forgotten. A W burst cut by reset is not

@@ -25,9 +25,9 @@ events first and advance two cycles after the event.
      - 23:0
      - read-write
      - 0x010000
-     - end-to-end timeout in cycles, counted from the injection of a
-       request's head flit. 0 disables timeouts. Must not exceed the
-       time unit's drain interval.
+     - end-to-end timeout in cycles, counted from a request's AR or AW
+       handshake. 0 disables timeouts. Must not exceed the time unit's
+       drain interval.
    * - 0x0301
      - SETTLE
      - 15:0
@@ -79,7 +79,7 @@ events first and advance two cycles after the event.
      - 3
      - read-only
      - 0
-     - an ordered request is ready and held by bit 0 or bit 1
+     - an ordered request head is ready and held by the epoch hold
    * -
      -
      - 4
@@ -90,16 +90,31 @@ events first and advance two cycles after the event.
        injected
    * -
      -
+     - 5
+     - read-only
+     - 0
+     - start wait: TIMEOUT cycles have not yet passed since the time
+       became valid after reset, so AR and AW are not taken
+   * -
+     -
+     - 6
+     - read-only
+     - 0
+     - a write waits in the park buffer
+   * -
+     -
      - 14:8
      - read-only
      - 0
-     - outstanding ordered requests of epoch 0
+     - outstanding ordered requests of epoch 0, decided and not yet
+       completed
    * -
      -
      - 22:16
      - read-only
      - 0
-     - outstanding ordered requests of epoch 1
+     - outstanding ordered requests of epoch 1, decided and not yet
+       completed
    * - 0x0305
      - TIMEOUTS
      - 31:0

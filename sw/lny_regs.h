@@ -88,6 +88,8 @@
 #define LNY_NI_STALE_RESPONSES LNY_REG(0x030A)
 #define LNY_NI_CONTROL_QUIET  (1u << 0)
 #define LNY_NI_HOLD_QUIET     (1u << 4)
+#define LNY_NI_HOLD_START     (1u << 5)
+#define LNY_NI_HOLD_PARKED    (1u << 6)
 
 /* Time base block */
 #define LNY_TIME_ROOT        LNY_REG(0x0400)
