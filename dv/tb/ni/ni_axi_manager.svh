@@ -32,6 +32,9 @@ class ni_axi_manager;
   bit                  apart_atomics;
   longint              last_ar_cycle = -100;
 
+  // Time base of the tile, read at each request handshake
+  virtual ni_net_if    time_vif;
+
   function new(string name_value, int core_value, virtual ni_axi_if vif_value,
                ni_scoreboard scoreboard_value, ni_ref_model model_value);
     name       = name_value;
@@ -72,7 +75,11 @@ class ni_axi_manager;
 
   // Drop everything in flight across a reset
   function void flush();
-    foreach (in_flight[i]) if (!in_flight[i].complete) model.forget(in_flight[i]);
+    foreach (in_flight[i])
+    if (!in_flight[i].complete) begin
+      model.forget(in_flight[i]);
+      model.retire(in_flight[i]);
+    end
     aw_queue.delete();
     w_queue.delete();
     ar_queue.delete();
@@ -116,6 +123,7 @@ class ni_axi_manager;
       ni_txn txn = ar_queue.pop_front();
       txn.request_done  = 1'b1;
       txn.request_cycle = cycle;
+      if (time_vif != null) txn.request_time = issue_t'(time_vif.time_value);
       scoreboard.expect_txn(txn);
       ar_count++;
       last_ar_cycle = cycle;
@@ -125,6 +133,7 @@ class ni_axi_manager;
       ni_txn txn = aw_queue.pop_front();
       txn.request_done  = 1'b1;
       txn.request_cycle = cycle;
+      if (time_vif != null) txn.request_time = issue_t'(time_vif.time_value);
       scoreboard.expect_txn(txn);
       aw_count++;
       if (trace) $display("%0d %s AW %s", cycle, name, txn.describe());

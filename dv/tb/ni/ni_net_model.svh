@@ -22,13 +22,29 @@ class ni_packet;
   bit     crafted;
   bit     poisoned_at_source;
 
+  // Same-pair order at the destination
+  bit     from_ni;
+  bit     arrived;
+  int     overtaken_by = -1;
+
   function new();
     serial = next_serial++;
   endfunction
 
+  // Requests the NI sent on the escape VC keep their order per source and
+  // destination. A crafted packet is delivered as it stands.
   function bit ordered();
     if (crafted) return 1'b0;
+    return message_class() == CLASS_REQ && head.ordered;
+  endfunction
+
+  function bit writes_memory();
     return head.base.kind == KIND_WRITE_REQ || head.base.kind == KIND_ATOMIC_REQ;
+  endfunction
+
+  function string pair_key();
+    return $sformatf("%0d,%0d %0d %0d,%0d", head.base.src.x, head.base.src.y, head.id,
+                     head.base.dst.x, head.base.dst.y);
   endfunction
 
   function msg_class_e message_class();
@@ -151,6 +167,29 @@ class ni_net_model;
   ni_packet      delivered[$];
   bit            keep_delivered;
 
+  // Escape route of each epoch: extra delay, and a test may hold it busy
+  int            escape_extra = 0;
+  bit            escape_held[2];
+
+  // Same-pair order at the destination. A packet that arrives behind a
+  // later one of its pair must be old enough for the target's age check
+  // (TIMEOUT - 64), with a margin for the target's ejection buffer.
+  int            timeout;
+  int            order_margin = 100;
+  ni_packet      pair_sent[string][$];
+  int            overtakes;
+  int            late_predecessors;
+  int            ordered_writes;
+  int            adaptive_writes;
+
+  // Tiles outside the testbench, which perform writes and answer them
+  tile_xy_t      remote_tiles[$];
+  ni_axi_sram    remote_memory[$];
+  ni_packet      remote_waiting[$];
+  int            remote_delay = 20;
+  int            remote_writes;
+  int            remote_stale;
+
   bit            trace;
 
   function new();
@@ -177,6 +216,17 @@ class ni_net_model;
     return -1;
   endfunction
 
+  function int remote_of(tile_xy_t tile);
+    foreach (remote_tiles[i]) if (remote_tiles[i] == tile) return i;
+    return -1;
+  endfunction
+
+  function void add_remote(tile_xy_t tile, string name);
+    ni_axi_sram memory = new(name, null, tile);
+    remote_tiles.push_back(tile);
+    remote_memory.push_back(memory);
+  endfunction
+
   function bit roll(int rate);
     return rate > 0 && (rate >= 100 || $urandom_range(0, 99) < rate);
   endfunction
@@ -185,6 +235,8 @@ class ni_net_model;
     foreach (endpoints[i]) endpoints[i].reset_state();
     intercepted.delete();
     ordered_ready.delete();
+    remote_waiting.delete();
+    pair_sent.delete();
   endfunction
 
   task run();
@@ -217,6 +269,7 @@ class ni_net_model;
         sample(endpoint);
         update(endpoint);
       end
+      serve_remote();
       @(negedge endpoints[0].vif.clk_i);
       foreach (endpoints[i]) begin
         endpoints[i].vif.eject_valid       = endpoints[i].next_eject_valid;
@@ -278,17 +331,20 @@ class ni_net_model;
       packet = new();
       packet.head = unpack_head(flit.data);
       packet.source = endpoint.index;
+      packet.from_ni = 1'b1;
       packet.inject_cycle = cycle;
-      // A request head is stamped with the time registered in the cycle it
-      // was chosen, two cycles before it shows on the port
+      // A request is stamped at its AXI handshake, which the tests check
+      // against the core port. Here the stamp must lie in the past.
       if (packet.message_class() == CLASS_REQ &&
-          packet.head.stamp != issue_t'(endpoint.vif.time_value - 2))
+          int'(signed'(issue_t'(endpoint.vif.time_value) - packet.head.stamp)) < 1)
         fail($sformatf("%s: %s stamped %0d at time %0d", endpoint.name, packet.describe(),
                        packet.head.stamp, endpoint.vif.time_value));
       // The port is registered, so the stamp may be the epoch of the cycle before.
-      // In a quiet drain a response carries its request's epoch instead.
+      // In a quiet drain a response carries its request's epoch instead, and a
+      // write or atomic carries the epoch of its decision, which can be older.
       if (packet.head.base.epoch != endpoint.vif.epoch && packet.head.base.epoch != endpoint.last_epoch &&
-          !(endpoint.vif.responses_keep_epoch && packet.message_class() == CLASS_RSP))
+          !(endpoint.vif.responses_keep_epoch && packet.message_class() == CLASS_RSP) &&
+          !packet.writes_memory())
         fail($sformatf("%s: %s stamped with epoch %0d while epoch_i is %0d", endpoint.name,
                        packet.describe(), packet.head.base.epoch, endpoint.vif.epoch));
       if (DataBits > HeadBits && flit.data[DataBits-1:HeadBits] != '0)
@@ -309,6 +365,11 @@ class ni_net_model;
       endpoint.assembling[flit.vc] = null;
       check_packet(endpoint, packet);
       if (keep_log) injected.push_back(packet);
+      if (packet.message_class() == CLASS_REQ && packet.writes_memory()) begin
+        pair_sent[packet.pair_key()].push_back(packet);
+        if (packet.head.ordered) ordered_writes++;
+        else adaptive_writes++;
+      end
       if (packet.message_class() == CLASS_REQ ? intercept_requests : intercept_responses)
         intercepted.push_back(packet);
       else route(packet);
@@ -325,7 +386,7 @@ class ni_net_model;
     else if (head.poison) problem = "poison set";
     case (head.base.kind)
       KIND_READ_REQ, KIND_WRITE_REQ, KIND_ATOMIC_REQ: begin
-        if (head.ordered != (head.base.kind != KIND_READ_REQ)) problem = "ordered bit wrong";
+        if (head.base.kind == KIND_READ_REQ && head.ordered) problem = "read sent ordered";
         if (head.resp != RESP_OKAY) problem = "resp not OKAY";
         if (head.base.kind == KIND_READ_REQ) expected_flits = 1;
         else if (head.base.kind == KIND_ATOMIC_REQ) begin
@@ -362,21 +423,26 @@ class ni_net_model;
   // Send a complete packet on its way, applying the fault plan
   function void route(ni_packet packet);
     int target = target_of(packet.head.base.dst);
+    int remote = remote_of(packet.head.base.dst);
+    int slot;
     int one_way;
     packet.target = target;
-    if (target < 0) begin
+    if (target < 0 && (remote < 0 || packet.message_class() != CLASS_REQ)) begin
       fail($sformatf("%s addressed to a tile outside the testbench", packet.describe()));
       return;
     end
+    slot = target >= 0 ? target : endpoints.size() + remote;
     if (packet.message_class() == CLASS_REQ) begin
-      if (roll(faults.guard_rate)) begin
+      if (target >= 0 && roll(faults.guard_rate)) begin
         int answer = $urandom_range(0, 1) ? packet.source : target;
         endpoints[answer].guard_queue.push_back(packet.head);
         guarded++;
+        packet.arrived = 1'b1;
         return;
       end
       if (roll(faults.drop_request_rate)) begin
         dropped++;
+        packet.arrived = 1'b1;
         return;
       end
       if (packet.flits.size() > 1 && roll(faults.poison_request_rate)) begin
@@ -398,20 +464,128 @@ class ni_net_model;
         stalled++;
       end
     end
-    one_way = delay[packet.source][target];
+    one_way = target >= 0 ? delay[packet.source][target] : remote_delay;
     if (jitter > 0 && !packet.ordered()) one_way += $urandom_range(0, jitter);
+    if (packet.ordered()) one_way += escape_extra;
     if (packet.message_class() == CLASS_RSP && roll(faults.late_response_rate)) begin
       one_way += faults.late_cycles;
       late++;
     end
     packet.ready_cycle = cycle + one_way;
+
+    // The escape route of each epoch is a FIFO per source and destination
     if (packet.ordered()) begin
-      if (ordered_ready.exists(packet.source) && ordered_ready[packet.source].exists(target) &&
-          ordered_ready[packet.source][target] > packet.ready_cycle)
-        packet.ready_cycle = ordered_ready[packet.source][target];
-      ordered_ready[packet.source][target] = packet.ready_cycle;
+      int lane = 2 * slot + int'(packet.head.base.epoch);
+      if (ordered_ready.exists(packet.source) && ordered_ready[packet.source].exists(lane) &&
+          ordered_ready[packet.source][lane] > packet.ready_cycle)
+        packet.ready_cycle = ordered_ready[packet.source][lane];
+      ordered_ready[packet.source][lane] = packet.ready_cycle;
     end
-    endpoints[target].waiting.push_back(packet);
+    if (target >= 0) endpoints[target].waiting.push_back(packet);
+    else remote_waiting.push_back(packet);
+  endfunction
+
+  // A request packet complete at its destination. Performed is clear when
+  // the destination drops it unperformed.
+  function void arrive(ni_packet packet, issue_t now_time, bit performed);
+    string key;
+    if (!packet.from_ni || packet.message_class() != CLASS_REQ || !packet.writes_memory()) return;
+    key = packet.pair_key();
+    packet.arrived = 1'b1;
+    if (!performed) return;
+    if (packet.overtaken_by >= 0) begin
+      int age = int'(signed'(now_time - packet.head.stamp));
+      if (timeout == 0 || age < timeout - 64 - order_margin)
+        fail($sformatf("%s arrived after packet #%0d of its source, ID and tile, at age %0d",
+                       packet.describe(), packet.overtaken_by, age));
+      else late_predecessors++;
+    end
+    foreach (pair_sent[key][i]) begin
+      ni_packet earlier = pair_sent[key][i];
+      if (earlier == packet) break;
+      if (!earlier.arrived && earlier.overtaken_by < 0) begin
+        earlier.overtaken_by = packet.serial;
+        overtakes++;
+        if (trace) $display("%0d %s overtaken by packet #%0d", cycle, earlier.describe(), packet.serial);
+      end
+    end
+    while (pair_sent[key].size() > 0 && pair_sent[key][0].arrived) void'(pair_sent[key].pop_front());
+  endfunction
+
+  // Writes to tiles outside the testbench, performed in arrival order
+  function bit escape_free(ni_packet packet);
+    return !packet.ordered() || !escape_held[packet.head.base.epoch];
+  endfunction
+
+  function void serve_remote();
+    for (int position = 0; position < remote_waiting.size(); position++) begin
+      ni_packet packet = remote_waiting[position];
+      bit       blocked = 1'b0;
+      if (packet.ready_cycle > cycle || !escape_free(packet)) continue;
+      if (packet.ordered())
+      for (int i = 0; i < position; i++)
+      if (remote_waiting[i].ordered() && remote_waiting[i].source == packet.source &&
+          remote_waiting[i].head.base.dst == packet.head.base.dst &&
+          remote_waiting[i].head.base.epoch == packet.head.base.epoch)
+        blocked = 1'b1;
+      if (blocked) continue;
+      remote_waiting.delete(position);
+      position--;
+      perform_remote(packet);
+    end
+  endfunction
+
+  function void perform_remote(ni_packet packet);
+    ni_axi_sram memory = remote_memory[remote_of(packet.head.base.dst)];
+    head_t      head = packet.head;
+    issue_t     now_time = issue_t'(endpoints[0].vif.time_value);
+    int         age = int'(signed'(now_time - head.stamp));
+    int         strobe_flits;
+    ni_packet   answer;
+    head_t      reply;
+    flit_t      flit;
+    if (head.base.kind != KIND_WRITE_REQ || packet.cut_after >= 0) begin
+      fail($sformatf("%s to a remote tile, which takes whole writes only", packet.describe()));
+      return;
+    end
+    if (timeout != 0 && age >= timeout - 64) begin
+      remote_stale++;
+      arrive(packet, now_time, 1'b0);
+      return;
+    end
+    arrive(packet, now_time, 1'b1);
+    remote_writes++;
+    strobe_flits = head.strobed ? int'(head.len) / BeatsPerStrbFlit + 1 : 0;
+    for (int beat = 0; beat <= int'(head.len); beat++) begin
+      data_t data = packet.flits[1+strobe_flits+beat].data;
+      strb_t strobes = '1;
+      if (head.strobed)
+        strobes = packet.flits[1+beat/BeatsPerStrbFlit].data[(beat%BeatsPerStrbFlit)*StrbBits+:StrbBits];
+      for (int lane = 0; lane < StrbBits; lane++)
+      if (strobes[lane])
+        memory.poke(head.addr + OffsetBits'(beat * StrbBits + lane), data[8*lane+:8]);
+    end
+    reply = '0;
+    reply.base.kind = KIND_WRITE_RSP;
+    reply.base.epoch = head.base.epoch;
+    reply.base.src = head.base.dst;
+    reply.base.dst = head.base.src;
+    reply.id = head.id;
+    reply.tag = head.tag;
+    reply.gen = head.gen;
+    reply.stamp = head.stamp;
+    reply.resp = RESP_OKAY;
+    flit = '0;
+    flit.head = 1'b1;
+    flit.tail = 1'b1;
+    flit.data = pack_head(reply);
+    answer = new();
+    answer.head = reply;
+    answer.flits.push_back(flit);
+    answer.source = -1;
+    answer.target = packet.source;
+    answer.ready_cycle = cycle + remote_delay;
+    endpoints[packet.source].waiting.push_back(answer);
   endfunction
 
   // A crafted packet from a test, delivered as it stands
@@ -438,11 +612,13 @@ class ni_net_model;
   // Ordered packets leave in the order they were injected, per source
   function bit may_open(ni_endpoint endpoint, int position);
     ni_packet packet = endpoint.waiting[position];
-    if (packet.ready_cycle > cycle) return 1'b0;
+    if (packet.ready_cycle > cycle || !escape_free(packet)) return 1'b0;
     if (hold_responses && packet.message_class() == CLASS_RSP && !packet.crafted) return 1'b0;
     if (packet.ordered())
     for (int i = 0; i < position; i++)
-    if (endpoint.waiting[i].ordered() && endpoint.waiting[i].source == packet.source) return 1'b0;
+    if (endpoint.waiting[i].ordered() && endpoint.waiting[i].source == packet.source &&
+        endpoint.waiting[i].head.base.epoch == packet.head.base.epoch)
+      return 1'b0;
     return 1'b1;
   endfunction
 
@@ -503,6 +679,7 @@ class ni_net_model;
         flit.tail = 1'b1;
         endpoint.lanes[vc] = null;
         packet.tail_cycle = cycle;
+        arrive(packet, issue_t'(vif.time_value), 1'b0);
       end else begin
         flit = packet.flits[packet.sent];
         if (packet.sent == 0) packet.head_cycle = cycle;
@@ -510,6 +687,7 @@ class ni_net_model;
         if (packet.sent == packet.flits.size()) begin
           endpoint.lanes[vc] = null;
           packet.tail_cycle = cycle;
+          arrive(packet, issue_t'(vif.time_value), !packet.head.poison);
         end
       end
       if (endpoint.lanes[vc] == null && keep_delivered) delivered.push_back(packet);
@@ -523,7 +701,7 @@ class ni_net_model;
   endfunction
 
   function int in_flight();
-    int count = 0;
+    int count = remote_waiting.size();
     foreach (endpoints[i]) begin
       count += endpoints[i].waiting.size();
       foreach (endpoints[i].lanes[vc]) if (endpoints[i].lanes[vc] != null) count++;

@@ -1,10 +1,18 @@
-// AXI memory semantics of the whole mesh, evaluated in issue order
+// AXI memory semantics of the whole mesh, evaluated in issue order. Writes
+// and atomics are ordered only within one source, AWID and destination tile
+// (a pair below), and reads are ordered against no write, so a byte that
+// two open transactions outside one pair could both touch is left unchecked.
 
 class ni_ref_model;
   byte unsigned memory[axi_addr_t];
   int           writer[axi_addr_t];
   bit           unknown[axi_addr_t];
   tile_xy_t     mesh_max;
+
+  // Transactions pushed and not yet complete, and the writers of each byte
+  ni_txn        open_txns[int];
+  int           writers[axi_addr_t][$];
+  int           races;
 
   function new(tile_xy_t mesh_max_value);
     mesh_max = mesh_max_value;
@@ -56,6 +64,101 @@ class ni_ref_model;
     if (unknown.exists(address)) unknown.delete(address);
   endfunction
 
+  // Open transactions
+  function bit is_open(int serial);
+    return open_txns.exists(serial) && !open_txns[serial].complete;
+  endfunction
+
+  function void retire(ni_txn txn);
+    if (open_txns.exists(txn.serial)) open_txns.delete(txn.serial);
+  endfunction
+
+  function void prune();
+    int serials[$];
+    foreach (open_txns[serial]) if (open_txns[serial].complete) serials.push_back(serial);
+    foreach (serials[i]) open_txns.delete(serials[i]);
+  endfunction
+
+  static function bit same_pair(ni_txn first, ni_txn second);
+    return first.core == second.core && first.id == second.id &&
+        tile_of(first.addr) == tile_of(second.addr);
+  endfunction
+
+  // Open writers of a byte, and whether one of them is outside a pair
+  function bit open_writer(axi_addr_t address, ni_txn txn, bit any_pair);
+    int kept[$];
+    bit found = 1'b0;
+    if (!writers.exists(address)) return 1'b0;
+    foreach (writers[address][i]) begin
+      int serial = writers[address][i];
+      if (!is_open(serial)) continue;
+      kept.push_back(serial);
+      if (serial != txn.serial && (any_pair || !same_pair(open_txns[serial], txn))) found = 1'b1;
+    end
+    writers[address] = kept;
+    return found;
+  endfunction
+
+  // A write of txn to a byte, unknown when an open write of another pair
+  // may land after it
+  function void write_ordered(axi_addr_t address, byte unsigned value, ni_txn txn);
+    bit raced = open_writer(address, txn, 1'b0);
+    write_byte(address, value, txn.serial);
+    writers[address].push_back(txn.serial);
+    if (raced) begin
+      unknown[address] = 1'b1;
+      races++;
+    end
+  endfunction
+
+  function void first_last(ni_txn txn, output axi_addr_t first, output axi_addr_t last);
+    if (txn.kind == TXN_ATOMIC) begin
+      first = txn.addr & ~axi_addr_t'(7);
+      last  = first + 7;
+    end else begin
+      first = txn.addr;
+      last  = txn.addr + axi_addr_t'(txn.beats() * StrbBits - 1);
+    end
+  endfunction
+
+  // Open reads and atomics of another pair that cover bytes a write now
+  // changes may return either value there
+  function void loosen_readers(ni_txn txn);
+    axi_addr_t low;
+    axi_addr_t high;
+    first_last(txn, low, high);
+    foreach (open_txns[serial]) begin
+      ni_txn     other = open_txns[serial];
+      axi_addr_t other_low;
+      axi_addr_t other_high;
+      if (other == txn || other.complete || !other.has_r()) continue;
+      if (other.kind == TXN_ATOMIC && same_pair(other, txn)) continue;
+      first_last(other, other_low, other_high);
+      if (other_high < low || other_low > high) continue;
+      for (int beat = 0; beat < other.expect_mask.size(); beat++)
+      for (int lane = 0; lane < StrbBits; lane++) begin
+        axi_addr_t address;
+        if (other.kind == TXN_ATOMIC) begin
+          if (lane >= 8) break;
+          address = other_low + axi_addr_t'(lane);
+        end else address = ni_txn::beat_address(other.addr, beat) + axi_addr_t'(lane);
+        if (address >= low && address <= high && txn_writes(txn, address))
+          other.expect_mask[beat][8*lane+:8] = 8'h00;
+      end
+    end
+  endfunction
+
+  function bit txn_writes(ni_txn txn, axi_addr_t address);
+    axi_addr_t low;
+    axi_addr_t high;
+    int        beat;
+    first_last(txn, low, high);
+    if (address < low || address > high) return 1'b0;
+    if (txn.kind == TXN_ATOMIC) return 1'b1;
+    beat = int'((address - txn.addr) / StrbBits);
+    return txn.strb[beat][int'((address - txn.addr) % StrbBits)];
+  endfunction
+
   function logic [63:0] read_word(axi_addr_t address, output bit known);
     logic [63:0] value;
     bit          byte_known;
@@ -65,10 +168,6 @@ class ni_ref_model;
       known &= byte_known;
     end
     return value;
-  endfunction
-
-  function void write_word(axi_addr_t address, logic [63:0] value, int serial);
-    for (int i = 0; i < 8; i++) write_byte(address + axi_addr_t'(i), value[8*i+:8], serial);
   endfunction
 
   // Transactions the NI answers itself
@@ -85,6 +184,7 @@ class ni_ref_model;
 
   // Expected response of a transaction, and its effect on memory
   function void apply(ni_txn txn);
+    prune();
     txn.expect_data.delete();
     txn.expect_mask.delete();
     txn.expect_resp = local_error(txn);
@@ -96,6 +196,8 @@ class ni_ref_model;
         end
       return;
     end
+    open_txns[txn.serial] = txn;
+    if (txn.kind != TXN_READ) loosen_readers(txn);
     case (txn.kind)
       TXN_READ:   apply_read(txn);
       TXN_WRITE:  apply_write(txn);
@@ -113,6 +215,7 @@ class ni_ref_model;
       for (int lane = 0; lane < StrbBits; lane++) begin
         bit known;
         value[8*lane+:8] = read_byte(base + axi_addr_t'(lane), known);
+        if (open_writer(base + axi_addr_t'(lane), txn, 1'b1)) known = 1'b0;
         mask[8*lane+:8]  = known ? 8'hFF : 8'h00;
       end
       txn.expect_data.push_back(value);
@@ -125,7 +228,7 @@ class ni_ref_model;
       axi_addr_t base = ni_txn::beat_address(txn.addr, beat);
       for (int lane = 0; lane < StrbBits; lane++)
       if (txn.strb[beat][lane])
-        write_byte(base + axi_addr_t'(lane), txn.data[beat][8*lane+:8], txn.serial);
+        write_ordered(base + axi_addr_t'(lane), txn.data[beat][8*lane+:8], txn);
     end
   endfunction
 
@@ -139,14 +242,11 @@ class ni_ref_model;
     data_t       mask;
     word_address = txn.addr & ~axi_addr_t'(7);
     old_value = read_word(word_address, known);
+    for (int i = 0; i < 8; i++) if (open_writer(word_address + axi_addr_t'(i), txn, 1'b0)) known = 1'b0;
     if (txn.op == ATOMIC_CAS) new_value = (old_value == txn.compare) ? txn.operand : old_value;
     else new_value = old_value + txn.operand;
-    if (known) write_word(word_address, new_value, txn.serial);
-    else
-      for (int i = 0; i < 8; i++) begin
-        unknown[word_address+axi_addr_t'(i)] = 1'b1;
-        writer[word_address+axi_addr_t'(i)]  = txn.serial;
-      end
+    for (int i = 0; i < 8; i++) write_ordered(word_address + axi_addr_t'(i), new_value[8*i+:8], txn);
+    if (!known) for (int i = 0; i < 8; i++) unknown[word_address+axi_addr_t'(i)] = 1'b1;
     value = '0;
     mask = '1;
     value[63:0] = old_value;

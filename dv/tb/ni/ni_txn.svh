@@ -35,6 +35,7 @@ class ni_txn;
   // Progress at the port
   longint      push_cycle;
   longint      request_cycle;
+  issue_t      request_time;
   longint      data_cycle;
   longint      done_cycle;
   int          beats_seen;
