@@ -19,6 +19,8 @@ task automatic build_env();
   score[1] = new("core B", model);
   core[0] = new("core A", 0, core_a_if, score[0], model);
   core[1] = new("core B", 1, core_b_if, score[1], model);
+  core[0].time_vif = net_a_if;
+  core[1].time_vif = net_b_if;
   sram[0] = new("SRAM A", mem_a_if, TileA);
   sram[1] = new("SRAM B", mem_b_if, TileB);
   net = new();
@@ -26,7 +28,11 @@ task automatic build_env();
   endpoint[1] = new("NI B", 1, net_b_if, TileB);
   net.add(endpoint[0]);
   net.add(endpoint[1]);
+  net.add_remote(TileC, "tile C");
+  net.add_remote(TileD, "tile D");
+  net.add_remote(TileE, "tile E");
   net.set_delay(20);
+  net.timeout = TimeoutReset;
   for (int t = 0; t < 2; t++) begin
     traffic[t] = new(core[t], model);
     traffic[t].targets.push_back(TileA);
@@ -47,12 +53,36 @@ endtask
 task automatic apply_reset(int hold_cycles);
   #1 rst_n = 1'b0;
   for (int t = 0; t < 2; t++) core[t].flush();
+  net.timeout = TimeoutReset;
   repeat (hold_cycles) @(posedge clk);
   rst_n <= 1'b1;
 endtask
 
 task automatic set_timeout(int cycles);
   for (int t = 0; t < 2; t++) reg_write(t, RegTimeout, reg_data_t'(cycles));
+  net.timeout = cycles;
+endtask
+
+// After reset the NI takes no AR or AW for one TIMEOUT. Tests other than
+// start_wait end that wait at once with TIMEOUT at 0, then restore the
+// reset value they were written for.
+task automatic skip_start_wait();
+  reg_data_t value;
+  set_timeout(0);
+  for (int t = 0; t < 2; t++) begin
+    int polls = 0;
+    do begin
+      reg_read(t, RegHold, value);
+      polls++;
+    end while (value[5] && polls < 20);
+    check(!value[5], $sformatf("NI %s still in its start wait with TIMEOUT at 0", t ? "B" : "A"));
+  end
+  set_timeout(TimeoutReset);
+  for (int t = 0; t < 2; t++) begin
+    reg_read(t, RegHold, value);
+    check(!value[5], $sformatf("NI %s started its start wait again when TIMEOUT was raised",
+                               t ? "B" : "A"));
+  end
 endtask
 
 task automatic wait_cycles(int count);
@@ -117,13 +147,25 @@ function automatic ni_txn make_atomic(axi_id_t id, tile_xy_t tile, int offset, a
   return txn;
 endfunction
 
-// Request packet of a transaction, once injected
+// Request packet of a transaction, once injected. Of several to one
+// address the one stamped nearest the handshake is taken.
 function automatic ni_packet find_request(ni_txn txn);
+  ni_packet found = null;
+  int       nearest;
+  kind_e    kind = txn.kind == TXN_READ ? KIND_READ_REQ :
+                   txn.kind == TXN_WRITE ? KIND_WRITE_REQ : KIND_ATOMIC_REQ;
   foreach (net.injected[i])
   if (net.injected[i].message_class() == CLASS_REQ && net.injected[i].head.addr == OffsetBits'(txn.addr) &&
-      net.injected[i].head.id == txn.id && net.injected[i].source == txn.core)
-    return net.injected[i];
-  return null;
+      net.injected[i].head.id == txn.id && net.injected[i].source == txn.core &&
+      net.injected[i].head.base.kind == kind) begin
+    int distance = int'(signed'(txn.request_time - net.injected[i].head.stamp));
+    if (distance < 0) distance = -distance;
+    if (found == null || distance < nearest) begin
+      found   = net.injected[i];
+      nearest = distance;
+    end
+  end
+  return found;
 endfunction
 
 // Packets a test holds back, found by kind and tag
@@ -170,6 +212,8 @@ task automatic finish_test();
   end
   $display("network: %0d dropped, %0d poisoned, %0d stalled, %0d guarded, %0d late, %0d poisoned at source",
            net.dropped, net.poisoned, net.stalled, net.guarded, net.late, net.source_poisoned);
+  $display("network: %0d writes and atomics ordered, %0d adaptive, %0d overtaken in the network, %0d of them late enough to be discarded",
+           net.ordered_writes, net.adaptive_writes, net.overtakes, net.late_predecessors);
   failures = local_failures + net.errors + ni_tb_status_pkg::failures;
   for (int t = 0; t < 2; t++) failures += score[t].errors + sram[t].errors;
   $display("test %s seed %0d: %0d failures in %0d cycles", test_name, seed, failures, cycle);
@@ -272,8 +316,9 @@ task automatic test_tags();
   int        write_requests;
   net.intercept_responses = 1'b1;
   for (int i = 0; i < ReadTags + 8; i++) core[0].push(make_read(axi_id_t'(i % 5), TileB, i * 64, 0));
+  // One AWID per write, so that every write goes at once
   for (int i = 0; i < WriteTags + 8; i++)
-  core[0].push(make_write(axi_id_t'(i % 5), TileB, 8192 + i * 64, 0, i % 2));
+  core[0].push(make_write(axi_id_t'(8 + i), TileB, 8192 + i * 64, 0, i % 2));
   wait_cycles(3000);
   check(core[0].ar_count == ReadTags, $sformatf("%0d ARs taken with every read tag busy, expected %0d",
                                                 core[0].ar_count, ReadTags));
@@ -971,6 +1016,7 @@ task automatic test_reset();
     traffic[1].stop = 1'b1;
     wait_cycles(1);
     apply_reset_with_access(read, write, round);
+    skip_start_wait();
     wait_complete(write, 5000, "write presented in the first cycle after reset");
     wait_complete(read, 5000, "read presented in the first cycle after reset");
     drain(20000);
@@ -983,6 +1029,7 @@ endtask
 task automatic apply_reset_with_access(output ni_txn read, output ni_txn write, input int round);
   #1 rst_n = 1'b0;
   for (int t = 0; t < 2; t++) core[t].flush();
+  net.timeout = TimeoutReset;
   repeat (3 + round) @(posedge clk);
   write = make_write(axi_id_t'(7), (round % 2) ? TileA : TileB, 8 * 4096 + round * 512, 3, 1'b1);
   read = make_read(axi_id_t'(7), (round % 2) ? TileB : TileA, 6 * 4096, 3);
@@ -1036,8 +1083,9 @@ task automatic test_epoch();
   check(net.intercepted[i].head.base.kind == KIND_READ_REQ,
         "new-epoch ordered request injected while old-epoch ones were outstanding");
   check(net.intercepted.size() == 1, "read held by the epoch hold");
+  // The new write belongs to the pair of the old ones, so it parks
   reg_read(0, RegHold, value);
-  check(value[0] && value[3], $sformatf("HOLD reads %h while a new write waits", value));
+  check(value[0] && value[6], $sformatf("HOLD reads %h while a new write waits", value));
   foreach (held[i]) net.route(held[i]);
   held.delete();
   while (!writes[2].complete) @(posedge clk);
@@ -1059,39 +1107,54 @@ task automatic test_epoch();
   old_bank_released <= 1'b1;
   local_failures += model.compare_sram(sram[1], 0, 4 * StrbBits);
 
-  // A timed-out old-epoch write must land before a newer one
+  // Timed-out old-epoch writes must land before newer ones. Two writes of
+  // one pair go ordered, and so do the two newer ones.
   net.intercept_requests = 1'b1;
   writes.delete();
   begin
-    ni_txn stale = make_write(axi_id_t'(3), TileB, 4096, 3, 1'b1);
-    stale.expect_error(RESP_SLVERR);
-    core[0].push(stale);
-    wait_intercepted(1, 2000);
-    packet = net.intercepted.pop_front();
-    wait_complete(stale, timeout + 400, "epoch: timed-out write");
+    ni_txn    stale[2];
+    ni_txn    newer_pair[2];
+    ni_packet lost[2];
+    longint   first_inject;
+    for (int i = 0; i < 2; i++) begin
+      stale[i] = make_write(axi_id_t'(3), TileB, 4096, 3, 1'b1);
+      stale[i].expect_error(RESP_SLVERR);
+      core[0].push(stale[i]);
+    end
+    wait_intercepted(2, 2000);
+    for (int i = 0; i < 2; i++) begin
+      lost[i] = net.intercepted.pop_front();
+      check(lost[i].head.ordered, $sformatf("epoch: %s of a back-to-back pair went adaptive",
+                                            lost[i].describe()));
+    end
+    wait_complete(stale[1], timeout + 400, "epoch: timed-out write");
     epoch <= 1'b0;
     old_bank_released <= 1'b0;
     wait_cycles(2);
-    newer = make_write(axi_id_t'(3), TileB, 4096, 3, 1'b1);
-    core[0].push(newer);
+    for (int i = 0; i < 2; i++) begin
+      newer_pair[i] = make_write(axi_id_t'(3), TileB, 4096, 3, 1'b1);
+      core[0].push(newer_pair[i]);
+    end
     wait_cycles(400);
     check(net.intercepted.size() == 0, "write injected while the old epoch is stale and not released");
     reg_read(0, RegHold, value);
     check(value[1] && value[3], $sformatf("HOLD reads %h with a stale old epoch", value));
 
-    // The stale write reaches its destination late, then the old bank is released
+    // The stale writes reach their destination late, then the old bank is released
     net.intercept_requests = 1'b0;
-    net.deliver(1, packet, 0);
+    for (int i = 0; i < 2; i++) net.deliver(1, lost[i], 0);
     wait_cycles(20);
     old_bank_released <= 1'b1;
     release_cycle = ni_tb_status_pkg::now + 1;
-    wait_complete(newer, 3000, "epoch: newer write");
+    wait_complete(newer_pair[1], 3000, "epoch: newer write");
+    first_inject = -1;
     foreach (net.injected[i])
-    if (net.injected[i].head.base.kind == KIND_WRITE_REQ && net.injected[i].head.addr == OffsetBits'(newer.addr))
-      packet = net.injected[i];
-    check(packet.inject_cycle >= release_cycle + settle,
+    if (net.injected[i].head.base.kind == KIND_WRITE_REQ && net.injected[i].inject_cycle > release_cycle - 500 &&
+        net.injected[i].head.addr == OffsetBits'(newer_pair[0].addr) && first_inject < 0)
+      first_inject = net.injected[i].inject_cycle;
+    check(first_inject >= release_cycle + settle,
           $sformatf("newer write injected in cycle %0d, before release in cycle %0d plus SETTLE %0d",
-                    packet.inject_cycle, release_cycle, settle));
+                    first_inject, release_cycle, settle));
   end
   drain(3000);
   local_failures += model.compare_sram(sram[1], 4096, 4 * StrbBits);
@@ -1175,6 +1238,7 @@ initial begin
   start_env();
   apply_reset(5);
   wait_cycles(2);
+  if (test_name != "start_wait") skip_start_wait();
   case (test_name)
     "random":       test_random();
     "order":        test_order();
@@ -1199,6 +1263,13 @@ initial begin
     "stale_age":    test_stale_age();
     "aged_request": test_aged_request();
     "quiet":        test_quiet();
+    "pair_offsets": test_pair_offsets();
+    "epoch_offsets": test_epoch_offsets();
+    "lost_adaptive": test_lost_adaptive();
+    "atomic_pair":  test_atomic_pair();
+    "timed_out_pred": test_timed_out_pred();
+    "stream_rate":  test_stream_rate();
+    "start_wait":   test_start_wait();
     default:        fail($sformatf("unknown test %s", test_name));
   endcase
   finish_test();

@@ -48,9 +48,14 @@ task automatic test_time_gate();
   net.keep_log = 1'b1;
   #1 rst_n = 1'b0;
   for (int t = 0; t < 2; t++) core[t].flush();
+  net.timeout = TimeoutReset;
   time_valid[0] = 1'b0;
   repeat (5) @(posedge clk);
   rst_n <= 1'b1;
+  @(posedge clk);
+
+  // With TIMEOUT at 0 the start wait ends once the time is valid
+  set_timeout(0);
 
   read = make_read(axi_id_t'(1), TileB, 0, 3);
   write = make_write(axi_id_t'(1), TileB, 4096, 1, 1'b1);
@@ -106,6 +111,7 @@ task automatic test_stale_stamp();
   drain(5000);
   apply_reset(5);
   wait_cycles(2);
+  skip_start_wait();
   begin
     ni_txn old = make_read(axi_id_t'(1), TileB, 0, 3);
     core[0].push(old);
@@ -114,6 +120,7 @@ task automatic test_stale_stamp();
   end
   apply_reset(5);
   wait_cycles(2);
+  skip_start_wait();
   fresh = make_read(axi_id_t'(1), TileB, 4096, 3);
   core[0].push(fresh);
   wait_intercepted(1, 2000);

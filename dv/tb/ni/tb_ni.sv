@@ -7,6 +7,9 @@ module tb_ni;
   localparam tile_xy_t TileA = '{y: CoordBits'(2), x: CoordBits'(1)};
   localparam tile_xy_t TileB = '{y: CoordBits'(1), x: CoordBits'(3)};
   localparam tile_xy_t MeshMax = '{y: CoordBits'(4), x: CoordBits'(5)};
+  localparam tile_xy_t TileC = '{y: CoordBits'(4), x: CoordBits'(5)};
+  localparam tile_xy_t TileD = '{y: CoordBits'(0), x: CoordBits'(0)};
+  localparam tile_xy_t TileE = '{y: CoordBits'(3), x: CoordBits'(2)};
 
   localparam reg_addr_t RegTimeout = RegNiBase + 14'h0;
   localparam reg_addr_t RegSettle = RegNiBase + 14'h1;
@@ -19,6 +22,7 @@ module tb_ni;
   localparam reg_addr_t RegControl = RegNiBase + 14'h8;
   localparam reg_addr_t RegStaleRequests = RegNiBase + 14'h9;
   localparam reg_addr_t RegStaleResponses = RegNiBase + 14'hA;
+  localparam int TimeoutReset = 32'h1_0000;
 
   logic       clk;
   logic       rst_n;
@@ -231,5 +235,6 @@ module tb_ni;
 
   `include "ni_tests.svh"
   `include "ni_tests_lifetime.svh"
+  `include "ni_tests_order.svh"
 
 endmodule
