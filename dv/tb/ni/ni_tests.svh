@@ -1085,7 +1085,8 @@ task automatic test_epoch();
   check(net.intercepted.size() == 1, "read held by the epoch hold");
   // The new write belongs to the pair of the old ones, so it parks
   reg_read(0, RegHold, value);
-  check(value[0] && value[6], $sformatf("HOLD reads %h while a new write waits", value));
+  check(value[0] && value[6] && value[14:8] == 3 && value[22:16] == 0,
+        $sformatf("HOLD reads %h while a new write waits behind three ordered ones", value));
   foreach (held[i]) net.route(held[i]);
   held.delete();
   while (!writes[2].complete) @(posedge clk);

@@ -29,6 +29,23 @@ function automatic void check_stamp(ni_txn txn, ni_packet packet, string what);
                   packet.head.stamp, txn.request_time));
 endfunction
 
+// Decision rules that the core port can see. A write whose pair's next AW
+// came before its last W beat goes ordered, and a write injected while an
+// earlier one of its pair has not completed goes ordered too.
+function automatic void check_decisions(ni_txn first, ni_txn second, string what);
+  ni_packet first_packet = find_request(first);
+  ni_packet second_packet = find_request(second);
+  if (first_packet == null || second_packet == null) return;
+  if (second.request_cycle < first.data_cycle)
+    check(first_packet.head.ordered,
+          $sformatf("%s: %s went adaptive with the next AW of its pair before its last W beat",
+                    what, first.describe()));
+  if (second_packet.inject_cycle < first.done_cycle)
+    check(second_packet.head.ordered,
+          $sformatf("%s: %s went adaptive while %s was outstanding", what, second.describe(),
+                    first.describe()));
+endfunction
+
 function automatic string sent_as(ni_txn txn);
   ni_packet packet = find_request(txn);
   if (packet == null) return "not sent";
@@ -61,6 +78,7 @@ task automatic test_pair_offsets();
     wait_complete(second, 3000, "pair_offsets: second write");
     $display("%9d  %6d  %-28s  %s", first.len, int'(second.request_cycle - first.request_cycle),
              sent_as(first), sent_as(second));
+    check_decisions(first, second, "pair_offsets");
     check_stamp(first, find_request(first), "pair_offsets");
     check_stamp(second, find_request(second), "pair_offsets");
     local_failures += model.compare_sram(sram[1], OffsetBits'(base), first.beats() * StrbBits);
@@ -159,6 +177,12 @@ task automatic test_lost_adaptive();
     net.intercept_requests = 1'b0;
     check(lost != null && !lost.head.ordered,
           "lost_adaptive: a write with nothing of its pair queued or outstanding went ordered");
+    begin
+      reg_data_t value;
+      reg_read(0, RegHold, value);
+      check(value[14:8] == 0 && value[22:16] == 0,
+            $sformatf("lost_adaptive: HOLD reads %h, an adaptive write counted as ordered", value));
+    end
 
     // A same-pair write that waits, then writes of other pairs
     wait_until(first.request_cycle + gap);
@@ -170,6 +194,12 @@ task automatic test_lost_adaptive();
     same_id = make_write(axi_id_t'(1), TileA, base + 4096, 1, 1'b1);
     foreach (others[i]) core[0].push(others[i]);
     core[0].push(same_id);
+    wait_cycles(40);
+    begin
+      reg_data_t value;
+      reg_read(0, RegHold, value);
+      check(value[6], $sformatf("lost_adaptive: HOLD reads %h while a write waits for its pair", value));
+    end
     foreach (others[i]) begin
       wait_complete(others[i], round_trip, "lost_adaptive: write of another pair");
       if (others[i].complete)
@@ -227,6 +257,7 @@ task automatic test_atomic_pair();
     hold_escape(1'b0);
     wait_complete(atomic, 3000, "atomic_pair: atomic");
     wait_complete(write, 3000, "atomic_pair: write");
+    check_decisions(atomic, write, "atomic_pair");
     $display("atomic_pair: offset %0d, atomic %s, write %s", int'(write.request_cycle - atomic.request_cycle),
              sent_as(atomic), sent_as(write));
     local_failures += model.compare_sram(sram[1], OffsetBits'(base), StrbBits);
