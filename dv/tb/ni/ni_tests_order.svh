@@ -29,18 +29,32 @@ function automatic void check_stamp(ni_txn txn, ni_packet packet, string what);
                   packet.head.stamp, txn.request_time));
 endfunction
 
-// Decision rules that the core port can see. A write whose pair's next AW
-// came before its last W beat goes ordered, and a write injected while an
-// earlier one of its pair has not completed goes ordered too.
+// Cycle in which the answer to a request reached its source, or -1
+function automatic longint answer_cycle(ni_packet request);
+  foreach (net.delivered[i]) begin
+    ni_packet answer = net.delivered[i];
+    if (answer.message_class() == CLASS_RSP && answer.target == request.source &&
+        answer.head.tag == request.head.tag && answer.head.gen == request.head.gen &&
+        answer.head.stamp == request.head.stamp)
+      return answer.tail_cycle;
+  end
+  return -1;
+endfunction
+
+// Decision rules that the ports show. A write whose pair's next AW came
+// before its last W beat goes ordered, and a write injected before the
+// answer to an earlier one of its pair came back goes ordered too.
 function automatic void check_decisions(ni_txn first, ni_txn second, string what);
   ni_packet first_packet = find_request(first);
   ni_packet second_packet = find_request(second);
+  longint   first_answer;
   if (first_packet == null || second_packet == null) return;
+  first_answer = answer_cycle(first_packet);
   if (second.request_cycle < first.data_cycle)
     check(first_packet.head.ordered,
           $sformatf("%s: %s went adaptive with the next AW of its pair before its last W beat",
                     what, first.describe()));
-  if (second_packet.inject_cycle < first.done_cycle)
+  if (first_answer < 0 || second_packet.inject_cycle < first_answer)
     check(second_packet.head.ordered,
           $sformatf("%s: %s went adaptive while %s was outstanding", what, second.describe(),
                     first.describe()));
@@ -60,6 +74,7 @@ endfunction
 task automatic test_pair_offsets();
   int max_offset = 24;
   net.keep_log = 1'b1;
+  net.keep_delivered = 1'b1;
   net.escape_extra = 150;
   $display("first len  offset  first                         second");
   for (int long_first = 0; long_first < 2; long_first++)
@@ -243,6 +258,7 @@ endtask
 
 task automatic test_atomic_pair();
   net.keep_log = 1'b1;
+  net.keep_delivered = 1'b1;
   net.escape_extra = 150;
   for (int offset = 1; offset <= 16; offset++) begin
     int    base = 4096 * offset;
