@@ -29,6 +29,7 @@ rtl/lny_tdm.sv
 rtl/lny_switch_regs.sv
 rtl/lny_switch.sv
 rtl/lny_ni_tags.sv
+rtl/lny_ni_order.sv
 rtl/lny_ni_req.sv
 rtl/lny_ni_rx.sv
 rtl/lny_ni_resp.sv

@@ -5,8 +5,8 @@
 // and the reorder buffer. The manager side performs requests from the
 // network on tile SRAM. This level holds the per-VC ejection buffer, the
 // injection arbiter with its credit counters, the epoch and quiet holds of
-// requests, the age limits of stamped packets, the timeout sweep and the
-// event output.
+// requests, the start wait after reset, the age limits of stamped packets,
+// the timeout sweep and the event output.
 
 
 module lny_ni
@@ -179,8 +179,25 @@ module lny_ni
     end
   end
 
-  // Neither side takes a request until the time is valid
-  assign core_active = active_q && time_valid_q;
+  // Neither side takes a request until the time is valid. The core side
+  // then waits one TIMEOUT more, so every request sent before a reset of
+  // this tile has been performed or will be discarded before a new one
+  // can overtake it. The wait counts from the unregistered valid, which
+  // keeps it at nothing for a TIMEOUT of 0.
+  logic [TimeoutBits-2:0] start_count_q;
+  logic                   start_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_count_q <= '0;
+      start_wait_q  <= 1'b1;
+    end else if (time_valid_i && start_wait_q) begin
+      if (start_count_q >= timeout) start_wait_q <= 1'b0;
+      else start_count_q <= start_count_q + 1'b1;
+    end
+  end
+
+  assign core_active = active_q && time_valid_q && !start_wait_q;
   assign net_active  = active_q && time_valid_q;
 
   // ---------------------------------------------------------------------
@@ -301,9 +318,12 @@ module lny_ni
   logic                                       read_sweep;
   logic                                       read_timeout;
   logic                                       read_timeout_epoch;
+  logic                                       read_timeout_was_ordered;
   logic      [ ReadInfoBits-1:0]              read_timeout_info;
-  logic      [              1:0]              read_ordered_done   [2];
   logic      [    CountBits-1:0]              read_in_use;
+  logic                                       read_alloc_network;
+  logic      [  TimeoutBits-1:0]              read_alloc_start;
+  issue_t                                     read_alloc_stamp;
 
   // Write tags
   logic                                       write_alloc;
@@ -331,13 +351,22 @@ module lny_ni
   logic                                       write_sweep;
   logic                                       write_timeout;
   logic                                       write_timeout_epoch;
+  logic                                       write_timeout_was_ordered;
   logic      [WriteInfoBits-1:0]              write_timeout_info;
-  logic      [              1:0]              write_ordered_done  [2];
   logic      [    CountBits-1:0]              write_in_use;
+  logic                                       write_alloc_network;
+  logic      [  TimeoutBits-1:0]              write_alloc_start;
+  issue_t                                     write_alloc_stamp;
+  logic      [         Tags-1:0]              write_done;
+  logic      [         Tags-1:0][ IdBits-1:0] write_ids;
+  logic      [         Tags-1:0][WriteInfoBits-1:0] write_infos;
+  tile_xy_t  [         Tags-1:0]              write_dsts;
+  logic      [  2**IdBits-1:0]                write_id_live;
 
   // Injection head
   tag_t                                       inject_tag;
   logic                                       inject_ordered;
+  logic                                       inject_epoch;
 
   lny_ni_tags #(
       .Tags         (Tags),
@@ -350,18 +379,24 @@ module lny_ni
       .alloc_i         (read_alloc),
       .alloc_id_i      (read_alloc_id),
       .alloc_info_i    (read_alloc_info),
+      .alloc_network_i (read_alloc_network),
+      .alloc_start_i   (read_alloc_start),
+      .alloc_stamp_i   (read_alloc_stamp),
       .alloc_ready_o   (read_alloc_ready),
       .alloc_tag_o     (read_alloc_tag),
       .alloc_gen_o     (read_alloc_gen),
       .inject_i        (read_inject),
       .inject_tag_i    (inject_tag),
-      .inject_epoch_i  (epoch_q),
+      .inject_epoch_i  (inject_epoch),
       .inject_ordered_i(inject_ordered),
-      .inject_stamp_i  (now_stamp_q),
       .complete_i      (read_complete),
       .complete_tag_i  (read_complete_tag),
       .complete_resp_i (read_complete_resp),
       .waiting_o       (read_waiting),
+      .done_o          (),
+      .id_o            (),
+      .info_o          (),
+      .id_live_o       (),
       .gen_o           (read_gen),
       .stamp_o         (read_stamp),
       .hold_i          (read_hold),
@@ -376,8 +411,8 @@ module lny_ni
       .timeout_i       (timeout),
       .timeout_o       (read_timeout),
       .timeout_epoch_o (read_timeout_epoch),
+      .timeout_ordered_o(read_timeout_was_ordered),
       .timeout_info_o  (read_timeout_info),
-      .ordered_done_o  (read_ordered_done),
       .in_use_o        (read_in_use)
   );
 
@@ -392,18 +427,24 @@ module lny_ni
       .alloc_i         (write_alloc),
       .alloc_id_i      (write_alloc_id),
       .alloc_info_i    (write_alloc_info),
+      .alloc_network_i (write_alloc_network),
+      .alloc_start_i   (write_alloc_start),
+      .alloc_stamp_i   (write_alloc_stamp),
       .alloc_ready_o   (write_alloc_ready),
       .alloc_tag_o     (write_alloc_tag),
       .alloc_gen_o     (write_alloc_gen),
       .inject_i        (write_inject),
       .inject_tag_i    (inject_tag),
-      .inject_epoch_i  (epoch_q),
-      .inject_ordered_i(1'b1),
-      .inject_stamp_i  (now_stamp_q),
+      .inject_epoch_i  (inject_epoch),
+      .inject_ordered_i(inject_ordered),
       .complete_i      (write_complete),
       .complete_tag_i  (write_complete_tag),
       .complete_resp_i (write_complete_resp),
       .waiting_o       (write_waiting),
+      .done_o          (write_done),
+      .id_o            (write_ids),
+      .info_o          (write_infos),
+      .id_live_o       (write_id_live),
       .gen_o           (write_gen),
       .stamp_o         (write_stamp),
       .hold_i          ('0),
@@ -418,20 +459,28 @@ module lny_ni
       .timeout_i       (timeout),
       .timeout_o       (write_timeout),
       .timeout_epoch_o (write_timeout_epoch),
+      .timeout_ordered_o(write_timeout_was_ordered),
       .timeout_info_o  (write_timeout_info),
-      .ordered_done_o  (write_ordered_done),
       .in_use_o        (write_in_use)
   );
 
   assign read_hold = read_hold_rx | read_hold_stream;
 
+  for (genvar tag = 0; tag < Tags; tag++) begin : g_write_dst
+    assign write_dsts[tag] = tile_xy_t'(write_infos[tag]);
+  end
+
   // Request side
   logic  read_valid;
   head_t read_head;
   logic  read_pop;
-  logic  ordered_valid;
-  flit_t ordered_flit;
-  logic  ordered_pop;
+  logic  write_valid;
+  logic  write_sent;
+  flit_t write_flit;
+  logic  write_pop;
+  logic  [1:0] ordered_open;
+  logic  [1:0][CountBits-1:0] ordered_count;
+  logic  parked;
 
   lny_ni_req u_req (
       .clk_i                (clk_i),
@@ -439,6 +488,9 @@ module lny_ni
       .active_i             (core_active),
       .tile_xy_i            (tile_xy_i),
       .mesh_max_i           (mesh_max_q),
+      .epoch_i              (epoch_q),
+      .now_i                (now_q),
+      .stamp_i              (now_stamp_q),
       .ar_valid_i           (core_req_i.ar_valid),
       .ar_i                 (core_req_i.ar),
       .ar_ready_o           (core_rsp_o.ar_ready),
@@ -451,6 +503,9 @@ module lny_ni
       .read_alloc_o         (read_alloc),
       .read_alloc_id_o      (read_alloc_id),
       .read_alloc_info_o    (read_alloc_info),
+      .read_alloc_network_o (read_alloc_network),
+      .read_alloc_start_o   (read_alloc_start),
+      .read_alloc_stamp_o   (read_alloc_stamp),
       .read_alloc_ready_i   (read_alloc_ready),
       .read_tag_i           (read_alloc_tag),
       .read_gen_i           (read_alloc_gen),
@@ -461,6 +516,9 @@ module lny_ni
       .write_alloc_o        (write_alloc),
       .write_alloc_id_o     (write_alloc_id),
       .write_alloc_info_o   (write_alloc_info),
+      .write_alloc_network_o(write_alloc_network),
+      .write_alloc_start_o  (write_alloc_start),
+      .write_alloc_stamp_o  (write_alloc_stamp),
       .write_alloc_ready_i  (write_alloc_ready),
       .write_tag_i          (write_alloc_tag),
       .write_gen_i          (write_alloc_gen),
@@ -468,12 +526,21 @@ module lny_ni
       .write_complete_o     (write_complete[1]),
       .write_complete_tag_o (write_complete_tag[1]),
       .write_complete_resp_o(write_complete_resp[1]),
+      .write_done_i         (write_done),
+      .write_ids_i          (write_ids),
+      .write_dsts_i         (write_dsts),
+      .write_id_live_i      (write_id_live),
       .read_valid_o         (read_valid),
       .read_head_o          (read_head),
       .read_pop_i           (read_pop),
-      .ordered_valid_o      (ordered_valid),
-      .ordered_flit_o       (ordered_flit),
-      .ordered_pop_i        (ordered_pop)
+      .write_valid_o        (write_valid),
+      .write_flit_o         (write_flit),
+      .write_pop_i          (write_pop),
+      .write_sent_i         (write_sent),
+      .write_sent_epoch_i   (inject_epoch),
+      .ordered_open_o       (ordered_open),
+      .ordered_count_o      (ordered_count),
+      .parked_o             (parked)
   );
 
   // Response receiver
@@ -633,45 +700,28 @@ module lny_ni
   // Epoch hold of ordered requests
   // ---------------------------------------------------------------------
 
-  logic [CountBits-1:0] ordered_count_q[2];
-  logic [1:0] read_done_q[2];
-  logic [1:0] write_done_q[2];
   logic [1:0] stale_q;
   logic [SettleBits-1:0] settle_count_q;
-  logic ordered_head_sent;
-  logic ordered_hold;
+  logic [1:0] ordered_hold;
   logic settle_running;
   logic read_timeout_ordered;
   // verilator lint_off UNUSEDSIGNAL
   read_info_t read_timeout_fields;
   // verilator lint_on UNUSEDSIGNAL
 
+  // The ordering decision counts the outstanding ordered requests, and a
+  // head of epoch e waits for those of epoch !e
   assign read_timeout_fields = read_info_t'(read_timeout_info);
-  assign read_timeout_ordered = read_timeout && read_timeout_fields.atomic;
-  assign ordered_hold = (ordered_count_q[!epoch_q] != '0) || stale_q[!epoch_q];
+  assign read_timeout_ordered = read_timeout && read_timeout_was_ordered;
+  assign ordered_hold[0] = ordered_open[1] || stale_q[1];
+  assign ordered_hold[1] = ordered_open[0] || stale_q[0];
   assign settle_running = stale_q[!epoch_q] && old_bank_released_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ordered_count_q[0] <= '0;
-      ordered_count_q[1] <= '0;
-      read_done_q[0]     <= '0;
-      read_done_q[1]     <= '0;
-      write_done_q[0]    <= '0;
-      write_done_q[1]    <= '0;
-      stale_q            <= '0;
-      settle_count_q     <= '0;
+      stale_q        <= '0;
+      settle_count_q <= '0;
     end else begin
-      // Completions reach the counts a cycle late, which only holds
-      // ordered requests a cycle longer, to keep them off the receive path.
-      for (int epoch = 0; epoch < 2; epoch++) begin
-        read_done_q[epoch] <= read_ordered_done[epoch];
-        write_done_q[epoch] <= write_ordered_done[epoch];
-        ordered_count_q[epoch] <= ordered_count_q[epoch] +
-            CountBits'(ordered_head_sent && (epoch_q == epoch[0])) -
-            CountBits'(read_done_q[epoch]) - CountBits'(write_done_q[epoch]);
-      end
-
       if (settle_running) begin
         if (settle_count_q >= settle) begin
           stale_q[!epoch_q] <= 1'b0;
@@ -684,7 +734,7 @@ module lny_ni
       end
 
       if (read_timeout_ordered) stale_q[read_timeout_epoch] <= 1'b1;
-      if (write_timeout) stale_q[write_timeout_epoch] <= 1'b1;
+      if (write_timeout && write_timeout_was_ordered) stale_q[write_timeout_epoch] <= 1'b1;
     end
   end
 
@@ -702,7 +752,8 @@ module lny_ni
   assign quiet_hold = quiet && drain_pending_q;
 
   // Injection
-  logic ordered_open;
+  logic write_open;
+  logic write_head_held;
 
   // Scheduled injection and ejection
   lny_ni_sched u_sched (
@@ -737,15 +788,15 @@ module lny_ni
       .rst_ni             (rst_ni),
       .epoch_i            (epoch_q),
       .ordered_hold_i     (ordered_hold),
+      .quiet_i            (quiet),
       .quiet_hold_i       (quiet_hold),
-      .stamp_i            (now_stamp_q),
       .inject_shared_i    (inject_shared),
       .rsp_valid_i        (rsp_valid),
       .rsp_flit_i         (rsp_flit),
       .rsp_pop_o          (rsp_pop),
-      .ordered_valid_i    (ordered_valid),
-      .ordered_flit_i     (ordered_flit),
-      .ordered_pop_o      (ordered_pop),
+      .write_valid_i      (write_valid),
+      .write_flit_i       (write_flit),
+      .write_pop_o        (write_pop),
       .read_valid_i       (read_valid),
       .read_head_i        (read_head),
       .read_pop_o         (read_pop),
@@ -759,8 +810,10 @@ module lny_ni
       .write_inject_o     (write_inject),
       .inject_tag_o       (inject_tag),
       .inject_ordered_o   (inject_ordered),
-      .ordered_head_sent_o(ordered_head_sent),
-      .ordered_open_o     (ordered_open)
+      .inject_epoch_o     (inject_epoch),
+      .write_open_o       (write_open),
+      .write_held_o       (write_head_held),
+      .write_sent_o       (write_sent)
   );
 
   // ---------------------------------------------------------------------
@@ -893,14 +946,16 @@ module lny_ni
       .read_tags_i(read_in_use),
       .write_tags_i(write_in_use),
       .hold_i({
+        parked,
+        start_wait_q,
         quiet_hold,
-        ordered_valid && !ordered_open && ordered_hold,
+        write_valid && !write_open && write_head_held,
         stale_q[epoch_q],
         stale_q[!epoch_q],
-        ordered_count_q[!epoch_q] != '0
+        ordered_open[!epoch_q]
       }),
-      .ordered_epoch0_i(ordered_count_q[0]),
-      .ordered_epoch1_i(ordered_count_q[1]),
+      .ordered_epoch0_i(ordered_count[0]),
+      .ordered_epoch1_i(ordered_count[1]),
       .timeout_event_i(read_timeout || write_timeout),
       .error_in_i(error_in),
       .error_out_i(error_out),

@@ -1,6 +1,6 @@
 // Injection port of the network interface
 //
-// Each cycle one flit is chosen from the response queue, the ordered
+// Each cycle one flit is chosen from the response queue, the write
 // request queue or the read request queue. Responses and requests keep
 // one open packet each, so a request packet waiting for credits never
 // holds up a response. Heads take an adaptive VC with a credit, and
@@ -15,17 +15,17 @@ module lny_ni_inject
     input  logic                     clk_i,
     input  logic                     rst_ni,
     input  logic                     epoch_i,
-    input  logic                     ordered_hold_i,
+    input  logic    [           1:0] ordered_hold_i,
+    input  logic                     quiet_i,
     input  logic                     quiet_hold_i,
-    input  issue_t                   stamp_i,
     input  logic    [SharedBits-1:0] inject_shared_i,
     // Packet sources
     input  logic                     rsp_valid_i,
     input  flit_t                    rsp_flit_i,
     output logic                     rsp_pop_o,
-    input  logic                     ordered_valid_i,
-    input  flit_t                    ordered_flit_i,
-    output logic                     ordered_pop_o,
+    input  logic                     write_valid_i,
+    input  flit_t                    write_flit_i,
+    output logic                     write_pop_o,
     input  logic                     read_valid_i,
     input  head_t                    read_head_i,
     output logic                     read_pop_o,
@@ -42,8 +42,10 @@ module lny_ni_inject
     output logic                     write_inject_o,
     output logic    [   TagBits-1:0] inject_tag_o,
     output logic                     inject_ordered_o,
-    output logic                     ordered_head_sent_o,
-    output logic                     ordered_open_o
+    output logic                     inject_epoch_o,
+    output logic                     write_open_o,
+    output logic                     write_held_o,
+    output logic                     write_sent_o
 );
 
   localparam logic [OccBits-1:0] ReservedFlits = OccBits'(CFG.reserved_flits);
@@ -56,6 +58,7 @@ module lny_ni_inject
   logic rsp_open_q;
   vc_t rsp_vc_q;
   logic req_open_q;
+  vc_t req_vc_q;
   logic [AdaptiveVcs-1:0] adaptive_pointer_q;
 
   for (genvar vc = 0; vc < VcCount; vc++) begin : g_can_send
@@ -89,8 +92,16 @@ module lny_ni_inject
 
   vc_t rsp_head_vc;
   vc_t read_head_vc;
+  vc_t write_head_vc;
+  vc_t write_vc;
+  // A write head is read for its order and epoch only
+  // verilator lint_off UNUSEDSIGNAL
+  head_t write_head;
+  // verilator lint_on UNUSEDSIGNAL
+  logic write_held;
+  logic write_head_epoch;
   logic rsp_ok;
-  logic ordered_ok;
+  logic write_ok;
   logic read_ok;
   logic [2:0] source_request;
   logic [2:0] source_grant;
@@ -101,15 +112,23 @@ module lny_ni_inject
   logic sched_ok;
 
   localparam int SourceRsp = 0;
-  localparam int SourceOrdered = 1;
+  localparam int SourceWrite = 1;
   localparam int SourceRead = 2;
 
   assign rsp_head_vc = pick_adaptive(CLASS_RSP, can_send, adaptive_pointer_q);
   assign read_head_vc = pick_adaptive(CLASS_REQ, can_send, adaptive_pointer_q);
 
   assign rsp_ok = rsp_valid_i && (rsp_open_q ? can_send_slots[rsp_vc_q] : rsp_head_vc != VcNone);
-  assign ordered_ok = ordered_valid_i && can_send[VcReqEscape] &&
-      (req_open_q || (!ordered_hold_i && !quiet_hold_i));
+  // A write head goes on the escape VC when ordered and on an adaptive VC
+  // otherwise. While quiet is set it takes the epoch of this cycle, which
+  // is the one the hold must check.
+  assign write_head = unpack_head(write_flit_i.data);
+  assign write_head_vc = write_head.ordered ? VcReqEscape : read_head_vc;
+  assign write_vc = req_open_q ? req_vc_q : write_head_vc;
+  assign write_head_epoch = quiet_i ? epoch_i : write_head.base.epoch;
+  assign write_held = write_head.ordered && ordered_hold_i[write_head_epoch];
+  assign write_ok = write_valid_i && write_vc != VcNone && can_send_slots[write_vc] &&
+      (req_open_q || (!quiet_hold_i && !write_held));
   assign read_ok = read_valid_i && !req_open_q && !quiet_hold_i && read_head_vc != VcNone;
 
   // A scheduled flit takes the cycle from every other source. It masks the
@@ -120,7 +139,7 @@ module lny_ni_inject
 
   assign sched_ok = sched_valid_i && can_send[VcSched];
   assign source_request[SourceRsp] = rsp_ok;
-  assign source_request[SourceOrdered] = ordered_ok;
+  assign source_request[SourceWrite] = write_ok;
   assign source_request[SourceRead] = read_ok;
 
   lny_rr_arb #(
@@ -141,7 +160,7 @@ module lny_ni_inject
   assign send          = source_granted || sched_ok;
   assign sched_pop_o   = sched_ok;
   assign rsp_pop_o     = source_grant[SourceRsp];
-  assign ordered_pop_o = source_grant[SourceOrdered];
+  assign write_pop_o   = source_grant[SourceWrite];
   assign read_pop_o    = source_grant[SourceRead];
 
   always_comb begin
@@ -150,22 +169,20 @@ module lny_ni_inject
     end else if (source_grant[SourceRsp]) begin
       chosen    = rsp_flit_i;
       chosen.vc = rsp_open_q ? rsp_vc_q : rsp_head_vc;
-    end else if (source_grant[SourceOrdered]) begin
-      chosen    = ordered_flit_i;
-      chosen.vc = VcReqEscape;
+    end else if (source_grant[SourceWrite]) begin
+      chosen    = write_flit_i;
+      chosen.vc = write_vc;
     end else begin
       chosen = '{vc: read_head_vc, head: 1'b1, tail: 1'b1, data: pack_head(read_head_i)};
     end
     chosen_head = unpack_head(chosen.data);
     if (chosen.head) begin
-      // During a quiet drain a response keeps its request's epoch
-      if (!(rsp_open_q && source_grant[SourceRsp]) &&
-          !(req_open_q && source_grant[SourceOrdered]) &&
-          !(quiet_hold_i && source_grant[SourceRsp])) begin
+      // During a quiet drain a response keeps its request's epoch. A write
+      // keeps the epoch of its decision unless quiet is set.
+      if (sched_ok || source_grant[SourceRead] ||
+          (source_grant[SourceRsp] && !rsp_open_q && !quiet_hold_i) ||
+          (source_grant[SourceWrite] && !req_open_q && quiet_i)) begin
         chosen_head.base.epoch = epoch_i;
-      end
-      if (source_grant[SourceRead] || (source_grant[SourceOrdered] && !req_open_q)) begin
-        chosen_head.stamp = stamp_i;
       end
       // A scheduled head holds payload above the base fields
       if (sched_ok) chosen.data[HeadBaseBits-1:0] = chosen_head.base;
@@ -173,14 +190,14 @@ module lny_ni_inject
     end
   end
 
-  // Request heads start their deadline
+  // Request heads sent
   logic request_head;
   assign request_head = source_granted && !source_grant[SourceRsp] && chosen.head;
   assign inject_tag_o = chosen_head.tag;
   assign inject_ordered_o = chosen_head.ordered;
+  assign inject_epoch_o = chosen_head.base.epoch;
   assign read_inject_o = request_head && chosen_head.base.kind != KIND_WRITE_REQ;
   assign write_inject_o = request_head && chosen_head.base.kind == KIND_WRITE_REQ;
-  assign ordered_head_sent_o = request_head && chosen_head.ordered;
 
   logic  inject_valid_q;
   flit_t inject_flit_q;
@@ -192,6 +209,7 @@ module lny_ni_inject
       rsp_open_q         <= 1'b0;
       rsp_vc_q           <= '0;
       req_open_q         <= 1'b0;
+      req_vc_q           <= '0;
       adaptive_pointer_q <= AdaptiveVcs'(1);
     end else begin
       inject_valid_q <= send;
@@ -200,9 +218,12 @@ module lny_ni_inject
         rsp_open_q <= !chosen.tail;
         rsp_vc_q   <= chosen.vc;
       end
-      if (source_grant[SourceOrdered]) req_open_q <= !chosen.tail;
+      if (source_grant[SourceWrite]) begin
+        req_open_q <= !chosen.tail;
+        req_vc_q   <= chosen.vc;
+      end
       if (source_granted && chosen.head && !(rsp_open_q && source_grant[SourceRsp]) &&
-          !(req_open_q && source_grant[SourceOrdered])) begin
+          !(req_open_q && source_grant[SourceWrite])) begin
         adaptive_pointer_q <= rotate(adaptive_pointer_q);
       end
     end
@@ -219,7 +240,7 @@ module lny_ni_inject
   logic [VcCount-1:0] beyond_reserve;
   logic [2**VcBits-1:0] grows_slots;
   logic rsp_grows;
-  logic ordered_grows;
+  logic write_grows;
   logic read_grows;
   logic shared_grow;
   logic shared_shrink;
@@ -231,14 +252,26 @@ module lny_ni_inject
 
   assign grows_slots = (2 ** VcBits)'(beyond_reserve);
   assign rsp_grows = grows_slots[rsp_open_q ? rsp_vc_q : rsp_head_vc];
-  assign ordered_grows = beyond_reserve[VcReqEscape];
+  assign write_grows = grows_slots[write_vc];
   assign read_grows = grows_slots[read_head_vc];
 
   assign shared_grow = sched_ok ? beyond_reserve[VcSched] :
-      ((source_grant[SourceRsp] && rsp_grows) || (source_grant[SourceOrdered] && ordered_grows) ||
+      ((source_grant[SourceRsp] && rsp_grows) || (source_grant[SourceWrite] && write_grows) ||
        (source_grant[SourceRead] && read_grows));
+  // A credit never names a VC past the last one (asserted below), and the
+  // padded copy keeps the index inside the array for every input value
+  logic [2**VcBits-1:0][OccBits-1:0] occupancy_slots;
+
+  for (genvar vc = 0; vc < 2 ** VcBits; vc++) begin : g_occupancy_slots
+    if (vc < VcCount) begin : g_vc
+      assign occupancy_slots[vc] = occupancy_q[vc];
+    end else begin : g_none
+      assign occupancy_slots[vc] = '0;
+    end
+  end
   assign shared_shrink = inject_credit_i.valid &&
-      (occupancy_q[inject_credit_i.vc] > ReservedFlits) && !(send && inject_credit_i.vc == chosen.vc);
+      (occupancy_slots[inject_credit_i.vc] > ReservedFlits) &&
+      !(send && inject_credit_i.vc == chosen.vc);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -261,15 +294,25 @@ module lny_ni_inject
     end
   end
 
-  assign ordered_open_o = req_open_q;
+  assign write_open_o = req_open_q;
+  assign write_held_o = write_held;
+  assign write_sent_o = source_grant[SourceWrite] && !req_open_q;
 
   // Assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni) send |-> can_send_slots[chosen.vc])
   else $error("lny_ni_inject: flit injected without a credit");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      inject_credit_i.valid |-> occupancy_q[inject_credit_i.vc] != '0)
+      inject_credit_i.valid |-> inject_credit_i.vc < vc_t'(VcCount))
+  else $error("lny_ni_inject: credit for a VC past the last one");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      inject_credit_i.valid |-> occupancy_slots[inject_credit_i.vc] != '0)
   else $error("lny_ni_inject: credit returned for an empty VC");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      source_grant[SourceWrite] && !req_open_q |-> chosen.head)
+  else $error("lny_ni_inject: write packet without a head");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(source_grant))
   else $error("lny_ni_inject: more than one source granted");

@@ -82,7 +82,11 @@ module lny_ni_mgr_rsp
     head.atomic_op = request.atomic_op;
     head.resp      = resp;
     if (kind == KIND_READ_RSP) head.len = request.len;
-    if (kind == KIND_ERROR_RSP) head.ordered = request.ordered;
+    // The requester tells a write's error from a read's by this bit,
+    // because writes can travel adaptive
+    if (kind == KIND_ERROR_RSP) begin
+      head.ordered = request.base.kind inside {KIND_WRITE_REQ, KIND_ATOMIC_REQ};
+    end
     return head;
   endfunction
   // verilator lint_on UNUSEDSIGNAL

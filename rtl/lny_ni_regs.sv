@@ -22,7 +22,7 @@ module lny_ni_regs
     // Status
     input  logic     [  CountBits-1:0] read_tags_i,
     input  logic     [  CountBits-1:0] write_tags_i,
-    input  logic     [            4:0] hold_i,
+    input  logic     [            6:0] hold_i,
     input  logic     [  CountBits-1:0] ordered_epoch0_i,
     input  logic     [  CountBits-1:0] ordered_epoch1_i,
     input  logic                       timeout_event_i,
@@ -99,7 +99,7 @@ module lny_ni_regs
         read_data[16+:CountBits] = write_tags_i;
       end
       AddrHold: begin
-        read_data[4:0]           = hold_i;
+        read_data[6:0]           = hold_i;
         read_data[8+:CountBits]  = ordered_epoch0_i;
         read_data[16+:CountBits] = ordered_epoch1_i;
       end

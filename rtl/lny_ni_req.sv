@@ -1,26 +1,32 @@
 // Request side of the network interface subordinate port
 //
-// AR and AW are registered, decoded and given tags. A read becomes a
-// one-flit request at once. Write bursts are buffered whole in one of
-// two slots, so the packet can carry its strobe flits ahead of the data
-// and leave without gaps. Requests that cannot enter the network
-// complete locally through the tag tables.
+// AR and AW are registered with their handshake time, decoded and given
+// tags. A read becomes a one-flit request at once. Write bursts are
+// buffered whole in one of four slots, so the packet can carry its strobe
+// flits ahead of the data and leave without gaps, and two slots can hold
+// parked writes while the ordering decision lets others pass. Requests
+// that cannot enter the network complete locally through the tag tables.
 
 
 module lny_ni_req
   import lny_pkg::*;
 #(
-    parameter  int WriteSlots    = 2,
+    parameter  int WriteSlots    = 4,
+    parameter  int TimeoutBits   = 25,
     localparam int ReadInfoBits  = $bits(tile_xy_t) + 1 + TagBits + 8,
     localparam int WriteInfoBits = $bits(tile_xy_t),
     localparam int ReadCountBits = $clog2(ReadTags + 1),
-    localparam int WriteCountBits = $clog2(WriteTags + 1)
+    localparam int WriteCountBits = $clog2(WriteTags + 1),
+    localparam int IdCount        = 2 ** IdBits
 ) (
     input  logic                                        clk_i,
     input  logic                                        rst_ni,
     input  logic                                        active_i,
     input  tile_xy_t                                    tile_xy_i,
     input  tile_xy_t                                    mesh_max_i,
+    input  logic                                        epoch_i,
+    input  logic      [   TimeoutBits-1:0]              now_i,
+    input  issue_t                                      stamp_i,
     // Core channels
     input  logic                                        ar_valid_i,
     input  axi_ar_t                                     ar_i,
@@ -35,6 +41,9 @@ module lny_ni_req
     output logic                                        read_alloc_o,
     output logic      [        IdBits-1:0]              read_alloc_id_o,
     output logic      [  ReadInfoBits-1:0]              read_alloc_info_o,
+    output logic                                        read_alloc_network_o,
+    output logic      [   TimeoutBits-1:0]              read_alloc_start_o,
+    output issue_t                                      read_alloc_stamp_o,
     input  logic                                        read_alloc_ready_i,
     input  logic      [       TagBits-1:0]              read_tag_i,
     input  logic      [       GenBits-1:0]              read_gen_i,
@@ -46,6 +55,9 @@ module lny_ni_req
     output logic                                        write_alloc_o,
     output logic      [        IdBits-1:0]              write_alloc_id_o,
     output logic      [ WriteInfoBits-1:0]              write_alloc_info_o,
+    output logic                                        write_alloc_network_o,
+    output logic      [   TimeoutBits-1:0]              write_alloc_start_o,
+    output issue_t                                      write_alloc_stamp_o,
     input  logic                                        write_alloc_ready_i,
     input  logic      [       TagBits-1:0]              write_tag_i,
     input  logic      [       GenBits-1:0]              write_gen_i,
@@ -53,13 +65,23 @@ module lny_ni_req
     output logic                                        write_complete_o,
     output logic      [       TagBits-1:0]              write_complete_tag_o,
     output axi_resp_e                                   write_complete_resp_o,
+    input  logic      [     WriteTags-1:0]              write_done_i,
+    input  logic      [     WriteTags-1:0][ IdBits-1:0] write_ids_i,
+    input  tile_xy_t  [     WriteTags-1:0]              write_dsts_i,
+    input  logic      [       IdCount-1:0]              write_id_live_i,
     // Request packets
     output logic                                        read_valid_o,
     output head_t                                       read_head_o,
     input  logic                                        read_pop_i,
-    output logic                                        ordered_valid_o,
-    output flit_t                                       ordered_flit_o,
-    input  logic                                        ordered_pop_i
+    output logic                                        write_valid_o,
+    output flit_t                                       write_flit_o,
+    input  logic                                        write_pop_i,
+    input  logic                                        write_sent_i,
+    input  logic                                        write_sent_epoch_i,
+    // Ordering status
+    output logic      [               1:0]              ordered_open_o,
+    output logic      [               1:0][ReadCountBits-1:0] ordered_count_o,
+    output logic                                        parked_o
 );
 
   typedef logic [TagBits-1:0] tag_t;
@@ -81,20 +103,19 @@ module lny_ni_req
   } aw_entry_t;
 
   localparam int WriteSlotBits = (WriteSlots > 1) ? $clog2(WriteSlots) : 1;
-  localparam int SlotCountBits = $clog2(WriteSlots + 1);
   localparam int BufferBeats = WriteSlots * MaxBurst;
   localparam int BufferAddrBits = $clog2(BufferBeats);
   localparam int StagingDepth = 4;
   localparam int HighAddrBits = AddrBits - OffsetBits - 2 * CoordBits;
 
   localparam logic [7:0] MaxLen = 8'(MaxBurst - 1);
-  localparam logic [SlotCountBits-1:0] AllSlots = SlotCountBits'(WriteSlots);
 
   typedef logic [WriteSlotBits-1:0] slot_t;
   typedef logic [BeatsPerStrbFlit-1:0][StrbBits-1:0] strobe_flit_t;
 
   typedef struct packed {
     head_t head;
+    tag_t  tag;
     slot_t slot;
   } ready_entry_t;
 
@@ -112,12 +133,14 @@ module lny_ni_req
   logic       [                     1:0] read_queue_count;
   logic       [                     1:0] aw_wait_count;
   logic                                  ready_full;
-  // verilator lint_on UNUSEDSIGNAL
   logic       [$clog2(WriteSlots+1)-1:0] ready_count;
+  // verilator lint_on UNUSEDSIGNAL
 
   // AR stage
   axi_ar_t                               ar_q;
   logic                                  ar_valid_q;
+  issue_t                                ar_stamp_q;
+  logic       [         TimeoutBits-1:0] ar_start_q;
   axi_resp_e                             ar_resp;
   logic                                  ar_go;
   logic                                  read_full;
@@ -128,6 +151,8 @@ module lny_ni_req
   // AW stage
   axi_aw_t                               aw_q;
   logic                                  aw_valid_q;
+  issue_t                                aw_stamp_q;
+  logic       [         TimeoutBits-1:0] aw_start_q;
   logic                                  aw_atomic;
   axi_resp_e                             aw_resp;
   logic                                  aw_go;
@@ -197,22 +222,35 @@ module lny_ni_req
       !(aw_valid_q && aw_atomic && !aw_go);
   assign aw_ready_o = active_i && (!aw_valid_q || aw_go) && write_tag_left;
 
+  // The deadline and the stamp start at the handshake
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ar_valid_q <= 1'b0;
       ar_q       <= '0;
+      ar_stamp_q <= '0;
+      ar_start_q <= '0;
       aw_valid_q <= 1'b0;
       aw_q       <= '0;
+      aw_stamp_q <= '0;
+      aw_start_q <= '0;
     end else begin
       if (ar_ready_o) begin
         ar_valid_q <= ar_valid_i;
-        if (ar_valid_i) ar_q <= ar_i;
+        if (ar_valid_i) begin
+          ar_q       <= ar_i;
+          ar_stamp_q <= stamp_i;
+          ar_start_q <= now_i;
+        end
       end else if (ar_go) begin
         ar_valid_q <= 1'b0;
       end
       if (aw_ready_o) begin
         aw_valid_q <= aw_valid_i;
-        if (aw_valid_i) aw_q <= aw_i;
+        if (aw_valid_i) begin
+          aw_q       <= aw_i;
+          aw_stamp_q <= stamp_i;
+          aw_start_q <= now_i;
+        end
       end else if (aw_go) begin
         aw_valid_q <= 1'b0;
       end
@@ -226,6 +264,9 @@ module lny_ni_req
   assign read_alloc_o = ar_go || (aw_go && aw_atomic);
   assign read_alloc_id_o = ar_valid_q ? ar_q.id : aw_q.id;
   assign read_alloc_info_o = ar_valid_q ? ar_info : atomic_info;
+  assign read_alloc_network_o = ar_valid_q ? (ar_resp == RESP_OKAY) : (aw_resp == RESP_OKAY);
+  assign read_alloc_start_o = ar_valid_q ? ar_start_q : aw_start_q;
+  assign read_alloc_stamp_o = ar_valid_q ? ar_stamp_q : aw_stamp_q;
 
   assign read_complete_o[0] = ar_go && (ar_resp != RESP_OKAY);
   assign read_complete_tag_o[0] = read_tag_i;
@@ -242,6 +283,7 @@ module lny_ni_req
     read_head.gen       = read_gen_i;
     read_head.len       = beat_t'(ar_q.len);
     read_head.addr      = ar_q.addr[OffsetBits-1:0];
+    read_head.stamp     = ar_stamp_q;
   end
 
   lny_fifo #(
@@ -265,19 +307,22 @@ module lny_ni_req
   assign write_alloc_o      = aw_go;
   assign write_alloc_id_o   = aw_q.id;
   assign write_alloc_info_o = aw_dst;
+  assign write_alloc_network_o = (aw_resp == RESP_OKAY) && !aw_atomic;
+  assign write_alloc_start_o = aw_start_q;
+  assign write_alloc_stamp_o = aw_stamp_q;
 
   always_comb begin
     aw_entry                = '0;
     aw_entry.head.base.kind = aw_atomic ? KIND_ATOMIC_REQ : KIND_WRITE_REQ;
     aw_entry.head.base.src  = tile_xy_i;
     aw_entry.head.base.dst  = aw_dst;
-    aw_entry.head.ordered   = 1'b1;
     aw_entry.head.id        = aw_q.id;
     aw_entry.head.tag       = aw_atomic ? read_tag_i : write_tag_i;
     aw_entry.head.gen       = aw_atomic ? read_gen_i : write_gen_i;
     aw_entry.head.len       = aw_atomic ? '0 : beat_t'(aw_q.len);
     aw_entry.head.atomic_op = aw_atomic ? aw_q.user : ATOMIC_NONE;
     aw_entry.head.addr      = aw_q.addr[OffsetBits-1:0];
+    aw_entry.head.stamp     = aw_stamp_q;
     aw_entry.write_tag      = write_tag_i;
     aw_entry.read_tag       = read_tag_i;
     aw_entry.atomic         = aw_atomic;
@@ -304,43 +349,58 @@ module lny_ni_req
       .count_o(aw_wait_count)
   );
 
-  // W beats
-  logic [SlotCountBits-1:0] slots_used_q;
+  // W beats. A burst takes the lowest free slot with its first beat, and
+  // slots come back in any order because parked writes leave late.
+  logic [WriteSlots-1:0] slot_used_q;
   slot_t slot_fill_q;
+  slot_t slot_pick;
+  slot_t slot_fill;
+  slot_t slot_done;
+  logic slot_free;
   beat_t beat_q;
   logic strobe_full_q;
   strobe_flit_t [WriteSlots-1:0][1:0] strobe_q;
   logic slot_release;
   logic burst_strobed;
 
+  always_comb begin
+    slot_pick = '0;
+    for (int slot = WriteSlots - 1; slot >= 0; slot--) begin
+      if (!slot_used_q[slot]) slot_pick = slot_t'(slot);
+    end
+  end
+
+  assign slot_free = !(&slot_used_q);
+  assign slot_fill = (beat_q == '0) ? slot_pick : slot_fill_q;
+
   assign w_store = aw_wait.resp == RESP_OKAY;
-  assign w_ready_o = active_i && !aw_wait_empty && (!w_store || (slots_used_q != AllSlots));
+  assign w_ready_o = active_i && !aw_wait_empty && (!w_store || beat_q != '0 || slot_free);
   assign w_fire = w_valid_i && w_ready_o;
   assign w_done = w_fire && w_i.last;
   assign burst_strobed = !aw_wait.atomic && !(strobe_full_q && (&w_i.strb));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slots_used_q  <= '0;
+      slot_used_q   <= '0;
       slot_fill_q   <= '0;
       beat_q        <= '0;
       strobe_full_q <= 1'b1;
       strobe_q      <= '0;
     end else begin
+      if (slot_release) slot_used_q[slot_done] <= 1'b0;
       if (w_fire && w_store) begin
-        strobe_q[slot_fill_q][beat_q[LenBits-1]][beat_q[LenBits-2:0]] <= w_i.strb;
+        strobe_q[slot_fill][beat_q[LenBits-1]][beat_q[LenBits-2:0]] <= w_i.strb;
         beat_q <= beat_q + 1'b1;
         strobe_full_q <= strobe_full_q && (&w_i.strb);
+        if (beat_q == '0) begin
+          slot_used_q[slot_pick] <= 1'b1;
+          slot_fill_q <= slot_pick;
+        end
       end
       if (w_done) begin
         beat_q        <= '0;
         strobe_full_q <= 1'b1;
-        if (w_store) begin
-          slot_fill_q <= (slot_fill_q == slot_t'(WriteSlots - 1)) ? '0 : slot_fill_q + 1'b1;
-        end
       end
-      slots_used_q <= slots_used_q + SlotCountBits'(w_done && w_store) -
-          SlotCountBits'(slot_release);
     end
   end
 
@@ -355,7 +415,7 @@ module lny_ni_req
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .write_enable_i (w_fire && w_store),
-      .write_address_i({slot_fill_q, beat_q}),
+      .write_address_i({slot_fill, beat_q}),
       .write_data_i   (w_i.data),
       .read_enable_i  (buffer_read),
       .read_address_i (buffer_read_address),
@@ -370,13 +430,14 @@ module lny_ni_req
   assign read_complete_tag_o[1]  = aw_wait.read_tag;
   assign read_complete_resp_o[1] = aw_wait.resp;
 
-  // Bursts ready to send
+  // Bursts ready for the ordering decision, in AW order
   ready_entry_t ready_push;
   ready_entry_t ready_head;
   logic         ready_empty;
+  logic         ready_pop;
 
   always_comb begin
-    ready_push              = '{head: aw_wait.head, slot: slot_fill_q};
+    ready_push              = '{head: aw_wait.head, tag: aw_wait.write_tag, slot: slot_fill};
     ready_push.head.strobed = burst_strobed;
   end
 
@@ -389,11 +450,49 @@ module lny_ni_req
       .push_i (w_done && w_store),
       .data_i (ready_push),
       .full_o (ready_full),
-      .pop_i  (slot_release),
+      .pop_i  (ready_pop),
       .data_o (ready_head),
       .empty_o(ready_empty),
       .count_o(ready_count)
   );
+
+  logic  go_valid;
+  head_t go_head;
+  slot_t go_slot;
+
+  lny_ni_order #(
+      .BufferSlotBits(WriteSlotBits),
+      .Depth         (WriteSlots)
+  ) u_order (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .epoch_i        (epoch_i),
+      .alloc_i        (aw_go),
+      .alloc_network_i(aw_resp == RESP_OKAY),
+      .alloc_tag_i    (write_tag_i),
+      .alloc_id_i     (aw_q.id),
+      .alloc_dst_i    (aw_dst),
+      .done_i         (write_done_i),
+      .id_i           (write_ids_i),
+      .dst_i          (write_dsts_i),
+      .id_live_i      (write_id_live_i),
+      .burst_valid_i  (!ready_empty),
+      .burst_head_i   (ready_head.head),
+      .burst_tag_i    (ready_head.tag),
+      .burst_slot_i   (ready_head.slot),
+      .burst_pop_o    (ready_pop),
+      .go_valid_o     (go_valid),
+      .go_head_o      (go_head),
+      .go_slot_o      (go_slot),
+      .go_pop_i       (slot_release),
+      .sent_i         (write_sent_i),
+      .sent_epoch_i   (write_sent_epoch_i),
+      .ordered_open_o (ordered_open_o),
+      .ordered_count_o(ordered_count_o),
+      .parked_o       (parked_o)
+  );
+
+  assign slot_done = go_slot;
 
   // Packet builder: head, strobe flits, then data read from the buffer
   typedef enum logic [1:0] {
@@ -416,18 +515,18 @@ module lny_ni_req
   strobe_flit_t strobe_flit;
   logic last_strobe;
 
-  assign issue = !ready_empty && (int'(staging_count) + int'(out_valid_q) < StagingDepth);
-  assign issue_last = issue && (step_q == STEP_DATA) && (index_q == ready_head.head.len);
+  assign issue = go_valid && (int'(staging_count) + int'(out_valid_q) < StagingDepth);
+  assign issue_last = issue && (step_q == STEP_DATA) && (index_q == go_head.len);
   assign slot_release = issue_last;
   assign buffer_read = issue && (step_q == STEP_DATA);
-  assign buffer_read_address = {ready_head.slot, index_q};
-  assign last_strobe = (index_q != '0) || !ready_head.head.len[LenBits-1];
+  assign buffer_read_address = {go_slot, index_q};
+  assign last_strobe = (index_q != '0) || !go_head.len[LenBits-1];
 
   // Strobes of beats past the burst are sent as zero
   always_comb begin
-    strobe_flit = strobe_q[ready_head.slot][index_q[0]];
+    strobe_flit = strobe_q[go_slot][index_q[0]];
     for (int beat = 0; beat < BeatsPerStrbFlit; beat++) begin
-      if ({index_q[0], 3'(beat)} > ready_head.head.len) strobe_flit[beat] = '0;
+      if ({index_q[0], 3'(beat)} > go_head.len) strobe_flit[beat] = '0;
     end
   end
 
@@ -446,9 +545,9 @@ module lny_ni_req
         case (step_q)
           STEP_HEAD: begin
             out_flit_q.head <= 1'b1;
-            out_flit_q.data <= pack_head(ready_head.head);
+            out_flit_q.data <= pack_head(go_head);
             index_q         <= '0;
-            step_q          <= ready_head.head.strobed ? STEP_STROBE : STEP_DATA;
+            step_q          <= go_head.strobed ? STEP_STROBE : STEP_DATA;
           end
           STEP_STROBE: begin
             out_flit_q.data <= data_t'(strobe_flit);
@@ -487,24 +586,31 @@ module lny_ni_req
       .push_i (out_valid_q),
       .data_i (out_flit),
       .full_o (staging_full),
-      .pop_i  (ordered_pop_i),
-      .data_o (ordered_flit_o),
+      .pop_i  (write_pop_i),
+      .data_o (write_flit_o),
       .empty_o(staging_empty),
       .count_o(staging_count)
   );
 
-  assign ordered_valid_o = !staging_empty;
+  assign write_valid_o = !staging_empty;
 
   // Assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       int'(read_queue_count) <= 2 && int'(aw_wait_count) <= 2)
   else $error("lny_ni_req: queue past its depth");
 
+  assert property (@(posedge clk_i) disable iff (!rst_ni) int'(ready_count) <= WriteSlots)
+  else $error("lny_ni_req: ready queue past its depth");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) w_done && w_store |-> !ready_full)
   else $error("lny_ni_req: ready queue overflow");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ready_count == slots_used_q)
-  else $error("lny_ni_req: ready bursts and used slots disagree");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_release |-> slot_used_q[slot_done])
+  else $error("lny_ni_req: write slot released while free");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      w_fire && w_store && beat_q == '0 |-> !slot_used_q[slot_pick])
+  else $error("lny_ni_req: burst started in a used slot");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) ar_valid_i && !ar_ready_o |=>
       ar_valid_i && $stable(
@@ -524,9 +630,6 @@ module lny_ni_req
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_q |-> !staging_full)
   else $error("lny_ni_req: staging overflow");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) int'(slots_used_q) <= WriteSlots)
-  else $error("lny_ni_req: write slots overused");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_pop_i |-> !read_empty)
   else $error("lny_ni_req: read queue popped while empty");

@@ -2,9 +2,10 @@
 //
 // Tags come from a free list and are linked per AXI ID at allocation, so
 // a tag may hand its response to the core only when it is done and heads
-// its ID's list. A sweep reads one start time per enabled cycle and times
-// out tags still waiting for the network. A tag returns to the free list
-// once its response has been taken and nothing holds it.
+// its ID's list. The deadline starts at allocation, and a sweep reads one
+// start time per enabled cycle and times out tags bound for the network
+// that have not completed. A tag returns to the free list once its
+// response has been taken, its request has left and nothing holds it.
 
 module lny_ni_tags
   import lny_pkg::*;
@@ -22,6 +23,9 @@ module lny_ni_tags
     input  logic                                       alloc_i,
     input  logic      [       IdBits-1:0]              alloc_id_i,
     input  logic      [     InfoBits-1:0]              alloc_info_i,
+    input  logic                                       alloc_network_i,
+    input  logic      [  TimeoutBits-1:0]              alloc_start_i,
+    input  issue_t                                     alloc_stamp_i,
     output logic                                       alloc_ready_o,
     output logic      [      TagBits-1:0]              alloc_tag_o,
     output logic      [      GenBits-1:0]              alloc_gen_o,
@@ -30,13 +34,16 @@ module lny_ni_tags
     input  logic      [      TagBits-1:0]              inject_tag_i,
     input  logic                                       inject_epoch_i,
     input  logic                                       inject_ordered_i,
-    input  issue_t                                     inject_stamp_i,
     // Completion
     input  logic      [CompletePorts-1:0]              complete_i,
     input  logic      [CompletePorts-1:0][TagBits-1:0] complete_tag_i,
     input  axi_resp_e [CompletePorts-1:0]              complete_resp_i,
     // State seen by the receiver
     output logic      [         Tags-1:0]              waiting_o,
+    output logic      [         Tags-1:0]              done_o,
+    output logic      [         Tags-1:0][IdBits-1:0]  id_o,
+    output logic      [         Tags-1:0][InfoBits-1:0] info_o,
+    output logic      [      IdCount-1:0]              id_live_o,
     output logic      [         Tags-1:0][GenBits-1:0] gen_o,
     output issue_t    [         Tags-1:0]              stamp_o,
     input  logic      [         Tags-1:0]              hold_i,
@@ -53,9 +60,8 @@ module lny_ni_tags
     input  logic      [  TimeoutBits-2:0]              timeout_i,
     output logic                                       timeout_o,
     output logic                                       timeout_epoch_o,
+    output logic                                       timeout_ordered_o,
     output logic      [     InfoBits-1:0]              timeout_info_o,
-    // Ordered requests finished, per epoch
-    output logic      [              1:0]              ordered_done_o  [2],
     output logic      [    CountBits-1:0]              in_use_o
 );
 
@@ -68,6 +74,7 @@ module lny_ni_tags
   logic [Tags-1:0] busy_q;
   logic [Tags-1:0] live_q;
   logic [Tags-1:0] waiting_q;
+  logic [Tags-1:0] unsent_q;
   logic [Tags-1:0] done_q;
   logic [Tags-1:0] head_q;
   logic [Tags-1:0] has_next_q;
@@ -147,7 +154,7 @@ module lny_ni_tags
   logic [Tags-1:0] free_pick;
   logic [$clog2(Tags+1)-1:0] free_count;
 
-  assign freeable  = busy_q & ~live_q & ~hold_i;
+  assign freeable  = busy_q & ~live_q & ~hold_i & ~unsent_q;
   assign free_pick = lowest_set(freeable);
   assign free_push = |freeable;
   assign free_tag  = encode(free_pick);
@@ -245,8 +252,8 @@ module lny_ni_tags
   tag_t sweep_tag_q;
   logic check_q;
   tag_t check_tag_q;
-  logic inject_last_q;
-  tag_t inject_last_tag_q;
+  logic alloc_last_q;
+  tag_t alloc_last_tag_q;
   logic decide_q;
   tag_t decide_tag_q;
   logic over_q;
@@ -256,6 +263,7 @@ module lny_ni_tags
   logic check_completed;
   logic expired;
   logic stale_read;
+  logic [Tags-1:0] sweepable;
 
   lny_ram #(
       .Depth(Tags),
@@ -263,16 +271,17 @@ module lny_ni_tags
   ) u_start_time (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .write_enable_i (inject_i),
-      .write_address_i(inject_tag_i),
-      .write_data_i   (now_i),
+      .write_enable_i (alloc_i),
+      .write_address_i(alloc_tag),
+      .write_data_i   (alloc_start_i),
       .read_enable_i  (sweep_i),
       .read_address_i (sweep_tag_q),
       .read_data_o    (start_time)
   );
 
   assign elapsed = now_i - start_time;
-  assign stale_read = inject_last_q && inject_last_tag_q == check_tag_q;
+  assign stale_read = alloc_last_q && alloc_last_tag_q == check_tag_q;
+  assign sweepable  = (waiting_q | unsent_q) & ~done_q;
 
   always_comb begin
     check_completed = 1'b0;
@@ -281,60 +290,44 @@ module lny_ni_tags
     end
   end
 
-  // A start time read in the cycle its head was injected, or compared in
+  // A start time read in the cycle its tag was given out, or compared in
   // the cycle after, belongs to an older request, so we skip that tag
-  // until the next pass. The compare only counts for a waiting tag whose
-  // read was not stale, because the start time of a tag never injected is
-  // unwritten memory.
-  assign expired = decide_q && over_q && waiting_q[decide_tag_q] && !check_completed && !skip_q;
+  // until the next pass. The compare only counts for a tag bound for the
+  // network whose read was not stale, because the start time of any other
+  // tag may be unwritten memory.
+  assign expired = decide_q && over_q && sweepable[decide_tag_q] && !check_completed && !skip_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sweep_tag_q       <= '0;
       check_q           <= 1'b0;
       check_tag_q       <= '0;
-      inject_last_q     <= 1'b0;
-      inject_last_tag_q <= '0;
+      alloc_last_q      <= 1'b0;
+      alloc_last_tag_q  <= '0;
       decide_q          <= 1'b0;
       decide_tag_q      <= '0;
       over_q            <= 1'b0;
       skip_q            <= 1'b0;
     end else begin
       check_q           <= sweep_i;
-      inject_last_q     <= inject_i;
-      if (inject_i) inject_last_tag_q <= inject_tag_i;
+      alloc_last_q      <= alloc_i;
+      if (alloc_i) alloc_last_tag_q <= alloc_tag;
       if (sweep_i) begin
         sweep_tag_q <= sweep_tag_q + 1'b1;
         check_tag_q <= sweep_tag_q;
       end
       decide_q <= check_q;
       decide_tag_q <= check_tag_q;
-      over_q <= waiting_q[check_tag_q] && !stale_read && (timeout_i != '0) &&
+      over_q <= sweepable[check_tag_q] && !stale_read && (timeout_i != '0) &&
           (elapsed >= TimeoutBits'(timeout_i));
-      skip_q <= stale_read || (inject_i && inject_tag_i == check_tag_q);
+      skip_q <= stale_read || (alloc_i && alloc_tag == check_tag_q);
     end
   end
 
   assign timeout_o       = expired;
   assign timeout_epoch_o = epoch_q[decide_tag_q];
+  assign timeout_ordered_o = waiting_q[decide_tag_q] && ordered_q[decide_tag_q];
   assign timeout_info_o  = info_q[decide_tag_q];
-
-  // Ordered requests that stop waiting
-  always_comb begin
-    ordered_done_o[0] = '0;
-    ordered_done_o[1] = '0;
-    for (int port = 0; port < CompletePorts; port++) begin
-      if (complete_i[port] && waiting_q[complete_tag_i[port]] &&
-          ordered_q[complete_tag_i[port]]) begin
-        if (epoch_q[complete_tag_i[port]]) ordered_done_o[1] = ordered_done_o[1] + 1'b1;
-        else ordered_done_o[0] = ordered_done_o[0] + 1'b1;
-      end
-    end
-    if (expired && ordered_q[decide_tag_q]) begin
-      if (epoch_q[decide_tag_q]) ordered_done_o[1] = ordered_done_o[1] + 1'b1;
-      else ordered_done_o[0] = ordered_done_o[0] + 1'b1;
-    end
-  end
 
   // Tag state
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -342,6 +335,7 @@ module lny_ni_tags
       busy_q     <= '0;
       live_q     <= '0;
       waiting_q  <= '0;
+      unsent_q   <= '0;
       done_q     <= '0;
       head_q     <= '0;
       has_next_q <= '0;
@@ -370,10 +364,12 @@ module lny_ni_tags
         busy_q[alloc_tag]     <= 1'b1;
         live_q[alloc_tag]     <= 1'b1;
         waiting_q[alloc_tag]  <= 1'b0;
+        unsent_q[alloc_tag]   <= alloc_network_i;
         done_q[alloc_tag]     <= 1'b0;
         head_q[alloc_tag]     <= !tail_linked;
         has_next_q[alloc_tag] <= 1'b0;
         ordered_q[alloc_tag]  <= 1'b0;
+        stamp_q[alloc_tag]    <= alloc_stamp_i;
         id_q[alloc_tag]       <= alloc_id_i;
         info_q[alloc_tag]     <= alloc_info_i;
         if (tail_linked) begin
@@ -382,11 +378,12 @@ module lny_ni_tags
         end
       end
 
+      // A request that timed out before it left does not wait for an answer
       if (inject_i) begin
-        waiting_q[inject_tag_i] <= 1'b1;
+        waiting_q[inject_tag_i] <= !done_q[inject_tag_i];
+        unsent_q[inject_tag_i]  <= 1'b0;
         epoch_q[inject_tag_i]   <= inject_epoch_i;
         ordered_q[inject_tag_i] <= inject_ordered_i;
-        stamp_q[inject_tag_i]   <= inject_stamp_i;
       end
 
       for (int port = 0; port < CompletePorts; port++) begin
@@ -431,6 +428,10 @@ module lny_ni_tags
   end
 
   assign waiting_o = waiting_q;
+  assign done_o    = done_q;
+  assign id_o      = id_q;
+  assign info_o    = info_q;
+  assign id_live_o = chain_open_q;
   assign gen_o     = gen_q;
   assign stamp_o   = stamp_q;
   assign in_use_o  = in_use_q;
@@ -461,9 +462,12 @@ module lny_ni_tags
   assert property (@(posedge clk_i) disable iff (!rst_ni) take_i |-> stream_valid_o)
   else $error("lny_ni_tags: take without a ready tag");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) inject_i |-> live_q[inject_tag_i] &&
-      !waiting_q[inject_tag_i] && !done_q[inject_tag_i])
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inject_i |-> unsent_q[inject_tag_i] &&
+      !waiting_q[inject_tag_i])
   else $error("lny_ni_tags: injection for a tag not awaiting it");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (waiting_q & unsent_q) == '0)
+  else $error("lny_ni_tags: tag both unsent and waiting");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) (live_q & ~busy_q) == '0)
   else $error("lny_ni_tags: live tag not busy");

@@ -13,6 +13,9 @@ module ni_tags_top
     input logic                                       alloc_i,
     input logic      [       IdBits-1:0]              alloc_id_i,
     input logic      [     InfoBits-1:0]              alloc_info_i,
+    input logic                                       alloc_network_i,
+    input logic      [  TimeoutBits-1:0]              alloc_start_i,
+    input issue_t                                     alloc_stamp_i,
     input logic                                       inject_i,
     input logic      [      TagBits-1:0]              inject_tag_i,
     input logic                                       inject_epoch_i,
@@ -41,8 +44,7 @@ module ni_tags_top
     assume (!alloc_i || alloc_ready);
     assume (!take_i || stream_valid);
     assume (int'(inject_tag_i) < Tags);
-    assume (!inject_i || (u_tags.live_q[inject_tag_i] && !u_tags.waiting_q[inject_tag_i] &&
-                          !u_tags.done_q[inject_tag_i]));
+    assume (!inject_i || u_tags.unsent_q[inject_tag_i]);
     for (int port = 0; port < CompletePorts; port++) begin
       assume (int'(complete_tag_i[port]) < Tags);
     end
@@ -59,6 +61,9 @@ module ni_tags_top
       .alloc_i         (alloc_i),
       .alloc_id_i      (alloc_id_i),
       .alloc_info_i    (alloc_info_i),
+      .alloc_network_i (alloc_network_i),
+      .alloc_start_i   (alloc_start_i),
+      .alloc_stamp_i   (alloc_stamp_i),
       .alloc_ready_o   (alloc_ready),
       .alloc_tag_o     (),
       .alloc_gen_o     (),
@@ -70,6 +75,10 @@ module ni_tags_top
       .complete_tag_i  (complete_tag_i),
       .complete_resp_i (complete_resp_i),
       .waiting_o       (),
+      .done_o          (),
+      .id_o            (),
+      .info_o          (),
+      .id_live_o       (),
       .gen_o           (),
       .hold_i          (hold_i),
       .stream_valid_o  (stream_valid),
@@ -83,8 +92,8 @@ module ni_tags_top
       .timeout_i       (timeout_i),
       .timeout_o       (),
       .timeout_epoch_o (),
+      .timeout_ordered_o(),
       .timeout_info_o  (),
-      .ordered_done_o  (),
       .in_use_o        ()
   );
 
