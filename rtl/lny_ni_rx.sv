@@ -95,12 +95,16 @@ module lny_ni_rx
 
   assign pop_o = grant;
 
+  // The arms set a result rather than return, because the simulator's line
+  // coverage counts no arm that ends in a return
   function automatic logic read_space(kind_e kind, atomic_e atomic_op, logic ordered);
+    logic result;
     case (kind)
-      KIND_READ_RSP:  return 1'b1;
-      KIND_ERROR_RSP: return (atomic_op != ATOMIC_NONE) || !ordered;
-      default:        return 1'b0;
+      KIND_READ_RSP:  result = 1'b1;
+      KIND_ERROR_RSP: result = (atomic_op != ATOMIC_NONE) || !ordered;
+      default:        result = 1'b0;
     endcase
+    return result;
   endfunction
 
   typedef struct packed {
