@@ -592,12 +592,14 @@ write or atomic carries the registered epoch of its decision (see
 `Decision`_), and the hold below uses that same value. Because the
 primary path can change with the epoch, an ordered request of one epoch
 could overtake an earlier one of the other epoch. To avoid this the NI
-counts its outstanding ordered requests per epoch, as defined under
-`Decision`_, and holds an ordered request of epoch e at injection,
-without stopping reads, while any ordered request of epoch !e is
-outstanding. Adaptive writes are not counted and are not held
-themselves, but they leave in decision order, so one behind a held
-ordered request waits with it. A completion reaches these counts one
+counts its ordered requests per epoch from the injection of their head
+until they complete (completion as defined under `Decision`_), and holds
+an ordered request of epoch e at injection, without stopping reads,
+while any ordered request of epoch !e is counted. Adaptive writes are
+not counted and are not held themselves, but they leave in decision
+order, so one behind a held ordered request waits with it. The count
+starts at injection rather than at the decision, so a held head never
+waits for one queued behind it. A completion reaches these counts one
 cycle after it happens, so the hold can last a cycle longer than the
 last request it waits for.
 
@@ -632,13 +634,20 @@ is set and the flag is set (HOLD bit 4):
 * reads of the core are still accepted into the AR stage and the read
   queue, and wait there.
 
+While CONTROL.quiet is set, a write or atomic head takes the registered
+epoch of the cycle in which it is chosen for injection, like a read,
+instead of the epoch of its decision, and the epoch hold and the count
+of ordered requests use that value. A write decided before the change
+therefore leaves after the release, on the new tables, when every
+request of the old epoch has completed or timed out.
+
 Responses are never held, so requests that were issued before the change
 are answered on the old tables and nothing waits for the release except
 new requests. With DRAIN at least TIMEOUT, a request still unanswered at
 the release has timed out at its source. Its late response carries the
 old epoch and is dropped by the first released router on its way, or by
 the source as stale (see `Packet lifetime`_). Outside the drain, and
-whenever quiet is clear, every head carries ``epoch_i`` as described in
+whenever quiet is clear, every head carries the epoch described in
 `Epoch hold`_.
 
 For example, with quiet set and a commit at T = 50,000 and DRAIN 0x800,

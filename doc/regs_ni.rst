@@ -106,15 +106,13 @@ events first and advance two cycles after the event.
      - 14:8
      - read-only
      - 0
-     - outstanding ordered requests of epoch 0, decided and not yet
-       completed
+     - ordered requests of epoch 0 injected and not yet completed
    * -
      -
      - 22:16
      - read-only
      - 0
-     - outstanding ordered requests of epoch 1, decided and not yet
-       completed
+     - ordered requests of epoch 1 injected and not yet completed
    * - 0x0305
      - TIMEOUTS
      - 31:0
