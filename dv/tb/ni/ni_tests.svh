@@ -148,7 +148,8 @@ function automatic ni_txn make_atomic(axi_id_t id, tile_xy_t tile, int offset, a
 endfunction
 
 // Request packet of a transaction, once injected. Of several to one
-// address the one stamped nearest the handshake is taken.
+// address the one stamped nearest the handshake is taken. The stamp is the
+// time registered on entry, one cycle behind the time at the handshake.
 function automatic ni_packet find_request(ni_txn txn);
   ni_packet found = null;
   int       nearest;
@@ -158,7 +159,7 @@ function automatic ni_packet find_request(ni_txn txn);
   if (net.injected[i].message_class() == CLASS_REQ && net.injected[i].head.addr == OffsetBits'(txn.addr) &&
       net.injected[i].head.id == txn.id && net.injected[i].source == txn.core &&
       net.injected[i].head.base.kind == kind) begin
-    int distance = int'(signed'(txn.request_time - net.injected[i].head.stamp));
+    int distance = int'(signed'(txn.request_time - 1 - net.injected[i].head.stamp));
     if (distance < 0) distance = -distance;
     if (found == null || distance < nearest) begin
       found   = net.injected[i];

@@ -19,12 +19,12 @@ task automatic wait_request(ni_txn txn, int limit);
   check(txn.request_done, $sformatf("%s not taken after %0d cycles", txn.describe(), limit));
 endtask
 
-// The stamp is the registered time of the AXI handshake
+// The stamp is the time registered on entry in the cycle of the handshake
 function automatic void check_stamp(ni_txn txn, ni_packet packet, string what);
   int difference;
   if (packet == null) return;
   difference = int'(signed'(txn.request_time - packet.head.stamp));
-  check(difference >= 0 && difference <= 2,
+  check(difference == 1,
         $sformatf("%s: %s stamped %0d, handshake at time %0d", what, txn.describe(),
                   packet.head.stamp, txn.request_time));
 endfunction
@@ -63,8 +63,8 @@ endfunction
 function automatic string sent_as(ni_txn txn);
   ni_packet packet = find_request(txn);
   if (packet == null) return "not sent";
-  return $sformatf("%s epoch %0d at %0d", packet.head.ordered ? "ordered" : "adaptive",
-                   packet.head.base.epoch, packet.inject_cycle);
+  return $sformatf("%s epoch %0d at %0d #%0d", packet.head.ordered ? "ordered" : "adaptive",
+                   packet.head.base.epoch, packet.inject_cycle, packet.serial);
 endfunction
 
 // DR-21: two writes of one pair at every AW offset. The escape route is
@@ -84,9 +84,12 @@ task automatic test_pair_offsets();
     ni_txn second = make_write(axi_id_t'(3), TileB, base, long_first ? 3 : 0, 1'b1);
     hold_escape(1'b1);
     core[0].push(first);
+    if (offset == 1) core[0].push(second);
     wait_request(first, 1000);
-    wait_cycles(offset - 1);
-    core[0].push(second);
+    if (offset > 1) begin
+      wait_cycles(offset - 2);
+      core[0].push(second);
+    end
     wait_cycles(300);
     hold_escape(1'b0);
     wait_complete(first, 3000, "pair_offsets: first write");
@@ -266,9 +269,12 @@ task automatic test_atomic_pair();
     ni_txn write = make_write(axi_id_t'(4), TileB, base, 0, 1'b1);
     hold_escape(1'b1);
     core[0].push(atomic);
+    if (offset == 1) core[0].push(write);
     wait_request(atomic, 1000);
-    wait_cycles(offset - 1);
-    core[0].push(write);
+    if (offset > 1) begin
+      wait_cycles(offset - 2);
+      core[0].push(write);
+    end
     wait_cycles(300);
     hold_escape(1'b0);
     wait_complete(atomic, 3000, "atomic_pair: atomic");
