@@ -178,6 +178,8 @@ task automatic test_lost_adaptive();
   set_timeout(timeout);
   net.keep_log = 1'b1;
   for (int round = 0; round < 2; round++) begin
+    reg_data_t stale_before;
+    int       writes_before = sram[1].writes_done;
     int       base = 65536 * (round + 1);
     int       gap = round ? 600 : 10;
     ni_txn    first = make_write(axi_id_t'(1), TileB, base, 3, 1'b1);
@@ -188,6 +190,7 @@ task automatic test_lost_adaptive();
     ni_packet packet;
 
     first.expect_error(RESP_SLVERR);
+    reg_read(1, RegStaleRequests, stale_before);
     net.intercept_requests = 1'b1;
     core[0].push(first);
     wait_intercepted(1, 2000);
@@ -253,6 +256,15 @@ task automatic test_lost_adaptive();
              gap, first.done_cycle - first.request_cycle, sent_as(second),
              second.done_cycle - first.request_cycle, second.got_b_resp.name());
     drain(3000);
+
+    // A write sent after its own deadline is discarded at its destination
+    if (packet != null && packet.inject_cycle >= second.request_cycle + timeout) begin
+      check(second.got_b_resp == RESP_SLVERR, "lost_adaptive: write sent after its deadline completed OKAY");
+      expect_register(1, RegStaleRequests, stale_before + 1, "lost_adaptive");
+      check(sram[1].writes_done == writes_before + 2,
+            $sformatf("lost_adaptive: %0d writes performed at B, expected the 2 of other pairs",
+                      sram[1].writes_done - writes_before));
+    end
     local_failures += model.compare_sram(sram[1], OffsetBits'(base), 4 * StrbBits);
   end
 endtask
@@ -386,6 +398,11 @@ task automatic test_stream_rate();
     drain(20000);
     $display("%-10s  %12.4f  %11.4f  %8.3f  %7d  %8d", names[p], rate / 16.0, rate, rate / full_rate,
              net.ordered_writes - ordered_before, net.adaptive_writes - adaptive_before);
+    // With the next AW always queued, only the first write to each tile of
+    // a rotation goes adaptive
+    check(net.adaptive_writes - adaptive_before == (patterns[p].size() > 1 ? patterns[p].size() : 0),
+          $sformatf("stream_rate: %0d writes over %s went adaptive", net.adaptive_writes - adaptive_before,
+                    names[p]));
     check(rate >= 0.97 * full_rate,
           $sformatf("stream_rate: one AWID over %s writes %.4f beats per cycle, below 97%% of 16/17",
                     names[p], rate));
