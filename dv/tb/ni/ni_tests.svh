@@ -213,8 +213,9 @@ task automatic finish_test();
   end
   $display("network: %0d dropped, %0d poisoned, %0d stalled, %0d guarded, %0d late, %0d poisoned at source",
            net.dropped, net.poisoned, net.stalled, net.guarded, net.late, net.source_poisoned);
-  $display("network: %0d writes and atomics ordered, %0d adaptive, %0d overtaken in the network, %0d of them late enough to be discarded",
+  $display("network: %0d writes and atomics ordered, %0d adaptive, %0d passed by a later one of their pair, %0d of those arriving afterwards old enough to be discarded",
            net.ordered_writes, net.adaptive_writes, net.overtakes, net.late_predecessors);
+  $display("model: %0d byte writes left unchecked because another pair's write was open", model.races);
   failures = local_failures + net.errors + ni_tb_status_pkg::failures;
   for (int t = 0; t < 2; t++) failures += score[t].errors + sram[t].errors;
   $display("test %s seed %0d: %0d failures in %0d cycles", test_name, seed, failures, cycle);
