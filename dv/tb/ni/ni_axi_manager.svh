@@ -32,8 +32,10 @@ class ni_axi_manager;
   bit                  apart_atomics;
   longint              last_ar_cycle = -100;
 
-  // Time base of the tile, read at each request handshake
+  // Time base of the tile, read at each request handshake, and the times
+  // of handshakes whose request packets have not yet been seen
   virtual ni_net_if    time_vif;
+  issue_t              handshake_times[string][$];
 
   function new(string name_value, int core_value, virtual ni_axi_if vif_value,
                ni_scoreboard scoreboard_value, ni_ref_model model_value);
@@ -69,6 +71,23 @@ class ni_axi_manager;
     return count;
   endfunction
 
+  static function string request_key(txn_kind_e kind, axi_id_t id, axi_addr_t address);
+    return $sformatf("%0d %0d %h", kind, id, address[OffsetBits-1:0]);
+  endfunction
+
+  // Takes the handshake a request packet was stamped in, one cycle behind
+  // the time read at the handshake
+  function bit take_handshake(txn_kind_e kind, axi_id_t id, axi_addr_t address, issue_t stamp);
+    string key = request_key(kind, id, address);
+    if (!handshake_times.exists(key)) return 1'b0;
+    foreach (handshake_times[key][i])
+    if (handshake_times[key][i] == stamp + 1'b1) begin
+      handshake_times[key].delete(i);
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function bit roll(int rate);
     return rate >= 100 || $urandom_range(0, 99) < rate;
   endfunction
@@ -84,6 +103,7 @@ class ni_axi_manager;
     w_queue.delete();
     ar_queue.delete();
     in_flight.delete();
+    handshake_times.delete();
     scoreboard.r_expect.delete();
     scoreboard.b_expect.delete();
     scoreboard.open_r_id = -1;
@@ -123,7 +143,10 @@ class ni_axi_manager;
       ni_txn txn = ar_queue.pop_front();
       txn.request_done  = 1'b1;
       txn.request_cycle = cycle;
-      if (time_vif != null) txn.request_time = issue_t'(time_vif.time_value);
+      if (time_vif != null) begin
+        txn.request_time = issue_t'(time_vif.time_value);
+        handshake_times[request_key(txn.kind, txn.id, txn.addr)].push_back(txn.request_time);
+      end
       scoreboard.expect_txn(txn);
       ar_count++;
       last_ar_cycle = cycle;
@@ -133,7 +156,10 @@ class ni_axi_manager;
       ni_txn txn = aw_queue.pop_front();
       txn.request_done  = 1'b1;
       txn.request_cycle = cycle;
-      if (time_vif != null) txn.request_time = issue_t'(time_vif.time_value);
+      if (time_vif != null) begin
+        txn.request_time = issue_t'(time_vif.time_value);
+        handshake_times[request_key(txn.kind, txn.id, txn.addr)].push_back(txn.request_time);
+      end
       scoreboard.expect_txn(txn);
       aw_count++;
       if (trace) $display("%0d %s AW %s", cycle, name, txn.describe());

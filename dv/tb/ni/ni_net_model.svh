@@ -102,7 +102,7 @@ class ni_endpoint;
   credit_t          next_inject_credit;
   logic             next_guard_valid;
   head_t            next_guard_head;
-  logic             last_epoch;
+  logic             epoch_history[$];
   bit               inject_seen;
 
   function new(string name_value, int index_value, virtual ni_net_if vif_value,
@@ -189,6 +189,9 @@ class ni_net_model;
   int            remote_delay = 20;
   int            remote_writes;
   int            remote_stale;
+
+  // Core ports, by endpoint, whose handshakes the request stamps must match
+  ni_axi_manager managers[$];
 
   bit            trace;
 
@@ -317,7 +320,8 @@ class ni_net_model;
     end
 
     if (vif.guard_error_valid && vif.guard_error_ready) void'(endpoint.guard_queue.pop_front());
-    endpoint.last_epoch = epoch_now;
+    endpoint.epoch_history.push_front(epoch_now);
+    if (endpoint.epoch_history.size() > 4) void'(endpoint.epoch_history.pop_back());
   endfunction
 
   // Packets are built per VC, since the NI may interleave VCs flit by flit
@@ -333,20 +337,25 @@ class ni_net_model;
       packet.source = endpoint.index;
       packet.from_ni = 1'b1;
       packet.inject_cycle = cycle;
-      // A request is stamped at its AXI handshake, which the tests check
-      // against the core port. Here the stamp must lie in the past.
-      if (packet.message_class() == CLASS_REQ &&
-          int'(signed'(issue_t'(endpoint.vif.time_value) - packet.head.stamp)) < 1)
-        fail($sformatf("%s: %s stamped %0d at time %0d", endpoint.name, packet.describe(),
-                       packet.head.stamp, endpoint.vif.time_value));
-      // The port is registered, so the stamp may be the epoch of the cycle before.
-      // In a quiet drain a response carries its request's epoch instead, and a
-      // write or atomic carries the epoch of its decision, which can be older.
-      if (packet.head.base.epoch != endpoint.vif.epoch && packet.head.base.epoch != endpoint.last_epoch &&
+      // A request is stamped with the time registered in the cycle of its
+      // AXI handshake
+      if (packet.message_class() == CLASS_REQ && endpoint.index < managers.size()) begin
+        txn_kind_e kind = packet.head.base.kind == KIND_READ_REQ ? TXN_READ :
+                          packet.head.base.kind == KIND_WRITE_REQ ? TXN_WRITE : TXN_ATOMIC;
+        if (!managers[endpoint.index].take_handshake(kind, axi_id_t'(packet.head.id),
+                                                     axi_addr_t'(packet.head.addr), packet.head.stamp))
+          fail($sformatf("%s: %s stamped %0d, which is no handshake's time at the core port",
+                         endpoint.name, packet.describe(), packet.head.stamp));
+      end
+      // A read or response carries epoch_i of two cycles before its head
+      // shows on the port. In a quiet drain a response carries its
+      // request's epoch instead, and a write or atomic carries the epoch of
+      // its decision, which can be older.
+      if (endpoint.epoch_history.size() >= 2 && packet.head.base.epoch != endpoint.epoch_history[1] &&
           !(endpoint.vif.responses_keep_epoch && packet.message_class() == CLASS_RSP) &&
           !packet.writes_memory())
-        fail($sformatf("%s: %s stamped with epoch %0d while epoch_i is %0d", endpoint.name,
-                       packet.describe(), packet.head.base.epoch, endpoint.vif.epoch));
+        fail($sformatf("%s: %s stamped with epoch %0d, epoch_i two cycles before was %0d", endpoint.name,
+                       packet.describe(), packet.head.base.epoch, endpoint.epoch_history[1]));
       if (DataBits > HeadBits && flit.data[DataBits-1:HeadBits] != '0)
         fail($sformatf("%s: %s has nonzero bits above the header", endpoint.name,
                        packet.describe()));
@@ -364,6 +373,8 @@ class ni_net_model;
     if (flit.tail) begin
       endpoint.assembling[flit.vc] = null;
       check_packet(endpoint, packet);
+      if (trace) $display("%0d %s sent %s stamp %0d ordered %0d", cycle, endpoint.name, packet.describe(),
+                          packet.head.stamp, packet.head.ordered);
       if (keep_log) injected.push_back(packet);
       if (packet.message_class() == CLASS_REQ && packet.writes_memory()) begin
         pair_sent[packet.pair_key()].push_back(packet);
@@ -687,6 +698,7 @@ class ni_net_model;
         if (packet.sent == packet.flits.size()) begin
           endpoint.lanes[vc] = null;
           packet.tail_cycle = cycle;
+          if (trace) $display("%0d %s received packet #%0d", cycle, endpoint.name, packet.serial);
           arrive(packet, issue_t'(vif.time_value), !packet.head.poison);
         end
       end
@@ -698,6 +710,21 @@ class ni_net_model;
       endpoint.next_eject_flit  = flit;
       if (trace) $display("%0d %s eject vc %0d head %0d tail %0d", cycle, endpoint.name, vc, flit.head, flit.tail);
     end
+  endfunction
+
+  // Packets of one epoch not yet delivered whole, for the bank release
+  function int in_flight_epoch(logic epoch_value);
+    int count = 0;
+    foreach (remote_waiting[i]) if (remote_waiting[i].head.base.epoch == epoch_value) count++;
+    foreach (endpoints[i]) begin
+      foreach (endpoints[i].waiting[j]) if (endpoints[i].waiting[j].head.base.epoch == epoch_value) count++;
+      foreach (endpoints[i].lanes[vc])
+      if (endpoints[i].lanes[vc] != null && endpoints[i].lanes[vc].head.base.epoch == epoch_value) count++;
+      foreach (endpoints[i].assembling[vc])
+      if (endpoints[i].assembling[vc] != null && endpoints[i].assembling[vc].head.base.epoch == epoch_value)
+        count++;
+    end
+    return count;
   endfunction
 
   function int in_flight();

@@ -28,6 +28,8 @@ task automatic build_env();
   endpoint[1] = new("NI B", 1, net_b_if, TileB);
   net.add(endpoint[0]);
   net.add(endpoint[1]);
+  net.managers.push_back(core[0]);
+  net.managers.push_back(core[1]);
   net.add_remote(TileC, "tile C");
   net.add_remote(TileD, "tile D");
   net.add_remote(TileE, "tile E");
@@ -202,6 +204,15 @@ endfunction
 
 task automatic finish_test();
   int failures;
+
+  // With nothing outstanding no ordered request is counted
+  for (int t = 0; t < 2; t++)
+  if (rst_n && core[t].open_count() == 0) begin
+    reg_data_t value;
+    reg_read(t, RegHold, value);
+    check(value[14:8] == 0 && value[22:16] == 0,
+          $sformatf("NI %s idle with HOLD %h, ordered requests still counted", t ? "B" : "A", value));
+  end
   for (int t = 0; t < 2; t++) begin
     score[t].report();
     check(score[t].outstanding() == 0, $sformatf("%s: %0d responses never arrived", core[t].name,
@@ -258,6 +269,7 @@ task automatic configure_random();
     net.credit_delay_max = $urandom_range(1, 6);
   end
   if (!$value$plusargs("jitter=%d", net.jitter)) net.jitter = 150;
+  void'($value$plusargs("escape_extra=%d", net.escape_extra));
   if ($value$plusargs("credit_delay=%d", rate)) begin
     net.credit_delay_min = rate;
     if (net.credit_delay_max < rate) net.credit_delay_max = rate;
@@ -279,16 +291,40 @@ task automatic configure_random();
   if ($value$plusargs("bad=%d", rate)) foreach (traffic[t]) traffic[t].bad_request_rate = rate;
 endtask
 
+// Epoch changes in mid-traffic. The old bank is released once no packet
+// of the old epoch is left in the network.
+bit flips_done;
+int flips;
+
+task automatic flip_epochs();
+  while (!flips_done) begin
+    wait_cycles($urandom_range(300, 1500));
+    if (flips_done) break;
+    epoch <= !epoch;
+    old_bank_released <= 1'b0;
+    flips++;
+    wait_cycles(2);
+    while (net.in_flight_epoch(!epoch) > 0) @(posedge clk);
+    wait_cycles($urandom_range(0, 200));
+    old_bank_released <= 1'b1;
+  end
+endtask
+
 task automatic test_random();
   int count;
   if (!$value$plusargs("txns=%d", count)) count = 1500;
   configure_random();
   if ($test$plusargs("faults")) set_timeout(2000);
+  if ($test$plusargs("epoch_flips")) fork
+    flip_epochs();
+  join_none
   fork
     traffic[0].run($test$plusargs("core_b_only") ? 0 : count);
     traffic[1].run(count);
   join
   drain(40000);
+  flips_done = 1'b1;
+  if ($test$plusargs("epoch_flips")) $display("random: %0d epoch changes", flips);
   compare_windows();
 endtask
 
@@ -1273,6 +1309,7 @@ initial begin
     "timed_out_pred": test_timed_out_pred();
     "stream_rate":  test_stream_rate();
     "start_wait":   test_start_wait();
+    "atomic_epoch": test_atomic_epoch();
     default:        fail($sformatf("unknown test %s", test_name));
   endcase
   finish_test();

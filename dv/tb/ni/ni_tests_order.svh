@@ -481,3 +481,68 @@ task automatic test_start_wait();
     if (round < 2) set_timeout(TimeoutReset);
   end
 endtask
+
+// An atomic parked behind its pair while a later ordered atomic of its
+// AWID to another tile, which returns its R beat after it, is counted in
+// the old epoch. The parked atomic leaves in the new epoch once its pair
+// completes, and every atomic must then complete.
+
+task automatic test_atomic_epoch();
+  int       timeout = 3000;
+  ni_txn    first;
+  ni_txn    parked;
+  ni_txn    other_tile;
+  ni_txn    behind;
+  ni_packet held;
+  ni_packet packet;
+  bit       old_epoch = epoch;
+
+  set_timeout(timeout);
+  net.keep_log = 1'b1;
+
+  // A lone atomic goes adaptive and is held in the network
+  first = make_atomic(axi_id_t'(2), TileB, 256, ATOMIC_FETCH_ADD, 64'd1, '0);
+  net.intercept_requests = 1'b1;
+  core[0].push(first);
+  wait_intercepted(1, 2000);
+  held = net.intercepted.pop_front();
+  net.intercept_requests = 1'b0;
+  check(held != null && !held.head.ordered, "atomic_epoch: a lone atomic went ordered");
+
+  // The next atomic of the pair parks behind it
+  parked = make_atomic(axi_id_t'(2), TileB, 512, ATOMIC_FETCH_ADD, 64'd2, '0);
+  core[0].push(parked);
+  wait_request(parked, 200);
+  wait_cycles(20);
+
+  // An atomic of the same AWID to another tile, with a write of its pair
+  // right behind so that it goes ordered
+  other_tile = make_atomic(axi_id_t'(2), TileA, 256, ATOMIC_FETCH_ADD, 64'd3, '0);
+  behind = make_write(axi_id_t'(2), TileA, 1024, 0, 1'b1);
+  core[0].push(other_tile);
+  core[0].push(behind);
+  wait_cycles(300);
+  packet = find_request(other_tile);
+  check(packet != null && packet.head.ordered,
+        "atomic_epoch: atomic with a write of its pair right behind was not sent ordered");
+
+  // Epoch change, then the first atomic reaches its tile
+  epoch <= !old_epoch;
+  old_bank_released <= 1'b0;
+  wait_cycles(4);
+  net.route(held);
+  wait_complete(first, 1000, "atomic_epoch: first atomic");
+  wait_cycles(200);
+  begin
+    reg_data_t value;
+    reg_read(0, RegHold, value);
+    $display("atomic_epoch: HOLD reads %h 200 cycles after the first atomic completed", value);
+  end
+  while (net.in_flight_epoch(old_epoch) > 0) @(posedge clk);
+  old_bank_released <= 1'b1;
+  wait_complete(parked, 1000, "atomic_epoch: atomic that parked behind its pair");
+  wait_complete(other_tile, 1000, "atomic_epoch: ordered atomic of the same AWID to another tile");
+  $display("atomic_epoch: first %s, parked %s, other tile %s, write %s", sent_as(first), sent_as(parked),
+           sent_as(other_tile), sent_as(behind));
+  drain(timeout + 2000);
+endtask
