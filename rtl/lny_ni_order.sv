@@ -10,43 +10,43 @@ module lny_ni_order
   import lny_pkg::*;
 #(
     parameter  int BufferSlotBits = 2,
-    parameter  int Depth     = 4,
-    localparam int Tags      = WriteTags,
-    localparam int IdCount   = 2 ** IdBits,
-    localparam int CountBits = $clog2(Tags + 1)
+    parameter  int Depth          = 4,
+    localparam int Tags           = WriteTags,
+    localparam int IdCount        = 2 ** IdBits,
+    localparam int CountBits      = $clog2(Tags + 1)
 ) (
-    input  logic                                     clk_i,
-    input  logic                                     rst_ni,
-    input  logic                                     epoch_i,
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    input  logic                                         epoch_i,
     // Write tags given out
-    input  logic                                     alloc_i,
-    input  logic                                     alloc_network_i,
-    input  logic     [ TagBits-1:0]                  alloc_tag_i,
-    input  logic     [  IdBits-1:0]                  alloc_id_i,
-    input  tile_xy_t                                 alloc_dst_i,
+    input  logic                                         alloc_i,
+    input  logic                                         alloc_network_i,
+    input  logic     [       TagBits-1:0]                alloc_tag_i,
+    input  logic     [        IdBits-1:0]                alloc_id_i,
+    input  tile_xy_t                                     alloc_dst_i,
     // Write tag state
-    input  logic     [    Tags-1:0]                  done_i,
-    input  logic     [    Tags-1:0][     IdBits-1:0] id_i,
-    input  tile_xy_t [    Tags-1:0]                  dst_i,
-    input  logic     [ IdCount-1:0]                  id_live_i,
+    input  logic     [          Tags-1:0]                done_i,
+    input  logic     [          Tags-1:0][   IdBits-1:0] id_i,
+    input  tile_xy_t [          Tags-1:0]                dst_i,
+    input  logic     [       IdCount-1:0]                id_live_i,
     // Bursts in AW order
-    input  logic                                     burst_valid_i,
-    input  head_t                                    burst_head_i,
-    input  logic     [ TagBits-1:0]                  burst_tag_i,
-    input  logic     [BufferSlotBits-1:0]                  burst_slot_i,
-    output logic                                     burst_pop_o,
+    input  logic                                         burst_valid_i,
+    input  head_t                                        burst_head_i,
+    input  logic     [       TagBits-1:0]                burst_tag_i,
+    input  logic     [BufferSlotBits-1:0]                burst_slot_i,
+    output logic                                         burst_pop_o,
     // Decided bursts
-    output logic                                     go_valid_o,
-    output head_t                                    go_head_o,
-    output logic     [BufferSlotBits-1:0]                  go_slot_o,
-    input  logic                                     go_pop_i,
+    output logic                                         go_valid_o,
+    output head_t                                        go_head_o,
+    output logic     [BufferSlotBits-1:0]                go_slot_o,
+    input  logic                                         go_pop_i,
     // Write and atomic heads injected, in decision order
-    input  logic                                     sent_i,
-    input  logic                                     sent_epoch_i,
+    input  logic                                         sent_i,
+    input  logic                                         sent_epoch_i,
     // Status
-    output logic     [         1:0]                  ordered_open_o,
-    output logic     [         1:0][  CountBits-1:0] ordered_count_o,
-    output logic                                     parked_o
+    output logic     [               1:0]                ordered_open_o,
+    output logic     [               1:0][CountBits-1:0] ordered_count_o,
+    output logic                                         parked_o
 );
 
   typedef logic [TagBits-1:0] tag_t;
@@ -85,11 +85,11 @@ module lny_ni_order
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  logic [IdCount-1:0] mode_q;
+  logic     [    IdCount-1:0] mode_q;
 
   // Park buffer
   logic     [ParkEntries-1:0] park_valid_q;
-  entry_t                     park_q         [ParkEntries];
+  entry_t                     park_q           [ParkEntries];
   tag_set_t [ParkEntries-1:0] park_blockers_q;
   logic                       park_first_q;
 
@@ -120,11 +120,11 @@ module lny_ni_order
 
   // Parked writes that may leave. Of two writes of one pair the older
   // leaves first.
-  logic                   park_same_pair;
-  logic [ParkEntries-1:0] park_ready;
-  logic                   release_valid;
-  logic                   release_index;
-  entry_t                 release_entry;
+  logic                     park_same_pair;
+  logic   [ParkEntries-1:0] park_ready;
+  logic                     release_valid;
+  logic                     release_index;
+  entry_t                   release_entry;
 
   assign park_same_pair = park_q[0].head.id == park_q[1].head.id &&
       park_q[0].head.base.dst == park_q[1].head.base.dst;
@@ -158,8 +158,7 @@ module lny_ni_order
   // A release takes the cycle, and the head is decided in the next one
   assign park_room = !(&park_valid_q);
   assign park_free_index = park_valid_q[0];
-  assign head_decide = burst_valid_i && !(|park_ready) &&
-      (head_must_park ? park_room : !go_full);
+  assign head_decide = burst_valid_i && !(|park_ready) && (head_must_park ? park_room : !go_full);
   assign head_park = head_decide && head_must_park;
   assign head_go = head_decide && !head_must_park;
   assign burst_pop_o = head_decide;
@@ -192,11 +191,11 @@ module lny_ni_order
   assign go_slot_o  = go_head.slot;
 
   // Previous write bound for the network, to mark it followed by its pair
-  logic                   previous_valid_q;
-  tag_t                   previous_tag_q;
-  logic      [IdBits-1:0] previous_id_q;
-  tile_xy_t               previous_dst_q;
-  logic                   follows;
+  logic                  previous_valid_q;
+  tag_t                  previous_tag_q;
+  logic     [IdBits-1:0] previous_id_q;
+  tile_xy_t              previous_dst_q;
+  logic                  follows;
 
   assign follows = alloc_i && alloc_network_i && previous_valid_q &&
       previous_id_q == alloc_id_i && previous_dst_q == alloc_dst_i && previous_tag_q != alloc_tag_i;
@@ -364,7 +363,9 @@ module lny_ni_order
   // A parked write has recorded every outstanding write of its pair
   for (genvar entry = 0; entry < ParkEntries; entry++) begin : g_park_check
     assert property (@(posedge clk_i) disable iff (!rst_ni) park_valid_q[entry] |->
-        ((outstanding & pair_set(park_q[entry], id_i, dst_i) & ~park_blockers_q[entry]) == '0))
+        ((outstanding & pair_set(
+        park_q[entry], id_i, dst_i
+    ) & ~park_blockers_q[entry]) == '0))
     else $error("lny_ni_order: parked write missed a write of its pair");
   end
 

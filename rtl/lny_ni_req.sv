@@ -11,77 +11,77 @@
 module lny_ni_req
   import lny_pkg::*;
 #(
-    parameter  int WriteSlots    = 4,
-    parameter  int TimeoutBits   = 25,
-    localparam int ReadInfoBits  = $bits(tile_xy_t) + 1 + TagBits + 8,
-    localparam int WriteInfoBits = $bits(tile_xy_t),
-    localparam int ReadCountBits = $clog2(ReadTags + 1),
+    parameter  int WriteSlots     = 4,
+    parameter  int TimeoutBits    = 25,
+    localparam int ReadInfoBits   = $bits(tile_xy_t) + 1 + TagBits + 8,
+    localparam int WriteInfoBits  = $bits(tile_xy_t),
+    localparam int ReadCountBits  = $clog2(ReadTags + 1),
     localparam int WriteCountBits = $clog2(WriteTags + 1),
     localparam int IdCount        = 2 ** IdBits
 ) (
-    input  logic                                        clk_i,
-    input  logic                                        rst_ni,
-    input  logic                                        active_i,
-    input  tile_xy_t                                    tile_xy_i,
-    input  tile_xy_t                                    mesh_max_i,
-    input  logic                                        epoch_i,
-    input  logic      [   TimeoutBits-1:0]              now_i,
-    input  issue_t                                      stamp_i,
+    input  logic                                              clk_i,
+    input  logic                                              rst_ni,
+    input  logic                                              active_i,
+    input  tile_xy_t                                          tile_xy_i,
+    input  tile_xy_t                                          mesh_max_i,
+    input  logic                                              epoch_i,
+    input  logic      [   TimeoutBits-1:0]                    now_i,
+    input  issue_t                                            stamp_i,
     // Core channels
-    input  logic                                        ar_valid_i,
-    input  axi_ar_t                                     ar_i,
-    output logic                                        ar_ready_o,
-    input  logic                                        aw_valid_i,
-    input  axi_aw_t                                     aw_i,
-    output logic                                        aw_ready_o,
-    input  logic                                        w_valid_i,
-    input  axi_w_t                                      w_i,
-    output logic                                        w_ready_o,
+    input  logic                                              ar_valid_i,
+    input  axi_ar_t                                           ar_i,
+    output logic                                              ar_ready_o,
+    input  logic                                              aw_valid_i,
+    input  axi_aw_t                                           aw_i,
+    output logic                                              aw_ready_o,
+    input  logic                                              w_valid_i,
+    input  axi_w_t                                            w_i,
+    output logic                                              w_ready_o,
     // Read tags
-    output logic                                        read_alloc_o,
-    output logic      [        IdBits-1:0]              read_alloc_id_o,
-    output logic      [  ReadInfoBits-1:0]              read_alloc_info_o,
-    output logic                                        read_alloc_network_o,
-    output logic      [   TimeoutBits-1:0]              read_alloc_start_o,
-    output issue_t                                      read_alloc_stamp_o,
-    input  logic                                        read_alloc_ready_i,
-    input  logic      [       TagBits-1:0]              read_tag_i,
-    input  logic      [       GenBits-1:0]              read_gen_i,
-    input  logic      [ ReadCountBits-1:0]              read_in_use_i,
-    output logic      [               1:0]              read_complete_o,
-    output logic      [               1:0][TagBits-1:0] read_complete_tag_o,
-    output axi_resp_e [               1:0]              read_complete_resp_o,
+    output logic                                              read_alloc_o,
+    output logic      [        IdBits-1:0]                    read_alloc_id_o,
+    output logic      [  ReadInfoBits-1:0]                    read_alloc_info_o,
+    output logic                                              read_alloc_network_o,
+    output logic      [   TimeoutBits-1:0]                    read_alloc_start_o,
+    output issue_t                                            read_alloc_stamp_o,
+    input  logic                                              read_alloc_ready_i,
+    input  logic      [       TagBits-1:0]                    read_tag_i,
+    input  logic      [       GenBits-1:0]                    read_gen_i,
+    input  logic      [ ReadCountBits-1:0]                    read_in_use_i,
+    output logic      [               1:0]                    read_complete_o,
+    output logic      [               1:0][      TagBits-1:0] read_complete_tag_o,
+    output axi_resp_e [               1:0]                    read_complete_resp_o,
     // Write tags
-    output logic                                        write_alloc_o,
-    output logic      [        IdBits-1:0]              write_alloc_id_o,
-    output logic      [ WriteInfoBits-1:0]              write_alloc_info_o,
-    output logic                                        write_alloc_network_o,
-    output logic      [   TimeoutBits-1:0]              write_alloc_start_o,
-    output issue_t                                      write_alloc_stamp_o,
-    input  logic                                        write_alloc_ready_i,
-    input  logic      [       TagBits-1:0]              write_tag_i,
-    input  logic      [       GenBits-1:0]              write_gen_i,
-    input  logic      [WriteCountBits-1:0]              write_in_use_i,
-    output logic                                        write_complete_o,
-    output logic      [       TagBits-1:0]              write_complete_tag_o,
-    output axi_resp_e                                   write_complete_resp_o,
-    input  logic      [     WriteTags-1:0]              write_done_i,
-    input  logic      [     WriteTags-1:0][ IdBits-1:0] write_ids_i,
-    input  tile_xy_t  [     WriteTags-1:0]              write_dsts_i,
-    input  logic      [       IdCount-1:0]              write_id_live_i,
+    output logic                                              write_alloc_o,
+    output logic      [        IdBits-1:0]                    write_alloc_id_o,
+    output logic      [ WriteInfoBits-1:0]                    write_alloc_info_o,
+    output logic                                              write_alloc_network_o,
+    output logic      [   TimeoutBits-1:0]                    write_alloc_start_o,
+    output issue_t                                            write_alloc_stamp_o,
+    input  logic                                              write_alloc_ready_i,
+    input  logic      [       TagBits-1:0]                    write_tag_i,
+    input  logic      [       GenBits-1:0]                    write_gen_i,
+    input  logic      [WriteCountBits-1:0]                    write_in_use_i,
+    output logic                                              write_complete_o,
+    output logic      [       TagBits-1:0]                    write_complete_tag_o,
+    output axi_resp_e                                         write_complete_resp_o,
+    input  logic      [     WriteTags-1:0]                    write_done_i,
+    input  logic      [     WriteTags-1:0][       IdBits-1:0] write_ids_i,
+    input  tile_xy_t  [     WriteTags-1:0]                    write_dsts_i,
+    input  logic      [       IdCount-1:0]                    write_id_live_i,
     // Request packets
-    output logic                                        read_valid_o,
-    output head_t                                       read_head_o,
-    input  logic                                        read_pop_i,
-    output logic                                        write_valid_o,
-    output flit_t                                       write_flit_o,
-    input  logic                                        write_pop_i,
-    input  logic                                        write_sent_i,
-    input  logic                                        write_sent_epoch_i,
+    output logic                                              read_valid_o,
+    output head_t                                             read_head_o,
+    input  logic                                              read_pop_i,
+    output logic                                              write_valid_o,
+    output flit_t                                             write_flit_o,
+    input  logic                                              write_pop_i,
+    input  logic                                              write_sent_i,
+    input  logic                                              write_sent_epoch_i,
     // Ordering status
-    output logic      [               1:0]              ordered_open_o,
+    output logic      [               1:0]                    ordered_open_o,
     output logic      [               1:0][ReadCountBits-1:0] ordered_count_o,
-    output logic                                        parked_o
+    output logic                                              parked_o
 );
 
   typedef logic [TagBits-1:0] tag_t;
@@ -301,15 +301,15 @@ module lny_ni_req
       .count_o(read_queue_count)
   );
 
-  assign read_valid_o       = !read_empty;
+  assign read_valid_o          = !read_empty;
 
   // Write tag allocation
-  assign write_alloc_o      = aw_go;
-  assign write_alloc_id_o   = aw_q.id;
-  assign write_alloc_info_o = aw_dst;
+  assign write_alloc_o         = aw_go;
+  assign write_alloc_id_o      = aw_q.id;
+  assign write_alloc_info_o    = aw_dst;
   assign write_alloc_network_o = (aw_resp == RESP_OKAY) && !aw_atomic;
-  assign write_alloc_start_o = aw_start_q;
-  assign write_alloc_stamp_o = aw_stamp_q;
+  assign write_alloc_start_o   = aw_start_q;
+  assign write_alloc_stamp_o   = aw_stamp_q;
 
   always_comb begin
     aw_entry                = '0;

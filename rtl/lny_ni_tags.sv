@@ -17,52 +17,52 @@ module lny_ni_tags
     localparam int CountBits     = $clog2(Tags + 1),
     localparam int IdCount       = 2 ** IdBits
 ) (
-    input  logic                                       clk_i,
-    input  logic                                       rst_ni,
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
     // Allocation
-    input  logic                                       alloc_i,
-    input  logic      [       IdBits-1:0]              alloc_id_i,
-    input  logic      [     InfoBits-1:0]              alloc_info_i,
-    input  logic                                       alloc_network_i,
-    input  logic      [  TimeoutBits-1:0]              alloc_start_i,
-    input  issue_t                                     alloc_stamp_i,
-    output logic                                       alloc_ready_o,
-    output logic      [      TagBits-1:0]              alloc_tag_o,
-    output logic      [      GenBits-1:0]              alloc_gen_o,
+    input  logic                                        alloc_i,
+    input  logic      [       IdBits-1:0]               alloc_id_i,
+    input  logic      [     InfoBits-1:0]               alloc_info_i,
+    input  logic                                        alloc_network_i,
+    input  logic      [  TimeoutBits-1:0]               alloc_start_i,
+    input  issue_t                                      alloc_stamp_i,
+    output logic                                        alloc_ready_o,
+    output logic      [      TagBits-1:0]               alloc_tag_o,
+    output logic      [      GenBits-1:0]               alloc_gen_o,
     // Head injected
-    input  logic                                       inject_i,
-    input  logic      [      TagBits-1:0]              inject_tag_i,
-    input  logic                                       inject_epoch_i,
-    input  logic                                       inject_ordered_i,
+    input  logic                                        inject_i,
+    input  logic      [      TagBits-1:0]               inject_tag_i,
+    input  logic                                        inject_epoch_i,
+    input  logic                                        inject_ordered_i,
     // Completion
-    input  logic      [CompletePorts-1:0]              complete_i,
-    input  logic      [CompletePorts-1:0][TagBits-1:0] complete_tag_i,
-    input  axi_resp_e [CompletePorts-1:0]              complete_resp_i,
+    input  logic      [CompletePorts-1:0]               complete_i,
+    input  logic      [CompletePorts-1:0][ TagBits-1:0] complete_tag_i,
+    input  axi_resp_e [CompletePorts-1:0]               complete_resp_i,
     // State seen by the receiver
-    output logic      [         Tags-1:0]              waiting_o,
-    output logic      [         Tags-1:0]              done_o,
-    output logic      [         Tags-1:0][IdBits-1:0]  id_o,
+    output logic      [         Tags-1:0]               waiting_o,
+    output logic      [         Tags-1:0]               done_o,
+    output logic      [         Tags-1:0][  IdBits-1:0] id_o,
     output logic      [         Tags-1:0][InfoBits-1:0] info_o,
-    output logic      [      IdCount-1:0]              id_live_o,
-    output logic      [         Tags-1:0][GenBits-1:0] gen_o,
-    output issue_t    [         Tags-1:0]              stamp_o,
-    input  logic      [         Tags-1:0]              hold_i,
+    output logic      [      IdCount-1:0]               id_live_o,
+    output logic      [         Tags-1:0][ GenBits-1:0] gen_o,
+    output issue_t    [         Tags-1:0]               stamp_o,
+    input  logic      [         Tags-1:0]               hold_i,
     // Response stream
-    output logic                                       stream_valid_o,
-    output logic      [      TagBits-1:0]              stream_tag_o,
-    output logic      [       IdBits-1:0]              stream_id_o,
-    output axi_resp_e                                  stream_resp_o,
-    output logic      [     InfoBits-1:0]              stream_info_o,
-    input  logic                                       take_i,
+    output logic                                        stream_valid_o,
+    output logic      [      TagBits-1:0]               stream_tag_o,
+    output logic      [       IdBits-1:0]               stream_id_o,
+    output axi_resp_e                                   stream_resp_o,
+    output logic      [     InfoBits-1:0]               stream_info_o,
+    input  logic                                        take_i,
     // Timeout sweep
-    input  logic                                       sweep_i,
-    input  logic      [  TimeoutBits-1:0]              now_i,
-    input  logic      [  TimeoutBits-2:0]              timeout_i,
-    output logic                                       timeout_o,
-    output logic                                       timeout_epoch_o,
-    output logic                                       timeout_ordered_o,
-    output logic      [     InfoBits-1:0]              timeout_info_o,
-    output logic      [    CountBits-1:0]              in_use_o
+    input  logic                                        sweep_i,
+    input  logic      [  TimeoutBits-1:0]               now_i,
+    input  logic      [  TimeoutBits-2:0]               timeout_i,
+    output logic                                        timeout_o,
+    output logic                                        timeout_epoch_o,
+    output logic                                        timeout_ordered_o,
+    output logic      [     InfoBits-1:0]               timeout_info_o,
+    output logic      [    CountBits-1:0]               in_use_o
 );
 
   typedef logic [TagBits-1:0] tag_t;
@@ -281,7 +281,7 @@ module lny_ni_tags
 
   assign elapsed = now_i - start_time;
   assign stale_read = alloc_last_q && alloc_last_tag_q == check_tag_q;
-  assign sweepable  = (waiting_q | unsent_q) & ~done_q;
+  assign sweepable = (waiting_q | unsent_q) & ~done_q;
 
   always_comb begin
     check_completed = 1'b0;
@@ -299,18 +299,18 @@ module lny_ni_tags
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sweep_tag_q       <= '0;
-      check_q           <= 1'b0;
-      check_tag_q       <= '0;
-      alloc_last_q      <= 1'b0;
-      alloc_last_tag_q  <= '0;
-      decide_q          <= 1'b0;
-      decide_tag_q      <= '0;
-      over_q            <= 1'b0;
-      skip_q            <= 1'b0;
+      sweep_tag_q      <= '0;
+      check_q          <= 1'b0;
+      check_tag_q      <= '0;
+      alloc_last_q     <= 1'b0;
+      alloc_last_tag_q <= '0;
+      decide_q         <= 1'b0;
+      decide_tag_q     <= '0;
+      over_q           <= 1'b0;
+      skip_q           <= 1'b0;
     end else begin
-      check_q           <= sweep_i;
-      alloc_last_q      <= alloc_i;
+      check_q      <= sweep_i;
+      alloc_last_q <= alloc_i;
       if (alloc_i) alloc_last_tag_q <= alloc_tag;
       if (sweep_i) begin
         sweep_tag_q <= sweep_tag_q + 1'b1;
@@ -324,10 +324,10 @@ module lny_ni_tags
     end
   end
 
-  assign timeout_o       = expired;
-  assign timeout_epoch_o = epoch_q[decide_tag_q];
+  assign timeout_o         = expired;
+  assign timeout_epoch_o   = epoch_q[decide_tag_q];
   assign timeout_ordered_o = waiting_q[decide_tag_q] && ordered_q[decide_tag_q];
-  assign timeout_info_o  = info_q[decide_tag_q];
+  assign timeout_info_o    = info_q[decide_tag_q];
 
   // Tag state
   always_ff @(posedge clk_i or negedge rst_ni) begin
