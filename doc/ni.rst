@@ -272,7 +272,8 @@ B has been queued for the core.
 Head fields are fixed at the decision. ``ordered`` is as above, and
 ``base.epoch`` of a write or atomic is e. That same value selects the
 epoch hold below, and the router looks up the own table of the tile in
-the bank it names. Reads take ``epoch_i`` at injection as before.
+the bank it names. Reads take the registered epoch at injection, and a
+quiet drain changes the epoch of writes (see `Quiet commit`_).
 
 Park buffer
 ^^^^^^^^^^^
