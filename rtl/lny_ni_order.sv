@@ -300,6 +300,14 @@ module lny_ni_order
         park_blockers_q[park_free_index] <= head_same_pair;
         if (!(|park_valid_q)) park_first_q <= park_free_index;
       end
+
+      // A tag given out again belongs to another write, which the parked
+      // ones must not wait for
+      if (alloc_i) begin
+        for (int entry = 0; entry < ParkEntries; entry++) begin
+          park_blockers_q[entry][alloc_tag_i] <= 1'b0;
+        end
+      end
     end
   end
 
@@ -359,6 +367,16 @@ module lny_ni_order
       head_entry
   ))
   else $error("lny_ni_order: burst changed before its decision");
+
+  // A write decided while others of its pair are outstanding follows them
+  // ordered, and they went ordered in the same epoch
+  tag_set_t go_pair;
+
+  assign go_pair = outstanding & pair_set(go_entry, id_i, dst_i);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      go_push |-> (go_pair & stale_order) == '0 && (go_entry.head.ordered || go_pair == '0))
+  else $error("lny_ni_order: write decided past an outstanding write of its pair");
 
   // A parked write has recorded every outstanding write of its pair
   for (genvar entry = 0; entry < ParkEntries; entry++) begin : g_park_check
