@@ -148,7 +148,8 @@ function automatic ni_txn make_atomic(axi_id_t id, tile_xy_t tile, int offset, a
 endfunction
 
 // Request packet of a transaction, once injected. Of several to one
-// address the one stamped nearest the handshake is taken.
+// address the one stamped nearest the handshake is taken. The stamp is the
+// time registered on entry, one cycle behind the time at the handshake.
 function automatic ni_packet find_request(ni_txn txn);
   ni_packet found = null;
   int       nearest;
@@ -158,7 +159,7 @@ function automatic ni_packet find_request(ni_txn txn);
   if (net.injected[i].message_class() == CLASS_REQ && net.injected[i].head.addr == OffsetBits'(txn.addr) &&
       net.injected[i].head.id == txn.id && net.injected[i].source == txn.core &&
       net.injected[i].head.base.kind == kind) begin
-    int distance = int'(signed'(txn.request_time - net.injected[i].head.stamp));
+    int distance = int'(signed'(txn.request_time - 1 - net.injected[i].head.stamp));
     if (distance < 0) distance = -distance;
     if (found == null || distance < nearest) begin
       found   = net.injected[i];
@@ -1085,7 +1086,8 @@ task automatic test_epoch();
   check(net.intercepted.size() == 1, "read held by the epoch hold");
   // The new write belongs to the pair of the old ones, so it parks
   reg_read(0, RegHold, value);
-  check(value[0] && value[6], $sformatf("HOLD reads %h while a new write waits", value));
+  check(value[0] && value[6] && value[14:8] == 3 && value[22:16] == 0,
+        $sformatf("HOLD reads %h while a new write waits behind three ordered ones", value));
   foreach (held[i]) net.route(held[i]);
   held.delete();
   while (!writes[2].complete) @(posedge clk);

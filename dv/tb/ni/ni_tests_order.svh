@@ -19,21 +19,52 @@ task automatic wait_request(ni_txn txn, int limit);
   check(txn.request_done, $sformatf("%s not taken after %0d cycles", txn.describe(), limit));
 endtask
 
-// The stamp is the registered time of the AXI handshake
+// The stamp is the time registered on entry in the cycle of the handshake
 function automatic void check_stamp(ni_txn txn, ni_packet packet, string what);
   int difference;
   if (packet == null) return;
   difference = int'(signed'(txn.request_time - packet.head.stamp));
-  check(difference >= 0 && difference <= 2,
+  check(difference == 1,
         $sformatf("%s: %s stamped %0d, handshake at time %0d", what, txn.describe(),
                   packet.head.stamp, txn.request_time));
+endfunction
+
+// Cycle in which the answer to a request reached its source, or -1
+function automatic longint answer_cycle(ni_packet request);
+  foreach (net.delivered[i]) begin
+    ni_packet answer = net.delivered[i];
+    if (answer.message_class() == CLASS_RSP && answer.target == request.source &&
+        answer.head.tag == request.head.tag && answer.head.gen == request.head.gen &&
+        answer.head.stamp == request.head.stamp)
+      return answer.tail_cycle;
+  end
+  return -1;
+endfunction
+
+// Decision rules that the ports show. A write whose pair's next AW came
+// before its last W beat goes ordered, and a write injected before the
+// answer to an earlier one of its pair came back goes ordered too.
+function automatic void check_decisions(ni_txn first, ni_txn second, string what);
+  ni_packet first_packet = find_request(first);
+  ni_packet second_packet = find_request(second);
+  longint   first_answer;
+  if (first_packet == null || second_packet == null) return;
+  first_answer = answer_cycle(first_packet);
+  if (second.request_cycle < first.data_cycle)
+    check(first_packet.head.ordered,
+          $sformatf("%s: %s went adaptive with the next AW of its pair before its last W beat",
+                    what, first.describe()));
+  if (first_answer < 0 || second_packet.inject_cycle < first_answer)
+    check(second_packet.head.ordered,
+          $sformatf("%s: %s went adaptive while %s was outstanding", what, second.describe(),
+                    first.describe()));
 endfunction
 
 function automatic string sent_as(ni_txn txn);
   ni_packet packet = find_request(txn);
   if (packet == null) return "not sent";
-  return $sformatf("%s epoch %0d at %0d", packet.head.ordered ? "ordered" : "adaptive",
-                   packet.head.base.epoch, packet.inject_cycle);
+  return $sformatf("%s epoch %0d at %0d #%0d", packet.head.ordered ? "ordered" : "adaptive",
+                   packet.head.base.epoch, packet.inject_cycle, packet.serial);
 endfunction
 
 // DR-21: two writes of one pair at every AW offset. The escape route is
@@ -43,6 +74,7 @@ endfunction
 task automatic test_pair_offsets();
   int max_offset = 24;
   net.keep_log = 1'b1;
+  net.keep_delivered = 1'b1;
   net.escape_extra = 150;
   $display("first len  offset  first                         second");
   for (int long_first = 0; long_first < 2; long_first++)
@@ -52,15 +84,19 @@ task automatic test_pair_offsets();
     ni_txn second = make_write(axi_id_t'(3), TileB, base, long_first ? 3 : 0, 1'b1);
     hold_escape(1'b1);
     core[0].push(first);
+    if (offset == 1) core[0].push(second);
     wait_request(first, 1000);
-    wait_cycles(offset - 1);
-    core[0].push(second);
+    if (offset > 1) begin
+      wait_cycles(offset - 2);
+      core[0].push(second);
+    end
     wait_cycles(300);
     hold_escape(1'b0);
     wait_complete(first, 3000, "pair_offsets: first write");
     wait_complete(second, 3000, "pair_offsets: second write");
     $display("%9d  %6d  %-28s  %s", first.len, int'(second.request_cycle - first.request_cycle),
              sent_as(first), sent_as(second));
+    check_decisions(first, second, "pair_offsets");
     check_stamp(first, find_request(first), "pair_offsets");
     check_stamp(second, find_request(second), "pair_offsets");
     local_failures += model.compare_sram(sram[1], OffsetBits'(base), first.beats() * StrbBits);
@@ -142,6 +178,8 @@ task automatic test_lost_adaptive();
   set_timeout(timeout);
   net.keep_log = 1'b1;
   for (int round = 0; round < 2; round++) begin
+    reg_data_t stale_before;
+    int       writes_before = sram[1].writes_done;
     int       base = 65536 * (round + 1);
     int       gap = round ? 600 : 10;
     ni_txn    first = make_write(axi_id_t'(1), TileB, base, 3, 1'b1);
@@ -152,6 +190,7 @@ task automatic test_lost_adaptive();
     ni_packet packet;
 
     first.expect_error(RESP_SLVERR);
+    reg_read(1, RegStaleRequests, stale_before);
     net.intercept_requests = 1'b1;
     core[0].push(first);
     wait_intercepted(1, 2000);
@@ -159,6 +198,12 @@ task automatic test_lost_adaptive();
     net.intercept_requests = 1'b0;
     check(lost != null && !lost.head.ordered,
           "lost_adaptive: a write with nothing of its pair queued or outstanding went ordered");
+    begin
+      reg_data_t value;
+      reg_read(0, RegHold, value);
+      check(value[14:8] == 0 && value[22:16] == 0,
+            $sformatf("lost_adaptive: HOLD reads %h, an adaptive write counted as ordered", value));
+    end
 
     // A same-pair write that waits, then writes of other pairs
     wait_until(first.request_cycle + gap);
@@ -170,6 +215,12 @@ task automatic test_lost_adaptive();
     same_id = make_write(axi_id_t'(1), TileA, base + 4096, 1, 1'b1);
     foreach (others[i]) core[0].push(others[i]);
     core[0].push(same_id);
+    wait_cycles(40);
+    begin
+      reg_data_t value;
+      reg_read(0, RegHold, value);
+      check(value[6], $sformatf("lost_adaptive: HOLD reads %h while a write waits for its pair", value));
+    end
     foreach (others[i]) begin
       wait_complete(others[i], round_trip, "lost_adaptive: write of another pair");
       if (others[i].complete)
@@ -205,6 +256,15 @@ task automatic test_lost_adaptive();
              gap, first.done_cycle - first.request_cycle, sent_as(second),
              second.done_cycle - first.request_cycle, second.got_b_resp.name());
     drain(3000);
+
+    // A write sent after its own deadline is discarded at its destination
+    if (packet != null && packet.inject_cycle >= second.request_cycle + timeout) begin
+      check(second.got_b_resp == RESP_SLVERR, "lost_adaptive: write sent after its deadline completed OKAY");
+      expect_register(1, RegStaleRequests, stale_before + 1, "lost_adaptive");
+      check(sram[1].writes_done == writes_before + 2,
+            $sformatf("lost_adaptive: %0d writes performed at B, expected the 2 of other pairs",
+                      sram[1].writes_done - writes_before));
+    end
     local_failures += model.compare_sram(sram[1], OffsetBits'(base), 4 * StrbBits);
   end
 endtask
@@ -213,6 +273,7 @@ endtask
 
 task automatic test_atomic_pair();
   net.keep_log = 1'b1;
+  net.keep_delivered = 1'b1;
   net.escape_extra = 150;
   for (int offset = 1; offset <= 16; offset++) begin
     int    base = 4096 * offset;
@@ -220,13 +281,17 @@ task automatic test_atomic_pair();
     ni_txn write = make_write(axi_id_t'(4), TileB, base, 0, 1'b1);
     hold_escape(1'b1);
     core[0].push(atomic);
+    if (offset == 1) core[0].push(write);
     wait_request(atomic, 1000);
-    wait_cycles(offset - 1);
-    core[0].push(write);
+    if (offset > 1) begin
+      wait_cycles(offset - 2);
+      core[0].push(write);
+    end
     wait_cycles(300);
     hold_escape(1'b0);
     wait_complete(atomic, 3000, "atomic_pair: atomic");
     wait_complete(write, 3000, "atomic_pair: write");
+    check_decisions(atomic, write, "atomic_pair");
     $display("atomic_pair: offset %0d, atomic %s, write %s", int'(write.request_cycle - atomic.request_cycle),
              sent_as(atomic), sent_as(write));
     local_failures += model.compare_sram(sram[1], OffsetBits'(base), StrbBits);
@@ -333,6 +398,11 @@ task automatic test_stream_rate();
     drain(20000);
     $display("%-10s  %12.4f  %11.4f  %8.3f  %7d  %8d", names[p], rate / 16.0, rate, rate / full_rate,
              net.ordered_writes - ordered_before, net.adaptive_writes - adaptive_before);
+    // With the next AW always queued, only the first write to each tile of
+    // a rotation goes adaptive
+    check(net.adaptive_writes - adaptive_before == (patterns[p].size() > 1 ? patterns[p].size() : 0),
+          $sformatf("stream_rate: %0d writes over %s went adaptive", net.adaptive_writes - adaptive_before,
+                    names[p]));
     check(rate >= 0.97 * full_rate,
           $sformatf("stream_rate: one AWID over %s writes %.4f beats per cycle, below 97%% of 16/17",
                     names[p], rate));
