@@ -157,9 +157,15 @@ module lny_cfg_count #(
   end
 
   // Answer
+  // The index field can name more counters than there are, so the read is
+  // a compare per counter rather than an index into count_q.
   always_comb begin
     count_read = '0;
-    if (!target.clear_all) count_read[CountBits-1:0] = count_q[target.index];
+    for (int counter = 0; counter < Counters; counter++) begin
+      if (!target.clear_all && int'(target.index) == counter) begin
+        count_read[CountBits-1:0] = count_q[counter];
+      end
+    end
   end
 
   lny_cfg_answer #(

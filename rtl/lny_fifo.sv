@@ -71,4 +71,10 @@ module lny_fifo #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) int'(count_q) <= Depth)
   else $error("lny_fifo: count past depth");
 
+  // Both pointers wrap at the last entry, so a depth that is not a power of
+  // two never reads or writes past the storage
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      int'(read_pointer_q) < Depth && int'(write_pointer_q) < Depth)
+  else $error("lny_fifo: pointer past the last entry");
+
 endmodule

@@ -190,7 +190,18 @@ module lny_ram #(
       end
     end
 
-    assign read_data_o = row_read_data[read_row_q][Width-1:0];
+    // Output row mux
+    // A single row needs no mux. Above that, the row register only loads
+    // rows of addresses below Depth, which the read address check below
+    // holds, so the mux index stays inside the rows.
+    if (Rows == 1) begin : g_one_row
+      assign read_data_o = row_read_data[0][Width-1:0];
+    end else begin : g_row_mux
+      assign read_data_o = row_read_data[read_row_q][Width-1:0];
+    end
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) int'(read_row_q) < Rows)
+    else $error("lny_ram: read row past the last row");
 
   end
 
