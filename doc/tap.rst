@@ -307,18 +307,34 @@ variable ``LNY_BITBANG_PORT`` names another, and defines these procs:
        prints it
    * - ``lny_load_table ROUTER FILE``
      - writes a table file into the shadow bank of one router through
-       CFGACC. Every entry of the bank is written, so entries that the
-       file leaves out become invalid. WAIT repeats a scan, and FAULT
-       stops the proc with an error.
+       CFGACC. An entry of the file gets both words. Every other entry of
+       the bank gets a zero second word, which clears its valid bit, and
+       its rectangle is left as it was because an invalid entry's
+       rectangle is never used.
+   * - ``lny_flood ROUTER``
+     - writes 1 to ROOT of one router, which starts a flood of the time
+       base from it (see :doc:`time`)
+   * - ``lny_time ROUTER``
+     - reads TIME_LO and then TIME_HI of one router, prints the time and
+       returns it
    * - ``lny_commit T``
      - writes COMMIT_LO, COMMIT_HI and COMMIT_ARM (see the time registers)
        of every router with T, then checks each router's FAULT and fails
        if any refused
 
-``lny_load_table`` takes the number of rectangles from the IDCODE part
-number (32 for part 1, 8 for part 2) and the shadow bank from
-PORT_STATUS. Bank 0 is written when only bank 1 is live, bank 1 when
-only bank 0 or neither is live, and the proc fails while both are live.
+Every proc selects CFGACC on its router with a 20-bit IR scan that puts
+the other three in BYPASS. WAIT repeats a scan, and FAULT stops a proc
+with an error. The first access after the IR scan also shows a FAULT left
+over from earlier, and the proc then clears it through TAP_STATUS and
+makes that access again. A read's value comes back with the next scan,
+so the procs chain their accesses and add a scan only to collect the last
+read or the answer of the last write.
+
+``lny_load_table`` takes the number of rectangles from the part number
+of the IDCODE that OpenOCD read when it examined the chain (32 for part 1,
+8 for part 2), and the shadow bank from PORT_STATUS. Bank 0 is written
+when only bank 1 is live, bank 1 when only bank 0 or neither is live, and
+the proc fails while both are live.
 
 With ``make tap`` running, the bring-up sequence is::
 
@@ -374,43 +390,57 @@ Simulation with OpenOCD
 ``make tap`` builds ``dv/tb/tap_mesh``, a 4x4 mesh of the small build
 with idle AXI and APB ports, and serves row 0's chain as a remote_bitbang
 server on 127.0.0.1:44853. Each bitbang write holds the pins for one core
-cycle (``+tck_half=1``), so TCK runs at half the core clock. The time base
-counts from reset, and at this speed the bring-up command arms the commit
-well before time 0x9C40. With four core cycles a write (``+tck_half=4``,
-TCK near 48 MHz) the session outlasts 0x9C40 and the arms are refused. The server stops when OpenOCD quits, when
-no client connects within 300 s, when a connected client is silent for
-60 s, and at a cycle limit.
+cycle (``+tck_half=1``), so TCK runs at half the core clock. With
+``+tck_half=4`` a write takes four core cycles (TCK at 48 MHz), and with
+``+tck_ps=10000`` it takes 10 ns whatever the core clock does, so TCK runs
+at 50 MHz. The server stops when OpenOCD quits, when no client connects
+within 300 s, when a connected client is silent for 60 s, and at a cycle
+limit.
 
 The test ``tap_mesh`` in ``make test`` starts the bring-up command above
 itself against a free port, passed in ``LNY_BITBANG_PORT``. It follows the
 chain from the pins with its own model of the controller and checks that
 ``lny_idcode`` read the IDCODE of each router alone. It reads every word of
 the shadow bank of each router of the row over APB and compares router 2
-with the table file and the others with zero, and checks that COMMIT_LO,
-COMMIT_HI and COMMIT_ARM with 0x9C40 reached the time block of every
-router. With ``+commit`` it also requires OpenOCD to exit without an error
-and every router of the row to change its epoch exactly once, in the cycle
-whose time is 0x9C40.
+with the table file (the first word only where the entry is valid) and
+the others with zero, and checks that COMMIT_LO, COMMIT_HI and COMMIT_ARM
+with 0x9C40 reached the time block of every router. With ``+commit`` it
+also requires OpenOCD to exit without an error and every router of the
+row to change its epoch exactly once, in the cycle whose time is 0x9C40.
+It prints the TCK cycles of the session (OpenOCD's own examination of the
+chain included), the CFGACC scans and WAIT answers of each router, and
+the cycle of each router's arm.
 
-At the real TCK the command cannot arm the commit in time. In the CI run
-(``make test TEST=tap_mesh``, TCK at half the core clock) OpenOCD finishes
-at core cycle 25,893 counted from reset, so the session takes at most
-12,900 TCK cycles, with 207 CFGACC scans, 180 of them to router 2 for its
-table. At 50 MHz, 7.68 core cycles a TCK cycle, the same session takes up
-to about 99,000 core cycles, and the arms come at its end, while the
-routers refuse an arm less than 64 cycles ahead of 0x9C40, that is after
-time 39,936 counted from reset. ``lny_commit`` then stops with an error
-on the refused routers, so nothing commits at a wrong time. The 50 MHz
-figure is scaled from the CI run, not measured at that TCK. Bring-up at
-50 MHz therefore sets the time base first (a flood from the root, see
-:doc:`time`), reads TIME_LO and TIME_HI of a router through CFGACC and
-passes ``lny_commit`` a T far enough ahead to cover the rest of the
-session, for example the time read plus 2^20 cycles (2.7 ms at 384 MHz,
-more than 130,000 TCK cycles). Only the requirements' fixed 0x9C40 needs
-the fast TCK of the simulation.
+The time base counts from reset, so the fixed T of 0x9C40 works only for
+a session that starts at reset and arms every router before time 39,936,
+the last time that leaves the 64 cycles the arm needs. The CI run
+(``make test TEST=tap_mesh``) stops the clocks of the other three rows
+(``+quiet_rows``) and runs TCK at half the core clock. Its session takes
+8,903 TCK cycles and ends at core cycle 18,141, and 58 of the 118 scans to
+router 2 answer WAIT and are repeated. At 50 MHz (``+quiet_rows
++tck_ps=10000``) nothing answers WAIT, and the session takes 5,151 TCK
+cycles, 60 CFGACC scans to router 2 and 4 to each other router. Router 3
+is armed at time 39,810, only 126 cycles before the last arm time, and at
+48 MHz the same session would end after it.
 
-The time base counts from reset, so the whole session must end before time
-0x9C40. To keep the CI run short it stops the clocks of the other three
-rows (``+quiet_rows``) and holds each bitbang write for one core cycle
-(``+tck_half=1``). The runs in ``runs.long`` clock every tile with TCK near
-48 MHz, and their sessions outlast 0x9C40, so they do not judge the commit.
+A real bring-up starts long after reset, so it sets the time base first,
+reads the time and commits at a later T::
+
+  openocd -f tests/openocd/chain4.cfg -c "lny_idcode; lny_flood 1; lny_load_table 2 tests/maps/dead3.tbl; lny_commit [expr {[lny_time 1] + 0x4000}]; shutdown"
+
+The lead must cover the rest of the session after the time is read, about
+1,100 TCK cycles or 8,500 core cycles at 50 MHz. On a chip the debugger
+adds its own delay between scans, so a far larger lead is normal there,
+for example 2^20 cycles (2.7 ms at 384 MHz). If the lead is too short,
+the routers refuse the arm and ``lny_commit`` fails, so nothing commits
+at a wrong time.
+
+``tap_mesh`` runs this command with ``+timed``, which also releases the
+tiles from reset one cycle apart, so that their times agree only after the
+flood. Its entry in ``runs.long`` clocks every tile and runs TCK at
+50 MHz, and with ``+commit`` it requires every tile's time to be valid
+after the flood, the commit words of every router to hold the time that
+router 1 answered plus 0x4000, and each router of the row to change its
+epoch exactly once, in the cycle whose time is that T and within one
+cycle of router 0. The other two entries of ``runs.long`` clock every tile
+with TCK at 48 MHz and do not judge the commit.

@@ -19,6 +19,8 @@ module tb_tap_mesh
 
   // By default one remote_bitbang write holds the pins for four core
   // cycles, so TCK runs near 48 MHz against the 384 MHz core clock.
+  // +tck_ps instead holds them for a time, so TCK runs free of the core
+  // clock (10,000 ps gives 50 MHz).
   localparam int DefaultTckHalf = 4;
 
   localparam int Tables = 5;
@@ -31,6 +33,7 @@ module tb_tap_mesh
   localparam reg_addr_t AddrCommitLo = 14'h040A;
   localparam reg_addr_t AddrCommitHi = 14'h040B;
   localparam reg_addr_t AddrCommitArm = 14'h040C;
+  localparam reg_addr_t AddrTimeLo = 14'h0402;
   localparam reg_addr_t AddrPortStatus = 14'h020C;
 
   // The command of the requirements, as typed
@@ -41,6 +44,16 @@ module tb_tap_mesh
   localparam string TableFile = "tests/maps/dead3.tbl";
   localparam int TableRouter = 2;
   localparam logic [63:0] CommitTime = 64'h9C40;
+
+  // Bring-up at the real TCK: flood from router 1, load the table, then
+  // commit CommitLead cycles after the time read from router 1
+  localparam int TimeRouter = 1;
+  localparam logic [63:0] CommitLead = 64'h4000;
+  localparam string TimedBringUp = {
+    "openocd -f tests/openocd/chain4.cfg -c \"lny_idcode; lny_flood 1; ",
+    "lny_load_table 2 tests/maps/dead3.tbl; lny_commit [expr {[lny_time 1] + 0x4000}]; ",
+    "shutdown\""
+  };
 
   import "DPI-C" function int bitbang_listen(input int port);
   import "DPI-C" function int bitbang_spawn(input string command, input int port);
@@ -73,6 +86,7 @@ module tb_tap_mesh
   longint                                             cycle_limit;
   int                                                 row;
   int                                                 tck_half;
+  int                                                 tck_ps;
   logic     [TILES-1:0]                               clock_on;
 
   initial clk = 1'b0;
@@ -91,6 +105,7 @@ module tb_tap_mesh
   logic        [TILES-1:0]                tile_tdo;
   reg_req_t    [TILES-1:0]                time_req;
   logic        [TILES-1:0][TimeBits-1:0]  tile_time;
+  logic        [TILES-1:0]                tile_time_valid;
   logic        [TILES-1:0]                tile_epoch;
 
   for (genvar tile = 0; tile < TILES; tile++) begin : g_tile
@@ -142,6 +157,7 @@ module tb_tap_mesh
         .irq_o        (irq[tile]),
         .time_req_o   (time_req[tile]),
         .time_o       (tile_time[tile]),
+        .time_valid_o (tile_time_valid[tile]),
         .epoch_o      (tile_epoch[tile])
     );
   end
@@ -218,6 +234,7 @@ module tb_tap_mesh
   int               idcode_alone    [COLS];
   int               idcode_reads;
   int               cfgacc_scans    [COLS];
+  int               cfgacc_waits    [COLS];
 
   function automatic tap_state_e tap_next(tap_state_e state, logic mode);
     case (state)
@@ -274,7 +291,12 @@ module tb_tap_mesh
           fail($sformatf("router %0d IDCODE %h, expected %h", router, value, ExpectedIdCode));
         end
       end
-      if (instruction[router] == IrCfgAcc) cfgacc_scans[router]++;
+      if (instruction[router] == IrCfgAcc) begin
+        cfgacc_scans[router]++;
+        if ({shifted_out[offset+2], shifted_out[offset+1], shifted_out[offset]} == 3'b010) begin
+          cfgacc_waits[router]++;
+        end
+      end
       offset += length;
     end
     if (idcodes == 1) begin
@@ -292,6 +314,7 @@ module tb_tap_mesh
     foreach (instruction[router]) instruction[router] = IrIdCode;
     foreach (idcode_alone[router]) idcode_alone[router] = 0;
     foreach (cfgacc_scans[router]) cfgacc_scans[router] = 0;
+    foreach (cfgacc_waits[router]) cfgacc_waits[router] = 0;
     idcode_reads = 0;
   end
 
@@ -320,30 +343,60 @@ module tb_tap_mesh
     end
   end
 
+  // TCK cycles of the session
+  logic   serving;
+  longint tck_cycles;
+
+  initial begin
+    serving    = 1'b0;
+    tck_cycles = 0;
+  end
+
+  always @(posedge tck[row]) begin
+    if (serving) tck_cycles++;
+  end
+
   // Register-bus writes that reach each router's time block
-  reg_data_t commit_lo  [COLS];
-  reg_data_t commit_hi  [COLS];
-  int        commit_arms[COLS];
+  reg_data_t           commit_lo  [COLS];
+  reg_data_t           commit_hi  [COLS];
+  int                  commit_arms[COLS];
+  logic [TimeBits-1:0] time_read  [COLS];
 
   for (genvar column = 0; column < COLS; column++) begin : g_commit_watch
+    logic valid_before;
     initial begin
       commit_lo[column]   = '0;
       commit_hi[column]   = '0;
       commit_arms[column] = 0;
+      time_read[column]   = '0;
+      valid_before        = 1'b0;
     end
+
+    // A request stays valid until the cycle of its answer, so each access
+    // is taken in the cycle in which valid rises
     always @(posedge clk) begin
       reg_req_t request;
       request = time_req[row*COLS+column];
-      if (request.valid && request.write) begin
+      if (request.valid && !valid_before && request.write) begin
         if (request.addr == AddrCommitLo) commit_lo[column] = request.wdata;
         if (request.addr == AddrCommitHi) commit_hi[column] = request.wdata;
-        if (request.addr == AddrCommitArm && request.wdata[0]) commit_arms[column]++;
+        if (request.addr == AddrCommitArm && request.wdata[0]) begin
+          $display("tap_mesh: router %0d arm written at cycle %0d, time %h", column, cycles,
+                   tile_time[row*COLS+column]);
+          commit_arms[column]++;
+        end
       end
+      // TIME_LO answers with the time of the cycle that samples the read
+      if (request.valid && !valid_before && !request.write && request.addr == AddrTimeLo) begin
+        time_read[column] = tile_time[row*COLS+column];
+      end
+      valid_before = request.valid;
     end
   end
 
-  // Epoch flips of the row, with the time of the cycle that shows them
+  // Epoch flips of the row, with the time and cycle that show them
   logic [TimeBits-1:0] flip_time [COLS];
+  longint              flip_cycle[COLS];
   int                  flips     [COLS];
 
   for (genvar column = 0; column < COLS; column++) begin : g_flip_watch
@@ -354,18 +407,28 @@ module tb_tap_mesh
       tile = row * COLS + column;
       if (rst_n[tile] && !$isunknown(epoch_before) && tile_epoch[tile] !== epoch_before) begin
         flips[column]++;
-        flip_time[column] = tile_time[tile];
+        flip_time[column]  = tile_time[tile];
+        flip_cycle[column] = cycles;
       end
       epoch_before = tile_epoch[tile];
     end
   end
 
+  task automatic hold_pins();
+    if (tck_ps > 0) begin
+      #(tck_ps);
+    end else begin
+      repeat (tck_half) @(posedge clk);
+      #1;
+    end
+  endtask
+
   // remote_bitbang server
   //
   // Serves the chain of one row until OpenOCD quits or goes silent, and
   // returns OpenOCD's exit status when this testbench started it.
-  task automatic serve(input logic start_openocd, input int port, input int connect_wait_ms,
-                       output int exit_status);
+  task automatic serve(input logic start_openocd, input string command, input int port,
+                       input int connect_wait_ms, output int exit_status);
     int pid = -1;
     int value;
     int bound;
@@ -377,8 +440,8 @@ module tb_tap_mesh
       return;
     end
     if (start_openocd) begin
-      $display("tap_mesh: running %s on port %0d", BringUp, bound);
-      pid = bitbang_spawn(BringUp, bound);
+      $display("tap_mesh: running %s on port %0d", command, bound);
+      pid = bitbang_spawn(command, bound);
       if (pid < 0) fail("cannot start OpenOCD");
     end else begin
       $display("tap_mesh: remote_bitbang on 127.0.0.1:%0d, waiting %0d s for OpenOCD", bound,
@@ -390,6 +453,7 @@ module tb_tap_mesh
       return;
     end
 
+    serving = 1'b1;
     forever begin
       value = bitbang_receive(60000);
       if (value < 0 || value == "Q") break;
@@ -397,17 +461,16 @@ module tb_tap_mesh
         tck[row] = value[2];
         tms[row] = value[1];
         tdi[row] = value[0];
-        repeat (tck_half) @(posedge clk);
-        #1;
+        hold_pins();
       end else if (value == "R") begin
         bitbang_send(tdo[row] ? "1" : "0");
       end else if (value >= "r" && value <= "u") begin
         // TRST is the upper bit of the reset pair; SRST is not wired
         trst_n[row] = !(value == "t" || value == "u");
-        repeat (tck_half) @(posedge clk);
-        #1;
+        hold_pins();
       end
     end
+    serving = 1'b0;
     bitbang_close();
     if (pid >= 0) exit_status = bitbang_reap(pid, 10000);
     $display("tap_mesh: OpenOCD finished at cycle %0d with status %0d", cycles, exit_status);
@@ -487,6 +550,9 @@ module tb_tap_mesh
       for (int index = 0; index < TableWords; index++) begin
         reg_addr_t addr = reg_addr_t'(RegTableBase + bank * TableWords + index);
         reg_data_t want = (column == TableRouter) ? expected[index] : '0;
+        // The rectangle of an entry that is not valid is never used, and
+        // lny_load_table writes only the second word of such an entry
+        if (column == TableRouter && index % 2 == 0 && !expected[index+1][31]) continue;
         apb_access(tile, 1'b0, addr, '0, value, error);
         if (error || value !== want) begin
           mismatches++;
@@ -519,12 +585,14 @@ module tb_tap_mesh
   endtask
 
   initial begin
-    int   port;
-    int   connect_wait;
-    int   exit_status;
-    logic start_openocd;
-    logic check_commit;
-    int   idle_cycles;
+    int                  port;
+    int                  connect_wait;
+    int                  exit_status;
+    logic                start_openocd;
+    logic                check_commit;
+    logic                timed;
+    logic [TimeBits-1:0] commit_time;
+    int                  idle_cycles;
 
     errors = 0;
     cycles = 0;
@@ -533,6 +601,7 @@ module tb_tap_mesh
     if (!$value$plusargs("connect_wait=%d", connect_wait)) connect_wait = 300;
     if (!$value$plusargs("cycle_limit=%d", cycle_limit)) cycle_limit = 4_000_000;
     if (!$value$plusargs("tck_half=%d", tck_half)) tck_half = DefaultTckHalf;
+    if (!$value$plusargs("tck_ps=%d", tck_ps)) tck_ps = 0;
 
     // +quiet_rows stops the clocks of the other rows, which holds them in
     // reset and makes the run about four times faster
@@ -541,6 +610,7 @@ module tb_tap_mesh
     end
     start_openocd = $test$plusargs("openocd");
     check_commit  = $test$plusargs("commit");
+    timed         = $test$plusargs("timed");
     if (start_openocd) begin
       port = 0;
       if (!$value$plusargs("connect_wait=%d", connect_wait)) connect_wait = 30;
@@ -560,7 +630,19 @@ module tb_tap_mesh
     trst_n = '0;
     rst_n = '0;
     repeat (8) @(posedge clk);
-    #1 rst_n = clock_on;
+    #1;
+
+    // With +timed the tiles leave reset one cycle apart, so their times
+    // agree only once the flood has set them
+    if (timed) begin
+      for (int tile = 0; tile < TILES; tile++) begin
+        rst_n[tile] = clock_on[tile];
+        @(posedge clk);
+        #1;
+      end
+    end else begin
+      rst_n = clock_on;
+    end
     trst_n[row] = 1'b1;
     repeat (16) @(posedge clk);
     #1;
@@ -570,20 +652,27 @@ module tb_tap_mesh
       repeat (idle_cycles) @(posedge clk);
       $display("tap_mesh: %0d cycles in %0d ms", idle_cycles, bitbang_wall_ms() - start);
     end else begin
-      serve(start_openocd, port, connect_wait * 1000, exit_status);
+      serve(start_openocd, timed ? TimedBringUp : BringUp, port, connect_wait * 1000, exit_status);
+      $display("tap_mesh: session of %0d TCK cycles, CFGACC scans per router %p, WAIT answers %p",
+               tck_cycles, cfgacc_scans, cfgacc_waits);
     end
 
     if (start_openocd) begin
       for (int router = 0; router < COLS; router++) begin
         if (idcode_alone[router] == 0) fail($sformatf("router %0d: lny_idcode read no IDCODE", router));
       end
-      $display("tap_mesh: %0d IDCODEs read, CFGACC scans per router %p", idcode_reads, cfgacc_scans);
+      $display("tap_mesh: %0d IDCODEs read", idcode_reads);
       check_tables();
 
       // The arm writes reach every router even while its time block
       // refuses them
+      commit_time = timed ? time_read[TimeRouter] + CommitLead : CommitTime;
+      if (timed) begin
+        $display("tap_mesh: router %0d read time %h, commit expected at %h", TimeRouter,
+                 time_read[TimeRouter], commit_time);
+      end
       for (int router = 0; router < COLS; router++) begin
-        if ({commit_hi[router], commit_lo[router]} != CommitTime || commit_arms[router] == 0) begin
+        if ({commit_hi[router], commit_lo[router]} != commit_time || commit_arms[router] == 0) begin
           fail($sformatf("router %0d: commit time %h, %0d arms", router,
                          {commit_hi[router], commit_lo[router]}, commit_arms[router]));
         end
@@ -591,13 +680,24 @@ module tb_tap_mesh
 
       if (check_commit) begin
         if (exit_status != 0) fail($sformatf("OpenOCD exit status %0d", exit_status));
-        wait_for_time(CommitTime + 16);
+        wait_for_time(commit_time + 16);
+        for (int tile = 0; tile < TILES; tile++) begin
+          if (timed && clock_on[tile] && !tile_time_valid[tile]) begin
+            fail($sformatf("tile %0d: time not valid after the flood", tile));
+          end
+        end
         for (int router = 0; router < COLS; router++) begin
-          if (flips[router] != 1 || flip_time[router] != CommitTime) begin
+          if (flips[router] != 1 || flip_time[router] != commit_time) begin
             fail($sformatf("router %0d: %0d epoch flips, the last at time %h", router,
                            flips[router], flip_time[router]));
           end else begin
-            $display("tap_mesh: router %0d committed at time %h", router, flip_time[router]);
+            $display("tap_mesh: router %0d committed at time %h in cycle %0d", router,
+                     flip_time[router], flip_cycle[router]);
+          end
+          // Synced counters differ by one cycle at most
+          if (flip_cycle[router] > flip_cycle[0] + 1 || flip_cycle[0] > flip_cycle[router] + 1) begin
+            fail($sformatf("router %0d committed in cycle %0d, router 0 in cycle %0d", router,
+                           flip_cycle[router], flip_cycle[0]));
           end
         end
       end else begin

@@ -1,6 +1,6 @@
 // Router tile with fixed types, so hierarchical verilation builds it once.
-// It also brings out the register-bus requests to the time block, the time
-// and the epoch.
+// It also brings out the register-bus requests to the time block, the time,
+// its valid flag and the epoch.
 
 module tb_tap_tile
   import lny_pkg::*;
@@ -27,7 +27,8 @@ module tb_tap_tile
     output logic                                       tdo_o,
     output logic                                       irq_o,
     output reg_req_t                                   time_req_o,
-    output logic        [TimeBits-1:0]                 time_o,
+    output logic        [ TimeBits-1:0]                time_o,
+    output logic                                       time_valid_o,
     output logic                                       epoch_o
 );
 
@@ -55,8 +56,9 @@ module tb_tap_tile
       .irq_o        (irq_o)
   );
 
-  assign time_req_o = u_router.target_req[RegTargetTime];
-  assign time_o     = u_router.time_value;
-  assign epoch_o    = u_router.epoch;
+  assign time_req_o   = u_router.target_req[RegTargetTime];
+  assign time_o       = u_router.time_value;
+  assign time_valid_o = u_router.time_valid;
+  assign epoch_o      = u_router.epoch;
 
 endmodule
