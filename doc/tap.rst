@@ -420,8 +420,9 @@ the last time that leaves the 64 cycles the arm needs. The CI run
 router 2 answer WAIT and are repeated. At 50 MHz (``+quiet_rows
 +tck_ps=10000``) nothing answers WAIT, and the session takes 5,151 TCK
 cycles, 60 CFGACC scans to router 2 and 4 to each other router. Router 3
-is armed at time 39,810, only 126 cycles before the last arm time, and at
-48 MHz the same session would end after it.
+is armed at time 39,810, only 126 cycles before the last arm time, and
+all four routers commit at 0x9C40. This run is in ``runs.long``. At
+48 MHz the same session would arm router 3 too late.
 
 A real bring-up starts long after reset, so it sets the time base first,
 reads the time and commits at a later T::
@@ -442,5 +443,5 @@ flood. Its entry in ``runs.long`` clocks every tile and runs TCK at
 after the flood, the commit words of every router to hold the time that
 router 1 answered plus 0x4000, and each router of the row to change its
 epoch exactly once, in the cycle whose time is that T and within one
-cycle of router 0. The other two entries of ``runs.long`` clock every tile
+cycle of router 0. Two more entries of ``runs.long`` clock every tile
 with TCK at 48 MHz and do not judge the commit.
