@@ -192,16 +192,13 @@ module lny_ram #(
 
     // Output row mux
     // A single row needs no mux. Above that, the row register only loads
-    // rows of addresses below Depth, which the read address check below
-    // holds, so the mux index stays inside the rows.
+    // rows of addresses below Depth, so the mux index stays inside the
+    // rows. Both are asserted at the end of the module.
     if (Rows == 1) begin : g_one_row
       assign read_data_o = row_read_data[0][Width-1:0];
     end else begin : g_row_mux
       assign read_data_o = row_read_data[read_row_q][Width-1:0];
     end
-
-    assert property (@(posedge clk_i) disable iff (!rst_ni) int'(read_row_q) < Rows)
-    else $error("lny_ram: read row past the last row");
 
   end
 
@@ -213,5 +210,10 @@ module lny_ram #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(read_enable_i && (int'(read_address_i) >= Depth)))
   else $error("lny_ram: read address out of range");
+
+  if (Depth * Width > ThresholdBits) begin : g_row_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni) int'(g_macro.read_row_q) < g_macro.Rows)
+    else $error("lny_ram: read row past the last row");
+  end
 
 endmodule
