@@ -422,7 +422,8 @@ router 2 answer WAIT and are repeated. At 50 MHz (``+quiet_rows
 cycles, 60 CFGACC scans to router 2 and 4 to each other router. Router 3
 is armed at time 39,810, only 126 cycles before the last arm time, and
 all four routers commit at 0x9C40. This run is in ``runs.long``. At
-48 MHz the same session would arm router 3 too late.
+48 MHz (``+tck_half=4``, every tile clocked) the same session arms
+router 3 at time 41,465, which the router refuses.
 
 A real bring-up starts long after reset, so it sets the time base first,
 reads the time and commits at a later T::
