@@ -322,11 +322,12 @@ variable ``LNY_BITBANG_PORT`` names another, and defines these procs:
        of every router with T, then checks each router's FAULT and fails
        if any refused
 
-Every proc selects CFGACC on its router with a 20-bit IR scan that puts
-the other three in BYPASS. WAIT repeats a scan, and FAULT stops a proc
-with an error. The first access after the IR scan also shows a FAULT left
-over from earlier, and the proc then clears it through TAP_STATUS and
-makes that access again. A read's value comes back with the next scan,
+The procs other than ``lny_idcode`` select CFGACC on a router with a
+20-bit IR scan that puts the other three in BYPASS. WAIT repeats a scan,
+and FAULT stops a proc with an error (``lny_commit`` goes on to the other
+routers first). The first access after the IR scan also shows a FAULT
+left over from earlier, and the proc then clears it through TAP_STATUS
+and makes that access again. A read's value comes back with the next scan,
 so the procs chain their accesses and add a scan only to collect the last
 read or the answer of the last write.
 
