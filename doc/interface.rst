@@ -193,7 +193,8 @@ into blocks, each decoded by the unit that owns it.
      - links, 64 words per mesh port starting at 0x0100 + 64 x port
      - :doc:`regs_link`
    * - 0x0200 to 0x02FF
-     - switch (reservations, turn masks, dead-neighbour mask, age)
+     - switch (reservations, turn masks, dead-neighbour mask, age, escape
+       wait)
      - :doc:`regs_router`
    * - 0x0300 to 0x03FF
      - network interface

@@ -72,6 +72,12 @@ Control registers
      - read-write
      - 0x0A0A
      - [15:0] as in bank 0
+   * - 0x0210
+     - ``ESCAPE_WAIT``
+     - read-write
+     - 0
+     - [7:0] cycles an adaptive head waits for an adaptive VC before it
+       falls back to the escape VC (see :doc:`router`, Escape wait)
 
 The turn-mask bits with equal input and output are stored but have no
 effect, because U-turns are always refused.

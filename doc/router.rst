@@ -347,7 +347,9 @@ guard:
    saturated at 15 (for L, the NI credits of those VCs).
 #. When no port of the set has a free adaptive VC with a credit, the packet
    falls back to the escape VC of its class on the primary port, if that VC
-   is free, has a credit and the primary port is alive.
+   is free, has a credit and the primary port is alive. The fall-back
+   requests only once the head's escape wait has passed (see Escape wait
+   below).
 #. When neither is available the packet waits on the best adaptive port by
    the rule in step 2 and is re-evaluated later.
 
@@ -356,6 +358,43 @@ specific output VC is picked in the allocate stage from the flags described
 under Allocation: the escape or scheduled VC, or for the adaptive class the
 lowest-numbered adaptive VC of the class whose free and credit flags are
 set.
+
+Escape wait
+~~~~~~~~~~~
+
+A fall-back is for good, because a packet that has entered the escape VC
+stays there to its destination. Under load that crowds the escape links,
+which also carry the ordered requests. ``ESCAPE_WAIT`` (see
+:doc:`regs_router`) therefore lets an adaptive head wait a number of cycles
+for an adaptive VC before it falls back. The reset value 0 keeps the
+fall-back immediate.
+
+Every input VC counts the wait of its front head. The count is 0 in the
+cycle after a new head is first routed at the front, and in the cycle in
+which a head routed as the second one reaches the front. It grows by one
+per cycle and saturates at 255. A head whose current choice is the
+fall-back makes no request while its count is below ``ESCAPE_WAIT``. It is
+routed again like any waiting head, and it takes an adaptive VC as soon as
+the credit summary shows one free with a credit. Routing it again does not
+restart its count. Because the fall-back is only delayed, never removed,
+deadlock freedom is unchanged. A waiting head makes no request, so its age
+counter does not run either.
+
+For example, with both adaptive request VCs at E held by open packets, a
+request that arrives on input N in cycle t with set {E} leaves on the
+request escape VC at E in cycle t+3 when ``ESCAPE_WAIT`` is 0, and in cycle
+t+3+N when it is N. If one adaptive VC at E frees during the wait, the
+head leaves on that VC instead.
+
+A write to ``ESCAPE_WAIT`` applies from the cycle after its answer, to the
+heads that already wait as well. A head whose count has already reached
+the new value falls back at once, and one that has not waits until its
+count reaches it.
+
+We suggest starting from about one best-effort credit loop, L + 7 cycles
+(11 at L = 4), because a held adaptive VC or a spent credit mostly frees
+within one loop. This value is a starting point that the saturation runs
+have yet to confirm against a wait of 0.
 
 The router does not check that the ports of a set lie on a minimal path.
 The table builder (see Table building below) puts only such ports into a

@@ -33,6 +33,7 @@ module lny_in
     input logic [          1:0][TurnBits-1:0] turn_mask_request_i,
     input logic [          1:0][TurnBits-1:0] turn_mask_response_i,
     input logic [          7:0]               age_limit_i,
+    input logic [          7:0]               escape_wait_i,
 
     // Previous cycle's output credit summary
     input logic [ClassCount-1:0][PortCount-1:0]                adaptive_free_i,
@@ -82,6 +83,7 @@ module lny_in
   localparam int RouteBits = $bits(route_t);
   localparam int Positions = 3;
   localparam logic [7:0] AgeMax = 8'hFF;
+  localparam logic [7:0] WaitMax = 8'hFF;
 
   typedef logic [SlotIndexBits-1:0] slot_t;
   typedef logic [CountBits-1:0] count_t;
@@ -109,6 +111,7 @@ module lny_in
     port_e         port;
     port_set_t     port_onehot;
     logic          escape;
+    logic          fallback;
     route_t        route;
   } choice_t;
 
@@ -164,6 +167,9 @@ module lny_in
   choice_t       [      VcCount-1:0]                second_now;
   logic          [      VcCount-1:0][          7:0] age_q;
   logic          [      VcCount-1:0]                aged_q;
+  logic          [      VcCount-1:0][          7:0] wait_q;
+  logic          [      VcCount-1:0]                wait_done_q;
+  logic                                             wait_zero_q;
 
   // Input stage
   logic          [      VcCount-1:0]                route_new;
@@ -184,6 +190,7 @@ module lny_in
   logic          [              1:0][  VcCount-1:0] primary_alive;
   logic          [              1:0][  VcCount-1:0] primary_only;
   logic          [              1:0][  VcCount-1:0] choice_escape;
+  logic          [              1:0][  VcCount-1:0] choice_fallback;
   port_set_t     [              1:0][  VcCount-1:0] choice_onehot;
   port_e         [              1:0][  VcCount-1:0] choice_port;
   choice_t       [              1:0][  VcCount-1:0] candidate_choice;
@@ -374,6 +381,7 @@ module lny_in
       .escape_free_i  (escape_free_i),
       .level_i        (level_i),
       .escape_o       (choice_escape),
+      .fallback_o     (choice_fallback),
       .port_onehot_o  (choice_onehot),
       .port_o         (choice_port)
   );
@@ -388,6 +396,7 @@ module lny_in
               port: choice_port[position][vc],
               port_onehot: choice_onehot[position][vc],
               escape: choice_escape[position][vc],
+              fallback: choice_fallback[position][vc],
               route: '0
           };
     end
@@ -474,6 +483,7 @@ module lny_in
     logic      valid;
     logic      drop;
     logic      report;
+    logic      fallback;
     port_set_t port_onehot;
   } held_t;
 
@@ -534,7 +544,7 @@ module lny_in
   function automatic request_t request_from(
       logic has_flit, logic first, logic last, held_t choice, logic active_now, logic dropping_now,
       port_set_t out_onehot, vc_t held_vc, logic held_ok, logic busy, target_t target,
-      port_set_t dead_ports, port_set_t open);
+      port_set_t dead_ports, port_set_t open, logic wait_done);
     request_t request;
     request = '{
         valid: 1'b0,
@@ -554,8 +564,9 @@ module lny_in
       if (choice.drop) begin
         request.drop = !(choice.report && busy);
       end else if ((choice.port_onehot & dead_ports) == '0) begin
-        request.valid = target.found && ((choice.port_onehot & open) != '0);
-        request.spec  = 1'b1;
+        request.valid = target.found && ((choice.port_onehot & open) != '0) &&
+            (!choice.fallback || wait_done);
+        request.spec = 1'b1;
       end
     end
     return request;
@@ -599,12 +610,14 @@ module lny_in
             valid: front_choice_q[vc].valid,
             drop: front_choice_q[vc].drop,
             report: front_choice_q[vc].report,
+            fallback: front_choice_q[vc].fallback,
             port_onehot: front_choice_q[vc].port_onehot
         };
     assign second_held = '{
             valid: second_choice_q[vc].valid,
             drop: second_choice_q[vc].drop,
             report: second_choice_q[vc].report,
+            fallback: second_choice_q[vc].fallback,
             port_onehot: second_choice_q[vc].port_onehot
         };
 
@@ -649,7 +662,8 @@ module lny_in
         {
           1'b0, dead_q
         },
-        out_open_i
+        out_open_i,
+        wait_done_q[vc]
     );
     assign moved = request_from(
         filled[vc][1],
@@ -666,7 +680,8 @@ module lny_in
         {
           1'b0, dead_q
         },
-        out_open_i
+        out_open_i,
+        wait_zero_q
     );
     assign request = request_moved_q[vc] ? moved : still;
 
@@ -807,6 +822,35 @@ module lny_in
         end
         aged_q[vc] <= age_q[vc] >= age_limit_i;
       end
+    end
+  end
+
+  // Escape wait. The count starts when a new head is first routed at the
+  // front, or when a routed second head moves up, and a fall-back choice
+  // requests once the count reaches the programmed wait. Re-routing the
+  // head keeps its count. The compare is registered, so a head that has
+  // just moved up requests at once only when the wait is zero.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q      <= '0;
+      wait_done_q <= '1;
+      wait_zero_q <= 1'b1;
+    end else begin
+      for (int vc = 0; vc < VcCount; vc++) begin
+        logic [7:0] wait_next;
+        if (route_grant[vc] && route_new[vc] && !in_cancel_i) begin
+          wait_next = '0;
+        end else if (moving[vc]) begin
+          wait_next = 8'd1;
+        end else if (wait_q[vc] != WaitMax) begin
+          wait_next = wait_q[vc] + 1'b1;
+        end else begin
+          wait_next = wait_q[vc];
+        end
+        wait_q[vc]      <= wait_next;
+        wait_done_q[vc] <= wait_next >= escape_wait_i;
+      end
+      wait_zero_q <= escape_wait_i == '0;
     end
   end
 

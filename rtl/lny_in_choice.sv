@@ -4,7 +4,8 @@
 // the port set that the guard left and the previous cycle's credit summary.
 // A primary-only head takes its primary port on the escape VC. Any other
 // head takes the adaptive port with the highest credit level, falls back to
-// the escape VC on its primary port, or else waits on its best port.
+// the escape VC on its primary port, or else waits on its best port. A
+// fall-back is flagged, so the request can hold it for the escape wait.
 
 module lny_in_choice
   import lny_pkg::*;
@@ -27,6 +28,7 @@ module lny_in_choice
     input logic [ClassCount-1:0][PortCount-1:0][LevelBits-1:0] level_i,
 
     output logic      [1:0][VcCount-1:0] escape_o,
+    output logic      [1:0][VcCount-1:0] fallback_o,
     output port_set_t [1:0][VcCount-1:0] port_onehot_o,
     output port_e     [1:0][VcCount-1:0] port_o
 );
@@ -93,6 +95,7 @@ module lny_in_choice
       always_comb begin
         chosen = primary;
         escape_o[position][vc] = 1'b1;
+        fallback_o[position][vc] = 1'b0;
         if (!primary_only_i[position][vc]) begin
           if (adaptive_ready != '0) begin
             chosen = best_port(adaptive_ready, primary, level_ge[Class]);
@@ -100,6 +103,8 @@ module lny_in_choice
           end else if (!escape_ready) begin
             chosen = best_port(port_set_i[position][vc], primary, level_ge[Class]);
             escape_o[position][vc] = 1'b0;
+          end else begin
+            fallback_o[position][vc] = 1'b1;
           end
         end
       end

@@ -86,6 +86,7 @@ module lny_switch
   logic          [ MeshPorts-1:0]                               absent;
   logic          [ MeshPorts-1:0]                               dead;
   logic          [           7:0]                               age_limit;
+  logic          [           7:0]                               escape_wait;
 
   logic                                                         table_bank;
   logic          [ TableBits-1:0]                               table_select;
@@ -215,6 +216,7 @@ module lny_switch
       .turn_mask_response_o(turn_mask_response),
       .dead_mask_o         (dead_software),
       .age_limit_o         (age_limit),
+      .escape_wait_o       (escape_wait),
       .table_bank_o        (table_bank),
       .table_select_o      (table_select),
       .table_entry_o       (table_entry),
@@ -307,6 +309,7 @@ module lny_switch
         .turn_mask_request_i (turn_mask_request),
         .turn_mask_response_i(turn_mask_response),
         .age_limit_i         (age_limit),
+        .escape_wait_i       (escape_wait),
         .adaptive_free_i     (adaptive_free),
         .escape_free_i       (escape_free),
         .level_i             (level),

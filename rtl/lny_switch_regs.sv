@@ -27,6 +27,7 @@ module lny_switch_regs
     output logic       [          1:0][TurnBits-1:0] turn_mask_response_o,
     output logic       [MeshPorts-1:0]               dead_mask_o,
     output logic       [          7:0]               age_limit_o,
+    output logic       [          7:0]               escape_wait_o,
 
     // Table read address, in the request cycle
     output logic                      table_bank_o,
@@ -54,6 +55,7 @@ module lny_switch_regs
   localparam logic [7:0] OffsetSharedSize = 8'h0D;
   localparam logic [7:0] OffsetTurnRequestBank1 = 8'h0E;
   localparam logic [7:0] OffsetTurnResponseBank1 = 8'h0F;
+  localparam logic [7:0] OffsetEscapeWait = 8'h10;
 
   localparam logic [TurnBits-1:0] TurnMaskReset = 16'h0A0A;
   localparam logic [7:0] AgeLimitReset = 8'd32;
@@ -80,6 +82,7 @@ module lny_switch_regs
   logic                                          turn_response;
   logic       [     MeshPorts-1:0]               dead_mask_q;
   logic       [               7:0]               age_limit_q;
+  logic       [               7:0]               escape_wait_q;
   occupancy_t                                    shared_size;
   occupancy_t                                    shared_size_q;
   logic                                          table_write;
@@ -162,6 +165,9 @@ module lny_switch_regs
       end else if (offset == OffsetAgeLimit) begin
         rdata[7:0] = age_limit_q;
         write_ok   = 1'b1;
+      end else if (offset == OffsetEscapeWait) begin
+        rdata[7:0] = escape_wait_q;
+        write_ok   = 1'b1;
       end else if (offset == OffsetPortStatus) begin
         rdata[MeshPorts-1:0] = dead_status_i;
         rdata[MeshPorts+:2] = bank_live_i;
@@ -221,6 +227,7 @@ module lny_switch_regs
       turn_response_q <= '{default: TurnMaskReset};
       dead_mask_q     <= '0;
       age_limit_q     <= AgeLimitReset;
+      escape_wait_q   <= '0;
     end else if (request && reg_req_i.write && router_hit && write_ok) begin
       if (int'(offset) < VcCount) begin
         reservation_q[offset[VcBits-1:0]] <= reserve_data;
@@ -229,6 +236,7 @@ module lny_switch_regs
       if (turn_hit && turn_response) turn_response_q[turn_bank] <= reg_req_i.wdata[TurnBits-1:0];
       if (offset == OffsetDeadMask) dead_mask_q <= reg_req_i.wdata[MeshPorts-1:0];
       if (offset == OffsetAgeLimit) age_limit_q <= reg_req_i.wdata[7:0];
+      if (offset == OffsetEscapeWait) escape_wait_q <= reg_req_i.wdata[7:0];
     end
   end
 
@@ -260,6 +268,7 @@ module lny_switch_regs
   assign turn_mask_response_o = turn_response_q;
   assign dead_mask_o          = dead_mask_q;
   assign age_limit_o          = age_limit_q;
+  assign escape_wait_o        = escape_wait_q;
 
   // Assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni) ready_q |-> reg_req_i.valid)

@@ -64,6 +64,8 @@
 #define LNY_AGE_LIMIT         LNY_REG(0x020B)
 #define LNY_PORT_STATUS       LNY_REG(0x020C)
 #define LNY_SHARED_SIZE       LNY_REG(0x020D)
+/* Cycles an adaptive head waits for an adaptive VC before the escape VC */
+#define LNY_ESCAPE_WAIT       LNY_REG(0x0210)
 
 /* Routing tables: table 0 to 3 hold the neighbour's on side N, E, S, W,
  * table 4 the router's own. rect_count is 32 (large) or 8 (small). */
