@@ -6,6 +6,7 @@ class switch_model;
   int              reserve[VcCount];
   logic     [15:0] turn_mask[2][2];
   logic     [ 3:0] dead_software;
+  int              escape_wait;
   logic     [ 3:0] link_up;
   logic     [ 3:0] link_masked;
   logic     [ 1:0] bank_live;
@@ -25,6 +26,7 @@ class switch_model;
     foreach (reserve[v]) reserve[v] = 2;
     foreach (turn_mask[b, c]) turn_mask[b][c] = 16'h0A0A;
     dead_software = '0;
+    escape_wait = 0;
     foreach (table_word[b, t, e, w]) table_word[b][t][e][w] = '0;
   endfunction
 
@@ -137,6 +139,13 @@ class switch_model;
       pkt.next_route[o] = lookup(o, head.base.epoch, head.base.dst);
     end
     pkt.next_route[PORT_L] = head.base.route;
+  endfunction
+
+  // An adaptive head that falls back to the escape VC leaves no earlier than
+  // this, and exactly then when nothing else competes. The wait counts from
+  // the cycle after the head reaches the input stage.
+  function longint fallback_cycle(longint arrived);
+    return arrived + 3 + longint'(escape_wait);
   endfunction
 
   // Ports on a minimal path from here to dst

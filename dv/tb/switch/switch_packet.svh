@@ -20,6 +20,7 @@ class switch_packet;
   bit            error_head;
   bit            allowed[PortCount][VcCount];
   route_t        next_route[PortCount];
+  int            escape_wait;
 
   // Progress
   int            sent;

@@ -50,6 +50,7 @@ class switch_scoreboard;
   // Head entered the switch: predict and record
   function void head_sent(switch_packet pkt);
     model.predict(pkt);
+    pkt.escape_wait = model.escape_wait;
     if (pkt.drop == EVENT_NONE) begin
       live[pkt.id] = pkt;
     end else begin
@@ -122,8 +123,15 @@ class switch_scoreboard;
       end
       pkt.out_port = output_port;
       pkt.out_vc = flit.vc;
-      if (!pkt.sched && !pkt.head.ordered && !vc_is_escape(pkt.vc) && vc_is_escape(flit.vc))
+      if (!pkt.sched && !pkt.head.ordered && !vc_is_escape(pkt.vc) && vc_is_escape(flit.vc)) begin
+        longint arrived;
         fallbacks++;
+        arrived = pkt.sent_cycle[0] + (pkt.port == PORT_L ? 1 : 0);
+        if (cycle < arrived + 3 + longint'(pkt.escape_wait)) begin
+          fail($sformatf("%s fell back %0d cycles after arrival, escape wait %0d", pkt.describe(),
+                         cycle - arrived, pkt.escape_wait));
+        end
+      end
       key = $sformatf("%0d.%0d.%0d.%0d", pkt.port, pkt.vc, output_port, flit.vc);
       if (last_arrival.exists(key) && last_arrival[key] >= pkt.arrival_index) begin
         fail($sformatf("%s overtook arrival_index %0d on output %s VC %0d", pkt.describe(),

@@ -583,6 +583,121 @@ task automatic test_fallback();
   wait_quiet(2000);
 endtask
 
+// Escape wait: a fall-back head waits for an adaptive VC first
+
+// Heads already waiting keep the lowest wait they have seen, for the
+// scoreboard's bound
+task automatic set_escape_wait(int value);
+  reg_write(RegEscapeWait, 32'(value));
+  env.model.escape_wait = value;
+  foreach (env.sb.live[id]) begin
+    if (env.sb.live[id].escape_wait > value) env.sb.live[id].escape_wait = value;
+  end
+endtask
+
+// The probe must leave on the request escape VC at E, exactly when the
+// model says for a fall-back at zero load, or inside [earliest, latest]
+task automatic expect_fallback(switch_packet probe, longint earliest, longint latest, string what);
+  longint arrived;
+  wait_delivered(probe, 1000);
+  arrived = probe.sent_cycle[0];
+  check(probe.out_port == PORT_E && probe.out_vc == VcReqEscape,
+        $sformatf("%s: %s left on %s VC %0d, expected E VC %0d", what, probe.describe(),
+                  port_name(probe.out_port), probe.out_vc, VcReqEscape));
+  check(probe.out_cycle.size() != 0 && probe.out_cycle[0] >= earliest &&
+        probe.out_cycle[0] <= latest,
+        $sformatf("%s: fell back %0d cycles after arrival, expected %0d to %0d", what,
+                  probe.out_cycle.size() != 0 ? probe.out_cycle[0] - arrived : -1,
+                  earliest - arrived, latest - arrived));
+endtask
+
+task automatic wait_head_sent(switch_packet pkt);
+  while (pkt.sent == 0) @(posedge clk);
+endtask
+
+task automatic test_escape_wait();
+  switch_packet probe;
+  switch_packet held[$];
+  longint       arrived;
+  longint       written;
+  longint       fallback;
+
+  reg_expect(RegEscapeWait, 0);
+  reg_write(RegEscapeWait, 32'hFFFF_FF1F);
+  reg_expect(RegEscapeWait, 32'h1F);
+  set_escape_wait(0);
+
+  // Every adaptive request VC at E held by an open packet from W
+  for (int a = 0; a < AdaptiveVcs; a++) begin
+    env.sources[PORT_W].hold_at[vc_adaptive(CLASS_REQ, a)] = 1;
+    held.push_back(packet_to(PORT_W, vc_adaptive(CLASS_REQ, a), PORT_E, 4));
+    while (held[a].received == 0) @(posedge clk);
+    cycles(3);
+  end
+
+  // Reset value 0 falls back at once, and a wait of N delays it by N
+  foreach (held[index]) begin
+    check(held[index].out_vc == vc_adaptive(CLASS_REQ, index),
+          $sformatf("held %s took VC %0d", held[index].describe(), held[index].out_vc));
+  end
+  for (int step = 0; step < 4; step++) begin
+    int wait_value;
+    wait_value = step == 0 ? 0 : step == 1 ? 1 : step == 2 ? 8 : $urandom_range(2, 40);
+    set_escape_wait(wait_value);
+    cycles(2);
+    probe = packet_to(PORT_N, vc_adaptive(CLASS_REQ, 0), PORT_E, 1 + step % 2);
+    wait_head_sent(probe);
+    fallback = env.model.fallback_cycle(probe.sent_cycle[0]);
+    expect_fallback(probe, fallback, fallback, $sformatf("wait %0d", wait_value));
+    cycles(4);
+  end
+
+  // An adaptive VC that frees during the wait is taken instead
+  set_escape_wait(60);
+  probe = packet_to(PORT_N, vc_adaptive(CLASS_REQ, 0), PORT_E, 2);
+  wait_head_sent(probe);
+  arrived = probe.sent_cycle[0];
+  cycles(12);
+  check(probe.received == 0, $sformatf("wait 60: %s left after %0d cycles", probe.describe(),
+                                       env.cycle - arrived));
+  env.sources[PORT_W].hold_at[vc_adaptive(CLASS_REQ, 0)] = -1;
+  wait_delivered(held[0]);
+  wait_delivered(probe, 200);
+  check(probe.out_port == PORT_E && probe.out_vc == vc_adaptive(CLASS_REQ, 0) &&
+        probe.out_cycle[0] < env.model.fallback_cycle(arrived),
+        $sformatf("wait 60, A0 freed: %s left on %s VC %0d after %0d cycles, expected E VC %0d",
+                  probe.describe(), port_name(probe.out_port), probe.out_vc,
+                  probe.out_cycle[0] - arrived, vc_adaptive(CLASS_REQ, 0)));
+  env.sources[PORT_W].hold_at[vc_adaptive(CLASS_REQ, 0)] = 1;
+  held[0] = packet_to(PORT_W, vc_adaptive(CLASS_REQ, 0), PORT_E, 4);
+  while (held[0].received == 0) @(posedge clk);
+  cycles(3);
+
+  // A write while the head waits. Lowered below the time already waited,
+  // the head falls back within a few cycles of the answer. Raised before
+  // the old wait ends, the head waits for the new value.
+  set_escape_wait(200);
+  probe = packet_to(PORT_N, vc_adaptive(CLASS_REQ, 0), PORT_E, 1);
+  wait_head_sent(probe);
+  cycles(20);
+  check(probe.received == 0, "wait 200: probe left early");
+  set_escape_wait(5);
+  written = env.cycle;
+  expect_fallback(probe, written - 1, written + 3, "wait 200 lowered to 5");
+
+  set_escape_wait(12);
+  probe = packet_to(PORT_N, vc_adaptive(CLASS_REQ, 0), PORT_E, 1);
+  wait_head_sent(probe);
+  set_escape_wait(30);
+  fallback = env.model.fallback_cycle(probe.sent_cycle[0]);
+  expect_fallback(probe, fallback, fallback, "wait 12 raised to 30");
+
+  // Back to an immediate fall-back
+  set_escape_wait(0);
+  foreach (held[index]) env.sources[PORT_W].hold_at[vc_adaptive(CLASS_REQ, index)] = -1;
+  wait_quiet(2000);
+endtask
+
 // Guard drops
 
 task automatic expect_drop(switch_packet pkt, event_reason_e reason);
@@ -818,7 +933,8 @@ task automatic test_tables();
   reg_expect(RegAgeLimit, 32);
   reg_expect(RegPortStatus, 32'h00);
   reg_expect(RegSharedSize, BufferFlits - 2 * VcCount);
-  reg_expect(RegRouterBase + 14'h10, 0, 1'b1);
+  reg_expect(RegEscapeWait, 0);
+  reg_expect(RegRouterBase + 14'h11, 0, 1'b1);
   reg_expect(RegRouterBase + 14'hFF, 0, 1'b1);
   reg_write(RegPortStatus, 32'h5, 1'b1);
   reg_write(RegSharedSize, 32'h5, 1'b1);
@@ -1113,6 +1229,11 @@ endtask
 
 task automatic test_random(int packets);
   int rounds;
+  int wait_value;
+  if ($value$plusargs("escape_wait=%d", wait_value)) begin
+    set_escape_wait(wait_value);
+    $display("random: escape wait %0d", wait_value);
+  end
   for (int bank = 0; bank < 2; bank++) begin
     for (int table_index = 0; table_index < MeshPorts; table_index++) begin
       for (int entry = 0; entry < 4; entry++) begin
@@ -1198,6 +1319,7 @@ initial begin
     "wormhole":     test_wormhole();
     "adaptive":     test_adaptive();
     "fallback":     test_fallback();
+    "escape_wait":  test_escape_wait();
     "guard":        test_guard();
     "turn_banks":   test_turn_banks();
     "ordered":      test_ordered();

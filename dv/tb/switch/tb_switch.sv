@@ -16,6 +16,7 @@ module tb_switch;
   localparam reg_addr_t RegSharedSize = RegRouterBase + 14'hD;
   localparam reg_addr_t RegTurnReqBank1 = RegRouterBase + 14'hE;
   localparam reg_addr_t RegTurnRspBank1 = RegRouterBase + 14'hF;
+  localparam reg_addr_t RegEscapeWait = RegRouterBase + 14'h10;
 
   function automatic reg_addr_t turn_register(int bank, msg_class_e cls);
     if (bank == 0) return cls == CLASS_REQ ? RegTurnReq : RegTurnRsp;
