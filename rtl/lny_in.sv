@@ -493,9 +493,11 @@ module lny_in
   } target_t;
 
   typedef logic [PortCount-1:0][VcCount-1:0] grid_t;
+  typedef logic [2**VcBits-1:0] vc_flags_t;
 
-  grid_t ready_q;
-  grid_t credit_q;
+  grid_t                     ready_q;
+  grid_t                     credit_q;
+  vc_flags_t [PortCount-1:0] credit_padded;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -505,6 +507,12 @@ module lny_in
       ready_q  <= ready_next_i;
       credit_q <= credit_next_i;
     end
+  end
+
+  // Credit flags padded to every VC number, so a held VC number past the
+  // last VC reads no credit
+  for (genvar port = 0; port < PortCount; port++) begin : g_credit_padded
+    assign credit_padded[port] = vc_flags_t'(credit_q[port]);
   end
 
   // Output VC that a head would take at its chosen port, and whether it may
@@ -628,7 +636,7 @@ module lny_in
     always_comb begin
       held_ok = 1'b0;
       for (int port = 0; port < PortCount; port++) begin
-        held_ok |= out_onehot_q[vc][port] && credit_q[port][out_vc_q[vc]];
+        held_ok |= out_onehot_q[vc][port] && credit_padded[port][out_vc_q[vc]];
       end
     end
     assign released = active_q[vc] && front_last_q[vc] && !front_drop_q[vc] && held_ok &&
@@ -928,6 +936,11 @@ module lny_in
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) (pick_i & ~req_valid_o & ~req_drop_o) == '0)
   else $error("lny_in %0d: pick of a VC without a request", InPort);
+
+  for (genvar vc = 0; vc < VcCount; vc++) begin : g_check_out_vc
+    assert property (@(posedge clk_i) disable iff (!rst_ni) int'(out_vc_q[vc]) < VcCount)
+    else $error("lny_in %0d: VC %0d holds output VC number %0d", InPort, vc, out_vc_q[vc]);
+  end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (request_moved_q == moving) && (view_moved == moving))
