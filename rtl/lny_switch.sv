@@ -181,6 +181,7 @@ module lny_switch
   logic          [ PortCount-1:0]                               sched_grant;
   logic          [ PortCount-1:0]                               bypass_valid_q;
   flit_t         [ PortCount-1:0]                               bypass_flit_q;
+  flit_t         [ PortCount-1:0]                               bypass_pick;
   flit_t         [ PortCount-1:0]                               bypass_flit;
   tile_xy_t      [ MeshPorts-1:0]                               bypass_dst;
   logic          [ MeshPorts-1:0]                               bypass_epoch;
@@ -400,7 +401,20 @@ module lny_switch
   );
 
   // Bypass flits wait one cycle here, and heads on a mesh output take the
-  // next router's route on the way into the output register
+  // next router's route on the way into the output register. The flit
+  // register loads on the output's claim, which comes from flops, and not on
+  // the bypass itself, which waits for in_valid_i and out_ready_i. A claim
+  // that is not taken loads a flit that nothing reads. An input number past
+  // the last port picks no flit.
+  always_comb begin
+    bypass_pick = '0;
+    for (int port = 0; port < PortCount; port++) begin
+      for (int in_port = 0; in_port < PortCount; in_port++) begin
+        if (bypass_from[port] == port_e'(in_port)) bypass_pick[port] = port_flit[in_port];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bypass_valid_q <= '0;
@@ -408,7 +422,7 @@ module lny_switch
     end else begin
       bypass_valid_q <= bypass_out;
       for (int port = 0; port < PortCount; port++) begin
-        if (bypass_out[port]) bypass_flit_q[port] <= port_flit[bypass_from[port]];
+        if (sched_out_mask[port]) bypass_flit_q[port] <= bypass_pick[port];
       end
     end
   end
