@@ -177,7 +177,7 @@ module lny_in
   logic          [      VcCount-1:0]                route_second;
   logic          [      VcCount-1:0]                route_grant;
   logic          [      VcCount-1:0]                route_front;
-  logic                                             route_any;
+  logic          [      VcCount-1:0]                route_kept;
   vc_t                                              route_vc;
   logic                                             route_position;
   meta_t         [              1:0][  VcCount-1:0] candidate;
@@ -336,7 +336,7 @@ module lny_in
       .priority_i(route_new | route_second | (route_again & front_stale)),
       .advance_i (1'b1),
       .grant_o   (route_grant),
-      .granted_o (route_any)
+      .granted_o ()
   );
 
   // Guard, for every candidate at once
@@ -425,6 +425,17 @@ module lny_in
 
   assign route_position = (route_grant & route_front) == '0;
 
+  // A scheduled flit that the bypass takes is not stored, so its routing is
+  // dropped. Only the scheduled VC's candidate can be that flit, which
+  // keeps the cancel, a late signal, off the other VCs' held choices.
+  for (genvar vc = 0; vc < VcCount; vc++) begin : g_kept
+    if (vc_is_sched(vc_t'(vc))) begin : g_sched
+      assign route_kept[vc] = route_grant[vc] && !in_cancel_i;
+    end else begin : g_best_effort
+      assign route_kept[vc] = route_grant[vc];
+    end
+  end
+
   assign lookup_dst_o   = routed_dst;
   assign lookup_epoch_o = routed_epoch;
 
@@ -438,7 +449,7 @@ module lny_in
       lookup_second_q <= 1'b0;
       lookup_port_q   <= PORT_N;
     end else begin
-      lookup_valid_q  <= route_any && !in_cancel_i;
+      lookup_valid_q  <= route_kept != '0;
       lookup_vc_q     <= route_vc;
       lookup_second_q <= route_position;
       lookup_port_q   <= port_e'(routed_port);
@@ -790,8 +801,8 @@ module lny_in
       for (int vc = 0; vc < VcCount; vc++) begin
         logic routed_front;
         logic routed_second;
-        routed_front  = route_grant[vc] && route_front[vc] && !in_cancel_i;
-        routed_second = route_grant[vc] && !route_front[vc] && !in_cancel_i;
+        routed_front  = route_kept[vc] && route_front[vc];
+        routed_second = route_kept[vc] && !route_front[vc];
 
         // Packet state: a head holds its output VC from its own grant until
         // its last flit has been granted, which the view above takes into
@@ -846,7 +857,7 @@ module lny_in
     end else begin
       for (int vc = 0; vc < VcCount; vc++) begin
         logic [7:0] wait_next;
-        if (route_grant[vc] && route_new[vc] && !in_cancel_i) begin
+        if (route_kept[vc] && route_new[vc]) begin
           wait_next = '0;
         end else if (moving[vc]) begin
           wait_next = 8'd1;
