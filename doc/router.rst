@@ -253,6 +253,12 @@ any mix of VCs up to its size. It relies on the upstream sender to respect
 the reservation rule below, and an assertion fires on a flit arriving with
 no free slot.
 
+In the large build the 64 slots sit in two RAM banks of 32. A bank is read
+in every cycle in which a VC whose front flit lies in it requests the
+switch, so the read enables do not wait for the input arbiter. The bank
+bit of the picked slot is registered and selects the data in the traverse
+stage.
+
 Output credit state is kept per output and VC. For a mesh output, ``occ[w]``
 counts the flits sent on VC ``w`` and not yet credited, ``res[w]`` is the
 reservation register of VC ``w`` and ``shared`` counts the flits held beyond

@@ -259,21 +259,22 @@ module lny_in
       .stored_t(stored_t),
       .InPort  (InPort)
   ) u_buffer (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .in_valid_i   (in_valid_i),
-      .in_flit_i    (in_flit_i),
-      .in_cancel_i  (in_cancel_i),
-      .arrive_meta_i(arrive_meta),
-      .read_enable_i(pick_valid_i),
-      .read_slot_i  (read_slot),
-      .read_data_o  (read_data),
-      .pop_i        (grant_q),
-      .pop_vc_i     (pick_q),
-      .held_o       (held),
-      .filled_o     (filled),
-      .entry_o      (entry),
-      .open_o       (packet_open)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .in_valid_i    (in_valid_i),
+      .in_flit_i     (in_flit_i),
+      .in_cancel_i   (in_cancel_i),
+      .arrive_meta_i (arrive_meta),
+      .read_enable_i (pick_valid_i),
+      .read_slot_i   (read_slot),
+      .read_request_i(req_valid_o | req_drop_o),
+      .read_data_o   (read_data),
+      .pop_i         (grant_q),
+      .pop_vc_i      (pick_q),
+      .held_o        (held),
+      .filled_o      (filled),
+      .entry_o       (entry),
+      .open_o        (packet_open)
   );
 
   // Queue view: a VC granted in the previous cycle is served from its

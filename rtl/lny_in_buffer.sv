@@ -28,9 +28,10 @@ module lny_in_buffer
     input logic  in_cancel_i,
     input meta_t arrive_meta_i,
 
-    // Read of the picked flit
+    // Read of the picked flit, and the VCs that requested it
     input  logic                        read_enable_i,
     input  logic    [SlotIndexBits-1:0] read_slot_i,
+    input  logic    [      VcCount-1:0] read_request_i,
     output stored_t                     read_data_o,
 
     // Pop registered in the previous cycle
@@ -46,6 +47,9 @@ module lny_in_buffer
 
   localparam logic [CountBits-1:0] FullCount = CountBits'(BufferFlits);
   localparam vc_t VcLimit = vc_t'(VcCount);
+  localparam int BankFlits = 32;
+  localparam int Banks = BufferFlits / BankFlits;
+  localparam int BankAddrBits = $clog2(BankFlits);
 
   typedef logic [SlotIndexBits-1:0] slot_t;
   typedef logic [CountBits-1:0] count_t;
@@ -110,20 +114,85 @@ module lny_in_buffer
       };
   assign arrive_store = '{head: in_flit_i.head, tail: in_flit_i.tail, data: in_flit_i.data};
 
-  // Buffer
-  lny_ram #(
-      .Depth(BufferFlits),
-      .Width($bits(stored_t))
-  ) u_ram (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .write_enable_i (arrive),
-      .write_address_i(arrive_slot),
-      .write_data_i   (arrive_store),
-      .read_enable_i  (read_enable_i),
-      .read_address_i (read_slot_i),
-      .read_data_o    (read_data_o)
-  );
+  // Buffer. Above 32 slots it is split into banks of 32, the depth of the
+  // macros that lny_ram tiles it with anyway. A bank is read when any VC
+  // whose front flit lies in it requests, so its enable never waits for the
+  // input arbiter, and the registered bank of the picked slot selects the
+  // data. A bank read for a VC that was not picked returns unused data.
+  if (Banks <= 1) begin : g_one_bank
+    lny_ram #(
+        .Depth(BufferFlits),
+        .Width($bits(stored_t))
+    ) u_ram (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .write_enable_i (arrive),
+        .write_address_i(arrive_slot),
+        .write_data_i   (arrive_store),
+        .read_enable_i  (read_request_i != '0),
+        .read_address_i (read_slot_i),
+        .read_data_o    (read_data_o)
+    );
+  end else begin : g_banks
+    localparam int BankBits = $clog2(Banks);
+
+    typedef logic [BankBits-1:0] bank_t;
+
+    bank_t               write_bank;
+    bank_t               read_bank;
+    bank_t               read_bank_q;
+    logic    [Banks-1:0] bank_read;
+    stored_t             bank_data   [Banks];
+
+    assign write_bank = arrive_slot[SlotIndexBits-1-:BankBits];
+    assign read_bank  = read_slot_i[SlotIndexBits-1-:BankBits];
+
+    // Bank of every VC's front flit as the requests see it, after the
+    // pending pop
+    always_comb begin
+      bank_read = '0;
+      for (int vc = 0; vc < VcCount; vc++) begin
+        bank_t front_bank;
+        front_bank = moving[vc] ? position_q[vc][1].slot[SlotIndexBits-1-:BankBits] :
+            position_q[vc][0].slot[SlotIndexBits-1-:BankBits];
+        if (read_request_i[vc]) bank_read[front_bank] = 1'b1;
+      end
+    end
+
+    for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
+      lny_ram #(
+          .Depth(BankFlits),
+          .Width($bits(stored_t))
+      ) u_ram (
+          .clk_i          (clk_i),
+          .rst_ni         (rst_ni),
+          .write_enable_i (arrive && (write_bank == bank_t'(bank))),
+          .write_address_i(arrive_slot[BankAddrBits-1:0]),
+          .write_data_i   (arrive_store),
+          .read_enable_i  (bank_read[bank]),
+          .read_address_i (read_slot_i[BankAddrBits-1:0]),
+          .read_data_o    (bank_data[bank])
+      );
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        read_bank_q <= '0;
+      end else if (read_enable_i) begin
+        read_bank_q <= read_bank;
+      end
+    end
+
+    assign read_data_o = bank_data[read_bank_q];
+
+    if (Banks * BankFlits != BufferFlits || (1 << BankBits) != Banks) begin : g_bad_banks
+      $error("lny_in_buffer: %0d slots do not split into banks of %0d", BufferFlits, BankFlits);
+    end
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) read_enable_i |-> bank_read[read_bank])
+    else
+      $error("lny_in_buffer %0d: picked slot %0d in a bank that is not read", InPort, read_slot_i);
+  end
 
   // Queues after the pending pop
   assign moving = pop_i ? pop_vc_i : '0;
@@ -243,6 +312,9 @@ module lny_in_buffer
   assign open_o   = open_q;
 
   // Assertions
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_enable_i == (read_request_i != '0))
+  else $error("lny_in_buffer %0d: pick and requests disagree", InPort);
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) arrive |-> (free_count_q != '0))
   else $error("lny_in_buffer %0d: flit arrived with no free slot", InPort);
 

@@ -73,6 +73,7 @@ module in_buffer_top
       .arrive_meta_i(arrive_meta_i),
       .read_enable_i(read_enable_i),
       .read_slot_i  (read_slot_i),
+      .read_request_i(VcCount'(read_enable_i)),
       .read_data_o  (),
       .pop_i        (pop_i),
       .pop_vc_i     (pop_vc_i),
