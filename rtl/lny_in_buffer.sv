@@ -115,10 +115,11 @@ module lny_in_buffer
   assign arrive_store = '{head: in_flit_i.head, tail: in_flit_i.tail, data: in_flit_i.data};
 
   // Buffer. Above 32 slots it is split into banks of 32, the depth of the
-  // macros that lny_ram tiles it with anyway. A bank is read when any VC
-  // whose front flit lies in it requests, so its enable never waits for the
-  // input arbiter, and the registered bank of the picked slot selects the
-  // data. A bank read for a VC that was not picked returns unused data.
+  // macros that lny_ram tiles it with anyway. A bank is read in a cycle with
+  // a pick when any VC whose front flit lies in it requests, so its enable
+  // never waits for the input arbiter's choice, and the registered bank of
+  // the picked slot selects the data. A bank read for a VC that was not
+  // picked returns unused data.
   if (Banks <= 1) begin : g_one_bank
     lny_ram #(
         .Depth(BufferFlits),
@@ -129,7 +130,7 @@ module lny_in_buffer
         .write_enable_i (arrive),
         .write_address_i(arrive_slot),
         .write_data_i   (arrive_store),
-        .read_enable_i  (read_request_i != '0),
+        .read_enable_i  (read_enable_i && (read_request_i != '0)),
         .read_address_i (read_slot_i),
         .read_data_o    (read_data_o)
     );
@@ -155,7 +156,7 @@ module lny_in_buffer
         bank_t front_bank;
         front_bank = moving[vc] ? position_q[vc][1].slot[SlotIndexBits-1-:BankBits] :
             position_q[vc][0].slot[SlotIndexBits-1-:BankBits];
-        if (read_request_i[vc]) bank_read[front_bank] = 1'b1;
+        if (read_request_i[vc]) bank_read[front_bank] = read_enable_i;
       end
     end
 
