@@ -33,6 +33,7 @@ module lny_in
     input logic [          1:0][TurnBits-1:0] turn_mask_request_i,
     input logic [          1:0][TurnBits-1:0] turn_mask_response_i,
     input logic [          7:0]               age_limit_i,
+    input logic [          7:0]               escape_wait_i,
 
     // Previous cycle's output credit summary
     input logic [ClassCount-1:0][PortCount-1:0]                adaptive_free_i,
@@ -82,6 +83,7 @@ module lny_in
   localparam int RouteBits = $bits(route_t);
   localparam int Positions = 3;
   localparam logic [7:0] AgeMax = 8'hFF;
+  localparam logic [7:0] WaitMax = 8'hFF;
 
   typedef logic [SlotIndexBits-1:0] slot_t;
   typedef logic [CountBits-1:0] count_t;
@@ -109,6 +111,7 @@ module lny_in
     port_e         port;
     port_set_t     port_onehot;
     logic          escape;
+    logic          fallback;
     route_t        route;
   } choice_t;
 
@@ -164,6 +167,9 @@ module lny_in
   choice_t       [      VcCount-1:0]                second_now;
   logic          [      VcCount-1:0][          7:0] age_q;
   logic          [      VcCount-1:0]                aged_q;
+  logic          [      VcCount-1:0][          7:0] wait_q;
+  logic          [      VcCount-1:0]                wait_done_q;
+  logic                                             wait_zero_q;
 
   // Input stage
   logic          [      VcCount-1:0]                route_new;
@@ -171,7 +177,7 @@ module lny_in
   logic          [      VcCount-1:0]                route_second;
   logic          [      VcCount-1:0]                route_grant;
   logic          [      VcCount-1:0]                route_front;
-  logic                                             route_any;
+  logic          [      VcCount-1:0]                route_kept;
   vc_t                                              route_vc;
   logic                                             route_position;
   meta_t         [              1:0][  VcCount-1:0] candidate;
@@ -184,6 +190,7 @@ module lny_in
   logic          [              1:0][  VcCount-1:0] primary_alive;
   logic          [              1:0][  VcCount-1:0] primary_only;
   logic          [              1:0][  VcCount-1:0] choice_escape;
+  logic          [              1:0][  VcCount-1:0] choice_fallback;
   port_set_t     [              1:0][  VcCount-1:0] choice_onehot;
   port_e         [              1:0][  VcCount-1:0] choice_port;
   choice_t       [              1:0][  VcCount-1:0] candidate_choice;
@@ -252,21 +259,22 @@ module lny_in
       .stored_t(stored_t),
       .InPort  (InPort)
   ) u_buffer (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .in_valid_i   (in_valid_i),
-      .in_flit_i    (in_flit_i),
-      .in_cancel_i  (in_cancel_i),
-      .arrive_meta_i(arrive_meta),
-      .read_enable_i(pick_valid_i),
-      .read_slot_i  (read_slot),
-      .read_data_o  (read_data),
-      .pop_i        (grant_q),
-      .pop_vc_i     (pick_q),
-      .held_o       (held),
-      .filled_o     (filled),
-      .entry_o      (entry),
-      .open_o       (packet_open)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .in_valid_i    (in_valid_i),
+      .in_flit_i     (in_flit_i),
+      .in_cancel_i   (in_cancel_i),
+      .arrive_meta_i (arrive_meta),
+      .read_enable_i (pick_valid_i),
+      .read_slot_i   (read_slot),
+      .read_request_i(req_valid_o | req_drop_o),
+      .read_data_o   (read_data),
+      .pop_i         (grant_q),
+      .pop_vc_i      (pick_q),
+      .held_o        (held),
+      .filled_o      (filled),
+      .entry_o       (entry),
+      .open_o        (packet_open)
   );
 
   // Queue view: a VC granted in the previous cycle is served from its
@@ -329,7 +337,7 @@ module lny_in
       .priority_i(route_new | route_second | (route_again & front_stale)),
       .advance_i (1'b1),
       .grant_o   (route_grant),
-      .granted_o (route_any)
+      .granted_o ()
   );
 
   // Guard, for every candidate at once
@@ -374,6 +382,7 @@ module lny_in
       .escape_free_i  (escape_free_i),
       .level_i        (level_i),
       .escape_o       (choice_escape),
+      .fallback_o     (choice_fallback),
       .port_onehot_o  (choice_onehot),
       .port_o         (choice_port)
   );
@@ -388,6 +397,7 @@ module lny_in
               port: choice_port[position][vc],
               port_onehot: choice_onehot[position][vc],
               escape: choice_escape[position][vc],
+              fallback: choice_fallback[position][vc],
               route: '0
           };
     end
@@ -416,6 +426,17 @@ module lny_in
 
   assign route_position = (route_grant & route_front) == '0;
 
+  // A scheduled flit that the bypass takes is not stored, so its routing is
+  // dropped. Only the scheduled VC's candidate can be that flit, which
+  // keeps the cancel, a late signal, off the other VCs' held choices.
+  for (genvar vc = 0; vc < VcCount; vc++) begin : g_kept
+    if (vc_is_sched(vc_t'(vc))) begin : g_sched
+      assign route_kept[vc] = route_grant[vc] && !in_cancel_i;
+    end else begin : g_best_effort
+      assign route_kept[vc] = route_grant[vc];
+    end
+  end
+
   assign lookup_dst_o   = routed_dst;
   assign lookup_epoch_o = routed_epoch;
 
@@ -429,7 +450,7 @@ module lny_in
       lookup_second_q <= 1'b0;
       lookup_port_q   <= PORT_N;
     end else begin
-      lookup_valid_q  <= route_any && !in_cancel_i;
+      lookup_valid_q  <= route_kept != '0;
       lookup_vc_q     <= route_vc;
       lookup_second_q <= route_position;
       lookup_port_q   <= port_e'(routed_port);
@@ -474,6 +495,7 @@ module lny_in
     logic      valid;
     logic      drop;
     logic      report;
+    logic      fallback;
     port_set_t port_onehot;
   } held_t;
 
@@ -483,9 +505,11 @@ module lny_in
   } target_t;
 
   typedef logic [PortCount-1:0][VcCount-1:0] grid_t;
+  typedef logic [2**VcBits-1:0] vc_flags_t;
 
-  grid_t ready_q;
-  grid_t credit_q;
+  grid_t                     ready_q;
+  grid_t                     credit_q;
+  vc_flags_t [PortCount-1:0] credit_padded;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -495,6 +519,12 @@ module lny_in
       ready_q  <= ready_next_i;
       credit_q <= credit_next_i;
     end
+  end
+
+  // Credit flags padded to every VC number, so a held VC number past the
+  // last VC reads no credit
+  for (genvar port = 0; port < PortCount; port++) begin : g_credit_padded
+    assign credit_padded[port] = vc_flags_t'(credit_q[port]);
   end
 
   // Output VC that a head would take at its chosen port, and whether it may
@@ -534,7 +564,7 @@ module lny_in
   function automatic request_t request_from(
       logic has_flit, logic first, logic last, held_t choice, logic active_now, logic dropping_now,
       port_set_t out_onehot, vc_t held_vc, logic held_ok, logic busy, target_t target,
-      port_set_t dead_ports, port_set_t open);
+      port_set_t dead_ports, port_set_t open, logic wait_done);
     request_t request;
     request = '{
         valid: 1'b0,
@@ -554,8 +584,9 @@ module lny_in
       if (choice.drop) begin
         request.drop = !(choice.report && busy);
       end else if ((choice.port_onehot & dead_ports) == '0) begin
-        request.valid = target.found && ((choice.port_onehot & open) != '0);
-        request.spec  = 1'b1;
+        request.valid = target.found && ((choice.port_onehot & open) != '0) &&
+            (!choice.fallback || wait_done);
+        request.spec = 1'b1;
       end
     end
     return request;
@@ -599,12 +630,14 @@ module lny_in
             valid: front_choice_q[vc].valid,
             drop: front_choice_q[vc].drop,
             report: front_choice_q[vc].report,
+            fallback: front_choice_q[vc].fallback,
             port_onehot: front_choice_q[vc].port_onehot
         };
     assign second_held = '{
             valid: second_choice_q[vc].valid,
             drop: second_choice_q[vc].drop,
             report: second_choice_q[vc].report,
+            fallback: second_choice_q[vc].fallback,
             port_onehot: second_choice_q[vc].port_onehot
         };
 
@@ -615,7 +648,7 @@ module lny_in
     always_comb begin
       held_ok = 1'b0;
       for (int port = 0; port < PortCount; port++) begin
-        held_ok |= out_onehot_q[vc][port] && credit_q[port][out_vc_q[vc]];
+        held_ok |= out_onehot_q[vc][port] && credit_padded[port][out_vc_q[vc]];
       end
     end
     assign released = active_q[vc] && front_last_q[vc] && !front_drop_q[vc] && held_ok &&
@@ -649,7 +682,8 @@ module lny_in
         {
           1'b0, dead_q
         },
-        out_open_i
+        out_open_i,
+        wait_done_q[vc]
     );
     assign moved = request_from(
         filled[vc][1],
@@ -666,7 +700,8 @@ module lny_in
         {
           1'b0, dead_q
         },
-        out_open_i
+        out_open_i,
+        wait_zero_q
     );
     assign request = request_moved_q[vc] ? moved : still;
 
@@ -767,8 +802,8 @@ module lny_in
       for (int vc = 0; vc < VcCount; vc++) begin
         logic routed_front;
         logic routed_second;
-        routed_front  = route_grant[vc] && route_front[vc] && !in_cancel_i;
-        routed_second = route_grant[vc] && !route_front[vc] && !in_cancel_i;
+        routed_front  = route_kept[vc] && route_front[vc];
+        routed_second = route_kept[vc] && !route_front[vc];
 
         // Packet state: a head holds its output VC from its own grant until
         // its last flit has been granted, which the view above takes into
@@ -807,6 +842,35 @@ module lny_in
         end
         aged_q[vc] <= age_q[vc] >= age_limit_i;
       end
+    end
+  end
+
+  // Escape wait. The count starts when a new head is first routed at the
+  // front, or when a routed second head moves up, and a fall-back choice
+  // requests once the count reaches the programmed wait. Re-routing the
+  // head keeps its count. The compare is registered, so a head that has
+  // just moved up requests at once only when the wait is zero.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q      <= '0;
+      wait_done_q <= '1;
+      wait_zero_q <= 1'b1;
+    end else begin
+      for (int vc = 0; vc < VcCount; vc++) begin
+        logic [7:0] wait_next;
+        if (route_kept[vc] && route_new[vc]) begin
+          wait_next = '0;
+        end else if (moving[vc]) begin
+          wait_next = 8'd1;
+        end else if (wait_q[vc] != WaitMax) begin
+          wait_next = wait_q[vc] + 1'b1;
+        end else begin
+          wait_next = wait_q[vc];
+        end
+        wait_q[vc]      <= wait_next;
+        wait_done_q[vc] <= wait_next >= escape_wait_i;
+      end
+      wait_zero_q <= escape_wait_i == '0;
     end
   end
 
@@ -884,6 +948,11 @@ module lny_in
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) (pick_i & ~req_valid_o & ~req_drop_o) == '0)
   else $error("lny_in %0d: pick of a VC without a request", InPort);
+
+  for (genvar vc = 0; vc < VcCount; vc++) begin : g_check_out_vc
+    assert property (@(posedge clk_i) disable iff (!rst_ni) int'(out_vc_q[vc]) < VcCount)
+    else $error("lny_in %0d: VC %0d holds output VC number %0d", InPort, vc, out_vc_q[vc]);
+  end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (request_moved_q == moving) && (view_moved == moving))
