@@ -446,8 +446,10 @@ map. The builder lives in the reference model (``lny_ref_pkg``), and
 ``make tables MAP=<file>`` runs the same code to write one table file per
 router (see :doc:`tap`, Table files).
 
-Ordered requests, about half of the load, ride the escape VC alone, so
-the escape routes must stay close to XY on a faulty mesh. The builder
+The escape VCs carry the ordered requests (a write or atomic that
+follows another of its AWID to the same tile, see :doc:`ni`) and every
+adaptive packet that has fallen back, so the escape routes must stay
+close to XY on a faulty mesh. The builder
 therefore starts from XY's turn set, which is acyclic, and changes turns
 only near faults. Around a dead tile whose four diagonal neighbours are
 live, packets pass on a ring through those four corners, clockwise or
@@ -589,7 +591,7 @@ Examples with the reset turn mask:
   VCs at E are busy it falls back to the escape VC at E.
 * A response arrives on input W on the response escape VC with primary S.
   The turn is allowed (X to Y).
-* A write (ordered) arrives with primary W while the W link is down. Rule 4
+* An ordered write arrives with primary W while the W link is down. Rule 4
   drops it.
 * Bank 1's request mask is 0x0A4A, which adds the turn E to S, and both
   banks are live. A write arriving on input E on the request escape VC with
