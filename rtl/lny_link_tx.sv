@@ -107,6 +107,7 @@ module lny_link_tx
   logic                               ram_reload;
   logic                               read_issue;
   logic                               replay_done;
+  logic          [       SeqBits-1:0] replay_start;
   replay_entry_t                      ram_entry;
   logic          [     EntryBits-1:0] ram_read_data;
 
@@ -344,7 +345,7 @@ module lny_link_tx
   assign peer_ack = peer_good_i && peer_ack_i;
   assign acked = check_valid && peer_ack;
   assign rewind = check_valid && !peer_ack;
-  assign forget_slots = rewind || pause_i || clear_i;
+  assign forget_slots = rewind || resume_i || pause_i || clear_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -363,6 +364,11 @@ module lny_link_tx
   always_ff @(posedge clk_i) begin
     slot_seq_q[tick_q] <= replay_launch ? ram_seq_q : next_seq_q;
   end
+
+  // A resume can meet an ack when no pause came first. The replay then starts
+  // behind the acked word, and the slots go like on a rewind, so no later
+  // ack can name a word that is about to be replayed.
+  assign replay_start = ack_seq_q + SeqBits'(acked);
 
   // Sequence numbers and replay state
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -389,8 +395,8 @@ module lny_link_tx
       else if (rewind && retry_count_q != '1) retry_count_q <= retry_count_q + 1'b1;
 
       if (rewind || resume_i) begin
-        replaying_q  <= rewind || (ack_seq_q != next_seq_q) || sequenced_launch;
-        replay_seq_q <= ack_seq_q;
+        replaying_q  <= rewind || (replay_start != next_seq_q) || sequenced_launch;
+        replay_seq_q <= replay_start;
         ram_valid_q  <= 1'b0;
       end else if (pause_i) begin
         replaying_q <= 1'b0;

@@ -35,9 +35,9 @@ module link_tx_check #(
 
   // Sequence number of the word on the wire, and the one it must carry.
   // After a rewind or a resume the words run again from the oldest
-  // unacknowledged one. A pause stops the count until the resume, and a
-  // training message from the peer leaves the ring alone until our own
-  // retrain pauses.
+  // unacknowledged one, which is behind a word acked in that same cycle. A
+  // pause stops the count until the resume, and a training message from the
+  // peer leaves the ring alone until our own retrain pauses or resumes.
   logic               launch;
   logic [SeqBits-1:0] launch_seq;
   logic [SeqBits-1:0] unacked;
@@ -65,13 +65,13 @@ module link_tx_check #(
         expected_q  <= '0;
       end else if (rewind || resume_i) begin
         expecting_q <= 1'b1;
-        expected_q  <= ack_seq_q;
+        expected_q  <= ack_seq_q + SeqBits'(acked);
       end else if (pause_i) begin
         expecting_q <= 1'b0;
       end else if (launch) begin
         expected_q <= launch_seq + 1'b1;
       end
-      if (clear_i || pause_i) peer_training_q <= 1'b0;
+      if (clear_i || pause_i || resume_i) peer_training_q <= 1'b0;
       else if (peer_train_i) peer_training_q <= 1'b1;
     end
   end

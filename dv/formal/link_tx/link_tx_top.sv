@@ -48,11 +48,10 @@ module link_tx_top
 
   // Training fixes the round trip before the link runs. Once the reload
   // has gone out the link stays in reload or run until a clear or a pause.
-  // Training pauses an up link for a keep retrain, sends no sequenced word
-  // until the resume, and
-  // resumes from the idle words of its settle step. Once the peer's
-  // training messages arrive they go on until our own retrain pauses. The
-  // reload is the first sequenced word after a clear.
+  // A pause is followed by no sequenced word until the resume, but a resume
+  // may come in any cycle and mode, with or without a pause before it. Once
+  // the peer's training messages arrive they go on until our own retrain
+  // pauses or resumes. The reload is the first sequenced word after a clear.
   // The pause and the peer's training are followed by the property block
   assign paused        = !u_tx.u_link_tx_check.expecting_q;
   assign peer_training = u_tx.u_link_tx_check.peer_training_q;
@@ -62,7 +61,6 @@ module link_tx_top
     assume (int'(round_trip_i) <= RoundTripMax);
     assume (!started_q || round_trip_i == round_trip_q);
     assume (!pause_i || mode_i == TX_RUN);
-    assume (!resume_i || (mode_i == TX_IDLE && paused));
     assume (!paused || (mode_i != TX_RUN && mode_i != TX_RELOAD));
     assume (paused || fresh_q || mode_i == TX_RUN || mode_i == TX_RELOAD);
     assume (!peer_training || peer_train_i);
