@@ -146,7 +146,7 @@ cycle after ``valid``.
      - 31:24
      - read-only
      - 0
-     - read distance D in 1/64 cycle, 71 to 134
+     - read distance D in 1/64 cycle, 72 to 135
    * - 0x06
      - CLOCK_OFFSET
      - 31:0

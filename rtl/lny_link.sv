@@ -98,7 +98,7 @@ module lny_link
   logic                             crossing_running;
   link_wires_t                      read_wires;
   pad_word_t                        pad_word;
-  logic                             pad_hint;
+  logic                             pad_keep;
   logic          [     PadBits-1:0] pad_length;
   logic          [     PadBits-1:0] pad_out_length;
   logic          [     PadBits-1:0] pad_trained_q;
@@ -275,7 +275,7 @@ module lny_link
       .running_o       (crossing_running),
       .read_wires_o    (read_wires),
       .pad_word_i      (pad_word),
-      .pad_hint_i      (pad_hint),
+      .pad_keep_i      (pad_keep),
       .pad_load_i      (pad_load),
       .pad_length_i    (pad_length_trained),
       .pad_adjust_i    (pad_adjust_i),
@@ -294,7 +294,7 @@ module lny_link
       .run_i             (rx_run),
       .clear_i           (clear),
       .pad_word_o        (pad_word),
-      .pad_hint_o        (pad_hint),
+      .pad_keep_o        (pad_keep),
       .pad_empty_i       (pad_empty),
       .pad_out_i         (pad_out),
       .occupancy_i       (occupancy_i),

@@ -191,7 +191,7 @@ package lny_link_pkg;
   function automatic logic [DistanceBits-1:0] read_distance(logic [PhaseBits-1:0] phase);
     logic [PhaseBits-1:0] write_offset;
     write_offset = phase + 6'd32;
-    return (write_offset <= 6'd57) ? 8'd128 - {2'b00, write_offset} :
+    return (write_offset <= 6'd56) ? 8'd128 - {2'b00, write_offset} :
         8'd192 - {2'b00, write_offset};
   endfunction
 

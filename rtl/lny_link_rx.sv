@@ -1,10 +1,13 @@
 // Link receive side: checks each word in the crossing read cycle
 //
-// In the read cycle we un-remap the word, check its CRC and sequence number
-// and decide its ack, and the pad captures the result on the read edge.
-// Training messages are voted from the raw wires in the same cycle. After a
-// link-down we close every open best-effort packet with a poisoned tail once
-// the pad has drained and the VC's buffer is empty.
+// In the read cycle we un-remap the word, compute its CRC syndrome and check
+// its sequence number. The read edge registers the syndrome beside the
+// CRC-free results, and the pass or fail of the CRC is applied to them after
+// that edge, so no decision fans out from the CRC inside the crossing path.
+// Training messages are voted from the raw wires in the read cycle, and each
+// wire is compared with the vote in the cycle after. After a link-down we
+// close every open best-effort packet with a poisoned tail once the pad has
+// drained and the VC's buffer is empty.
 
 module lny_link_rx
   import lny_pkg::*;
@@ -17,7 +20,7 @@ module lny_link_rx
     input  logic          run_i,
     input  logic          clear_i,
     output pad_word_t     pad_word_o,
-    output logic          pad_hint_o,
+    output logic          pad_keep_o,
     input  logic          pad_empty_i,
     // Only the flit half of the pad output is tracked
     /* verilator lint_off UNUSEDSIGNAL */
@@ -44,15 +47,13 @@ module lny_link_rx
 
   link_word_t                  word;
   logic          [       15:0] crc;
-  logic                        crc_ok;
   ctrl_kind_e                  kind;
   logic                        sequenced;
+  logic          [SeqBits-1:0] expected;
   logic          [SeqBits-1:0] seq_difference;
   logic                        in_order;
   logic                        behind;
-  logic                        accept;
-  logic                        is_sync;
-  logic                        is_reload;
+  logic                        taken;
   logic                        sync_kind;
   logic                        reload_kind;
   vc_occupancy_t               reload_occupancy;
@@ -61,9 +62,26 @@ module lny_link_rx
   logic                        voted_inverted_ok;
   train_msg_t                  train_msg;
   logic                        train_inverted;
-  logic          [SeqBits-1:0] expected_q;
   pad_word_t                   checked;
   pad_word_t                   poison_word;
+
+  // Read results, registered on the read edge
+  logic          [       15:0] syndrome_q;
+  logic                        taken_q;
+  logic                        ack_hint_q;
+  logic                        credit_hint_q;
+  vc_t                         credit_vc_q;
+  logic                        reload_hint_q;
+  logic                        voted_q;
+  logic                        poison_q;
+  logic                        cleared_q;
+  logic                        collide_q;
+  logic                        flit_hint_q;
+  vc_t                         flit_vc_q;
+  link_wires_t                 read_wires_q;
+  logic                        crc_good;
+  logic                        accepted;
+  logic          [SeqBits-1:0] expected_q;
 
   logic          [VcSlots-1:0] open_q;
   logic          [VcCount-1:0] sent_q;
@@ -75,7 +93,7 @@ module lny_link_rx
   logic                        issue;
   vc_t                         issue_vc;
 
-  // Read cycle: un-remap and CRC
+  // Read cycle: un-remap and CRC syndrome
   assign word = unmap_word(read_wires_i, map_i);
 
   lny_crc16 #(
@@ -85,18 +103,17 @@ module lny_link_rx
       .crc_o (crc)
   );
 
-  // The reload is the one sequenced control word
-  assign crc_ok = (crc == word.sideband.crc);
+  // Read cycle: sequence check. The expected number still lacks the word
+  // read one cycle earlier, whose CRC is only judged now.
   assign kind = ctrl_kind_e'(word.data[3:0]);
   assign sync_kind = word.sideband.ctrl && (kind == CTRL_SYNC);
   assign reload_kind = word.sideband.ctrl && (kind == CTRL_RELOAD);
   assign sequenced = !word.sideband.ctrl || reload_kind;
-  assign seq_difference = word.sideband.seq - expected_q;
+  assign expected = expected_q + SeqBits'(accepted);
+  assign seq_difference = word.sideband.seq - expected;
   assign in_order = (seq_difference == '0);
   assign behind = seq_difference[SeqBits-1];
-  assign accept = run_i && crc_ok && sequenced && in_order;
-  assign is_sync = run_i && crc_ok && sync_kind;
-  assign is_reload = accept && reload_kind;
+  assign taken = run_i && sequenced && in_order;
   assign reload_occupancy = vc_occupancy_t'(word.data[ReloadBits-1:4]);
 
   // Read cycle: training vote
@@ -106,11 +123,11 @@ module lny_link_rx
   assign train_inverted = !voted_ok;
   assign train_msg = voted_ok ? voted : ~voted;
 
-  // Word for the pad. Only the valid and sync bits wait for the CRC, so the
-  // check does not fan out over the data. A sync keeps its message in the
-  // low data bits, and the rest of its word is zero.
-  assign checked.valid = accept && !word.sideband.ctrl && (word.sideband.vc != VcNone);
-  assign checked.sync = is_sync;
+  // Word for the pad, with the valid and sync bits before the CRC. The pad
+  // drops them after the read edge when pad_keep_o is low. A sync keeps its
+  // message in the low data bits, and the rest of its word is zero.
+  assign checked.valid = taken && !word.sideband.ctrl && (word.sideband.vc != VcNone);
+  assign checked.sync = run_i && sync_kind;
   assign checked.flit.vc = word.sideband.vc;
   assign checked.flit.head = word.sideband.head;
   assign checked.flit.tail = word.sideband.tail;
@@ -123,49 +140,70 @@ module lny_link_rx
       };
   assign pad_word_o = issue ? poison_word : checked;
 
-  // The same valid without the CRC, for the early output of an empty pad
-  assign pad_hint_o = issue || (run_i && sequenced && in_order && !word.sideband.ctrl &&
-      (word.sideband.vc != VcNone));
-
-  // Sequence state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      expected_q <= '0;
-    end else if (clear_i) begin
-      expected_q <= '0;
-    end else if (accept) begin
-      expected_q <= expected_q + 1'b1;
-    end
-  end
-
-  // Results of the read, registered on the read edge
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ack_o            <= 1'b0;
-      peer_good_o      <= 1'b0;
+      syndrome_q       <= '0;
+      taken_q          <= 1'b0;
+      ack_hint_q       <= 1'b0;
       peer_ack_o       <= 1'b0;
-      credit_o         <= '{valid: 1'b0, vc: VcNone};
-      bad_o            <= 1'b0;
-      reload_valid_o   <= 1'b0;
-      train_valid_o    <= 1'b0;
+      credit_hint_q    <= 1'b0;
+      credit_vc_q      <= VcNone;
+      reload_hint_q    <= 1'b0;
+      voted_q          <= 1'b0;
       train_inverted_o <= 1'b0;
+      poison_q         <= 1'b0;
+      cleared_q        <= 1'b0;
+      collide_q        <= 1'b0;
+      flit_hint_q      <= 1'b0;
+      flit_vc_q        <= VcNone;
     end else begin
-      ack_o            <= run_i && crc_ok && sequenced && (in_order || behind);
-      peer_good_o      <= crc_ok;
+      syndrome_q       <= crc ^ word.sideband.crc;
+      taken_q          <= taken;
+      ack_hint_q       <= run_i && sequenced && (in_order || behind);
       peer_ack_o       <= word.sideband.ack;
-      credit_o.valid   <= accept && !word.sideband.ctrl && (word.sideband.credit != VcNone);
-      credit_o.vc      <= word.sideband.credit;
-      bad_o            <= !crc_ok;
-      reload_valid_o   <= is_reload;
-      train_valid_o    <= !crc_ok && (voted_ok || voted_inverted_ok);
+      credit_hint_q    <= taken && !word.sideband.ctrl && (word.sideband.credit != VcNone);
+      credit_vc_q      <= word.sideband.credit;
+      reload_hint_q    <= taken && reload_kind;
+      voted_q          <= voted_ok || voted_inverted_ok;
       train_inverted_o <= train_inverted;
+      poison_q         <= issue;
+      cleared_q        <= clear_i;
+      collide_q        <= issue && (checked.valid || checked.sync);
+      flit_hint_q      <= checked.valid;
+      flit_vc_q        <= word.sideband.vc;
     end
   end
 
   always_ff @(posedge clk_i) begin
     reload_occupancy_o <= reload_occupancy;
     train_msg_o        <= train_msg;
-    wire_error_o       <= read_wires_i ^ replicate_train(train_msg) ^ {WireCount{train_inverted}};
+    read_wires_q       <= read_wires_i;
+  end
+
+  // After the read edge: the CRC verdict on the registered results
+  assign crc_good = (syndrome_q == '0);
+  assign accepted = taken_q && crc_good && !cleared_q;
+  assign ack_o = ack_hint_q && crc_good;
+  assign peer_good_o = crc_good;
+  assign credit_o = '{valid: credit_hint_q && crc_good, vc: credit_vc_q};
+  assign bad_o = !crc_good;
+  assign reload_valid_o = reload_hint_q && crc_good;
+  assign train_valid_o = voted_q && !crc_good;
+  assign pad_keep_o = poison_q || crc_good;
+
+  // Wires against the vote, a cycle after the read, to keep the compare off
+  // the crossing path
+  assign wire_error_o = read_wires_q ^ replicate_train(train_msg_o) ^ {WireCount{train_inverted_o}};
+
+  // Sequence state, one accepted word behind
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expected_q <= '0;
+    end else if (clear_i) begin
+      expected_q <= '0;
+    end else begin
+      expected_q <= expected;
+    end
   end
 
   // Open packets, as presented to the router
@@ -214,17 +252,19 @@ module lny_link_rx
   assign poison_pending_o = armed_q;
 
   // Assertions
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(issue && (checked.valid || checked.sync)))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(collide_q && crc_good))
   else $error("lny_link_rx: poisoned tail collides with a received word");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pad_word_o.valid |-> pad_word_o.flit.vc != VcNone && int'(pad_word_o.flit.vc) < VcCount)
+      flit_hint_q && crc_good && !poison_q |-> flit_vc_q != VcNone && int'(flit_vc_q) < VcCount)
   else $error("lny_link_rx: flit on an unknown VC");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) pad_word_o.valid && !run_i |-> issue)
   else $error("lny_link_rx: flit accepted while down");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) is_reload |-> word.sideband.seq == '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      run_i && sequenced && reload_kind && crc == word.sideband.crc && in_order |->
+      word.sideband.seq == '0)
   else $error("lny_link_rx: reload with a sequence number other than 0");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(issue_onehot))

@@ -5,7 +5,7 @@
 // pointers run freely at the same rate. On align_i we sample the write
 // pointer at whichever local edge is far from the write, as the phase code
 // tells, and start the read pointer so that each read takes the entry
-// written 71 to 134 sixty-fourths of a cycle earlier.
+// written 72 to 135 sixty-fourths of a cycle earlier.
 
 module lny_meso
   import lny_pkg::*;
@@ -24,7 +24,7 @@ module lny_meso
     output logic                           running_o,
     output link_wires_t                    read_wires_o,
     input  pad_word_t                      pad_word_i,
-    input  logic                           pad_hint_i,
+    input  logic                           pad_keep_i,
     input  logic                           pad_load_i,
     input  logic        [     PadBits-1:0] pad_length_i,
     input  logic        [             1:0] pad_adjust_i,
@@ -37,6 +37,7 @@ module lny_meso
 
   localparam logic [PhaseBits-1:0] HalfCycle = PhaseBits'(32);
   localparam int DriftBits = 8;
+  localparam logic [FifoDepth-1:0] FirstEntry = FifoDepth'(1);
   localparam logic signed [DriftBits-1:0] DriftLimit = DriftBits'(32);
 
   logic                        write_clock;
@@ -46,8 +47,8 @@ module lny_meso
   logic        [ FifoBits-1:0] sample_rise_q;
   logic        [ FifoBits-1:0] sample_fall_q;
   logic        [ FifoBits-1:0] sample_fall_late_q;
-  logic        [ FifoBits-1:0] read_pointer_q;
-  logic                        placed_q;
+  logic        [ FifoBits-1:0] read_start;
+  logic        [FifoDepth-1:0] read_select_q;
   logic        [PhaseBits-1:0] write_offset;
   logic                        use_fall;
   logic        [ FifoBits-1:0] write_sample;
@@ -116,29 +117,36 @@ module lny_meso
   assign write_offset = phase_i + HalfCycle;
   assign use_fall = (write_offset < 6'd16) || (write_offset >= 6'd48);
   assign write_sample = use_fall ? sample_fall_late_q : sample_rise_q;
-  assign extra_entry = (write_offset >= 6'd48) && (write_offset <= 6'd57);
+  assign extra_entry = (write_offset >= 6'd48) && (write_offset <= 6'd56);
+  assign read_start = write_sample + FifoBits'(extra_entry);
 
+  // The read pointer is kept one-hot, so the read is a single AND-OR level
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_pointer_q  <= '0;
+      read_select_q   <= '0;
       trained_phase_q <= '0;
-      placed_q        <= 1'b0;
     end else if (align_i) begin
-      read_pointer_q  <= write_sample + FifoBits'(extra_entry);
+      read_select_q   <= FirstEntry << read_start;
       trained_phase_q <= phase_i;
-      placed_q        <= 1'b1;
     end else begin
-      read_pointer_q <= read_pointer_q + 1'b1;
+      read_select_q <= {read_select_q[FifoDepth-2:0], read_select_q[FifoDepth-1]};
     end
   end
 
   // Timing exception: this read is a path from write_clock flops. The read
-  // point keeps each entry stable for more than 70/64 cycle after training
-  // and for more than 36/64 cycle (1,465 ps) until a drift retrain moves
-  // it, which the constraints bound at 1,450 ps. The entries are not reset,
-  // so the wires stay quiet until the first read point is placed, which is
-  // after the write side has run for a few cycles.
-  assign read_wires_o = placed_q ? entry_q[read_pointer_q] : '0;
+  // point keeps each entry stable for more than 71/64 cycle after training
+  // and for more than 37/64 cycle (1,505 ps) until a drift retrain moves
+  // it. The constraints bound the path at 1,100 ps, so 405 ps are left for
+  // the forwarded clock's tree arriving later than the core clock's. The
+  // entries are not reset, so the select stays zero and the wires quiet
+  // until the first read point is placed.
+  always_comb begin
+    read_wires_o = '0;
+    for (int entry = 0; entry < FifoDepth; entry++) begin
+      if (read_select_q[entry]) read_wires_o = read_wires_o | entry_q[entry];
+    end
+  end
+
   assign trained_phase_o = trained_phase_q;
   assign read_distance_o = read_distance(trained_phase_q);
 
@@ -172,7 +180,7 @@ module lny_meso
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .word_i      (pad_word_i),
-      .hint_i      (pad_hint_i),
+      .keep_i      (pad_keep_i),
       .load_i      (pad_load_i),
       .length_i    (pad_length_i),
       .adjust_i    (pad_adjust_i),
@@ -184,6 +192,9 @@ module lny_meso
   );
 
   // Assertions
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(read_select_q))
+  else $error("lny_meso: more than one FIFO entry read");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) track_i && !align_i && !$past(
       align_i
   ) |-> drift_sum_q <= DriftLimit + 8'sd32 && drift_sum_q >= -DriftLimit - 8'sd32)

@@ -5,9 +5,11 @@
 // output register takes tap P - 1, so the word is presented P cycles after
 // the read edge. P = 0 bypasses the output register. A length change skips
 // or repeats one word, and we only make it while that word is idle.
-// With P = 0 the early valid comes from the read cycle itself, where the CRC
-// does not fit, so it is the CRC-free hint: high for every word that would be
-// valid, and for a few that then fail their CRC.
+// The read edge captures valid and sync before the CRC verdict, which
+// arrives as keep_i in the next cycle and clears them in stage 0. With P = 0
+// the early outputs come from the read cycle itself, so they are high for
+// every word that would be valid or a sync, and for a few that then fail
+// their CRC.
 
 module lny_meso_pad
   import lny_pkg::*;
@@ -16,7 +18,7 @@ module lny_meso_pad
     input  logic                    clk_i,
     input  logic                    rst_ni,
     input  pad_word_t               word_i,
-    input  logic                    hint_i,
+    input  logic                    keep_i,
     input  logic                    load_i,
     input  logic      [PadBits-1:0] length_i,
     input  logic      [        1:0] adjust_i,
@@ -37,6 +39,8 @@ module lny_meso_pad
 
   logic      [    Taps-1:0] tap_valid_q;
   logic      [    Taps-1:0] tap_sync_q;
+  logic      [    Taps-1:0] tap_valid;
+  logic      [    Taps-1:0] tap_sync;
   flit_t                    tap_flit_q   [    Taps];
   logic                     out_valid_q;
   logic                     out_sync_q;
@@ -51,13 +55,17 @@ module lny_meso_pad
   logic                     lengthen;
   logic                     shorten;
 
+  // Stage 0 under the CRC verdict
+  assign tap_valid = {tap_valid_q[Taps-1:1], tap_valid_q[0] && keep_i};
+  assign tap_sync  = {tap_sync_q[Taps-1:1], tap_sync_q[0] && keep_i};
+
   // Every index of the length reads a defined word. The slots past the
   // delay line are never selected, because the length stays within PadMax.
   for (genvar tap = 0; tap < TapSlots; tap++) begin : g_tap_word
     if (tap < Taps) begin : g_line
       assign tap_word[tap] = '{
-              valid: tap_valid_q[tap],
-              sync: tap_sync_q[tap],
+              valid: tap_valid[tap],
+              sync: tap_sync[tap],
               flit: tap_flit_q[tap]
           };
     end else begin : g_past
@@ -72,8 +80,8 @@ module lny_meso_pad
       tap_valid_q <= '0;
       tap_sync_q  <= '0;
     end else begin
-      tap_valid_q <= {tap_valid_q[Taps-2:0], word_i.valid};
-      tap_sync_q  <= {tap_sync_q[Taps-2:0], word_i.sync};
+      tap_valid_q <= {tap_valid[Taps-2:0], word_i.valid};
+      tap_sync_q  <= {tap_sync[Taps-2:0], word_i.sync};
     end
   end
 
@@ -86,7 +94,7 @@ module lny_meso_pad
 
   // Output tap
   always_comb begin
-    early = '{valid: hint_i, sync: word_i.sync, flit: word_i.flit};
+    early = word_i;
     if (length_q != '0) early = tap_word[length_q-LengthOne];
   end
 
@@ -112,7 +120,7 @@ module lny_meso_pad
           flit: out_flit_q
       };
   assign early_o = early;
-  assign empty_o = !(|tap_valid_q) && !(|tap_sync_q) && !out_valid_q && !out_sync_q;
+  assign empty_o = !(|tap_valid) && !(|tap_sync) && !out_valid_q && !out_sync_q;
 
   // Length changes. Lengthening repeats the word about to be presented,
   // shortening skips the one behind it.

@@ -52,17 +52,20 @@ foreach port $rx_clock_ports {
   incr index
 }
 
-# The read point puts every read 71 to 134 sixty-fourths of a cycle after
+# The read point puts every read 72 to 135 sixty-fourths of a cycle after
 # its write, by the phase code, and the true distance is up to one code
 # step less. Drift shrinks it until the monitor has seen 33 steps, and the
 # new read point takes effect a cycle later, so with drift under one step
-# a cycle the distance stays above 36/64 cycle (1,465 ps). The entries,
-# the write reset and the running flag are therefore bounded at 1,450 ps,
-# clock latency ignored. Hold across the crossing is given by the same
-# distance and the four entries, not by the clocks, so it is not timed.
+# a cycle the distance stays above 37/64 cycle (1,505 ps). The entries,
+# the write reset and the running flag are bounded at 1,100 ps, clock
+# latency ignored, which leaves 405 ps for the forwarded clock's tree
+# arriving later than the core clock's. Hold across the crossing is given
+# by the same distance and the four entries, not by the clocks, so it is
+# not timed.
+set crossing_max 1100
 foreach clock $rx_clocks {
-  set_max_delay -ignore_clock_latency -from [get_clocks $clock] -to [get_clocks core_clk] 1450
-  set_max_delay -ignore_clock_latency -from [get_clocks core_clk] -to [get_clocks $clock] 1450
+  set_max_delay -ignore_clock_latency -from [get_clocks $clock] -to [get_clocks core_clk] $crossing_max
+  set_max_delay -ignore_clock_latency -from [get_clocks core_clk] -to [get_clocks $clock] $crossing_max
   set_false_path -hold -from [get_clocks $clock] -to [get_clocks core_clk]
   set_false_path -hold -from [get_clocks core_clk] -to [get_clocks $clock]
 }

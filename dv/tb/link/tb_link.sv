@@ -707,7 +707,7 @@ module tb_link;
       for (int side = 0; side < 2; side++) begin
         int q;
         q = (int'(clock.code(side)) + 32) % 64;
-        distance[side] = 64 * (q <= 57 ? 2 : 3) - q;
+        distance[side] = 64 * (q <= 56 ? 2 : 3) - q;
       end
       code_local   = int'(clock.code(s));
       flight_twice = 64 * rt_model - 128 - distance[0] - distance[1];

@@ -105,7 +105,7 @@ class tb_link_clock;
     int  distance;
     real path;
     q        = (int'(code(side)) + 32) % 64;
-    distance = 64 * (q <= 57 ? 2 : 3) - q;
+    distance = 64 * (q <= 56 ? 2 : 3) - q;
     path     = real'(flight[side]) / period + 0.5 + distance / 64.0 + shift;
     return latency - 1 - int'($floor(path));
   endfunction
@@ -117,7 +117,7 @@ class tb_link_clock;
     for (int side = 0; side < 2; side++) begin
       int q;
       q = (int'(code(side)) + 32) % 64;
-      sum += (64 * (q <= 57 ? 2 : 3) - q) / 64.0 + real'(flight[side]) / period;
+      sum += (64 * (q <= 56 ? 2 : 3) - q) / 64.0 + real'(flight[side]) / period;
     end
     return sum;
   endfunction
