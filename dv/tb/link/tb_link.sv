@@ -3,6 +3,7 @@
 module tb_link;
 
   import lny_pkg::*;
+  import lny_link_pkg::FifoDepth;
   import tb_link_pkg::*;
 
   localparam int Period = ClockPeriodPs;
@@ -289,6 +290,44 @@ module tb_link;
       end
     end
   end
+
+  // Crossing read distance: from the write of the entry that a read takes to
+  // the edge that registers the read. The specification puts it above 37/64
+  // and at most 169/64 cycle until a drift retrain, with an exact phase code
+  // and drift under one code step a cycle. Clock trees are ideal here. It is
+  // checked while the link is up, because a clock move under reset leaves
+  // edges with the old phase in flight, and a training that starts then can
+  // see a code that the edges do not match yet.
+  real crossing_written [2][FifoDepth];
+  real crossing_shortest[2];
+  real crossing_longest [2];
+
+  always @(posedge u_link_a.u_meso.write_clock) begin
+    crossing_written[0][u_link_a.u_meso.write_pointer_q] = $realtime;
+  end
+
+  always @(posedge u_link_b.u_meso.write_clock) begin
+    crossing_written[1][u_link_b.u_meso.write_pointer_q] = $realtime;
+  end
+
+  always @(posedge clk[0]) check_crossing(0, u_link_a.u_meso.read_select_q, port_a.link_up);
+
+  always @(posedge clk[1]) check_crossing(1, u_link_b.u_meso.read_select_q, port_b.link_up);
+
+  function automatic void check_crossing(int s, logic [FifoDepth-1:0] select, logic up);
+    if (!started || !rst_n[s] || !up || code_error[s] != 0) return;
+    for (int entry = 0; entry < FifoDepth; entry++) begin
+      if (select[entry] && crossing_written[s][entry] > 0.0) begin
+        real steps;
+        steps = 64.0 * ($realtime - crossing_written[s][entry]) / Period;
+        if (steps < crossing_shortest[s]) crossing_shortest[s] = steps;
+        if (steps > crossing_longest[s]) crossing_longest[s] = steps;
+        if (steps <= 37.0 || steps > 169.0) begin
+          board.fail($sformatf("side %0d: crossing read %0.2f/64 cycle after its write (%s)", s, steps, clock.describe()));
+        end
+      end
+    end
+  endfunction
 
   // Link killed on the word that carries a chosen tail
   always @(posedge clk[0]) begin
@@ -767,6 +806,10 @@ module tb_link;
                event_count[s][EVENT_LINK_DOWN], event_count[s][EVENT_TRAIN_FAIL], event_count[s][EVENT_RETRAIN],
                event_count[s][EVENT_REWIND], event_count[s][EVENT_CRC_ERROR]);
     end
+    for (int s = 0; s < 2; s++) begin
+      $display("tb_link: side %0d crossing reads %0.2f to %0.2f sixty-fourths of a cycle after their writes", s,
+               crossing_shortest[s], crossing_longest[s]);
+    end
     if (board.report()) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", board.errors);
     $finish;
@@ -796,6 +839,9 @@ module tb_link;
       keep_ready_from[s]  = 0;
       keep_ready_until[s] = 0;
       code_error[s]       = 0;
+      crossing_shortest[s] = 1.0e6;
+      crossing_longest[s]  = 0.0;
+      foreach (crossing_written[s][entry]) crossing_written[s][entry] = 0.0;
       mask_before[s]      = 1'b0;
       up_before[s]        = 1'b0;
       clear_request[s]    = -1;

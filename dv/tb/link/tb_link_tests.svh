@@ -174,39 +174,71 @@
     board.need("offset checked");
   endtask
 
-  // Drift past half a cycle under load: keep retrains, nothing lost, no reload
+  // Drift past half a cycle under load: keep retrains, nothing lost, no reload.
+  // The edge mode trains each end in turn at the shortest read distance
+  // (code 24, D = 72) and drifts the clocks so that this distance shrinks
+  // until the retrain.
   task automatic test_drift();
-    int reloads_before;
-    int retrains_before[2];
-    random_clocks(0.3);
-    bring_up("after reset");
-    set_traffic(75, 60);
-    reloads_before = board.seen("credit reload");
-    for (int round = 0; round < 4; round++) begin
-      int amount;
-      cycles(300);
-      retrains_before[0] = event_count[0][EVENT_RETRAIN];
-      retrains_before[1] = event_count[1][EVENT_RETRAIN];
-      amount = round % 2 == 0 ? Period : -Period;
-      $display("tb_link: B drifts %s at %0t", amount > 0 ? "later" : "earlier", $time);
-      clock.start_drift(1, amount, 3);
-      while (clock.drifting() && (event_count[0][EVENT_RETRAIN] == retrains_before[0] ||
-                                  event_count[1][EVENT_RETRAIN] == retrains_before[1])) begin
-        cycles(1);
-      end
-      clock.drift_left[1] = 0;
-      $display("tb_link: drift stopped at %0t, B phase %0.1f ps", $time, clock.phase[1]);
+    string mode;
+    int    reloads_before;
+    if (!$value$plusargs("mode=%s", mode)) mode = "random";
+    if (mode == "edge") begin
       for (int s = 0; s < 2; s++) begin
-        if (event_count[s][EVENT_RETRAIN] == retrains_before[s]) begin
-          board.fail($sformatf("side %0d: no retrain after B drifted a whole cycle", s));
-        end
+        place_at_shortest_read(s);
+        bring_up($sformatf("side %0d at the shortest read distance", s));
+        set_traffic(75, 60);
+        reloads_before = board.seen("credit reload");
+        drift_to_retrain(s == 0 ? Period : -Period);
+        cycles(600);
+        if (up_fell_once[0] || up_fell_once[1]) board.fail("link_up_o fell during a drift retrain");
+        if (board.seen("credit reload") != reloads_before) board.fail("credits reloaded after a drift retrain");
+        drain_and_check(20000);
       end
-      cycles(600);
+    end else begin
+      random_clocks(0.3);
+      bring_up("after reset");
+      set_traffic(75, 60);
+      reloads_before = board.seen("credit reload");
+      for (int round = 0; round < 4; round++) begin
+        drift_to_retrain(round % 2 == 0 ? Period : -Period);
+        cycles(600);
+      end
+      if (up_fell_once[0] || up_fell_once[1]) board.fail("link_up_o fell during a drift retrain");
+      if (board.seen("credit reload") != reloads_before) board.fail("credits reloaded after a drift retrain");
+      drain_and_check(20000);
     end
-    if (up_fell_once[0] || up_fell_once[1]) board.fail("link_up_o fell during a drift retrain");
-    if (board.seen("credit reload") != reloads_before) board.fail("credits reloaded after a drift retrain");
-    drain_and_check(20000);
     board.need("RETRAIN event");
+  endtask
+
+  // Forward delay of 24.5 code steps into side s, with equal flights of 400 ps
+  task automatic place_at_shortest_read(int s);
+    real offset;
+    offset = 24.5 / 64.0 - 400.0 / Period;
+    place_clocks(s == 0 ? offset : -offset, 400, 400);
+    if (clock.code(s) != 24) board.fail($sformatf("testbench: side %0d code %0d, 24 wanted", s, clock.code(s)));
+    $display("tb_link: %s", clock.describe());
+  endtask
+
+  // B moves by amount ps until both ends have started a retrain. A later B
+  // shortens the read distance at A, an earlier one at B.
+  task automatic drift_to_retrain(int amount);
+    int retrains_before[2];
+    cycles(300);
+    retrains_before[0] = event_count[0][EVENT_RETRAIN];
+    retrains_before[1] = event_count[1][EVENT_RETRAIN];
+    $display("tb_link: B drifts %s at %0t", amount > 0 ? "later" : "earlier", $time);
+    clock.start_drift(1, amount, 3);
+    while (clock.drifting() && (event_count[0][EVENT_RETRAIN] == retrains_before[0] ||
+                                event_count[1][EVENT_RETRAIN] == retrains_before[1])) begin
+      cycles(1);
+    end
+    clock.drift_left[1] = 0;
+    $display("tb_link: drift stopped at %0t, B phase %0.1f ps", $time, clock.phase[1]);
+    for (int s = 0; s < 2; s++) begin
+      if (event_count[s][EVENT_RETRAIN] == retrains_before[s]) begin
+        board.fail($sformatf("side %0d: no retrain after B drifted a whole cycle", s));
+      end
+    end
   endtask
 
   // A link killed under load with credits in replay comes back through a reload.
