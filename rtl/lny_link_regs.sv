@@ -243,11 +243,14 @@ module lny_link_regs
     end
   end
 
-  // Counters: saturating, any write clears
+  // Counters: saturating, any write clears. The arms assign rather than
+  // return, because the coverage tool never counts an if arm that returns.
   function automatic reg_data_t count(reg_data_t value, logic increment, logic clear);
-    if (clear) return '0;
-    if (increment && value != '1) return value + 1'b1;
-    return value;
+    reg_data_t result;
+    result = value;
+    if (clear) result = '0;
+    else if (increment && value != '1) result = value + 1'b1;
+    return result;
   endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

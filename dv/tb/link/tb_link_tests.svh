@@ -762,8 +762,10 @@
       cycles(120);
     end
     drain_and_check(20000);
+    check_counter_step();
     board.need("pad change");
     board.need("sync sent");
+    board.need("counter step checked");
   endtask
 
   // Reset of one side in mid-traffic, with transfers in the first cycle after it
@@ -920,6 +922,36 @@
       end
     end
     board.saw("counters checked");
+  endtask
+
+  // Each counter reads 0 after a write, and RETRAINS reads exactly 1 on both
+  // sides after one requested retrain on clean wires
+  task automatic check_counter_step();
+    int          offsets[3] = '{RegCrcErrors, RegRewinds, RegRetrains};
+    int          retrains_seen[2];
+    logic [31:0] value;
+    for (int s = 0; s < 2; s++) begin
+      foreach (offsets[i]) begin
+        reg_write(s, offsets[i], 32'd0);
+        reg_read(s, offsets[i], value);
+        if (value != 0) board.fail($sformatf("side %0d: counter word %0h reads %0d after a write", s, offsets[i], value));
+      end
+      retrains_seen[s] = event_count[s][EVENT_RETRAIN];
+      event_since_reset[s][EVENT_CRC_ERROR] = 0;
+      event_since_reset[s][EVENT_REWIND]    = 0;
+      event_since_reset[s][EVENT_RETRAIN]   = 0;
+    end
+    reg_write(0, RegControl, (32'(1) << ControlEnable) | (32'(1) << ControlRetrain));
+    for (int i = 0; i < 200 && (event_count[0][EVENT_RETRAIN] == retrains_seen[0] ||
+                                event_count[1][EVENT_RETRAIN] == retrains_seen[1]); i++) begin
+      cycles(1);
+    end
+    wait_settled(4000, "retrain for the counter check");
+    for (int s = 0; s < 2; s++) begin
+      reg_read(s, RegRetrains, value);
+      if (value != 1) board.fail($sformatf("side %0d: RETRAINS reads %0d after one retrain", s, value));
+    end
+    board.saw("counter step checked");
   endtask
 
   task automatic run_test();
