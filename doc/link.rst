@@ -228,7 +228,12 @@ Path budget
      - FIFO entry written (f is the wire flight)
    * - crossing read
      - receiver, rising edge r
-     - FIFO read, un-remap, CRC and sequence check, ack decision
+     - FIFO read, un-remap, CRC syndrome, sequence check and training
+       vote, registered without the CRC verdict
+   * - CRC verdict
+     - receiver, after edge r
+     - syndrome tested for zero and applied to the registered ack,
+       credit, reload, training and pad results
    * - pad
      - receiver, P stages
      - delay line, 0 to 14 stages
@@ -237,12 +242,21 @@ Path budget
      - router samples ``rx_valid_o``
 
 The read edge r is the first receiver edge whose distance D from the
-FIFO write lies in [71, 134] sixty-fourths of a cycle by the phase code
+FIFO write lies in [72, 135] sixty-fourths of a cycle by the phase code
 (see :ref:`read-point`). The unpadded one-way path is therefore
 r - t = f + T/2 + D, which is between 1.61 and 2.61 cycles plus the
 flight. Counted in edges, this is the three-cycle unpadded path of the
 budget: TX register, crossing write and crossing read, with the router
 sampling one cycle after the read edge.
+
+The CRC verdict takes no edge of its own. Only the 16-bit syndrome
+crosses the read edge with the CRC in its path, and the zero test and the
+gates behind it run in the cycle after, beside the logic that already used
+the registered results there (the TX word for the ack, ``credit_o``, the
+training unit and the pad's first stage). The registered results are
+therefore seen in the same cycles as when the verdict was taken before the
+edge. This keeps the crossing path down to the FIFO read, the un-remap and
+the CRC tree (see `Timing notes`_).
 
 Training sets
 
@@ -404,8 +418,11 @@ until it is accepted.
 RX
 ~~
 
-The crossing read cycle un-remaps the word, checks its CRC and compares
-its sequence number with the expected one. The result is one of:
+The crossing read cycle un-remaps the word, computes its CRC syndrome
+and compares its sequence number with the expected one, and the CRC
+verdict is applied just after the read edge (see `Path budget`_). The
+expected number used in a read cycle is the registered one plus the word
+of the previous read if that word passed. The result is one of:
 
 .. list-table::
    :header-rows: 1
@@ -618,21 +635,23 @@ after a local rising edge. It samples the write pointer at the local
 edge farther from the write, the rising edge when q is 16 to 47 and the
 falling edge otherwise, and from that sample starts the read pointer so
 that each read edge takes the entry written D = 64j - q sixty-fourths
-of a cycle earlier, with j = 2 for q up to 57 and j = 3 above. The read
-edge here is the edge that registers the word after the FIFO mux,
-un-remap and CRC check. D is therefore 71 to 134 by the code.
+of a cycle earlier, with j = 2 for q up to 56 and j = 3 above. The read
+edge here is the edge that registers the un-remapped word and its CRC
+syndrome. D is therefore 72 to 135 by the code.
 
 The code is rounded down, so the true distance is up to one step less
-than D, just above 70/64 cycle at worst. For example, a code of 25 puts
-the write at q = 57, so the falling-edge sample is taken, one entry is
-added and D is 71 (j = 2). With the true phase at 25.9 steps the read
-comes 70.1 steps (2,852 ps) after its write.
+than D, just above 71/64 cycle at worst. For example, a code of 24 puts
+the write at q = 56, so the falling-edge sample is taken, one entry is
+added and D is 72 (j = 2). With the true phase at 24.9 steps the read
+comes 71.1 steps (2,893 ps) after its write. A code of 25 puts the write
+at q = 57, where no entry is added and D is 135 (j = 3).
 
-The read path (FIFO mux, un-remap, CRC and the checks behind it) takes
-1,205 ps to its slowest register, the pad's length, in
-``make synth SYNTH_TOP=lny_link BUILD=large``. That fits in the distance
-left after drift (see `Drift`_ and `Timing notes`_). The FIFO has four
-entries, so an entry is not overwritten before it is read.
+The read point is one step later than the earliest one that the budget
+allows, which keeps 405 ps of the distance for the clock trees (see
+`Timing notes`_). Placing it later still would push r - t past three
+cycles at some phases and lose L = 4 there, so the work in the read cycle
+was cut instead. The FIFO has four entries, so an entry is not
+overwritten before it is read.
 
 Flight and clock offset
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -809,9 +828,10 @@ code, because the rounding of the current code is all that is left.
 The monitor flags the drift in the cycle in which p - p0 reaches 33,
 and the new read point takes effect one cycle later, so the old one
 serves one more read. For drift slower than one code step per cycle the
-true read distance before the new read point is therefore above 36 and
-at most 168 sixty-fourths of a cycle. The read path and the four-entry
-FIFO cover that range.
+true read distance before the new read point is therefore above 37 and
+at most 169 sixty-fourths of a cycle. The read path and the four-entry
+FIFO cover that range. The link testbench measures this distance at
+every read of both ends and fails a run that leaves the range.
 
 The flag is acted on while the link is up or training. A link that is
 settling after DONE (32 cycles) or waiting for the credit reload (up to
@@ -917,18 +937,53 @@ Timing notes
 ------------
 
 The crossing read is a path from the FIFO entries, written on
-``rx_clk_i``, to flops on ``clk_i``. Its timing is guaranteed by the
-read point, which leaves more than 36/64 cycle (1,465 ps) up to the
-drift retrain, so it takes a maximum-delay bound of 1,450 ps, clock
-latency ignored, instead of a clock relation. Where the forwarded
-clock's tree is later than the core clock's tree, the difference counts
-against the 15 ps that the bound leaves. The write reset and the running flag
-cross with the same bound.
+``rx_clk_i``, to flops on ``clk_i``. Its timing comes from the read
+point, not from a clock relation, so it takes a maximum-delay bound with
+clock latency ignored. Where the forwarded clock's tree reaches the FIFO
+later than the core clock's tree reaches the read flops, the difference
+comes off the distance, and the bound must leave room for it. The crossing
+must keep at least 400 ps at the worst drift before a retrain, or the
+clock skew of a routed small router plus two code steps if that is larger.
+The unit layouts show about 300 ps of skew, which with two steps
+(81.4 ps) gives 381.4 ps, so 400 ps applies until a routed router has
+been measured.
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - value
+   * - read distance by the code, after training
+     - 72/64 to 135/64 cycle
+   * - true read distance up to a drift retrain
+     - above 37/64 cycle (1,505 ps), at most 169/64
+   * - crossing bound, clock latency ignored
+     - 1,100 ps
+   * - room left for the clock trees
+     - 405 ps
+
+The write reset and the running flag cross with the same bound. Only the
+FIFO read, the un-remap, the CRC tree, the sequence check and the training
+vote sit in the read cycle (see `Path budget`_). In
+``make synth SYNTH_TOP=lny_link BUILD=large`` the slowest register behind
+the crossing is ``u_rx.train_msg_o``, with a slack of +111.5 ps against
+the bound, and the CRC syndrome has +147.3 ps. In
+``make synth SYNTH_TOP=lny_meso BUILD=large`` the one-hot read reaches
+``read_wires_o`` after 159 ps.
+
+With P = 0 the early outputs come combinationally from the crossing read,
+so their whole path into the slot unit takes the crossing's bound. The
+link's part of it (FIFO read, un-remap and sequence check) reaches
+``rx_early_valid_o`` after 390 ps in the same run. The unit's synthesis
+gives that port the usual 30 % output budget, which leaves 318.8 ps of the
+1,100 ps, so it reports the port 71.3 ps short. The path only closes in
+the router, where the slot unit's claim logic must fit in the remaining
+710 ps.
 
 The write-pointer samples are used only when the code puts the write at
 least 16 steps (651 ps) from the sampling edge. The falling-edge sample
 is taken up to 1.5 cycles before the code that selects it, so drift may
-take 1.5 steps off, and the samples are bounded at 550 ps. With P = 0
-the early outputs come combinationally from the crossing read and take
-the crossing's bound. The figures of both bounds are in :doc:`timing`
-(Constraints).
+take 1.5 steps off, and the samples are bounded at 550 ps. That leaves
+about 40 ps for a difference between the two clock trees on these
+paths, far less than on the read. Both bounds are set in
+``syn/constraints.sdc``.
