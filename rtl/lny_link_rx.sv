@@ -4,8 +4,8 @@
 // its sequence number. The read edge registers the syndrome beside the
 // CRC-free results, and the pass or fail of the CRC is applied to them after
 // that edge, so no decision fans out from the CRC inside the crossing path.
-// Training messages are voted from the raw wires in the read cycle, and each
-// wire is compared with the vote in the cycle after. After a link-down we
+// Training messages are voted from the raw wires in the read cycle, and the
+// polarity and the wire compare follow in the cycle after. After a link-down we
 // close every open best-effort packet with a poisoned tail once the pad has
 // drained and the VC's buffer is empty.
 
@@ -60,7 +60,6 @@ module lny_link_rx
   train_msg_t                  voted;
   logic                        voted_ok;
   logic                        voted_inverted_ok;
-  train_msg_t                  train_msg;
   logic                        train_inverted;
   pad_word_t                   checked;
   pad_word_t                   poison_word;
@@ -72,7 +71,8 @@ module lny_link_rx
   logic                        credit_hint_q;
   vc_t                         credit_vc_q;
   logic                        reload_hint_q;
-  logic                        voted_q;
+  logic                        vote_valid_q;
+  train_msg_t                  vote_q;
   logic                        poison_q;
   logic                        cleared_q;
   logic                        collide_q;
@@ -121,7 +121,6 @@ module lny_link_rx
   assign voted_ok = train_ok(voted);
   assign voted_inverted_ok = train_ok(~voted);
   assign train_inverted = !voted_ok;
-  assign train_msg = voted_ok ? voted : ~voted;
 
   // Word for the pad, with the valid and sync bits before the CRC. The pad
   // drops them after the read edge when pad_keep_o is low. A sync keeps its
@@ -149,7 +148,7 @@ module lny_link_rx
       credit_hint_q    <= 1'b0;
       credit_vc_q      <= VcNone;
       reload_hint_q    <= 1'b0;
-      voted_q          <= 1'b0;
+      vote_valid_q     <= 1'b0;
       train_inverted_o <= 1'b0;
       poison_q         <= 1'b0;
       cleared_q        <= 1'b0;
@@ -164,7 +163,7 @@ module lny_link_rx
       credit_hint_q    <= taken && !word.sideband.ctrl && (word.sideband.credit != VcNone);
       credit_vc_q      <= word.sideband.credit;
       reload_hint_q    <= taken && reload_kind;
-      voted_q          <= voted_ok || voted_inverted_ok;
+      vote_valid_q     <= voted_ok || voted_inverted_ok;
       train_inverted_o <= train_inverted;
       poison_q         <= issue;
       cleared_q        <= clear_i;
@@ -176,7 +175,7 @@ module lny_link_rx
 
   always_ff @(posedge clk_i) begin
     reload_occupancy_o <= reload_occupancy;
-    train_msg_o        <= train_msg;
+    vote_q             <= voted;
     read_wires_q       <= read_wires_i;
   end
 
@@ -188,11 +187,12 @@ module lny_link_rx
   assign credit_o = '{valid: credit_hint_q && crc_good, vc: credit_vc_q};
   assign bad_o = !crc_good;
   assign reload_valid_o = reload_hint_q && crc_good;
-  assign train_valid_o = voted_q && !crc_good;
+  assign train_valid_o = vote_valid_q && !crc_good;
   assign pad_keep_o = poison_q || crc_good;
 
-  // Wires against the vote, a cycle after the read, to keep the compare off
-  // the crossing path
+  // Polarity and wires against the vote, a cycle after the read, to keep
+  // the select and the compare off the crossing path
+  assign train_msg_o = train_inverted_o ? ~vote_q : vote_q;
   assign wire_error_o = read_wires_q ^ replicate_train(train_msg_o) ^ {WireCount{train_inverted_o}};
 
   // Sequence state, one accepted word behind
