@@ -233,7 +233,8 @@ Path budget
    * - CRC verdict
      - receiver, after edge r
      - syndrome tested for zero and applied to the registered ack,
-       credit, reload, training and pad results
+       credit, reload, training and pad results, and the training
+       message's polarity and wire compare
    * - pad
      - receiver, P stages
      - delay line, 0 to 14 stages
@@ -966,19 +967,21 @@ The write reset and the running flag cross with the same bound. Only the
 FIFO read, the un-remap, the CRC tree, the sequence check and the training
 vote sit in the read cycle (see `Path budget`_). In
 ``make synth SYNTH_TOP=lny_link BUILD=large`` the slowest register behind
-the crossing is ``u_rx.train_msg_o``, with a slack of +111.5 ps against
-the bound, and the CRC syndrome has +147.3 ps. In
+the crossing is the CRC syndrome (``u_rx.syndrome_q``), with a slack of
++122.5 ps against the bound. In
 ``make synth SYNTH_TOP=lny_meso BUILD=large`` the one-hot read reaches
 ``read_wires_o`` after 159 ps.
 
 With P = 0 the early outputs come combinationally from the crossing read,
 so their whole path into the slot unit takes the crossing's bound. The
 link's part of it (FIFO read, un-remap and sequence check) reaches
-``rx_early_valid_o`` after 390 ps in the same run. The unit's synthesis
+``rx_early_valid_o`` after 410 ps in the same run. The unit's synthesis
 gives that port the usual 30 % output budget, which leaves 318.8 ps of the
-1,100 ps, so it reports the port 71.3 ps short. The path only closes in
-the router, where the slot unit's claim logic must fit in the remaining
-710 ps.
+1,100 ps, so it reports the port 91.1 ps short. The path is timed whole
+in the router, and it is the router's tightest crossing path. It ends in
+the slot unit's claim registers with +5.8 ps in
+``make synth SYNTH_TOP=lny_router BUILD=small`` and +84.1 ps in
+``make synth SYNTH_TOP=lny_router BUILD=large``.
 
 The write-pointer samples are used only when the code puts the write at
 least 16 steps (651 ps) from the sampling edge. The falling-edge sample
