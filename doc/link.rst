@@ -832,7 +832,8 @@ serves one more read. For drift slower than one code step per cycle the
 true read distance before the new read point is therefore above 37 and
 at most 169 sixty-fourths of a cycle. The read path and the four-entry
 FIFO cover that range. The link testbench measures this distance at
-every read of both ends and fails a run that leaves the range.
+every read of both ends while the link is up, and fails a run that leaves
+the range.
 
 The flag is acted on while the link is up or training. A link that is
 settling after DONE (32 cycles) or waiting for the credit reload (up to
