@@ -32,10 +32,18 @@ class ni_axi_manager;
   bit                  apart_atomics;
   longint              last_ar_cycle = -100;
 
-  // Time base of the tile, read at each request handshake, and the times
-  // of handshakes whose request packets have not yet been seen
+  // Time base and epoch of the tile, read at each request handshake, and
+  // the times and epochs of handshakes whose request packets have not yet
+  // been seen. The NI registers both, so a handshake takes the values of
+  // the cycle before it.
   virtual ni_net_if    time_vif;
   issue_t              handshake_times[string][$];
+  logic                handshake_epochs[string][$];
+  logic                previous_epoch;
+
+  // Set by a test while the NI must take no AR or AW
+  bit                  forbid_requests;
+  int                  forbidden_handshakes;
 
   function new(string name_value, int core_value, virtual ni_axi_if vif_value,
                ni_scoreboard scoreboard_value, ni_ref_model model_value);
@@ -76,16 +84,35 @@ class ni_axi_manager;
   endfunction
 
   // Takes the handshake a request packet was stamped in, one cycle behind
-  // the time read at the handshake
-  function bit take_handshake(txn_kind_e kind, axi_id_t id, axi_addr_t address, issue_t stamp);
+  // the time read at the handshake, and gives the epoch registered then
+  function bit take_handshake(txn_kind_e kind, axi_id_t id, axi_addr_t address, issue_t stamp,
+                              output logic epoch);
     string key = request_key(kind, id, address);
+    epoch = 1'bx;
     if (!handshake_times.exists(key)) return 1'b0;
     foreach (handshake_times[key][i])
     if (handshake_times[key][i] == stamp + 1'b1) begin
+      epoch = handshake_epochs[key][i];
       handshake_times[key].delete(i);
+      handshake_epochs[key].delete(i);
       return 1'b1;
     end
     return 1'b0;
+  endfunction
+
+  function void note_handshake(ni_txn txn);
+    string key = request_key(txn.kind, txn.id, txn.addr);
+    txn.request_done  = 1'b1;
+    txn.request_cycle = cycle;
+    if (forbid_requests) begin
+      forbidden_handshakes++;
+      scoreboard.fail($sformatf("%s taken while the NI must take no request", txn.describe()));
+    end
+    if (time_vif == null) return;
+    txn.request_time  = issue_t'(time_vif.time_value);
+    txn.request_epoch = previous_epoch;
+    handshake_times[key].push_back(txn.request_time);
+    handshake_epochs[key].push_back(txn.request_epoch);
   endfunction
 
   function bit roll(int rate);
@@ -104,6 +131,7 @@ class ni_axi_manager;
     ar_queue.delete();
     in_flight.delete();
     handshake_times.delete();
+    handshake_epochs.delete();
     scoreboard.r_expect.delete();
     scoreboard.b_expect.delete();
     scoreboard.open_r_id = -1;
@@ -131,6 +159,7 @@ class ni_axi_manager;
         sample();
         update();
       end
+      if (time_vif != null) previous_epoch = time_vif.epoch;
       @(negedge vif.clk_i);
       vif.req = drive_value;
     end
@@ -141,12 +170,7 @@ class ni_axi_manager;
   function void sample();
     if (vif.req.ar_valid && vif.rsp.ar_ready) begin
       ni_txn txn = ar_queue.pop_front();
-      txn.request_done  = 1'b1;
-      txn.request_cycle = cycle;
-      if (time_vif != null) begin
-        txn.request_time = issue_t'(time_vif.time_value);
-        handshake_times[request_key(txn.kind, txn.id, txn.addr)].push_back(txn.request_time);
-      end
+      note_handshake(txn);
       scoreboard.expect_txn(txn);
       ar_count++;
       last_ar_cycle = cycle;
@@ -154,12 +178,7 @@ class ni_axi_manager;
     end
     if (vif.req.aw_valid && vif.rsp.aw_ready) begin
       ni_txn txn = aw_queue.pop_front();
-      txn.request_done  = 1'b1;
-      txn.request_cycle = cycle;
-      if (time_vif != null) begin
-        txn.request_time = issue_t'(time_vif.time_value);
-        handshake_times[request_key(txn.kind, txn.id, txn.addr)].push_back(txn.request_time);
-      end
+      note_handshake(txn);
       scoreboard.expect_txn(txn);
       aw_count++;
       if (trace) $display("%0d %s AW %s", cycle, name, txn.describe());

@@ -181,6 +181,7 @@ class ni_net_model;
   int            late_predecessors;
   int            ordered_writes;
   int            adaptive_writes;
+  int            request_epoch_errors;
 
   // Tiles outside the testbench, which perform writes and answer them
   tile_xy_t      remote_tiles[$];
@@ -337,23 +338,27 @@ class ni_net_model;
       packet.source = endpoint.index;
       packet.from_ni = 1'b1;
       packet.inject_cycle = cycle;
-      // A request is stamped with the time registered in the cycle of its
-      // AXI handshake
+      // A request carries the time and the epoch registered in the cycle of
+      // its AXI handshake
       if (packet.message_class() == CLASS_REQ && endpoint.index < managers.size()) begin
         txn_kind_e kind = packet.head.base.kind == KIND_READ_REQ ? TXN_READ :
                           packet.head.base.kind == KIND_WRITE_REQ ? TXN_WRITE : TXN_ATOMIC;
+        logic      handshake_epoch;
         if (!managers[endpoint.index].take_handshake(kind, axi_id_t'(packet.head.id),
-                                                     axi_addr_t'(packet.head.addr), packet.head.stamp))
+                                                     axi_addr_t'(packet.head.addr), packet.head.stamp,
+                                                     handshake_epoch))
           fail($sformatf("%s: %s stamped %0d, which is no handshake's time at the core port",
                          endpoint.name, packet.describe(), packet.head.stamp));
+        else if (packet.head.base.epoch !== handshake_epoch) begin
+          request_epoch_errors++;
+          fail($sformatf("%s: %s carries epoch %0d, the epoch registered at its handshake was %0d",
+                         endpoint.name, packet.describe(), packet.head.base.epoch, handshake_epoch));
+        end
       end
-      // A read or response carries epoch_i of two cycles before its head
-      // shows on the port. In a quiet drain a response carries its
-      // request's epoch instead, and a write or atomic carries the epoch of
-      // its decision, which can be older.
-      if (endpoint.epoch_history.size() >= 2 && packet.head.base.epoch != endpoint.epoch_history[1] &&
-          !(endpoint.vif.responses_keep_epoch && packet.message_class() == CLASS_RSP) &&
-          !packet.writes_memory())
+      // A response carries epoch_i of two cycles before its head shows on
+      // the port, or in a quiet drain its request's epoch
+      if (packet.message_class() == CLASS_RSP && endpoint.epoch_history.size() >= 2 &&
+          packet.head.base.epoch != endpoint.epoch_history[1] && !endpoint.vif.responses_keep_epoch)
         fail($sformatf("%s: %s stamped with epoch %0d, epoch_i two cycles before was %0d", endpoint.name,
                        packet.describe(), packet.head.base.epoch, endpoint.epoch_history[1]));
       if (DataBits > HeadBits && flit.data[DataBits-1:HeadBits] != '0)

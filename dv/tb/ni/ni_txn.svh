@@ -36,6 +36,7 @@ class ni_txn;
   longint      push_cycle;
   longint      request_cycle;
   issue_t      request_time;
+  logic        request_epoch;
   longint      data_cycle;
   longint      done_cycle;
   int          beats_seen;
