@@ -80,7 +80,8 @@ widths.
    * - ``epoch_i``
      - in
      - ``logic``
-     - epoch stamped on every packet the NI injects
+     - current epoch, taken by every request at its AR or AW handshake
+       and by every response at injection
    * - ``old_bank_released_i``
      - in
      - ``logic``
@@ -233,27 +234,34 @@ Decision
 Writes pass one decision stage in AW order, once the whole burst is in
 the write buffer. The stage looks at the write tags and at a mode bit
 per AWID and sends each write one of three ways. In the rules below e is
-the registered epoch (``epoch_i`` of the previous cycle) in the cycle of
-the decision, and a write of the pair is outstanding from its own
-decision until it completes (see below).
+the write's own epoch, taken at its AW handshake (see `Epoch hold`_),
+and a write of the pair is outstanding from its own decision until it
+completes (see below).
 
-1. If an outstanding write of the pair went adaptive, or went ordered in
-   epoch !e, the write waits in the park buffer. It leaves when no such
-   write is left, goes ordered, and sets its AWID's mode bit. Leaving
-   the park buffer is its decision, so e is sampled again then.
+1. If an outstanding write of the pair went adaptive, or went ordered
+   with epoch !e, the write waits in the park buffer. It leaves when no
+   such write is left, goes ordered with its own epoch e, and sets its
+   AWID's mode bit.
 2. Otherwise it goes ordered if its AWID's mode bit is set, if an
-   outstanding write of the pair went ordered in epoch e, or if the next
-   write queued behind it belongs to the same pair.
+   outstanding write of the pair went ordered with epoch e, or if the
+   next write queued behind it belongs to the same pair.
 3. Otherwise it goes adaptive, with ``ordered`` clear, like a read.
 
 A write counts as outstanding from the cycle after its decision, before
 its head has been injected, so a write decided in the next cycle
-already sees it. A plain write completes with its response or its
-timeout. An atomic completes when its B is released, which follows its
-R beat (see `Atomics`_). A timed-out write stops counting at its
-timeout even if it is still in the network, because its destination
-discards it once it is older than TIMEOUT - 64 cycles (see `Packet
-lifetime`_).
+already sees it. For ordering, a write or atomic completes when its
+response packet has arrived at the NI, when it is answered by an error
+response, or when it times out, whichever comes first. For an atomic
+the response packet is the one that carries its old value, so it
+completes here before its R beat and its B reach the core. We stop the
+count there on purpose, because the R beat can wait in its ID's read
+order behind a later atomic of the same AWID that is itself parked
+behind this one. A timed-out write stops counting at its timeout even if
+it is still in the network, because its destination discards it once it
+is older than TIMEOUT - 64 cycles (see `Packet lifetime`_). The pair
+compare and the park buffer see a completion at most two cycles after
+the response's last flit is taken or the timeout is declared, and the
+epoch hold one cycle later.
 
 The next write queued behind a write is the next AW the NI accepted
 that goes to the network (an AW answered locally with an error is
@@ -269,11 +277,11 @@ the park buffer. It is cleared once the NI holds no write of that AWID,
 that is, every write it accepted with that AWID has completed and its
 B has been queued for the core.
 
-Head fields are fixed at the decision. ``ordered`` is as above, and
-``base.epoch`` of a write or atomic is e. That same value selects the
-epoch hold below, and the router looks up the own table of the tile in
-the bank it names. Reads take the registered epoch at injection, and a
-quiet drain changes the epoch of writes (see `Quiet commit`_).
+``ordered`` is fixed at the decision. ``base.epoch`` of every request
+was fixed at its handshake and is not changed by the decision, the
+park buffer, the epoch hold or a quiet drain. That same value selects
+the epoch hold below, and the router looks up the own table of the tile
+in the bank it names.
 
 Park buffer
 ^^^^^^^^^^^
@@ -318,11 +326,23 @@ to its completion, and writes are 16-beat bursts (17 flits).
 * Writes with AWIDs 0 to 15, each to its own tile, or one AWID whose
   writes never follow another of the same pair, all go adaptive and
   none waits.
-* At T the epoch changes from 0 to 1. W1 (AWID 3, D) was decided in
-  epoch 0 and is outstanding. W2 of the same pair decided in epoch 1
-  parks until W1 completes, then goes ordered in epoch 1. A write to
-  another tile decided at T goes ordered or adaptive by the rules and
-  is not parked.
+* At T the epoch changes from 0 to 1. W1 (AWID 3, D) was accepted
+  before T, went ordered with epoch 0 and is outstanding. W2 of the same
+  pair, accepted after T, has epoch 1 and parks until W1 completes, then
+  goes ordered with epoch 1. A write accepted before T but decided after
+  it keeps epoch 0, so it follows W1 ordered without parking. A write to
+  another tile goes ordered or adaptive by the rules and is not parked.
+* AWID 2 sends atomic X1 to tile B, which goes adaptive and is held in
+  the network, then atomic X2 to B, which parks behind X1. Atomic Y to
+  tile A, with a write of the same pair right behind it, goes ordered
+  with epoch 0. Y's response packet arrives and Y completes for
+  ordering, although its R beat waits in AWID 2's read order behind X1
+  and X2 and its B waits for that R beat. X1's response arrives, so X2
+  leaves ordered with epoch 0, the epoch of its handshake. No head waits
+  for the epoch hold here, because Y no longer counts. If the epoch
+  has changed to 1 meanwhile, an ordered request accepted after the
+  change waits at injection until the responses of Y and X2 have
+  arrived, and never for an R beat or a B.
 
 Write rate
 ^^^^^^^^^^
@@ -511,7 +531,9 @@ been performed or will be discarded at its destination, so no new
 request can overtake it. With TIMEOUT at its reset value of 65,536
 this wait is about 171 us at 384 MHz, and software that programs a
 smaller TIMEOUT right after reset shortens it. With TIMEOUT at 0 the
-readies rise one cycle after ``time_valid_i``.
+readies rise one cycle after ``time_valid_i``. Once the wait has ended,
+a later change of TIMEOUT, raised or lowered, does not start it again,
+so the wait only covers the TIMEOUT values programmed while it ran.
 
 Ages are taken modulo 2^32 as signed values, so a stamp up to 2^31 - 1
 cycles old (5.6 s at 384 MHz) is read correctly, and one that is ahead
@@ -586,23 +608,48 @@ atomic's R beat.
 Epoch hold
 ~~~~~~~~~~
 
-The NI registers ``epoch_i`` on entry. A read carries the registered
-epoch of the cycle in which its head is chosen for injection, which is
-``epoch_i`` two cycles before the flit appears on ``inject_flit_o``. A
-write or atomic carries the registered epoch of its decision (see
-`Decision`_), and the hold below uses that same value. Because the
-primary path can change with the epoch, an ordered request of one epoch
-could overtake an earlier one of the other epoch. To avoid this the NI
-counts its ordered requests per epoch from the injection of their head
-until they complete (completion as defined under `Decision`_), and holds
-an ordered request of epoch e at injection, without stopping reads,
-while any ordered request of epoch !e is counted. Adaptive writes are
-not counted and are not held themselves, but they leave in decision
-order, so one behind a held ordered request waits with it. The count
-starts at injection rather than at the decision, so a held head never
-waits for one queued behind it. A completion reaches these counts one
-cycle after it happens, so the hold can last a cycle longer than the
-last request it waits for.
+The NI registers ``epoch_i`` on entry. Every request (read, write or
+atomic) takes the registered epoch once, in the cycle of its AR or AW
+handshake, together with its stamp and the start of its deadline, which
+come from the registered time of that same cycle. That is ``epoch_i``
+of the cycle before the handshake. The value goes into ``base.epoch``
+of the head and is never sampled again, so the stamp, the epoch hold
+and the bank of the own table always agree. For example, with the
+registered epoch changing from 0 to 1 at cycle T, an AW taken at T - 1
+is sent with epoch 0 even if its data arrives much later, and one taken
+at T is sent with epoch 1.
+
+Because the primary path can change with the epoch, an ordered request
+of one epoch could overtake an earlier one of the other epoch. To avoid
+this the NI counts its ordered requests per epoch from the injection of
+their head until they complete (completion as defined under
+`Decision`_), and holds an ordered request of epoch e at injection,
+without stopping reads, while any ordered request of epoch !e is
+counted. Adaptive writes are not counted and are not held themselves,
+but they leave in decision order, so one behind a held ordered request
+waits with it. The count starts at injection rather than at the
+decision, so a held head never waits for one queued behind it. A
+completion reaches these counts a cycle after it is seen by the pair
+compare, so the hold can last a cycle longer than the last request it
+waits for.
+
+A write of a pair never leaves ahead of an earlier write of that pair
+with the other epoch. Writes reach the decision in AW order and take
+their epochs in that order. A write with epoch e behind an outstanding
+write of its pair with epoch !e parks (rule 1), and it leaves only once
+that write has completed. Writes of different pairs can leave with
+mixed epochs, for example a parked write with epoch 0 behind a write
+with epoch 1 decided while it waited, and the epoch hold then keeps
+the later one back until the ordered requests of epoch 1 have
+completed.
+
+A request keeps its epoch however long it waits in the NI. The old bank
+is released at least DRAIN cycles after the change, and DRAIN is at
+least TIMEOUT, so a request of the old epoch whose head is still in the
+NI at the release (one that waited for its W beats or in the park
+buffer, for example) has passed its deadline. Its head is sent when its
+turn comes, the router drops and logs it as a packet of a released
+bank, and its timeout answers the core with SLVERR.
 
 A timed-out ordered request may still be in the network or being
 performed at its destination. When an ordered request of epoch e times
@@ -625,37 +672,39 @@ which it sets in the cycle its registered epoch changes and clears in
 the first cycle ``old_bank_released_i`` is high after that. While quiet
 is set and the flag is set (HOLD bit 4):
 
-* no request head is injected, so every request in the network during
-  the drain carries the old epoch. A write or atomic whose head left
-  before the change finishes its packet;
+* AR and AW readies are low, so no request of the new epoch is taken.
+  W beats of writes already taken are still accepted;
+* requests taken before the change are injected as usual, with the old
+  epoch of their handshake, so every request in the network during the
+  drain carries the old epoch;
 * a response head keeps the epoch of the request it answers instead of
   taking ``epoch_i``, so responses travel on the old tables as well.
   An error response for a request dropped by the local guard also keeps
-  that request's epoch;
-* reads of the core are still accepted into the AR stage and the read
-  queue, and wait there.
+  that request's epoch.
 
-While CONTROL.quiet is set, a write or atomic head takes the registered
-epoch of the cycle in which it is chosen for injection, like a read,
-instead of the epoch of its decision, and the epoch hold and the count
-of ordered requests use that value. A write decided before the change
-therefore leaves after the release, on the new tables, when every
-request of the old epoch has completed or timed out.
+The readies depend only on registered state. Because the flag and the
+new registered epoch appear in the same cycle, the last request taken
+before the drain has the old epoch and the first one taken after it has
+the new one.
 
-Responses are never held, so requests that were issued before the change
-are answered on the old tables and nothing waits for the release except
-new requests. With DRAIN at least TIMEOUT, a request still unanswered at
-the release has timed out at its source. Its late response carries the
-old epoch and is dropped by the first released router on its way, or by
-the source as stale (see `Packet lifetime`_). Outside the drain, and
-whenever quiet is clear, every head carries the epoch described in
-`Epoch hold`_.
+With DRAIN at least TIMEOUT, every request taken before the change has
+passed its deadline by the release, so a request that is still
+unanswered then has timed out at its source or will within the sweep's
+130 cycles. Its late response carries the old epoch and is dropped by
+the first released router on its way, or by the source as stale (see
+`Packet lifetime`_). A request whose head is still in the NI at the
+release is handled as described under `Epoch hold`_. Outside the drain,
+and whenever quiet is clear, every head carries the epoch described
+there.
 
-For example, with quiet set and a commit at T = 50,000 and DRAIN 0x800,
-a read accepted at 50,010 leaves the NI in the first cycle after the
-local release, at about 52,048, and carries the new epoch, while the
-write response for a write that arrived at 49,990 is injected at 50,030
-with the old epoch.
+For example, with quiet set, a commit at T = 50,000 and DRAIN 0x800,
+a read accepted at 49,990 leaves during the drain with the old epoch
+and is answered on the old tables, and its deadline runs from 49,990. A
+read offered at 50,010 is not accepted until the first cycle after the
+local release, at about 52,048, and then carries the new epoch, with
+its stamp and deadline starting there. The write response for a write
+that arrived from the network at 49,990 is injected at 50,030 with the
+old epoch.
 
 Manager port
 ------------
@@ -758,7 +807,7 @@ Head fields sent by the NI:
      - ``KIND_READ_RSP``, ``KIND_WRITE_RSP``
      - ``KIND_ERROR_RSP``
    * - ``base.epoch``
-     - see `Epoch hold`_ and `Quiet commit`_
+     - registered epoch at the AR or AW handshake (see `Epoch hold`_)
      - ``epoch_i``, the request's during a quiet drain
      - ``epoch_i``, the request's during a quiet drain
    * - ``base.src``

@@ -86,8 +86,7 @@ events first and advance two cycles after the event.
      - read-only
      - 0
      - quiet hold: CONTROL.quiet is set and the old bank has not been
-       released since the last epoch change, so no request head is
-       injected
+       released since the last epoch change, so AR and AW are not taken
    * -
      -
      - 5
@@ -139,8 +138,8 @@ events first and advance two cycles after the event.
      - read-write
      - 0
      - quiet: from an epoch change until ``old_bank_released_i`` rises,
-       inject no request head and let responses keep their request's
-       epoch (see :doc:`ni`, Quiet commit)
+       take no AR or AW and let responses keep their request's epoch
+       (see :doc:`ni`, Quiet commit)
    * - 0x0309
      - STALE_REQUESTS
      - 31:0
