@@ -1310,6 +1310,9 @@ initial begin
     "stream_rate":  test_stream_rate();
     "start_wait":   test_start_wait();
     "atomic_epoch": test_atomic_epoch();
+    "atomic_hold":  test_atomic_hold();
+    "epoch_handshake": test_epoch_handshake();
+    "quiet_drain":  test_quiet_drain();
     default:        fail($sformatf("unknown test %s", test_name));
   endcase
   finish_test();

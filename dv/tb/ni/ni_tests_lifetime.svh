@@ -231,7 +231,56 @@ task automatic test_aged_request();
   drain(5000);
 endtask
 
-// Quiet commit: no request leaves between the epoch change and the
+// AR and AW readies of NI A in a quiet drain, which starts with the
+// registered epoch change and ends in the cycle after old_bank_released_i
+// is first high. The readies come from registered state, so they are low
+// from the first cycle of the drain up to and including that cycle, and
+// high in the cycle after it when nothing else holds them.
+bit quiet_watch;
+
+task automatic watch_quiet_readies();
+  logic epoch_before = epoch;
+  logic registered_epoch = epoch;
+  bit   draining = 1'b0;
+  bit   ended = 1'b0;
+  int   drain_cycle;
+  int   ready_cycles;
+  while (quiet_watch) begin
+    logic registered_now;
+    @(posedge clk);
+    registered_now = epoch_before;
+    if (ended) begin
+      check(core_a_if.rsp.ar_ready && core_a_if.rsp.aw_ready,
+            $sformatf("quiet: AR ready %0d, AW ready %0d in the first cycle after the release",
+                      core_a_if.rsp.ar_ready, core_a_if.rsp.aw_ready));
+      ended = 1'b0;
+    end
+    if (registered_now != registered_epoch) begin
+      draining = 1'b1;
+      drain_cycle = 0;
+      ready_cycles = 0;
+    end
+    if (draining) begin
+      drain_cycle++;
+      if (core_a_if.rsp.ar_ready || core_a_if.rsp.aw_ready) begin
+        if (ready_cycles == 0)
+          fail($sformatf("quiet: AR ready %0d, AW ready %0d in cycle %0d of the drain", core_a_if.rsp.ar_ready,
+                         core_a_if.rsp.aw_ready, drain_cycle));
+        ready_cycles++;
+      end
+      if (old_bank_released) begin
+        draining = 1'b0;
+        ended = 1'b1;
+        if (ready_cycles > 0)
+          $display("quiet: a ready was high in %0d of the drain's %0d cycles", ready_cycles, drain_cycle);
+      end
+    end
+    registered_epoch = registered_now;
+    epoch_before = epoch;
+  end
+endtask
+
+// Quiet commit: no request is taken between the epoch change and the
 // release, and responses keep their request's epoch meanwhile
 
 task automatic test_quiet();
@@ -253,6 +302,10 @@ task automatic test_quiet();
   end
   net.keep_log = 1'b1;
   net.keep_delivered = 1'b1;
+  quiet_watch = 1'b1;
+  fork
+    watch_quiet_readies();
+  join_none
   net.intercept_requests = 1'b1;
   old = make_read(axi_id_t'(1), TileB, 0, 1);
   core[0].push(old);
@@ -297,5 +350,96 @@ task automatic test_quiet();
   wait_complete(write, 2000, "quiet: write after the release");
   reg_read(0, RegHold, value);
   check(!value[4], $sformatf("quiet: HOLD reads %h after the release", value));
+  quiet_watch = 1'b0;
   drain(5000);
+endtask
+
+// Quiet commit with reads, writes and an atomic taken just before the
+// epoch change. They leave during the drain with the old epoch and
+// complete OKAY with TIMEOUT no larger than the drain. Requests offered
+// during the drain are taken in the cycle after the release, with the new
+// epoch.
+
+task automatic test_quiet_drain();
+  int        timeout = 1000;
+  int        drain_cycles = 1200;
+  ni_txn     early[$];
+  ni_txn     late[$];
+  reg_data_t value;
+  longint    flip_cycle;
+  longint    release_cycle;
+  int        sent_in_drain = 0;
+
+  set_timeout(timeout);
+  for (int t = 0; t < 2; t++) reg_write(t, RegControl, 32'h1);
+  net.keep_log = 1'b1;
+  net.keep_delivered = 1'b1;
+  quiet_watch = 1'b1;
+  fork
+    watch_quiet_readies();
+  join_none
+
+  // Requests taken in the last cycles before the change. The write bursts
+  // are long, so their data and heads follow during the drain.
+  for (int i = 0; i < 4; i++) begin
+    early.push_back(make_read(axi_id_t'(i), TileB, 4096 * i, 7));
+    early.push_back(make_write(axi_id_t'(4 + i), TileB, 65536 + 4096 * i, 15, 1'b1));
+  end
+  early.push_back(make_write(axi_id_t'(4), TileB, 65536 + 512, 15, 1'b1));
+  early.push_back(make_atomic(axi_id_t'(9), TileB, 131072, ATOMIC_FETCH_ADD, 64'd7, '0));
+  foreach (early[i]) core[0].push(early[i]);
+  while (core[0].ar_queue.size() > 0 || core[0].aw_queue.size() > 0) @(posedge clk);
+  epoch <= 1'b1;
+  old_bank_released <= 1'b0;
+  flip_cycle = cycle + 1;
+  net_a_if.responses_keep_epoch = 1'b1;
+  net_b_if.responses_keep_epoch = 1'b1;
+
+  // Requests offered during the drain wait at the port
+  wait_cycles(3);
+  late.push_back(make_read(axi_id_t'(1), TileB, 8192 + 256, 0));
+  late.push_back(make_write(axi_id_t'(12), TileB, 65536 + 32768, 1, 1'b1));
+  foreach (late[i]) core[0].push(late[i]);
+  wait_cycles(20);
+  reg_read(0, RegHold, value);
+  check(value[4], $sformatf("quiet_drain: HOLD reads %h during the drain", value));
+
+  foreach (early[i]) wait_complete(early[i], drain_cycles - 100, "quiet_drain: request taken before the change");
+  wait_until(flip_cycle + drain_cycles);
+  foreach (late[i]) check(!late[i].request_done, $sformatf("quiet_drain: %s taken during the drain", late[i].describe()));
+  check(timeout_events[0] == 0, $sformatf("quiet_drain: %0d timeouts on NI A", timeout_events[0]));
+  foreach (early[i]) begin
+    ni_packet packet = find_request(early[i]);
+    check(packet != null && packet.head.base.epoch == 1'b0,
+          $sformatf("quiet_drain: %s taken at %0d, change at %0d, %s", early[i].describe(),
+                    early[i].request_cycle, flip_cycle + 1, sent_as(early[i])));
+    if (packet != null && packet.inject_cycle > flip_cycle) sent_in_drain++;
+  end
+  check(sent_in_drain > 0, "quiet_drain: no request taken before the change was sent during the drain");
+  foreach (net.delivered[i])
+  if (net.delivered[i].message_class() == CLASS_RSP && net.delivered[i].target == 0)
+    check(net.delivered[i].head.base.epoch == 1'b0,
+          $sformatf("quiet_drain: %s answers a request of epoch 0", net.delivered[i].describe()));
+  net_a_if.responses_keep_epoch = 1'b0;
+  net_b_if.responses_keep_epoch = 1'b0;
+  $display("quiet_drain: last request taken %0d cycles before the registered change, %0d of %0d sent during the drain",
+           flip_cycle + 1 - early[early.size()-1].request_cycle, sent_in_drain, early.size());
+
+  // Release, then the waiting requests are taken with the new epoch
+  old_bank_released <= 1'b1;
+  release_cycle = cycle + 1;
+  foreach (late[i]) begin
+    wait_complete(late[i], 2000, "quiet_drain: request offered during the drain");
+    check(late[i].request_cycle == release_cycle + 1,
+          $sformatf("quiet_drain: %s taken %0d cycles after the first cycle of the release", late[i].describe(),
+                    late[i].request_cycle - release_cycle));
+    check(find_request(late[i]) != null && find_request(late[i]).head.base.epoch == 1'b1,
+          $sformatf("quiet_drain: %s offered during the drain, %s", late[i].describe(), sent_as(late[i])));
+  end
+  quiet_watch = 1'b0;
+  reg_read(0, RegHold, value);
+  check(!value[4], $sformatf("quiet_drain: HOLD reads %h after the release", value));
+  drain(5000);
+  local_failures += model.compare_sram(sram[1], 0, 4 * 4096);
+  local_failures += model.compare_sram(sram[1], 65536, 4 * 4096);
 endtask

@@ -546,3 +546,184 @@ task automatic test_atomic_epoch();
            sent_as(other_tile), sent_as(behind));
   drain(timeout + 2000);
 endtask
+
+// An ordered atomic whose response arrives while its R beat waits in its
+// AWID's read order behind an atomic parked in the other epoch. Round 0
+// changes the epoch between the parked atomic's AW and the ordered one's,
+// so the parked atomic leaves with epoch 0 while the ordered one is of
+// epoch 1. Round 1 changes it after both, as the atomic_epoch test does.
+// The ordered atomic completes for ordering when its response arrives, so
+// nothing waits for its R beat.
+
+task automatic test_atomic_hold();
+  int timeout = 4000;
+
+  set_timeout(timeout);
+  net.keep_log = 1'b1;
+  net.keep_delivered = 1'b1;
+  for (int round = 0; round < 2; round++) begin
+    int        base = 16384 * (round + 1);
+    bit        old_epoch = epoch;
+    ni_txn     first;
+    ni_txn     parked;
+    ni_txn     other_tile;
+    ni_txn     behind;
+    ni_txn     newer[2];
+    ni_packet  held;
+    ni_packet  packet;
+    ni_packet  behind_packet;
+    reg_data_t value;
+    longint    first_answer;
+    int        waited;
+
+    // A lone atomic goes adaptive and is held in the network
+    first = make_atomic(axi_id_t'(2), TileB, base + 256, ATOMIC_FETCH_ADD, 64'd1, '0);
+    net.intercept_requests = 1'b1;
+    core[0].push(first);
+    wait_intercepted(1, 2000);
+    held = net.intercepted.pop_front();
+    net.intercept_requests = 1'b0;
+    check(held != null && !held.head.ordered, "atomic_hold: a lone atomic went ordered");
+
+    // The next atomic of the pair parks behind it
+    parked = make_atomic(axi_id_t'(2), TileB, base + 512, ATOMIC_FETCH_ADD, 64'd2, '0);
+    core[0].push(parked);
+    wait_request(parked, 200);
+    wait_cycles(20);
+    check(find_request(parked) == null, "atomic_hold: atomic sent while its pair's first atomic was held");
+
+    if (round == 0) begin
+      epoch <= !old_epoch;
+      old_bank_released <= 1'b0;
+      wait_cycles(4);
+    end
+
+    // An atomic of the same AWID to another tile, with a write of its pair
+    // right behind so that it goes ordered
+    other_tile = make_atomic(axi_id_t'(2), TileA, base + 256, ATOMIC_FETCH_ADD, 64'd3, '0);
+    behind = make_write(axi_id_t'(2), TileA, base + 1024, 0, 1'b1);
+    core[0].push(other_tile);
+    core[0].push(behind);
+    waited = 0;
+    packet = null;
+    behind_packet = null;
+    while (waited < 400 && (packet == null || behind_packet == null || answer_cycle(packet) < 0 ||
+                            answer_cycle(behind_packet) < 0)) begin
+      @(posedge clk);
+      waited++;
+      packet = find_request(other_tile);
+      behind_packet = find_request(behind);
+    end
+    check(packet != null && packet.head.ordered,
+          "atomic_hold: atomic with a write of its pair right behind was not sent ordered");
+    check(packet != null && answer_cycle(packet) >= 0,
+          "atomic_hold: response of the ordered atomic did not arrive");
+    check(behind_packet != null && answer_cycle(behind_packet) >= 0,
+          "atomic_hold: response of the write behind the ordered atomic did not arrive");
+    check(other_tile.beats_seen == 0 && !other_tile.b_done,
+          "atomic_hold: ordered atomic answered at the core ahead of the atomics before it");
+
+    // Both responses are in, so neither request is counted any longer,
+    // although the atomic's R beat and B still wait
+    wait_cycles(8);
+    reg_read(0, RegHold, value);
+    check(value[14:8] == 0 && value[22:16] == 0,
+          $sformatf("atomic_hold: HOLD reads %h with the responses of every injected ordered request in",
+                    value));
+
+    if (round == 1) begin
+      epoch <= !old_epoch;
+      old_bank_released <= 1'b0;
+      wait_cycles(4);
+      // Two writes of a new pair, ordered with the new epoch
+      for (int i = 0; i < 2; i++) begin
+        newer[i] = make_write(axi_id_t'(7), TileB, base + 4096, 0, 1'b1);
+        core[0].push(newer[i]);
+      end
+    end
+
+    // The first atomic reaches its tile, the parked one leaves after its
+    // response, and every request completes long before its timeout
+    net.route(held);
+    wait_complete(first, 1000, "atomic_hold: first atomic");
+    first_answer = answer_cycle(held);
+    wait_complete(parked, 1000, "atomic_hold: atomic that parked behind its pair");
+    wait_complete(other_tile, 1000, "atomic_hold: ordered atomic of the same AWID to another tile");
+    wait_complete(behind, 1000, "atomic_hold: write behind the ordered atomic");
+    if (round == 1) foreach (newer[i]) wait_complete(newer[i], 1000, "atomic_hold: write of the new epoch");
+    packet = find_request(parked);
+    check(packet != null && packet.head.ordered && packet.head.base.epoch == old_epoch,
+          $sformatf("atomic_hold: parked atomic %s, expected ordered with epoch %0d", sent_as(parked),
+                    old_epoch));
+    check(packet == null || first_answer < 0 || packet.inject_cycle > first_answer,
+          "atomic_hold: parked atomic injected before its pair's response arrived");
+    $display("atomic_hold: round %0d, first %s answered at %0d, parked %s, other tile %s, write %s", round,
+             sent_as(first), first_answer, sent_as(parked), sent_as(other_tile), sent_as(behind));
+    if (round == 1) $display("atomic_hold: new epoch writes %s, %s", sent_as(newer[0]), sent_as(newer[1]));
+    drain(2000);
+    while (net.in_flight_epoch(old_epoch) > 0) @(posedge clk);
+    old_bank_released <= 1'b1;
+    wait_cycles(20);
+  end
+  drain(timeout + 2000);
+endtask
+
+// Requests taken on either side of an epoch change, at every offset
+// between the handshakes and the change, with the write data late so that
+// writes are decided after it. Each request carries the epoch registered
+// at its handshake, which is epoch_i of the cycle before.
+
+task automatic test_epoch_handshake();
+  string kinds[3] = '{"read", "write", "atomic"};
+  int    taken_before[3];
+  int    taken_at[3];
+  net.keep_log = 1'b1;
+  core[0].w_may_lead = 1'b0;
+  core[0].w_rate = 20;
+  for (int offset = -4; offset < 4; offset++) begin
+    bit     old_epoch = epoch;
+    int     base = 8192 * (offset + 4);
+    ni_txn  txns[3];
+    longint flip_cycle;
+    txns[0] = make_read(axi_id_t'(1), TileB, base, 0);
+    txns[1] = make_write(axi_id_t'(3), TileB, base + 1024, 15, 1'b1);
+    txns[2] = make_atomic(axi_id_t'(5), TileB, base + 2048, ATOMIC_FETCH_ADD, 64'(offset), '0);
+    fork
+      begin
+        if (offset < 0) wait_cycles(-offset);
+        foreach (txns[k]) core[0].push(txns[k]);
+      end
+      begin
+        if (offset > 0) wait_cycles(offset);
+        epoch <= !old_epoch;
+        old_bank_released <= 1'b0;
+        flip_cycle = cycle + 1;
+      end
+    join
+    foreach (txns[k]) wait_complete(txns[k], 2000, "epoch_handshake");
+    foreach (txns[k]) begin
+      ni_packet packet = find_request(txns[k]);
+      bit       expected = txns[k].request_cycle >= flip_cycle + 1 ? !old_epoch : old_epoch;
+      int       distance = int'(txns[k].request_cycle - flip_cycle - 1);
+      check(packet != null && packet.head.base.epoch == expected,
+            $sformatf("epoch_handshake: %s taken %0d cycles from the registered change, %s, expected epoch %0d",
+                      txns[k].describe(), distance, sent_as(txns[k]), expected));
+      if (distance == -1) taken_before[k]++;
+      if (distance == 0) taken_at[k]++;
+      if (k == 1 && packet != null)
+        $display("epoch_handshake: %s taken at %0d, registered change at %0d, last W beat at %0d, %s",
+                 kinds[k], txns[k].request_cycle, flip_cycle + 1, txns[k].data_cycle, sent_as(txns[k]));
+    end
+    drain(2000);
+    while (net.in_flight_epoch(old_epoch) > 0) @(posedge clk);
+    old_bank_released <= 1'b1;
+    wait_cycles(10);
+  end
+  foreach (kinds[k])
+  check(taken_before[k] > 0 && taken_at[k] > 0,
+        $sformatf("epoch_handshake: the sweep took %0d %ss one cycle before the registered change and %0d in its cycle",
+                  taken_before[k], kinds[k], taken_at[k]));
+  core[0].w_rate = 100;
+  for (int offset = 0; offset < 8; offset++)
+  local_failures += model.compare_sram(sram[1], OffsetBits'(8192 * offset), 4096);
+endtask
