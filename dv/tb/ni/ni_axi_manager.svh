@@ -111,8 +111,16 @@ class ni_axi_manager;
     if (time_vif == null) return;
     txn.request_time  = issue_t'(time_vif.time_value);
     txn.request_epoch = previous_epoch;
+    if (model.local_error(txn) != RESP_OKAY) return;
     handshake_times[key].push_back(txn.request_time);
     handshake_epochs[key].push_back(txn.request_epoch);
+  endfunction
+
+  // Requests of an epoch taken and not yet seen in the network
+  function int unsent_of_epoch(logic epoch);
+    int count = 0;
+    foreach (handshake_epochs[key]) foreach (handshake_epochs[key][i]) if (handshake_epochs[key][i] == epoch) count++;
+    return count;
   endfunction
 
   function bit roll(int rate);

@@ -291,8 +291,10 @@ task automatic configure_random();
   if ($value$plusargs("bad=%d", rate)) foreach (traffic[t]) traffic[t].bad_request_rate = rate;
 endtask
 
-// Epoch changes in mid-traffic. The old bank is released once no packet
-// of the old epoch is left in the network.
+// Epoch changes in mid-traffic. The old bank is released once every
+// request taken with the old epoch has been sent and no packet of the old
+// epoch is left in the network. That is sooner than DRAIN after the change
+// would be, but no request of the old epoch travels after the release.
 bit flips_done;
 int flips;
 
@@ -304,7 +306,11 @@ task automatic flip_epochs();
     old_bank_released <= 1'b0;
     flips++;
     wait_cycles(2);
-    while (net.in_flight_epoch(!epoch) > 0) @(posedge clk);
+    // A held old request that waits for the release itself, behind a
+    // stale epoch, gives up the wait for unsent requests after a while
+    for (int waited = 0; net.in_flight_epoch(!epoch) > 0 ||
+         (waited < 4000 && core[0].unsent_of_epoch(!epoch) + core[1].unsent_of_epoch(!epoch) > 0); waited++)
+      @(posedge clk);
     wait_cycles($urandom_range(0, 200));
     old_bank_released <= 1'b1;
   end

@@ -483,9 +483,9 @@ task automatic test_start_wait();
 endtask
 
 // An atomic parked behind its pair while a later ordered atomic of its
-// AWID to another tile, which returns its R beat after it, is counted in
-// the old epoch. The parked atomic leaves in the new epoch once its pair
-// completes, and every atomic must then complete.
+// AWID to another tile, which returns its R beat after it, went out in
+// the old epoch. The epoch then changes. The parked atomic keeps the old
+// epoch of its handshake when it leaves, and every atomic must complete.
 
 task automatic test_atomic_epoch();
   int       timeout = 3000;
@@ -542,6 +542,10 @@ task automatic test_atomic_epoch();
   old_bank_released <= 1'b1;
   wait_complete(parked, 1000, "atomic_epoch: atomic that parked behind its pair");
   wait_complete(other_tile, 1000, "atomic_epoch: ordered atomic of the same AWID to another tile");
+  packet = find_request(parked);
+  check(packet != null && packet.head.ordered && packet.head.base.epoch == old_epoch,
+        $sformatf("atomic_epoch: parked atomic %s, expected ordered with epoch %0d", sent_as(parked),
+                  old_epoch));
   $display("atomic_epoch: first %s, parked %s, other tile %s, write %s", sent_as(first), sent_as(parked),
            sent_as(other_tile), sent_as(behind));
   drain(timeout + 2000);
