@@ -369,6 +369,7 @@ task automatic test_quiet_drain();
   longint    flip_cycle;
   longint    release_cycle;
   int        sent_in_drain = 0;
+  int        data_in_drain = 0;
 
   set_timeout(timeout);
   for (int t = 0; t < 2; t++) reg_write(t, RegControl, 32'h1);
@@ -416,14 +417,16 @@ task automatic test_quiet_drain();
     if (packet != null && packet.inject_cycle > flip_cycle) sent_in_drain++;
   end
   check(sent_in_drain > 0, "quiet_drain: no request taken before the change was sent during the drain");
+  foreach (early[i]) if (early[i].kind != TXN_READ && early[i].data_cycle > flip_cycle) data_in_drain++;
+  check(data_in_drain > 0, "quiet_drain: no write taken before the change had W beats left for the drain");
   foreach (net.delivered[i])
   if (net.delivered[i].message_class() == CLASS_RSP && net.delivered[i].target == 0)
     check(net.delivered[i].head.base.epoch == 1'b0,
           $sformatf("quiet_drain: %s answers a request of epoch 0", net.delivered[i].describe()));
   net_a_if.responses_keep_epoch = 1'b0;
   net_b_if.responses_keep_epoch = 1'b0;
-  $display("quiet_drain: last request taken %0d cycles before the registered change, %0d of %0d sent during the drain",
-           flip_cycle + 1 - early[early.size()-1].request_cycle, sent_in_drain, early.size());
+  $display("quiet_drain: last request taken %0d cycles before the registered change, %0d of %0d sent and %0d writes finishing their data during the drain",
+           flip_cycle + 1 - early[early.size()-1].request_cycle, sent_in_drain, early.size(), data_in_drain);
 
   // Release, then the waiting requests are taken with the new epoch
   old_bank_released <= 1'b1;
