@@ -4,8 +4,8 @@
 // packets and returns their responses in AXI order through the tag tables
 // and the reorder buffer. The manager side performs requests from the
 // network on tile SRAM. This level holds the per-VC ejection buffer, the
-// injection arbiter with its credit counters, the epoch and quiet holds of
-// requests, the start wait after reset, the age limits of stamped packets,
+// injection arbiter with its credit counters, the epoch hold and quiet drain
+// of requests, the start wait after reset, the age limits of stamped packets,
 // the timeout sweep and the event output.
 
 
@@ -321,6 +321,7 @@ module lny_ni
   logic                                       read_timeout_was_ordered;
   logic      [ ReadInfoBits-1:0]              read_timeout_info;
   logic      [    CountBits-1:0]              read_in_use;
+  logic      [         Tags-1:0][ReadInfoBits-1:0] read_infos;
   logic                                       read_alloc_network;
   logic      [  TimeoutBits-1:0]              read_alloc_start;
   issue_t                                     read_alloc_stamp;
@@ -395,7 +396,7 @@ module lny_ni
       .waiting_o       (read_waiting),
       .done_o          (),
       .id_o            (),
-      .info_o          (),
+      .info_o          (read_infos),
       .id_live_o       (),
       .gen_o           (read_gen),
       .stamp_o         (read_stamp),
@@ -470,6 +471,56 @@ module lny_ni
     assign write_dsts[tag] = tile_xy_t'(write_infos[tag]);
   end
 
+  // Quiet commit. From the epoch change until the old bank is released no
+  // AR or AW is taken, so every request in the network has the old epoch
+  // and old and new escape routes never meet.
+  logic drain_pending_q;
+  logic quiet_hold;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) drain_pending_q <= 1'b0;
+    else if (epoch_i != epoch_q) drain_pending_q <= 1'b1;
+    else if (old_bank_released_i) drain_pending_q <= 1'b0;
+  end
+
+  assign quiet_hold = quiet && drain_pending_q;
+
+  // Atomics answered for ordering, by their response packet or their
+  // read tag's timeout. The write tag comes from the read tag's info a
+  // cycle later, when nothing can have reused that read tag yet.
+  logic                   answer_rx_q;
+  tag_t                   answer_rx_tag_q;
+  logic                   answer_timeout_q;
+  tag_t                   answer_timeout_tag_q;
+  // verilator lint_off UNUSEDSIGNAL
+  read_info_t             answer_rx_fields;
+  read_info_t             answer_timeout_fields;
+  // verilator lint_on UNUSEDSIGNAL
+  logic       [      1:0] write_answered;
+  tag_t       [      1:0] write_answered_tag;
+
+  assign answer_timeout_fields = read_info_t'(read_timeout_info);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      answer_rx_q          <= 1'b0;
+      answer_rx_tag_q      <= '0;
+      answer_timeout_q     <= 1'b0;
+      answer_timeout_tag_q <= '0;
+    end else begin
+      answer_rx_q      <= read_complete[0];
+      answer_timeout_q <= read_timeout && answer_timeout_fields.atomic;
+      if (read_complete[0]) answer_rx_tag_q <= read_complete_tag[0];
+      if (read_timeout) answer_timeout_tag_q <= answer_timeout_fields.write_tag;
+    end
+  end
+
+  assign answer_rx_fields      = read_info_t'(read_infos[answer_rx_tag_q]);
+  assign write_answered[0]     = answer_rx_q && answer_rx_fields.atomic;
+  assign write_answered_tag[0] = answer_rx_fields.write_tag;
+  assign write_answered[1]     = answer_timeout_q;
+  assign write_answered_tag[1] = answer_timeout_tag_q;
+
   // Request side
   logic  read_valid;
   head_t read_head;
@@ -486,6 +537,7 @@ module lny_ni
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .active_i             (core_active),
+      .quiet_hold_i         (quiet_hold),
       .tile_xy_i            (tile_xy_i),
       .mesh_max_i           (mesh_max_q),
       .epoch_i              (epoch_q),
@@ -530,6 +582,8 @@ module lny_ni
       .write_ids_i          (write_ids),
       .write_dsts_i         (write_dsts),
       .write_id_live_i      (write_id_live),
+      .write_answered_i     (write_answered),
+      .write_answered_tag_i (write_answered_tag),
       .read_valid_o         (read_valid),
       .read_head_o          (read_head),
       .read_pop_i           (read_pop),
@@ -537,7 +591,6 @@ module lny_ni
       .write_flit_o         (write_flit),
       .write_pop_i          (write_pop),
       .write_sent_i         (write_sent),
-      .write_sent_epoch_i   (inject_epoch),
       .ordered_open_o       (ordered_open),
       .ordered_count_o      (ordered_count),
       .parked_o             (parked)
@@ -738,19 +791,6 @@ module lny_ni
     end
   end
 
-  // Quiet commit: after an epoch change no request head leaves until the
-  // old bank has been released, so old and new escape routes never meet
-  logic drain_pending_q;
-  logic quiet_hold;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) drain_pending_q <= 1'b0;
-    else if (epoch_i != epoch_q) drain_pending_q <= 1'b1;
-    else if (old_bank_released_i) drain_pending_q <= 1'b0;
-  end
-
-  assign quiet_hold = quiet && drain_pending_q;
-
   // Injection
   logic write_open;
   logic write_head_held;
@@ -788,7 +828,6 @@ module lny_ni
       .rst_ni             (rst_ni),
       .epoch_i            (epoch_q),
       .ordered_hold_i     (ordered_hold),
-      .quiet_i            (quiet),
       .quiet_hold_i       (quiet_hold),
       .inject_shared_i    (inject_shared),
       .rsp_valid_i        (rsp_valid),

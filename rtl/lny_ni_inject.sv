@@ -16,7 +16,6 @@ module lny_ni_inject
     input  logic                     rst_ni,
     input  logic                     epoch_i,
     input  logic    [           1:0] ordered_hold_i,
-    input  logic                     quiet_i,
     input  logic                     quiet_hold_i,
     input  logic    [SharedBits-1:0] inject_shared_i,
     // Packet sources
@@ -99,7 +98,6 @@ module lny_ni_inject
   head_t write_head;
   // verilator lint_on UNUSEDSIGNAL
   logic write_held;
-  logic write_head_epoch;
   logic rsp_ok;
   logic write_ok;
   logic read_ok;
@@ -120,16 +118,14 @@ module lny_ni_inject
 
   assign rsp_ok = rsp_valid_i && (rsp_open_q ? can_send_slots[rsp_vc_q] : rsp_head_vc != VcNone);
   // A write head goes on the escape VC when ordered and on an adaptive VC
-  // otherwise. While quiet is set it takes the epoch of this cycle, which
-  // is the one the hold must check.
+  // otherwise
   assign write_head = unpack_head(write_flit_i.data);
   assign write_head_vc = write_head.ordered ? VcReqEscape : read_head_vc;
   assign write_vc = req_open_q ? req_vc_q : write_head_vc;
-  assign write_head_epoch = quiet_i ? epoch_i : write_head.base.epoch;
-  assign write_held = write_head.ordered && ordered_hold_i[write_head_epoch];
+  assign write_held = write_head.ordered && ordered_hold_i[write_head.base.epoch];
   assign write_ok = write_valid_i && write_vc != VcNone && can_send_slots[write_vc] &&
-      (req_open_q || (!quiet_hold_i && !write_held));
-  assign read_ok = read_valid_i && !req_open_q && !quiet_hold_i && read_head_vc != VcNone;
+      (req_open_q || !write_held);
+  assign read_ok = read_valid_i && !req_open_q && read_head_vc != VcNone;
 
   // A scheduled flit takes the cycle from every other source. It masks the
   // grant rather than the requests, so its late decision from the time
@@ -154,14 +150,14 @@ module lny_ni_inject
       .granted_o (arbiter_granted)
   );
 
-  assign source_grant = sched_ok ? '0 : arbiter_grant;
+  assign source_grant   = sched_ok ? '0 : arbiter_grant;
   assign source_granted = arbiter_granted && !sched_ok;
 
-  assign send          = source_granted || sched_ok;
-  assign sched_pop_o   = sched_ok;
-  assign rsp_pop_o     = source_grant[SourceRsp];
-  assign write_pop_o   = source_grant[SourceWrite];
-  assign read_pop_o    = source_grant[SourceRead];
+  assign send           = source_granted || sched_ok;
+  assign sched_pop_o    = sched_ok;
+  assign rsp_pop_o      = source_grant[SourceRsp];
+  assign write_pop_o    = source_grant[SourceWrite];
+  assign read_pop_o     = source_grant[SourceRead];
 
   always_comb begin
     if (sched_ok) begin
@@ -177,11 +173,9 @@ module lny_ni_inject
     end
     chosen_head = unpack_head(chosen.data);
     if (chosen.head) begin
-      // During a quiet drain a response keeps its request's epoch. A write
-      // keeps the epoch of its decision unless quiet is set.
-      if (sched_ok || source_grant[SourceRead] ||
-          (source_grant[SourceRsp] && !rsp_open_q && !quiet_hold_i) ||
-          (source_grant[SourceWrite] && !req_open_q && quiet_i)) begin
+      // Requests keep the epoch of their handshake. During a quiet drain a
+      // response keeps its request's epoch as well.
+      if (sched_ok || (source_grant[SourceRsp] && !rsp_open_q && !quiet_hold_i)) begin
         chosen_head.base.epoch = epoch_i;
       end
       // A scheduled head holds payload above the base fields
@@ -251,7 +245,7 @@ module lny_ni_inject
   end
 
   assign grows_slots = (2 ** VcBits)'(beyond_reserve);
-  assign rsp_grows = grows_slots[rsp_open_q ? rsp_vc_q : rsp_head_vc];
+  assign rsp_grows = grows_slots[rsp_open_q?rsp_vc_q : rsp_head_vc];
   assign write_grows = grows_slots[write_vc];
   assign read_grows = grows_slots[read_head_vc];
 

@@ -17,7 +17,6 @@ module lny_ni_order
 ) (
     input  logic                                         clk_i,
     input  logic                                         rst_ni,
-    input  logic                                         epoch_i,
     // Write tags given out
     input  logic                                         alloc_i,
     input  logic                                         alloc_network_i,
@@ -29,6 +28,9 @@ module lny_ni_order
     input  logic     [          Tags-1:0][   IdBits-1:0] id_i,
     input  tile_xy_t [          Tags-1:0]                dst_i,
     input  logic     [       IdCount-1:0]                id_live_i,
+    // Atomics whose response packet has arrived or timed out
+    input  logic     [               1:0]                answered_i,
+    input  logic     [               1:0][  TagBits-1:0] answered_tag_i,
     // Bursts in AW order
     input  logic                                         burst_valid_i,
     input  head_t                                        burst_head_i,
@@ -42,7 +44,6 @@ module lny_ni_order
     input  logic                                         go_pop_i,
     // Write and atomic heads injected, in decision order
     input  logic                                         sent_i,
-    input  logic                                         sent_epoch_i,
     // Status
     output logic     [               1:0]                ordered_open_o,
     output logic     [               1:0][CountBits-1:0] ordered_count_o,
@@ -67,11 +68,18 @@ module lny_ni_order
   tag_set_t ordered_q;
   tag_set_t epoch_q;
   tag_set_t followed_q;
+  tag_set_t answered_q;
   tag_set_t outstanding;
-  tag_set_t stale_order;
+  tag_set_t [1:0] stale_order;
 
-  assign outstanding = decided_q & ~done_i;
-  assign stale_order = ~ordered_q | (epoch_q ^ {Tags{epoch_i}});
+  // An atomic stops counting when its response arrives, not when its B is
+  // released. The B waits for the R beat, which can sit in the ID's read
+  // order behind a later atomic that is parked behind this one.
+  assign outstanding = decided_q & ~done_i & ~answered_q;
+
+  // Writes a write of each epoch must not pass
+  assign stale_order[0] = ~ordered_q | epoch_q;
+  assign stale_order[1] = ~ordered_q | ~epoch_q;
 
   // Same-pair mask of a parked write
   // verilator lint_off UNUSEDSIGNAL
@@ -114,24 +122,26 @@ module lny_ni_order
         park_q[entry].head.base.dst == burst_head_i.base.dst;
   end
 
-  assign head_blocked   = |(head_same_pair & stale_order);
+  assign head_blocked   = |(head_same_pair & stale_order[burst_head_i.base.epoch]);
   assign head_must_park = head_blocked || (|head_behind_park);
   assign head_ordered   = mode_q[burst_head_i.id] || followed_q[burst_tag_i] || (|head_same_pair);
 
   // Parked writes that may leave. Of two writes of one pair the older
   // leaves first.
-  logic                     park_same_pair;
-  logic   [ParkEntries-1:0] park_ready;
-  logic                     release_valid;
-  logic                     release_index;
-  entry_t                   release_entry;
+  logic                       park_same_pair;
+  logic     [ParkEntries-1:0] park_ready;
+  logic                       release_valid;
+  logic                       release_index;
+  entry_t                     release_entry;
+  tag_set_t [ParkEntries-1:0] park_stale;
 
   assign park_same_pair = park_q[0].head.id == park_q[1].head.id &&
       park_q[0].head.base.dst == park_q[1].head.base.dst;
 
   for (genvar entry = 0; entry < ParkEntries; entry++) begin : g_ready
+    assign park_stale[entry] = stale_order[park_q[entry].head.base.epoch];
     assign park_ready[entry] = park_valid_q[entry] &&
-        !(|(park_blockers_q[entry] & outstanding & stale_order)) &&
+        !(|(park_blockers_q[entry] & outstanding & park_stale[entry])) &&
         !(park_valid_q[1-entry] && park_same_pair && park_first_q != (entry == 1));
   end
 
@@ -166,7 +176,6 @@ module lny_ni_order
   always_comb begin
     go_entry = release_valid ? release_entry : head_entry;
     go_entry.head.ordered = release_valid || head_ordered;
-    go_entry.head.base.epoch = epoch_i;
   end
 
   assign go_push = release_valid || head_go;
@@ -214,8 +223,7 @@ module lny_ni_order
     end
   end
 
-  // Tags of decided writes not yet injected. A head leaves with the
-  // epoch of its decision unless a quiet drain gave it a later one.
+  // Tags of decided writes not yet injected
   localparam int SentDepth = 8;
 
   logic                           sent_full;
@@ -246,22 +254,24 @@ module lny_ni_order
       ordered_q  <= '0;
       epoch_q    <= '0;
       followed_q <= '0;
+      answered_q <= '0;
     end else begin
+      for (int port = 0; port < 2; port++) begin
+        if (answered_i[port]) answered_q[answered_tag_i[port]] <= 1'b1;
+      end
       if (alloc_i) begin
         decided_q[alloc_tag_i]  <= 1'b0;
         sent_q[alloc_tag_i]     <= 1'b0;
         followed_q[alloc_tag_i] <= 1'b0;
+        answered_q[alloc_tag_i] <= 1'b0;
       end
       if (follows) followed_q[previous_tag_q] <= 1'b1;
       if (go_push) begin
         decided_q[go_entry.tag] <= 1'b1;
         ordered_q[go_entry.tag] <= go_entry.head.ordered;
-        epoch_q[go_entry.tag]   <= epoch_i;
+        epoch_q[go_entry.tag]   <= go_entry.head.base.epoch;
       end
-      if (sent_i) begin
-        sent_q[sent_tag]  <= 1'b1;
-        epoch_q[sent_tag] <= sent_epoch_i;
-      end
+      if (sent_i) sent_q[sent_tag] <= 1'b1;
     end
   end
 
@@ -356,6 +366,12 @@ module lny_ni_order
   assert property (@(posedge clk_i) disable iff (!rst_ni) int'(sent_count) <= SentDepth)
   else $error("lny_ni_order: unsent queue past its depth");
 
+  for (genvar port = 0; port < 2; port++) begin : g_answer_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        answered_i[port] |-> !(alloc_i && alloc_tag_i == answered_tag_i[port]))
+    else $error("lny_ni_order: answer for a write tag given out in the same cycle");
+  end
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) head_park |-> park_room)
   else $error("lny_ni_order: park buffer overflow");
 
@@ -375,7 +391,8 @@ module lny_ni_order
   assign go_pair = outstanding & pair_set(go_entry, id_i, dst_i);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      go_push |-> (go_pair & stale_order) == '0 && (go_entry.head.ordered || go_pair == '0))
+      go_push |-> (go_pair & stale_order[go_entry.head.base.epoch]) == '0 &&
+      (go_entry.head.ordered || go_pair == '0))
   else $error("lny_ni_order: write decided past an outstanding write of its pair");
 
   // A parked write has recorded every outstanding write of its pair

@@ -22,6 +22,7 @@ module lny_ni_req
     input  logic                                              clk_i,
     input  logic                                              rst_ni,
     input  logic                                              active_i,
+    input  logic                                              quiet_hold_i,
     input  tile_xy_t                                          tile_xy_i,
     input  tile_xy_t                                          mesh_max_i,
     input  logic                                              epoch_i,
@@ -69,6 +70,8 @@ module lny_ni_req
     input  logic      [     WriteTags-1:0][       IdBits-1:0] write_ids_i,
     input  tile_xy_t  [     WriteTags-1:0]                    write_dsts_i,
     input  logic      [       IdCount-1:0]                    write_id_live_i,
+    input  logic      [               1:0]                    write_answered_i,
+    input  logic      [               1:0][      TagBits-1:0] write_answered_tag_i,
     // Request packets
     output logic                                              read_valid_o,
     output head_t                                             read_head_o,
@@ -77,7 +80,6 @@ module lny_ni_req
     output flit_t                                             write_flit_o,
     input  logic                                              write_pop_i,
     input  logic                                              write_sent_i,
-    input  logic                                              write_sent_epoch_i,
     // Ordering status
     output logic      [               1:0]                    ordered_open_o,
     output logic      [               1:0][ReadCountBits-1:0] ordered_count_o,
@@ -140,6 +142,7 @@ module lny_ni_req
   axi_ar_t                               ar_q;
   logic                                  ar_valid_q;
   issue_t                                ar_stamp_q;
+  logic                                  ar_epoch_q;
   logic       [         TimeoutBits-1:0] ar_start_q;
   axi_resp_e                             ar_resp;
   logic                                  ar_go;
@@ -152,6 +155,7 @@ module lny_ni_req
   axi_aw_t                               aw_q;
   logic                                  aw_valid_q;
   issue_t                                aw_stamp_q;
+  logic                                  aw_epoch_q;
   logic       [         TimeoutBits-1:0] aw_start_q;
   logic                                  aw_atomic;
   axi_resp_e                             aw_resp;
@@ -217,21 +221,25 @@ module lny_ni_req
   assign write_tag_left = write_claims < WriteLimit;
 
   // Neither ready looks at a valid. An atomic taken while no read tag is
-  // left waits in the AW stage for one, and ARs wait behind it.
-  assign ar_ready_o = active_i && (!ar_valid_q || ar_go) && read_tag_left &&
+  // left waits in the AW stage for one, and ARs wait behind it. A quiet
+  // drain takes no request, so nothing of the new epoch is sent before
+  // the old bank is released.
+  assign ar_ready_o = active_i && !quiet_hold_i && (!ar_valid_q || ar_go) && read_tag_left &&
       !(aw_valid_q && aw_atomic && !aw_go);
-  assign aw_ready_o = active_i && (!aw_valid_q || aw_go) && write_tag_left;
+  assign aw_ready_o = active_i && !quiet_hold_i && (!aw_valid_q || aw_go) && write_tag_left;
 
-  // The deadline and the stamp start at the handshake
+  // The deadline, the stamp and the epoch are taken at the handshake
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ar_valid_q <= 1'b0;
       ar_q       <= '0;
       ar_stamp_q <= '0;
+      ar_epoch_q <= 1'b0;
       ar_start_q <= '0;
       aw_valid_q <= 1'b0;
       aw_q       <= '0;
       aw_stamp_q <= '0;
+      aw_epoch_q <= 1'b0;
       aw_start_q <= '0;
     end else begin
       if (ar_ready_o) begin
@@ -239,6 +247,7 @@ module lny_ni_req
         if (ar_valid_i) begin
           ar_q       <= ar_i;
           ar_stamp_q <= stamp_i;
+          ar_epoch_q <= epoch_i;
           ar_start_q <= now_i;
         end
       end else if (ar_go) begin
@@ -249,6 +258,7 @@ module lny_ni_req
         if (aw_valid_i) begin
           aw_q       <= aw_i;
           aw_stamp_q <= stamp_i;
+          aw_epoch_q <= epoch_i;
           aw_start_q <= now_i;
         end
       end else if (aw_go) begin
@@ -274,16 +284,17 @@ module lny_ni_req
 
   // Read request packets
   always_comb begin
-    read_head           = '0;
-    read_head.base.kind = KIND_READ_REQ;
-    read_head.base.src  = tile_xy_i;
-    read_head.base.dst  = ar_dst;
-    read_head.id        = ar_q.id;
-    read_head.tag       = read_tag_i;
-    read_head.gen       = read_gen_i;
-    read_head.len       = beat_t'(ar_q.len);
-    read_head.addr      = ar_q.addr[OffsetBits-1:0];
-    read_head.stamp     = ar_stamp_q;
+    read_head            = '0;
+    read_head.base.kind  = KIND_READ_REQ;
+    read_head.base.epoch = ar_epoch_q;
+    read_head.base.src   = tile_xy_i;
+    read_head.base.dst   = ar_dst;
+    read_head.id         = ar_q.id;
+    read_head.tag        = read_tag_i;
+    read_head.gen        = read_gen_i;
+    read_head.len        = beat_t'(ar_q.len);
+    read_head.addr       = ar_q.addr[OffsetBits-1:0];
+    read_head.stamp      = ar_stamp_q;
   end
 
   lny_fifo #(
@@ -312,21 +323,22 @@ module lny_ni_req
   assign write_alloc_stamp_o   = aw_stamp_q;
 
   always_comb begin
-    aw_entry                = '0;
-    aw_entry.head.base.kind = aw_atomic ? KIND_ATOMIC_REQ : KIND_WRITE_REQ;
-    aw_entry.head.base.src  = tile_xy_i;
-    aw_entry.head.base.dst  = aw_dst;
-    aw_entry.head.id        = aw_q.id;
-    aw_entry.head.tag       = aw_atomic ? read_tag_i : write_tag_i;
-    aw_entry.head.gen       = aw_atomic ? read_gen_i : write_gen_i;
-    aw_entry.head.len       = aw_atomic ? '0 : beat_t'(aw_q.len);
-    aw_entry.head.atomic_op = aw_atomic ? aw_q.user : ATOMIC_NONE;
-    aw_entry.head.addr      = aw_q.addr[OffsetBits-1:0];
-    aw_entry.head.stamp     = aw_stamp_q;
-    aw_entry.write_tag      = write_tag_i;
-    aw_entry.read_tag       = read_tag_i;
-    aw_entry.atomic         = aw_atomic;
-    aw_entry.resp           = aw_resp;
+    aw_entry                 = '0;
+    aw_entry.head.base.kind  = aw_atomic ? KIND_ATOMIC_REQ : KIND_WRITE_REQ;
+    aw_entry.head.base.epoch = aw_epoch_q;
+    aw_entry.head.base.src   = tile_xy_i;
+    aw_entry.head.base.dst   = aw_dst;
+    aw_entry.head.id         = aw_q.id;
+    aw_entry.head.tag        = aw_atomic ? read_tag_i : write_tag_i;
+    aw_entry.head.gen        = aw_atomic ? read_gen_i : write_gen_i;
+    aw_entry.head.len        = aw_atomic ? '0 : beat_t'(aw_q.len);
+    aw_entry.head.atomic_op  = aw_atomic ? aw_q.user : ATOMIC_NONE;
+    aw_entry.head.addr       = aw_q.addr[OffsetBits-1:0];
+    aw_entry.head.stamp      = aw_stamp_q;
+    aw_entry.write_tag       = write_tag_i;
+    aw_entry.read_tag        = read_tag_i;
+    aw_entry.atomic          = aw_atomic;
+    aw_entry.resp            = aw_resp;
   end
 
   // Bursts waiting for W
@@ -466,7 +478,6 @@ module lny_ni_req
   ) u_order (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .epoch_i        (epoch_i),
       .alloc_i        (aw_go),
       .alloc_network_i(aw_resp == RESP_OKAY),
       .alloc_tag_i    (write_tag_i),
@@ -476,6 +487,8 @@ module lny_ni_req
       .id_i           (write_ids_i),
       .dst_i          (write_dsts_i),
       .id_live_i      (write_id_live_i),
+      .answered_i     (write_answered_i),
+      .answered_tag_i (write_answered_tag_i),
       .burst_valid_i  (!ready_empty),
       .burst_head_i   (ready_head.head),
       .burst_tag_i    (ready_head.tag),
@@ -486,7 +499,6 @@ module lny_ni_req
       .go_slot_o      (go_slot),
       .go_pop_i       (slot_release),
       .sent_i         (write_sent_i),
-      .sent_epoch_i   (write_sent_epoch_i),
       .ordered_open_o (ordered_open_o),
       .ordered_count_o(ordered_count_o),
       .parked_o       (parked_o)
