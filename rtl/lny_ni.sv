@@ -17,46 +17,46 @@ module lny_ni
     parameter type reg_req_t = lny_pkg::reg_req_t,
     parameter type reg_rsp_t = lny_pkg::reg_rsp_t
 ) (
-    input  logic       clk_i,
-    input  logic       rst_ni,
-    input  tile_xy_t   tile_xy_i,
-    input  tile_xy_t   mesh_max_i,
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  tile_xy_t                  tile_xy_i,
+    input  tile_xy_t                  mesh_max_i,
     // AXI4 subordinate port from the core
-    input  axi_req_t   core_req_i,
-    output axi_rsp_t   core_rsp_o,
+    input  axi_req_t                  core_req_i,
+    output axi_rsp_t                  core_rsp_o,
     // AXI4 manager port into tile SRAM
-    output axi_req_t   mem_req_o,
-    input  axi_rsp_t   mem_rsp_i,
+    output axi_req_t                  mem_req_o,
+    input  axi_rsp_t                  mem_rsp_i,
     // Router local port
-    output logic       inject_valid_o,
-    output flit_t      inject_flit_o,
-    input  credit_t    inject_credit_i,
-    input  logic       eject_valid_i,
-    input  flit_t      eject_flit_i,
-    output credit_t    eject_credit_o,
-    input  logic       guard_error_valid_i,
-    input  head_t      guard_error_head_i,
-    output logic       guard_error_ready_o,
+    output logic                      inject_valid_o,
+    output flit_t                     inject_flit_o,
+    input  credit_t                   inject_credit_i,
+    input  logic                      eject_valid_i,
+    input  flit_t                     eject_flit_i,
+    output credit_t                   eject_credit_o,
+    input  logic                      guard_error_valid_i,
+    input  head_t                     guard_error_head_i,
+    output logic                      guard_error_ready_o,
     // Time base
-    input  logic       epoch_i,
-    input  logic       old_bank_released_i,
-    input  logic [TimeBits-1:0] time_i,
-    input  logic       time_valid_i,
-    input  logic       time_load_i,
+    input  logic                      epoch_i,
+    input  logic                      old_bank_released_i,
+    input  logic       [TimeBits-1:0] time_i,
+    input  logic                      time_valid_i,
+    input  logic                      time_load_i,
     // Scheduled stream of the core
-    input  logic       sched_tx_valid_i,
-    input  sched_tx_t  sched_tx_i,
-    output logic       sched_tx_ready_o,
-    output logic       sched_rx_valid_o,
-    output sched_rx_t  sched_rx_o,
-    input  logic       sched_rx_ready_i,
-    output logic       sched_injected_o,
-    output logic       sched_late_o,
-    output logic       sched_delivered_o,
+    input  logic                      sched_tx_valid_i,
+    input  sched_tx_t                 sched_tx_i,
+    output logic                      sched_tx_ready_o,
+    output logic                      sched_rx_valid_o,
+    output sched_rx_t                 sched_rx_o,
+    input  logic                      sched_rx_ready_i,
+    output logic                      sched_injected_o,
+    output logic                      sched_late_o,
+    output logic                      sched_delivered_o,
     // Configuration
-    input  reg_req_t   reg_req_i,
-    output reg_rsp_t   reg_rsp_o,
-    output log_event_t event_o
+    input  reg_req_t                  reg_req_i,
+    output reg_rsp_t                  reg_rsp_o,
+    output log_event_t                event_o
 );
 
   localparam int Tags = ReadTags;
@@ -131,18 +131,18 @@ module lny_ni
 
   typedef logic [HalfBits-1:0] half_t;
 
-  issue_t                now_stamp_q;
-  logic                  time_valid_q;
-  logic                  age_check_q;
-  issue_t                request_limit_q;
-  issue_t                response_limit_q;
-  logic   [HalfBits:0]   request_low_q;
-  logic   [HalfBits:0]   response_low_q;
-  half_t                 now_high_q;
-  issue_t                response_base_q;
-  issue_t                request_base_q;
-  logic                  core_active;
-  logic                  net_active;
+  issue_t              now_stamp_q;
+  logic                time_valid_q;
+  logic                age_check_q;
+  issue_t              request_limit_q;
+  issue_t              response_limit_q;
+  logic   [HalfBits:0] request_low_q;
+  logic   [HalfBits:0] response_low_q;
+  half_t               now_high_q;
+  issue_t              response_base_q;
+  issue_t              request_base_q;
+  logic                core_active;
+  logic                net_active;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -157,16 +157,15 @@ module lny_ni
       response_base_q  <= '0;
       request_base_q   <= '0;
     end else begin
-      now_stamp_q      <= time_i[IssueBits-1:0];
-      time_valid_q     <= time_valid_i;
-      age_check_q      <= timeout != '0;
-      request_limit_q  <= issue_t'(timeout) - issue_t'(AgeMargin + 2);
+      now_stamp_q <= time_i[IssueBits-1:0];
+      time_valid_q <= time_valid_i;
+      age_check_q <= timeout != '0;
+      request_limit_q <= issue_t'(timeout) - issue_t'(AgeMargin + 2);
       response_limit_q <= issue_t'(timeout) - issue_t'(2);
 
       // Low halves and their borrows, then the high halves
       request_low_q <= {1'b0, now_stamp_q[HalfBits-1:0]} - {1'b0, request_limit_q[HalfBits-1:0]};
-      response_low_q <= {1'b0, now_stamp_q[HalfBits-1:0]} -
-          {1'b0, response_limit_q[HalfBits-1:0]};
+      response_low_q <= {1'b0, now_stamp_q[HalfBits-1:0]} - {1'b0, response_limit_q[HalfBits-1:0]};
       now_high_q <= now_stamp_q[IssueBits-1:HalfBits];
       request_base_q <= {
         now_high_q - request_limit_q[IssueBits-1:HalfBits] - half_t'(request_low_q[HalfBits]),
@@ -278,8 +277,7 @@ module lny_ni
       eject_credit_q <= '{valid: 1'b0, vc: VcNone};
     end else begin
       for (int vc = 0; vc < VcCount; vc++) begin
-        pending_q[vc] <= pending_q[vc] + CreditBits'(eject_pop[vc]) -
-            CreditBits'(credit_grant[vc]);
+        pending_q[vc] <= pending_q[vc] + CreditBits'(eject_pop[vc]) - CreditBits'(credit_grant[vc]);
       end
       eject_credit_q.valid <= credit_granted;
       eject_credit_q.vc    <= credit_granted ? credit_vc : VcNone;
@@ -293,81 +291,81 @@ module lny_ni
   // ---------------------------------------------------------------------
 
   // Read tags
-  logic                                       read_alloc;
-  logic      [       IdBits-1:0]              read_alloc_id;
-  logic      [ ReadInfoBits-1:0]              read_alloc_info;
-  logic                                       read_alloc_ready;
-  tag_t                                       read_alloc_tag;
-  gen_t                                       read_alloc_gen;
-  logic                                       read_inject;
-  logic      [              2:0]              read_complete;
-  logic      [              2:0][TagBits-1:0] read_complete_tag;
-  axi_resp_e [              2:0]              read_complete_resp;
-  logic      [         Tags-1:0]              read_waiting;
-  gen_t      [         Tags-1:0]              read_gen;
-  issue_t    [         Tags-1:0]              read_stamp;
-  logic      [         Tags-1:0]              read_hold;
-  logic      [         Tags-1:0]              read_hold_rx;
-  logic      [         Tags-1:0]              read_hold_stream;
-  logic                                       read_stream_valid;
-  tag_t                                       read_stream_tag;
-  logic      [       IdBits-1:0]              read_stream_id;
-  axi_resp_e                                  read_stream_resp;
-  logic      [ ReadInfoBits-1:0]              read_stream_info;
-  logic                                       read_take;
-  logic                                       read_sweep;
-  logic                                       read_timeout;
-  logic                                       read_timeout_epoch;
-  logic                                       read_timeout_was_ordered;
-  logic      [ ReadInfoBits-1:0]              read_timeout_info;
-  logic      [    CountBits-1:0]              read_in_use;
-  logic      [         Tags-1:0][ReadInfoBits-1:0] read_infos;
-  logic                                       read_alloc_network;
-  logic      [  TimeoutBits-1:0]              read_alloc_start;
-  issue_t                                     read_alloc_stamp;
+  logic                                             read_alloc;
+  logic      [       IdBits-1:0]                    read_alloc_id;
+  logic      [ ReadInfoBits-1:0]                    read_alloc_info;
+  logic                                             read_alloc_ready;
+  tag_t                                             read_alloc_tag;
+  gen_t                                             read_alloc_gen;
+  logic                                             read_inject;
+  logic      [              2:0]                    read_complete;
+  logic      [              2:0][      TagBits-1:0] read_complete_tag;
+  axi_resp_e [              2:0]                    read_complete_resp;
+  logic      [         Tags-1:0]                    read_waiting;
+  gen_t      [         Tags-1:0]                    read_gen;
+  issue_t    [         Tags-1:0]                    read_stamp;
+  logic      [         Tags-1:0]                    read_hold;
+  logic      [         Tags-1:0]                    read_hold_rx;
+  logic      [         Tags-1:0]                    read_hold_stream;
+  logic                                             read_stream_valid;
+  tag_t                                             read_stream_tag;
+  logic      [       IdBits-1:0]                    read_stream_id;
+  axi_resp_e                                        read_stream_resp;
+  logic      [ ReadInfoBits-1:0]                    read_stream_info;
+  logic                                             read_take;
+  logic                                             read_sweep;
+  logic                                             read_timeout;
+  logic                                             read_timeout_epoch;
+  logic                                             read_timeout_was_ordered;
+  logic      [ ReadInfoBits-1:0]                    read_timeout_info;
+  logic      [    CountBits-1:0]                    read_in_use;
+  logic      [         Tags-1:0][ ReadInfoBits-1:0] read_infos;
+  logic                                             read_alloc_network;
+  logic      [  TimeoutBits-1:0]                    read_alloc_start;
+  issue_t                                           read_alloc_stamp;
 
   // Write tags
-  logic                                       write_alloc;
-  logic      [       IdBits-1:0]              write_alloc_id;
-  logic      [WriteInfoBits-1:0]              write_alloc_info;
-  logic                                       write_alloc_ready;
-  tag_t                                       write_alloc_tag;
-  gen_t                                       write_alloc_gen;
-  logic                                       write_inject;
-  logic      [              2:0]              write_complete;
-  logic      [              2:0][TagBits-1:0] write_complete_tag;
-  axi_resp_e [              2:0]              write_complete_resp;
-  logic      [         Tags-1:0]              write_waiting;
-  gen_t      [         Tags-1:0]              write_gen;
-  issue_t    [         Tags-1:0]              write_stamp;
-  logic                                       write_stream_valid;
+  logic                                             write_alloc;
+  logic      [       IdBits-1:0]                    write_alloc_id;
+  logic      [WriteInfoBits-1:0]                    write_alloc_info;
+  logic                                             write_alloc_ready;
+  tag_t                                             write_alloc_tag;
+  gen_t                                             write_alloc_gen;
+  logic                                             write_inject;
+  logic      [              2:0]                    write_complete;
+  logic      [              2:0][      TagBits-1:0] write_complete_tag;
+  axi_resp_e [              2:0]                    write_complete_resp;
+  logic      [         Tags-1:0]                    write_waiting;
+  gen_t      [         Tags-1:0]                    write_gen;
+  issue_t    [         Tags-1:0]                    write_stamp;
+  logic                                             write_stream_valid;
   // The B queue needs neither the tag nor the destination
   // verilator lint_off UNUSEDSIGNAL
-  tag_t                                       write_stream_tag;
-  logic      [       IdBits-1:0]              write_stream_id;
-  axi_resp_e                                  write_stream_resp;
-  logic      [WriteInfoBits-1:0]              write_stream_info;
+  tag_t                                             write_stream_tag;
+  logic      [       IdBits-1:0]                    write_stream_id;
+  axi_resp_e                                        write_stream_resp;
+  logic      [WriteInfoBits-1:0]                    write_stream_info;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                       write_take;
-  logic                                       write_sweep;
-  logic                                       write_timeout;
-  logic                                       write_timeout_epoch;
-  logic                                       write_timeout_was_ordered;
-  logic      [WriteInfoBits-1:0]              write_timeout_info;
-  logic      [    CountBits-1:0]              write_in_use;
-  logic                                       write_alloc_network;
-  logic      [  TimeoutBits-1:0]              write_alloc_start;
-  issue_t                                     write_alloc_stamp;
-  logic      [         Tags-1:0]              write_done;
-  logic      [         Tags-1:0][ IdBits-1:0] write_ids;
+  logic                                             write_take;
+  logic                                             write_sweep;
+  logic                                             write_timeout;
+  logic                                             write_timeout_epoch;
+  logic                                             write_timeout_was_ordered;
+  logic      [WriteInfoBits-1:0]                    write_timeout_info;
+  logic      [    CountBits-1:0]                    write_in_use;
+  logic                                             write_alloc_network;
+  logic      [  TimeoutBits-1:0]                    write_alloc_start;
+  issue_t                                           write_alloc_stamp;
+  logic      [         Tags-1:0]                    write_done;
+  logic      [         Tags-1:0][       IdBits-1:0] write_ids;
   logic      [         Tags-1:0][WriteInfoBits-1:0] write_infos;
-  tile_xy_t  [         Tags-1:0]              write_dsts;
-  logic      [  2**IdBits-1:0]                write_id_live;
+  tile_xy_t  [         Tags-1:0]                    write_dsts;
+  logic      [    2**IdBits-1:0]                    write_id_live;
 
   // Injection head
-  tag_t                                       inject_tag;
-  logic                                       inject_ordered;
-  logic                                       inject_epoch;
+  tag_t                                             inject_tag;
+  logic                                             inject_ordered;
+  logic                                             inject_epoch;
 
   lny_ni_tags #(
       .Tags         (Tags),
@@ -375,46 +373,46 @@ module lny_ni
       .CompletePorts(3),
       .TimeoutBits  (TimeoutBits)
   ) u_read_tags (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .alloc_i         (read_alloc),
-      .alloc_id_i      (read_alloc_id),
-      .alloc_info_i    (read_alloc_info),
-      .alloc_network_i (read_alloc_network),
-      .alloc_start_i   (read_alloc_start),
-      .alloc_stamp_i   (read_alloc_stamp),
-      .alloc_ready_o   (read_alloc_ready),
-      .alloc_tag_o     (read_alloc_tag),
-      .alloc_gen_o     (read_alloc_gen),
-      .inject_i        (read_inject),
-      .inject_tag_i    (inject_tag),
-      .inject_epoch_i  (inject_epoch),
-      .inject_ordered_i(inject_ordered),
-      .complete_i      (read_complete),
-      .complete_tag_i  (read_complete_tag),
-      .complete_resp_i (read_complete_resp),
-      .waiting_o       (read_waiting),
-      .done_o          (),
-      .id_o            (),
-      .info_o          (read_infos),
-      .id_live_o       (),
-      .gen_o           (read_gen),
-      .stamp_o         (read_stamp),
-      .hold_i          (read_hold),
-      .stream_valid_o  (read_stream_valid),
-      .stream_tag_o    (read_stream_tag),
-      .stream_id_o     (read_stream_id),
-      .stream_resp_o   (read_stream_resp),
-      .stream_info_o   (read_stream_info),
-      .take_i          (read_take),
-      .sweep_i         (read_sweep),
-      .now_i           (now_q),
-      .timeout_i       (timeout),
-      .timeout_o       (read_timeout),
-      .timeout_epoch_o (read_timeout_epoch),
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .alloc_i          (read_alloc),
+      .alloc_id_i       (read_alloc_id),
+      .alloc_info_i     (read_alloc_info),
+      .alloc_network_i  (read_alloc_network),
+      .alloc_start_i    (read_alloc_start),
+      .alloc_stamp_i    (read_alloc_stamp),
+      .alloc_ready_o    (read_alloc_ready),
+      .alloc_tag_o      (read_alloc_tag),
+      .alloc_gen_o      (read_alloc_gen),
+      .inject_i         (read_inject),
+      .inject_tag_i     (inject_tag),
+      .inject_epoch_i   (inject_epoch),
+      .inject_ordered_i (inject_ordered),
+      .complete_i       (read_complete),
+      .complete_tag_i   (read_complete_tag),
+      .complete_resp_i  (read_complete_resp),
+      .waiting_o        (read_waiting),
+      .done_o           (),
+      .id_o             (),
+      .info_o           (read_infos),
+      .id_live_o        (),
+      .gen_o            (read_gen),
+      .stamp_o          (read_stamp),
+      .hold_i           (read_hold),
+      .stream_valid_o   (read_stream_valid),
+      .stream_tag_o     (read_stream_tag),
+      .stream_id_o      (read_stream_id),
+      .stream_resp_o    (read_stream_resp),
+      .stream_info_o    (read_stream_info),
+      .take_i           (read_take),
+      .sweep_i          (read_sweep),
+      .now_i            (now_q),
+      .timeout_i        (timeout),
+      .timeout_o        (read_timeout),
+      .timeout_epoch_o  (read_timeout_epoch),
       .timeout_ordered_o(read_timeout_was_ordered),
-      .timeout_info_o  (read_timeout_info),
-      .in_use_o        (read_in_use)
+      .timeout_info_o   (read_timeout_info),
+      .in_use_o         (read_in_use)
   );
 
   lny_ni_tags #(
@@ -423,46 +421,46 @@ module lny_ni
       .CompletePorts(3),
       .TimeoutBits  (TimeoutBits)
   ) u_write_tags (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .alloc_i         (write_alloc),
-      .alloc_id_i      (write_alloc_id),
-      .alloc_info_i    (write_alloc_info),
-      .alloc_network_i (write_alloc_network),
-      .alloc_start_i   (write_alloc_start),
-      .alloc_stamp_i   (write_alloc_stamp),
-      .alloc_ready_o   (write_alloc_ready),
-      .alloc_tag_o     (write_alloc_tag),
-      .alloc_gen_o     (write_alloc_gen),
-      .inject_i        (write_inject),
-      .inject_tag_i    (inject_tag),
-      .inject_epoch_i  (inject_epoch),
-      .inject_ordered_i(inject_ordered),
-      .complete_i      (write_complete),
-      .complete_tag_i  (write_complete_tag),
-      .complete_resp_i (write_complete_resp),
-      .waiting_o       (write_waiting),
-      .done_o          (write_done),
-      .id_o            (write_ids),
-      .info_o          (write_infos),
-      .id_live_o       (write_id_live),
-      .gen_o           (write_gen),
-      .stamp_o         (write_stamp),
-      .hold_i          ('0),
-      .stream_valid_o  (write_stream_valid),
-      .stream_tag_o    (write_stream_tag),
-      .stream_id_o     (write_stream_id),
-      .stream_resp_o   (write_stream_resp),
-      .stream_info_o   (write_stream_info),
-      .take_i          (write_take),
-      .sweep_i         (write_sweep),
-      .now_i           (now_q),
-      .timeout_i       (timeout),
-      .timeout_o       (write_timeout),
-      .timeout_epoch_o (write_timeout_epoch),
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .alloc_i          (write_alloc),
+      .alloc_id_i       (write_alloc_id),
+      .alloc_info_i     (write_alloc_info),
+      .alloc_network_i  (write_alloc_network),
+      .alloc_start_i    (write_alloc_start),
+      .alloc_stamp_i    (write_alloc_stamp),
+      .alloc_ready_o    (write_alloc_ready),
+      .alloc_tag_o      (write_alloc_tag),
+      .alloc_gen_o      (write_alloc_gen),
+      .inject_i         (write_inject),
+      .inject_tag_i     (inject_tag),
+      .inject_epoch_i   (inject_epoch),
+      .inject_ordered_i (inject_ordered),
+      .complete_i       (write_complete),
+      .complete_tag_i   (write_complete_tag),
+      .complete_resp_i  (write_complete_resp),
+      .waiting_o        (write_waiting),
+      .done_o           (write_done),
+      .id_o             (write_ids),
+      .info_o           (write_infos),
+      .id_live_o        (write_id_live),
+      .gen_o            (write_gen),
+      .stamp_o          (write_stamp),
+      .hold_i           ('0),
+      .stream_valid_o   (write_stream_valid),
+      .stream_tag_o     (write_stream_tag),
+      .stream_id_o      (write_stream_id),
+      .stream_resp_o    (write_stream_resp),
+      .stream_info_o    (write_stream_info),
+      .take_i           (write_take),
+      .sweep_i          (write_sweep),
+      .now_i            (now_q),
+      .timeout_i        (timeout),
+      .timeout_o        (write_timeout),
+      .timeout_epoch_o  (write_timeout_epoch),
       .timeout_ordered_o(write_timeout_was_ordered),
-      .timeout_info_o  (write_timeout_info),
-      .in_use_o        (write_in_use)
+      .timeout_info_o   (write_timeout_info),
+      .in_use_o         (write_in_use)
   );
 
   assign read_hold = read_hold_rx | read_hold_stream;
@@ -488,16 +486,16 @@ module lny_ni
   // Atomics answered for ordering, by their response packet or their
   // read tag's timeout. The write tag comes from the read tag's info a
   // cycle later, when nothing can have reused that read tag yet.
-  logic                   answer_rx_q;
-  tag_t                   answer_rx_tag_q;
-  logic                   answer_timeout_q;
-  tag_t                   answer_timeout_tag_q;
+  logic             answer_rx_q;
+  tag_t             answer_rx_tag_q;
+  logic             answer_timeout_q;
+  tag_t             answer_timeout_tag_q;
   // verilator lint_off UNUSEDSIGNAL
-  read_info_t             answer_rx_fields;
-  read_info_t             answer_timeout_fields;
+  read_info_t       answer_rx_fields;
+  read_info_t       answer_timeout_fields;
   // verilator lint_on UNUSEDSIGNAL
-  logic       [      1:0] write_answered;
-  tag_t       [      1:0] write_answered_tag;
+  logic       [1:0] write_answered;
+  tag_t       [1:0] write_answered_tag;
 
   assign answer_timeout_fields = read_info_t'(read_timeout_info);
 
@@ -522,16 +520,16 @@ module lny_ni
   assign write_answered_tag[1] = answer_timeout_tag_q;
 
   // Request side
-  logic  read_valid;
+  logic read_valid;
   head_t read_head;
-  logic  read_pop;
-  logic  write_valid;
-  logic  write_sent;
+  logic read_pop;
+  logic write_valid;
+  logic write_sent;
   flit_t write_flit;
-  logic  write_pop;
-  logic  [1:0] ordered_open;
-  logic  [1:0][CountBits-1:0] ordered_count;
-  logic  parked;
+  logic write_pop;
+  logic [1:0] ordered_open;
+  logic [1:0][CountBits-1:0] ordered_count;
+  logic parked;
 
   lny_ni_req u_req (
       .clk_i                (clk_i),
@@ -824,35 +822,35 @@ module lny_ni
   lny_ni_inject #(
       .SharedBits(SharedBits)
   ) u_inject (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .epoch_i            (epoch_q),
-      .ordered_hold_i     (ordered_hold),
-      .quiet_hold_i       (quiet_hold),
-      .inject_shared_i    (inject_shared),
-      .rsp_valid_i        (rsp_valid),
-      .rsp_flit_i         (rsp_flit),
-      .rsp_pop_o          (rsp_pop),
-      .write_valid_i      (write_valid),
-      .write_flit_i       (write_flit),
-      .write_pop_o        (write_pop),
-      .read_valid_i       (read_valid),
-      .read_head_i        (read_head),
-      .read_pop_o         (read_pop),
-      .sched_valid_i      (sched_valid),
-      .sched_flit_i       (sched_flit),
-      .sched_pop_o        (sched_pop),
-      .inject_valid_o     (inject_valid_o),
-      .inject_flit_o      (inject_flit_o),
-      .inject_credit_i    (inject_credit_i),
-      .read_inject_o      (read_inject),
-      .write_inject_o     (write_inject),
-      .inject_tag_o       (inject_tag),
-      .inject_ordered_o   (inject_ordered),
-      .inject_epoch_o     (inject_epoch),
-      .write_open_o       (write_open),
-      .write_held_o       (write_head_held),
-      .write_sent_o       (write_sent)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .epoch_i         (epoch_q),
+      .ordered_hold_i  (ordered_hold),
+      .quiet_hold_i    (quiet_hold),
+      .inject_shared_i (inject_shared),
+      .rsp_valid_i     (rsp_valid),
+      .rsp_flit_i      (rsp_flit),
+      .rsp_pop_o       (rsp_pop),
+      .write_valid_i   (write_valid),
+      .write_flit_i    (write_flit),
+      .write_pop_o     (write_pop),
+      .read_valid_i    (read_valid),
+      .read_head_i     (read_head),
+      .read_pop_o      (read_pop),
+      .sched_valid_i   (sched_valid),
+      .sched_flit_i    (sched_flit),
+      .sched_pop_o     (sched_pop),
+      .inject_valid_o  (inject_valid_o),
+      .inject_flit_o   (inject_flit_o),
+      .inject_credit_i (inject_credit_i),
+      .read_inject_o   (read_inject),
+      .write_inject_o  (write_inject),
+      .inject_tag_o    (inject_tag),
+      .inject_ordered_o(inject_ordered),
+      .inject_epoch_o  (inject_epoch),
+      .write_open_o    (write_open),
+      .write_held_o    (write_head_held),
+      .write_sent_o    (write_sent)
   );
 
   // ---------------------------------------------------------------------
