@@ -274,8 +274,10 @@ for it.
 
 The mode bit of an AWID is set when a parked write of that AWID leaves
 the park buffer. It is cleared once the NI holds no write of that AWID,
-that is, every write it accepted with that AWID has completed and its
-B has been queued for the core.
+that is, the B of every write and atomic it accepted with that AWID has
+been queued for the core. An atomic whose response has arrived
+therefore keeps the mode bit set until its B is queued, although it no
+longer counts for ordering.
 
 ``ordered`` is fixed at the decision. ``base.epoch`` of every request
 was fixed at its handshake and is not changed by the decision, the
