@@ -5,7 +5,9 @@ The plan was reviewed before design work by reviewers who had no part in
 it, working concrete cases through it step by step. A second reading of
 the plan added the cases R2-1 to R2-6, the table-commit model added
 M-6, and an 8x8 mesh run added T-1. A review of the fix of T-1, from
-the documents alone, added T-2 to T-6. Every row names the test or run
+the documents alone, added T-2 to T-6. A review of the revised write
+ordering, crossing margin and layout plan added DR-21 to DR-25. Every
+row names the test or run
 that covers it. A row whose test is not yet written says so, and the
 README's known-issues list carries it.
 
@@ -182,8 +184,8 @@ README's known-issues list carries it.
      - Turn masks are banked with the tables and checked against each
        packet's epoch. The builder checks the union of the old and new
        escape turns, and if it has a cycle software makes a quiet commit
-       (every NI holds new-epoch requests until the old bank is
-       released).
+       (no NI takes an AR or AW from the epoch change until the old bank
+       is released).
      - testbench ``tables``, commit runs (a cyclic pair chooses the quiet
        commit, an acyclic one the ordinary commit); mesh test
        ``commit_turns`` (fault-free map to one with a new dead link,
@@ -243,6 +245,72 @@ README's known-issues list carries it.
        on new-epoch ordered requests also keeps W2 back, so the mesh test
        sees a missing age check in the stale count and the SRAM's write
        count rather than in memory
+   * - DR-21
+     - Writes 1 and 2 (AWID 3, tile D) back to back. Write 1 is sent
+       ordered because write 2 is queued behind it. A cycle later write 2
+       reads the tags before write 1's entry is written, sees nothing
+       outstanding, goes adaptive and reaches D first, so D keeps write
+       1's data while both B responses are OKAY. The same gap lets write
+       2 be decided in epoch e at T - 1 and stamped e + 1 at T.
+     - high
+     - A write counts as outstanding from the cycle after its decision,
+       before its tag state is written. Every request takes its epoch
+       once, at its AR or AW handshake, with its stamp and deadline, and
+       that value serves the head, the ordering compare, the epoch hold
+       and the own-table bank (:doc:`ni`, Ordering and Epoch hold).
+     - NI tests ``pair_offsets`` (same-pair writes at every cycle offset
+       with the escape route held busy, memory holds the later write),
+       ``epoch_offsets`` and ``epoch_handshake`` (the commit on each
+       cycle around the decision and the handshake)
+   * - DR-22
+     - Write 1 (AWID 1, D) goes adaptive and is lost in a reset tile.
+       Write 2 (AWID 1, D) waits for its timeout, and write 3 (AWID 7, E)
+       waits behind write 2 in the AW-ordered queue, so it is answered
+       after a timeout and a round trip, or expires unsent.
+     - high
+     - A waiting write is parked with its data in a two-entry buffer and
+       writes of other pairs pass it. Deadlines start at the AXI
+       handshake, and a write behind a timed-out write of its pair may
+       itself time out (:doc:`ni`, Park buffer, Timeouts and order).
+     - NI tests ``lost_adaptive`` (the other pairs complete within their
+       round trip) and ``timed_out_pred`` (memory holds the later write)
+   * - DR-23
+     - A link trained at the shortest read distance, drift of 32/64 and a
+       forwarded-clock tree 300 ps longer than the core tree. The read
+       captures unsettled data, every replay fails alike and a good link
+       goes down, or a metastable bit passes the CRC.
+     - high
+     - The read point moves one step later and the CRC and sequence
+       results are applied after the read edge, so the crossing is bounded
+       at 1,100 ps and leaves 405 ps for the clock trees at the worst
+       drift, with L = 4 kept at every phase (:doc:`link`).
+     - link tests at L = 4, 8 and 16 over phase steps and over drift to the
+       retrain point, with every read distance measured; mesh test
+       ``drift`` (4x4) and ``time_sync`` (8x8, seeds 71 and 76). No routed
+       tile has timed the crossing with propagated clocks yet
+   * - DR-24
+     - One AWID writes 16-beat bursts alternately to tiles A and B. With a
+       rule that looks only at the next queued write, each write goes
+       adaptive and the next one to the same tile waits a round trip, so
+       two writes per round trip, about 3 % of the NI's rate.
+     - medium
+     - A mode bit per AWID, set when a write of that AWID had to wait and
+       cleared when the NI holds no write of it, sends the AWID's writes
+       ordered, so a stream waits at most one round trip per period of
+       activity (:doc:`ni`, Write rate).
+     - NI test ``stream_rate`` (one, two and four tiles, measured against
+       the rate table); mesh test ``write_rate`` (4x4)
+   * - DR-25
+     - Tile S streams ordered writes to D and write 3 is stuck near D when
+       S's core resets. S is brought up again, the masks are cleared, and
+       the restarted program writes the same word. The new write goes
+       adaptive, passes write 3, and write 3, still younger than the age
+       limit, then overwrites it.
+     - medium
+     - After a reset the NI takes no AR or AW until one TIMEOUT has passed
+       since its time became valid (:doc:`ni`, Packet lifetime).
+     - NI test ``start_wait``; mesh test ``reset_rewrite`` (4x4, escape
+       route congested, memory holds the new value)
    * - R2-1
      - A drift retrain under load. The sender has used all 52 places open
        to A0, 46 are in the receiver's buffer and 6 are unaccepted in
