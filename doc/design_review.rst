@@ -7,9 +7,8 @@ the plan added the cases R2-1 to R2-6, the table-commit model added
 M-6, and an 8x8 mesh run added T-1. A review of the fix of T-1, from
 the documents alone, added T-2 to T-6. A review of the revised write
 ordering, crossing margin and layout plan added DR-21 to DR-25. Every
-row names the test or run
-that covers it. A row whose test is not yet written says so, and the
-README's known-issues list carries it.
+row names the test or run that covers it. A row whose test is not yet
+written says so, and the README's known-issues list carries it.
 
 .. list-table::
    :header-rows: 1
