@@ -201,8 +201,15 @@ module lny_tdm
     end
   end
 
-  assign table_rdata = (int'(table_read_port) < PortCount) ?
-      tables_q[table_read_bank][table_read_port][table_read_entry] : EntryNone;
+  // A register read of an unused port field gives none
+  always_comb begin
+    table_rdata = EntryNone;
+    for (int port = 0; port < PortCount; port++) begin
+      if (table_read_port == port_e'(port)) begin
+        table_rdata = tables_q[table_read_bank][port][table_read_entry];
+      end
+    end
+  end
 
   // Counter starts: time loaded, time becoming valid, or a length write
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -403,7 +410,8 @@ module lny_tdm
   for (genvar port = 0; port < PortCount; port++) begin : g_go
     assign drained[port] = (claim_onehot_q[port] & sched_grant_q) != '0;
     assign claimed[port] = drained[port] ? claim_single_q[port] : claim_empty_q[port];
-    assign go[port] = claimed[port] && out_ready_i[port] && arrive_valid_i[claim_from_q[port]];
+    assign go[port] = claimed[port] && out_ready_i[port] &&
+        ((claim_onehot_q[port] & arrive_valid_i) != '0);
     assign hold[port] = credit_in_i[port].valid && vc_is_sched(credit_in_i[port].vc) &&
         (count_q[port] != '0);
   end
@@ -504,6 +512,11 @@ module lny_tdm
 
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(taken_by))
     else $error("lny_tdm: input %0d bypassed to two outputs", port);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        int'(claim_from_q[port]) < PortCount && $onehot0(claim_onehot_q[port]) &&
+        (claimed[port] -> claim_onehot_q[port] == PortCount'(1'b1) << claim_from_q[port]))
+    else $error("lny_tdm: claiming input of output %0d out of range or not one-hot", port);
 
     assert property (@(posedge clk_i) disable iff (!rst_ni) go[port] |-> arrived_q[claim_from_q[port]])
     else $error("lny_tdm: bypass on output %0d without an early arrival", port);

@@ -103,6 +103,8 @@ module lny_tdm_regs
   logic                                           length_ok;
   logic                                           check_ok;
   logic                                           table_ok;
+  logic      [                LengthBits-1:0]     length_read;
+  logic      [                LengthBits-1:0]     offset_read;
 
   assign address = reg_req_i.addr;
   assign request = reg_req_i.valid && !ready_q;
@@ -133,13 +135,27 @@ module lny_tdm_regs
   assign table_ok = !bank_live_i[address[12]] && (reg_req_i.wdata[EntryBits-1:0] < InputLimit ||
       reg_req_i.wdata[EntryBits-1:0] == EntryNone);
 
+  // Length and offset of the addressed port. The port field has three bits
+  // for five ports, so the read is done as a compare per port to keep it
+  // inside the arrays.
+  always_comb begin
+    length_read = '0;
+    offset_read = '0;
+    for (int port = 0; port < PortCount; port++) begin
+      if (length_port == port_e'(port)) begin
+        length_read = length_q[length_bank][port];
+        offset_read = offset_q[length_bank][port];
+      end
+    end
+  end
+
   // Decode
   always_comb begin
     error = 1'b0;
     rdata = '0;
     if (ctrl_hit && length_hit) begin
-      rdata[LengthBits-1:0] = length_q[length_bank][length_port];
-      rdata[16+:LengthBits] = offset_q[length_bank][length_port];
+      rdata[LengthBits-1:0] = length_read;
+      rdata[16+:LengthBits] = offset_read;
       error = reg_req_i.write && !length_ok;
     end else if (ctrl_hit && int'(offset) == AddrReady) begin
       rdata[PortCount-1:0] = ready_i[0];
