@@ -237,6 +237,37 @@ input has drained, which needs a slot in which the input receives no
 flit. Every one of them is counted as a demotion and leaves with the late
 mark.
 
+Drops
+~~~~~
+
+A scheduled flit that the guard drops keeps its place in this order until
+it is removed. The guard checks a head when it is a candidate at the front
+of its VC (see Guard in :doc:`router`), so a flit whose primary port is
+dead is dropped when it reaches the front of the scheduled VC, not at
+arrival. On an empty VC that is the cycle after it arrives. A flit that
+arrived while its primary port was still live and was demoted, for
+example because the port's TX was not ready, waits like any demoted flit.
+When the port dies it is routed again and dropped.
+
+Until its removal the dropped flit counts as waiting for condition 9, so
+the flits of that input that arrive in the meantime are demoted behind it.
+The removal counts as the flit's departure. No flit behind it leaves
+before it, and a flit that arrives after the removal may take the bypass.
+Software sees the drop as an ``EVENT_DEAD_OUTPUT`` of that input with the
+scheduled VC and the flit's head (source and destination), presented two
+cycles after the removal, and in the DROPS count.
+
+Example: the tile north of a router is reset. The N link stays up but
+takes no flits, because it only goes down once the reset tile starts
+training (see Reset in :doc:`link`). A flit for N arrives on input W
+during the reset, cannot take the bypass because the link is not taking
+flits, and is demoted. It waits at the front of W's scheduled VC until the
+link goes down, some tens of cycles later, and is then routed again and
+dropped. The
+flits that arrive on W meanwhile are demoted behind it, whatever their
+output, and the first one to arrive after the removal takes the bypass if
+its slot allows.
+
 Credits
 -------
 
@@ -407,16 +438,19 @@ empties the bypass registers, clears the bypass and pending-credit counts,
 and empties the NI's scheduled queues. No bypass takes place until the
 time is valid, the counters are started and R is raised.
 
-A reset of one tile also affects its neighbours' flows. Its links are
-down until they have trained again and software has cleared their mask
-bits, and the neighbours treat them as dead in that time. A scheduled
-flit whose primary port is dead when it reaches a router is dropped there
-(guard rule 4 in :doc:`router`), so flows through the reset tile lose
-flits until the masks are cleared. Scheduled flits of other flows that
-wait behind such a flit in an NI's queue or a router input's scheduled VC
-can arrive late with the late mark, but they are not lost. Flows that
-share no input with a flow through the reset tile keep their exact timing
-throughout.
+A reset of one tile also affects its neighbours' flows. Their links to it
+go down once they see it fail or train (see Reset in :doc:`link`), and
+the neighbours treat those ports as dead until software has cleared their
+mask bits. Flits sent on such a link before it goes down are lost with
+its replay buffer. A scheduled
+flit whose primary port is dead is dropped by guard rule 4 (see
+:doc:`router`) when it reaches the front of the scheduled VC, and a flit
+that waits for the port when it dies is dropped then (see `Drops`_). Flows
+through the reset tile therefore lose flits until the masks are cleared.
+Scheduled flits of other flows that wait behind such a flit in an NI's
+queue or a router input's scheduled VC can arrive late with the late mark,
+but they are not lost. Flows that share no input with a flow through the
+reset tile keep their exact timing throughout.
 
 Schedule files
 --------------

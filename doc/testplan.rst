@@ -544,7 +544,9 @@ Mesh tests
        arrive late and are exact again once the tile is set up, after
        its neighbours' masks are cleared, with at least one flit through
        it delivered after that. The run lasts until then and on for a
-       quarter of its flit count.
+       quarter of its flit count. A flit that never leaves a neighbour's
+       input must match an ``EVENT_DEAD_OUTPUT`` in that neighbour's error
+       log, which the testbench reads over APB during the run.
      - Reset (:doc:`slots`)
      - see the runs table
    * - ``stuck_retrain``
@@ -762,7 +764,8 @@ sent on its output whose credits may still be out reach the bypass limit
 (L + 9 cycles) after the flit took the bypass downstream or left the
 downstream router, so this last test only bounds the demotion from
 above. A bypass taken while an earlier flit of the input waited fails
-the run.
+the run, unless the test allows drops and the earlier flit's drop is
+found in the error log (see Drops in :doc:`slots`).
 
 These checks are themselves tried against four planted faults, rows s01
 to s04 of ``dv/mutants/mutants.tsv``: the bypass flit reaching the output
