@@ -72,6 +72,7 @@ virtual class sched_base_test extends time_base_test;
   int              late_at        [int];
   int              delivered_at   [int];
   int              cascades;
+  bit              taken_as_dropped [int];
 
   localparam int ClassScheduled = 0;
   localparam int ClassRequest = 1;
@@ -285,10 +286,13 @@ virtual class sched_base_test extends time_base_test;
   // included. A flit that leaves while a flit that arrived after it has
   // already left was overtaken.
   function void input_departure(int serial, int tile, int input_port, longint unsigned now,
-                                output bit behind_waiting);
+                                output bit behind_waiting, output bit behind_departed,
+                                output int ahead[$]);
     int index = tile * PortCount + input_port;
     int found = -1;
     behind_waiting = 0;
+    behind_departed = 0;
+    ahead.delete();
     foreach (input_queue[index][i])
       if (input_queue[index][i].serial == serial && !input_queue[index][i].left) found = i;
     if (found < 0) return;
@@ -306,8 +310,13 @@ virtual class sched_base_test extends time_base_test;
     // This flit arrived behind one still waiting for its grant when a flit
     // ahead leaves two or more cycles after that arrival (condition 9).
     // Each departure marks the flits behind it that it held up.
-    behind_waiting = input_queue[index][found].behind;
-    for (int i = 0; i < found; i++) if (!input_queue[index][i].left) behind_waiting = 1;
+    behind_departed = input_queue[index][found].behind;
+    behind_waiting = behind_departed;
+    for (int i = 0; i < found; i++)
+      if (!input_queue[index][i].left) begin
+        behind_waiting = 1;
+        ahead.push_back(input_queue[index][i].serial);
+      end
     input_queue[index][found].left = 1;
     input_queue[index][found].departure = now;
     for (int i = found + 1; i < input_queue[index].size(); i++)
@@ -373,7 +382,12 @@ virtual class sched_base_test extends time_base_test;
   function void leave(int serial, int tile, int output_port, longint unsigned now, string where);
     sched_flit_t flit;
     bit          behind_waiting;
+    bit          behind_departed;
+    int          ahead[$];
     bit          credit_short;
+    if (taken_as_dropped.exists(serial))
+      fail($sformatf("tile %0d %s: flit %0d leaves, but a flit behind it took the bypass as if it had been dropped",
+                     tile, where, serial));
     if (!flits.exists(serial) || flits[serial].here != tile) begin
       deviation(serial, $sformatf("tile %0d %s: scheduled flit %0d leaves without having arrived",
                                   tile, where, serial));
@@ -382,7 +396,7 @@ virtual class sched_base_test extends time_base_test;
     flit = flits[serial];
     if (trace_sched)
       $display("cycle %0d: flit %0d leaves tile %0d %s at %0d", cycle, serial, tile, where, now);
-    input_departure(serial, tile, flit.input_port, now, behind_waiting);
+    input_departure(serial, tile, flit.input_port, now, behind_waiting, behind_departed, ahead);
     credit_short = credits_short(tile, output_port, flit.arrival);
     output_departure(serial, tile, output_port, now);
     if (flit.from_tile >= 0)
@@ -394,11 +408,12 @@ virtual class sched_base_test extends time_base_test;
       if (must_demote(serial, tile))
         fail($sformatf("flit %0d took the bypass at tile %0d, where its slot is withheld", serial,
                        tile));
-      if (behind_waiting)
+      if (behind_departed || (ahead.size() > 0 && !dropped_ahead(serial, tile, flit, ahead)))
         fail($sformatf("flit %0d took the bypass at tile %0d while an earlier flit of input %s waited",
                        serial, tile, port_name(flit.input_port)));
       return;
     end
+    if (ahead.size() > 0) void'(dropped_ahead(serial, tile, flit, ahead));
     if (!flit.late_mark) begin
       demoted++;
       demotions_at[tile] = demotions_at.exists(tile) ? demotions_at[tile] + 1 : 1;
@@ -411,6 +426,25 @@ virtual class sched_base_test extends time_base_test;
     deviation(serial, $sformatf("flit %0d left tile %0d %s %0d cycles after it arrived%s", serial,
                                 tile, where, now - flit.arrival,
                                 flit.late_mark ? " with the late mark" : ""));
+  endfunction
+
+  // Flits still ahead of a departing flit in its input's order. Only a
+  // guard drop removes a flit without a departure. A test that allows drops
+  // takes them as dropped here and confirms each one later from the error
+  // log, and from then on they count as gone. Otherwise a bypass past them
+  // fails, and a demoted flit past them fails once they leave.
+  virtual function bit dropped_ahead(int serial, int tile, sched_flit_t flit, int ahead[$]);
+    return 0;
+  endfunction
+
+  function void take_as_dropped(int tile, int input_port, int serial, longint unsigned now);
+    int index = tile * PortCount + input_port;
+    foreach (input_queue[index][i])
+      if (input_queue[index][i].serial == serial && !input_queue[index][i].left) begin
+        input_queue[index][i].left = 1;
+        input_queue[index][i].departure = now;
+      end
+    taken_as_dropped[serial] = 1;
   endfunction
 
   // Demotions that a test plans, by flit and router
@@ -447,7 +481,11 @@ virtual class sched_base_test extends time_base_test;
   virtual function void tile_edge(int tile);
     longint unsigned now = tile_view[tile].time_value;
     super.tile_edge(tile);
-    if (!tile_view[tile].rst_n) begin
+
+    // A reset empties the router. The views skip the reset itself, so the
+    // queues are emptied from the edge that starts it until the tile has
+    // been brought up again, and no scheduled flit reaches it meanwhile.
+    if (tile_in_reset.exists(tile)) begin
       for (int port = 0; port < PortCount; port++) begin
         input_queue.delete(tile * PortCount + port);
         output_queue.delete(tile * PortCount + port);
