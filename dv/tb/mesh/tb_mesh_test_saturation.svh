@@ -227,10 +227,15 @@ class mesh_test_saturation extends mesh_test;
   endfunction
 
   // Registers that every router gets after each bring-up, before traffic.
-  // Lowered reservations go first, so the sum never passes the buffer.
+  // The drivers serve a test's accesses only in the traffic phase, so it
+  // starts at load 0. Lowered reservations go first, so the sum never
+  // passes the buffer.
   task program_routers();
     register_op writes[$];
     int         total = 0;
+    if (escape_wait < 0 && reserve.size() == 0) return;
+    load_permille = 0;
+    phase = PhaseTraffic;
     foreach (reserve[v]) total += reserve[v];
     for (int t = 0; t < tiles; t++) begin
       if (!map.tile_alive(t)) continue;
