@@ -397,10 +397,14 @@ heads that already wait as well. A head whose count has already reached
 the new value falls back at once, and one that has not waits until its
 count reaches it.
 
-We suggest starting from about one best-effort credit loop, L + 7 cycles
-(11 at L = 4), because a held adaptive VC or a spent credit mostly frees
-within one loop. This value is a starting point that the saturation runs
-have yet to confirm against a wait of 0.
+We suggest about one best-effort credit loop, L + 7 cycles (15 at L = 8),
+for a mesh with dead tiles, because a held adaptive VC or a spent credit
+mostly frees within one loop. On the 8x8 small mesh at L = 8 (``make
+saturation``) a wait of 15 raised the three-dead-tile maps ``dead3`` and
+``pair3`` from 59.9 to 63.6 % and from 49.0 to 58.7 % of the fault-free
+figure, while ``edge3`` and ``random3_seed1`` did slightly better with 0,
+and the fault-free mesh itself saturated lower with 15 (1.893 against
+2.077 transactions per cycle). On a fault-free mesh we therefore keep 0.
 
 The router does not check that the ports of a set lie on a minimal path.
 The table builder (see Table building below) puts only such ports into a
