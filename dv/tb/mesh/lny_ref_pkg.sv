@@ -1771,6 +1771,75 @@ package lny_ref_pkg;
     endfunction
   endclass
 
+  // Network order. Writes and atomics of one source tile, AXI ID and
+  // destination tile are performed at the destination in AW order. Nothing
+  // else is ordered: not reads, not one ID to two tiles, not two IDs.
+  function automatic longint order_key(int src, int id, int dst);
+    return (longint'(src) << 40) | (longint'(id) << 24) | longint'(dst);
+  endfunction
+
+  // Writes of each beat in AW order, matched against the beats the tile
+  // SRAM performs. A write may be lost (timed out, stale or cut by a reset),
+  // but it must never land after a later write of its own order key.
+  class lny_order_model;
+    typedef struct {
+      longint key;
+      longint serial;
+      data_t  value;
+      strb_t  strobe;
+      string  text;
+    } beat_write_t;
+
+    beat_write_t waiting  [longint][$];
+    longint      landed   [longint][longint];
+    string       landed_by[longint][longint];
+    longint      next_serial;
+    longint      matched;
+    longint      unmatched;
+
+    function void issue(longint key, int tile, longint beat, data_t value, strb_t strobe,
+                        string text);
+      beat_write_t entry;
+      entry.key = key;
+      entry.serial = next_serial++;
+      entry.value = value;
+      entry.strobe = strobe;
+      entry.text = text;
+      waiting[beat_key(tile, beat)].push_back(entry);
+    endfunction
+
+    function bit same_bytes(data_t a, data_t b, strb_t strobe);
+      for (int i = 0; i < StrbBits; i++) if (strobe[i] && a[i*8+:8] != b[i*8+:8]) return 0;
+      return 1;
+    endfunction
+
+    // Returns an empty string, or what landed out of order
+    function string perform(int tile, longint beat, data_t value, strb_t strobe);
+      longint k = beat_key(tile, beat);
+      string  result = "";
+      if (waiting.exists(k)) begin
+        foreach (waiting[k][i]) begin
+          beat_write_t entry = waiting[k][i];
+          if (entry.strobe != strobe || !same_bytes(entry.value, value, strobe)) continue;
+          if (landed.exists(k) && landed[k].exists(entry.key) &&
+              landed[k][entry.key] > entry.serial)
+            result = $sformatf("%s landed on tile %0d beat %h after the later %s", entry.text,
+                               tile, beat, landed_by[k][entry.key]);
+          if (!landed.exists(k) || !landed[k].exists(entry.key) ||
+              landed[k][entry.key] < entry.serial) begin
+            landed[k][entry.key] = entry.serial;
+            landed_by[k][entry.key] = entry.text;
+          end
+          waiting[k].delete(i);
+          matched++;
+          return result;
+        end
+      end
+      unmatched++;
+      return result;
+    endfunction
+  endclass
+
   // What the NI must answer for a request, before it enters the network
   function automatic axi_resp_e local_response(axi_addr_t addr, logic [7:0] len,
                                                logic [2:0] size, logic [1:0] burst,

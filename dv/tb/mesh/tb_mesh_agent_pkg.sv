@@ -230,6 +230,7 @@ package tb_mesh_agent_pkg;
         axi_w_t w = write_beats.pop_front();
         longint beat = beat_of(write_bursts[0].aw.addr) + write_bursts[0].beat;
         sram.write(tile, beat, w.data, w.strb);
+        scoreboard.beat_performed(tile, beat, w.data, w.strb);
         write_bursts[0].beat++;
         if (w.last != (write_bursts[0].beat == int'(write_bursts[0].aw.len) + 1))
           fail($sformatf("tile %0d SRAM: WLAST at beat %0d of a %0d-beat burst", tile,

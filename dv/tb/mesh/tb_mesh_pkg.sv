@@ -216,7 +216,11 @@ package tb_mesh_pkg;
   covergroup txn_cover with function sample (txn_kind_e kind, axi_resp_e resp, int len,
                                              bit partial);
     option.per_instance = 1;
-    kind_point: coverpoint kind;
+    kind_point: coverpoint kind {bins read_shared = {TXN_READ_SHARED};
+                                 bins read_own = {TXN_READ_OWN}; bins write = {TXN_WRITE};
+                                 bins atomic_own = {TXN_ATOMIC_OWN};
+                                 bins atomic_counter = {TXN_ATOMIC_COUNTER};
+                                 bins refused = {TXN_ERROR};}
     resp_point: coverpoint resp;
     len_point: coverpoint len {bins single = {0}; bins short_burst = {[1 : 7]};
                                bins long_burst = {[8 : 14]}; bins full = {15};
@@ -254,7 +258,7 @@ package tb_mesh_pkg;
     int        failed_allowed;
     int        kind_count   [int];
     int        pending_write[longint];
-    axi_id_t   write_id     [longint];
+    longint    write_key    [longint];
     int        pending_read [longint];
     bit        unknown      [longint];
     logic [63:0] counter_sum[int];
@@ -263,18 +267,24 @@ package tb_mesh_pkg;
     txn_cover  txn_points;
     hop_cover  hop_points;
     event_cover event_points;
+    lny_order_model order;
 
     function new();
+      order = new();
       txn_points = new();
       hop_points = new();
       event_points = new();
     endfunction
 
-    function bit beats_free(int dst, longint first, int count, bit for_write, axi_id_t id);
+    // A write may join pending writes of a beat only when they share its
+    // order key, so that the expected memory holds the last of them
+    function bit beats_free(int src, int dst, longint first, int count, bit for_write,
+                            axi_id_t id);
       for (int i = 0; i < count; i++) begin
         longint k = beat_key(dst, first + i);
         if (pending_read.exists(k) && for_write) return 0;
-        if (pending_write.exists(k) && (!for_write || write_id[k] != id)) return 0;
+        if (pending_write.exists(k) && (!for_write || write_key[k] != order_key(src, id, dst)))
+          return 0;
         if (unknown.exists(k) && !for_write) return 0;
       end
       return 1;
@@ -339,6 +349,8 @@ package tb_mesh_pkg;
           txn.wdata.push_back(value);
           txn.wstrb.push_back(strobe);
           expected.write(dst, first + i, value, strobe);
+          order.issue(order_key(src, txn.id, dst), dst, first + i, value, strobe,
+                      write_text(txn));
           txn.keys.push_back(beat_key(dst, first + i));
         end
         txn.key_is_write = 1;
@@ -399,7 +411,7 @@ package tb_mesh_pkg;
         if (txn.key_is_write) begin
           pending_write[txn.keys[i]] = pending_write.exists(txn.keys[i]) ?
               pending_write[txn.keys[i]] + 1 : 1;
-          write_id[txn.keys[i]] = txn.id;
+          write_key[txn.keys[i]] = order_key(src, txn.id, dst);
         end else begin
           pending_read[txn.keys[i]] = pending_read.exists(txn.keys[i]) ?
               pending_read[txn.keys[i]] + 1 : 1;
@@ -435,10 +447,11 @@ package tb_mesh_pkg;
         txn.wdata.push_back(value);
         txn.wstrb.push_back('1);
         expected.write(dst, first + i, value, '1);
+        order.issue(order_key(src, id, dst), dst, first + i, value, '1, write_text(txn));
         txn.keys.push_back(beat_key(dst, first + i));
         pending_write[beat_key(dst, first + i)] = pending_write.exists(beat_key(dst, first + i)) ?
             pending_write[beat_key(dst, first + i)] + 1 : 1;
-        write_id[beat_key(dst, first + i)] = id;
+        write_key[beat_key(dst, first + i)] = order_key(src, id, dst);
       end
       if (touches_disturbed(src, dst)) txn.may_fail = 1;
       txn.issue_cycle = cycle;
@@ -446,6 +459,17 @@ package tb_mesh_pkg;
       issued[src] = issued.exists(src) ? issued[src] + 1 : 1;
       open[txn.serial] = txn;
       return txn;
+    endfunction
+
+    function string write_text(mesh_txn txn);
+      return $sformatf("write #%0d of tile %0d id %0d to tile %0d", txn.serial, txn.src, txn.id,
+                       txn.dst);
+    endfunction
+
+    // A beat that a tile SRAM performs, against the order of its writes
+    function void beat_performed(int tile, longint beat, data_t value, strb_t strobe);
+      string text = order.perform(tile, beat, value, strobe);
+      if (text != "") fail(text);
     endfunction
 
     function longint own_base(int src);
@@ -462,7 +486,7 @@ package tb_mesh_pkg;
       longint span = (PrivateBytes >> BeatShift) - beats;
       for (int attempt = 0; attempt < 4; attempt++) begin
         first = base + longint'($urandom) % (span + 1);
-        if (beats_free(txn.dst, first, beats, for_write, txn.id)) begin
+        if (beats_free(txn.src, txn.dst, first, beats, for_write, txn.id)) begin
           txn.addr = address(txn.dst, first << BeatShift);
           return 1;
         end
@@ -717,6 +741,8 @@ package tb_mesh_pkg;
       end
       $display("memory check: %0d beats compared, %0d unknown after allowed failures", compared,
                unknown.num());
+      $display("order check: %0d written beats matched to their writes, %0d other beats, atomics among them",
+               order.matched, order.unmatched);
     endfunction
 
     function void report();

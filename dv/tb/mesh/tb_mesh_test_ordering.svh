@@ -1,4 +1,5 @@
-// One AXI ID, so every read and write of a core is ordered
+// One AXI ID for every request, so each core's responses come back in
+// request order and every two writes of a core to one tile are ordered
 
 class mesh_test_ordering extends mesh_test;
   virtual function void configure();

@@ -75,7 +75,7 @@ class commit_straddle_test extends time_base_test;
     longint span = (PrivateBytes >> BeatShift) - 16;
     for (int attempt = 0; attempt < 64; attempt++) begin
       longint first = base + (longint'($urandom) % (span / 16)) * 16;
-      if (scoreboard.beats_free(dst, first, 16, 1, id)) return first;
+      if (scoreboard.beats_free(src, dst, first, 16, 1, id)) return first;
     end
     return -1;
   endfunction
