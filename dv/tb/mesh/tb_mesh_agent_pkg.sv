@@ -103,6 +103,7 @@ package tb_mesh_agent_pkg;
       if (req.w_valid && rsp.w_ready) begin
         w_beat++;
         if (w_beat == w_queue[0].wdata.size()) begin
+          w_queue[0].w_cycle = cycle;
           void'(w_queue.pop_front());
           w_beat = 0;
         end

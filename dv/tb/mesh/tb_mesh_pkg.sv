@@ -196,6 +196,9 @@ package tb_mesh_pkg;
     int          counter;
     logic [63:0] operand;
     longint      issue_cycle;
+    longint      aw_cycle;
+    longint      w_cycle;
+    longint      done_cycle;
     int          beats_seen;
     bit          read_done;
     bit          write_done;
@@ -548,6 +551,7 @@ package tb_mesh_pkg;
     endfunction
 
     function void aw_taken(mesh_txn txn);
+      txn.aw_cycle = cycle;
       if (has_read_part(txn)) reads[key_id(txn.src, txn.id)].push_back(txn);
       else txn.read_done = 1;
       writes[key_id(txn.src, txn.id)].push_back(txn);
@@ -627,6 +631,7 @@ package tb_mesh_pkg;
       end
       outstanding[txn.src]--;
       completed++;
+      txn.done_cycle = cycle;
       if (cycle - txn.issue_cycle > longest_wait) begin
         longest_wait = cycle - txn.issue_cycle;
         longest_text = txn.describe();
@@ -874,6 +879,8 @@ package tb_mesh_pkg;
   `include "tb_mesh_test_link_retry.svh"
   `include "tb_mesh_test_retrain_reset.svh"
   `include "tb_mesh_test_commit_turns.svh"
+  `include "tests/reset_rewrite.svh"
+  `include "tests/write_rate.svh"
   `include "tb_mesh_tests.svh"
 
   mesh_test test;

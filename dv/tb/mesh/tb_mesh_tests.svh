@@ -134,6 +134,14 @@ function automatic mesh_test make_test(string name);
       commit_turns_test test = new();
       return test;
     end
+    "reset_rewrite": begin
+      reset_rewrite_test test = new();
+      return test;
+    end
+    "write_rate": begin
+      write_rate_test test = new();
+      return test;
+    end
     default: return null;
   endcase
 endfunction
