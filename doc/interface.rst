@@ -193,7 +193,8 @@ into blocks, each decoded by the unit that owns it.
      - links, 64 words per mesh port starting at 0x0100 + 64 x port
      - :doc:`regs_link`
    * - 0x0200 to 0x02FF
-     - switch (reservations, turn masks, dead-neighbour mask, age)
+     - switch (reservations, turn masks, dead-neighbour mask, age, escape
+       wait)
      - :doc:`regs_router`
    * - 0x0300 to 0x03FF
      - network interface
@@ -232,10 +233,13 @@ fixed as follows, or stated to be free.
    * - case
      - outcome
    * - two AXI writes from one core with the same AWID to one tile
-     - performed at the destination in issue order, because writes are
-       ordered requests on the escape VC
+     - performed at the destination in issue order. The NI sends the
+       later write ordered behind the earlier one, or holds it until the
+       earlier one has completed (see Ordering in :doc:`ni`). A write
+       whose earlier one timed out is performed after it or the earlier
+       one is never performed.
    * - two AXI writes from one core with different IDs, or from two cores,
-       to one address
+       or one AWID's writes to different tiles, to one address
      - order is free. The last one performed at the destination wins.
    * - an AXI read and an AXI write from one core to one address
      - order is free unless the core waits for the write's B before
