@@ -168,7 +168,12 @@ class commit_straddle_test extends time_base_test;
     directed[timeout_source].push_back(after_timeout);
     wait_time(root, at + 64);
     check_flips();
-    wait_time(root, at + longint'(timeout_cycles));
+
+    // The SRAM is let go 250 cycles past the first write's deadline, so
+    // past the sweep's 130 as well, and about 550 cycles before the second
+    // write's deadline. That one runs from its own AW at T + 50, also
+    // while the write waits for the first one to time out.
+    wait_time(root, at - 800 + longint'(timeout_cycles) + 250);
     sram_hold.delete(timeout_target);
     $display("cycle %0d: SRAM of tile %0d released after the timeout", cycle, timeout_target);
     wait_time(root, at + longint'(2 * timeout_cycles) + 1000);
