@@ -180,7 +180,7 @@ using IDs 0 to 3. Destinations are uniform over the live tiles.
    * - write to the core's own region, random strobes in one of five
      - 36 %
      - memory updated in AW order; writes overlapping an open write must
-       use its ID
+       use its ID, so the two share source, AWID and destination tile
    * - fetch-add or compare-swap on the core's own region
      - 7 %
      - old value from the reference memory, result as specified
@@ -202,6 +202,17 @@ SRAM models are then compared with the reference memory, and every beat
 that no request wrote must still hold its initial value. The SRAM model
 also checks that the NI uses ID 0, full size, INCR bursts and tile
 offsets on its manager port.
+
+Write order is checked as it happens, too. The reference model
+(``lny_order_model``) keeps the writes of each beat in AW order with their
+order key, which is the source tile, the AWID and the destination tile
+(a pair in :doc:`ni`, Ordering). Each beat that a tile's SRAM performs is
+matched to its write by its data and strobes, and a write of a key that
+lands after a later write of the same key fails the run. A write may be
+lost (timed out, stale or cut by a reset) without failing, and writes of
+different keys are never compared. Atomics are not matched, and the
+random traffic never issues an atomic on a beat with a write open, so
+the order of a write and an atomic of one pair shows only in the data.
 
 Wire models
 ~~~~~~~~~~~
@@ -347,8 +358,9 @@ Mesh tests
      - Ordering (:doc:`ni`), Requests that meet (:doc:`interface`)
      - see the runs table
    * - ``ordering``
-     - as ``random`` with a single ID, so every read and write of a core
-       is ordered
+     - as ``random`` with a single ID, so every core's responses return
+       in request order and every two of its writes to one tile form a
+       pair
      - Ordering (:doc:`ni`), DR-4
      - see the runs table
    * - ``backpressure``
@@ -408,6 +420,31 @@ Mesh tests
        one), and the reads its SRAM took and the ones dropped add up to
        sixteen.
      - Packet lifetime (:doc:`ni`)
+     - see the runs table
+   * - ``reset_rewrite``
+     - the tile at (0,0) writes ten same-AWID 16-beat bursts to one range
+       of the farthest tile, whose SRAM is held, while every other tile
+       sends four same-AWID writes there too. The source's core is reset
+       once half of its writes have been taken, brought up again, and its
+       neighbours' masks are cleared one drain interval (1,500) later.
+       The source then rewrites the range at once, and the SRAM is let go
+       60 cycles after the rewrite's AW. The range must hold the
+       rewrite's data, and the rewrite must complete with OKAY.
+     - Packet lifetime, Ordering and Reset (:doc:`ni`), Core reset under
+       traffic (:doc:`integration`), DR-25
+     - see the runs table
+   * - ``write_rate``
+     - one core writes 96 same-AWID 16-beat bursts as fast as its port
+       takes them, first to one tile, then in turn over two tiles and over
+       four, with no stalls and no other traffic. Every write to one tile
+       goes to the same 16 beats. The rate is taken from the last W beat
+       of each burst, from the last B of the first round to the end, and
+       must be at least 97 % of 16/17 of a beat per cycle. Every AW comes
+       before the last W beat of the write ahead of it, so the source may
+       inject request heads on an adaptive VC only for the first write to
+       each tile (none, two and four). The log also gives the first
+       target's ejected request flits per VC and 60 cycles of them.
+     - Write rate (:doc:`ni`), DR-24
      - see the runs table
    * - ``link_retry``
      - every flit and credit word of one link direction corrupted under
@@ -469,7 +506,10 @@ Mesh tests
        more inner link, so primary paths move. Packets straddle T,
        same-ID writes to one address are issued 40 cycles before and 2
        cycles after T, and a write times out across T at a stalled SRAM
-       before a same-ID write to its address in the new epoch. TIMEOUT
+       before a same-ID write to its address in the new epoch. The SRAM
+       is let go 250 cycles after the first write's deadline, because
+       the second write waits for that timeout and its own deadline runs
+       from its AW (see Timeouts and order in :doc:`ni`). TIMEOUT
        is 1,500 cycles up to 16 tiles and 6,000 above. The test's load
        saturates the 8x8 small mesh, where a random request can wait
        longer than 1,500 cycles for its answer and must not time out.
@@ -1257,9 +1297,10 @@ bins over the range of the base type instead of one per value, and
 Measured by ``make coverage``, the empty cross bins are these:
 
 * ``txn_cover`` kind x response: the kind is an ``int`` enum, so all six
-  kinds fall into the first of 64 automatic bins and 253 of the 256 cross
-  bins are empty. The cross says nothing until the kind gets bins of its
-  own. Of the response point's four bins, EXOKAY is never hit.
+  kinds fell into the first of 64 automatic bins and 253 of the 256 cross
+  bins were empty. The kind point now has a bin per kind, and ``make
+  coverage`` has not been run since. Of the response point's four bins,
+  EXOKAY is never hit.
 * ``hop_cover`` (no cross): only the local and 1 to 2 hop lengths are hit,
   because the 2x2 mesh has no longer route, and no route takes a detour.
 * ``event_cover`` (no cross): the TAP reset is never sampled by the 2x2

@@ -23,8 +23,59 @@ class write_rate_test extends mesh_test;
   int targets[$];
   int writes = 96;
 
+  // Heads the source injects on the escape and adaptive request VCs, and
+  // flits the first target ejects per VC, for the pattern that runs
+  bit     counting;
+  int     escape_heads;
+  int     adaptive_heads;
+  int     eject_flits [int];
+  longint eject_first;
+  longint eject_last;
+  string  adaptive_text;
+  string  eject_pattern;
+
+  function new();
+    tile_views = 1;
+  endfunction
+
+  virtual function void tile_edge(int tile);
+    flit_t flit;
+    if (!counting) return;
+    if (tile == source && tile_view[tile].inject_valid && tile_view[tile].inject_flit.head) begin
+      flit = tile_view[tile].inject_flit;
+      if (vc_class(flit.vc) == CLASS_REQ && vc_is_escape(flit.vc)) begin
+        escape_heads++;
+      end else if (vc_class(flit.vc) == CLASS_REQ) begin
+        head_t head = unpack_head(flit.data);
+        adaptive_heads++;
+        adaptive_text = {adaptive_text, $sformatf(" %0d (to %0d,%0d)",
+                                                  escape_heads + adaptive_heads,
+                                                  head.base.dst.x, head.base.dst.y)};
+      end
+    end
+    if (tile == targets[0] && tile_view[tile].eject_valid) begin
+      flit = tile_view[tile].eject_flit;
+      if (vc_class(flit.vc) != CLASS_REQ) return;
+      eject_flits[int'(flit.vc)] = eject_flits.exists(int'(flit.vc)) ?
+          eject_flits[int'(flit.vc)] + 1 : 1;
+      if (eject_first < 0) eject_first = cycle;
+      eject_last = cycle;
+    end
+
+    // Request flits taken by the first target in 60 cycles from 600 on
+    if (tile == targets[0] && eject_first >= 0 && cycle >= eject_first + 600 &&
+        cycle < eject_first + 660)
+      eject_pattern = {eject_pattern, (tile_view[tile].eject_valid &&
+                                       vc_class(tile_view[tile].eject_flit.vc) == CLASS_REQ) ?
+                                      "1" : "0"};
+  endfunction
+
+  // The NI takes no AW until TIMEOUT cycles after its time is valid, so a
+  // short TIMEOUT saves idle cycles. It must still cover 64 writes queued
+  // behind one another at the injection port (about 1,100 cycles).
   virtual function void configure();
     txns_per_tile = 0;
+    timeout_cycles = 4000;
     core_stall_permille = 0;
     sram_stall_permille = 0;
     sram_latency = 4;
@@ -42,25 +93,35 @@ class write_rate_test extends mesh_test;
              targets[1], targets[2], targets[3]);
   endfunction
 
-  // One pattern: writes in turn to the first `count` targets, each to its
-  // own 16-beat ranges, reused so that same-key writes stay pending together
-  task pattern(int count, output real rate);
+  // One pattern: writes in turn to the first `count` targets, every write
+  // of a target to the same 16 beats, so that the order check sees any two
+  // writes of the pair that swap
+  task pattern(int count, output real rate, output int adaptive);
     mesh_txn sent[$];
     longint  start;
     longint  first_done;
     int      window_first;
     string   where = (count == 1) ? "to 1 tile" : $sformatf("over %0d tiles in turn", count);
     rate = 0.0;
+    adaptive = -1;
+    escape_heads = 0;
+    adaptive_heads = 0;
+    eject_flits.delete();
+    eject_first = -1;
+    adaptive_text = "";
+    eject_pattern = "";
+    counting = 1;
     for (int i = 0; i < writes; i++) begin
       int      dst = targets[i%count];
-      longint  range = longint'((i / count) % 8) * Beats;
-      mesh_txn txn = scoreboard.make_write(source, dst, RateId, scoreboard.own_base(source) +
-                                           range, Beats);
+      mesh_txn txn = scoreboard.make_write(source, dst, RateId, scoreboard.own_base(source), Beats);
       directed[source].push_back(txn);
       sent.push_back(txn);
     end
     start = cycle;
     while (scoreboard.open_count() > 0 && cycle < start + 20 * writes * Beats) wait_cycles(1);
+    counting = 0;
+    report_flits(where);
+    adaptive = adaptive_heads;
     if (scoreboard.open_count() > 0) begin
       $display("write_rate: one AWID %s, %0d writes still open", where, scoreboard.open_count());
       return;
@@ -86,20 +147,43 @@ class write_rate_test extends mesh_test;
              rate / Beats, 100.0 * rate / SpecRate, SpecRate);
   endtask
 
-  // Every pattern runs before any is judged, because a failure ends the run
+  function void report_flits(string where);
+    string text = "";
+    foreach (eject_flits[vc]) text = {text, $sformatf(" VC %0d: %0d", vc, eject_flits[vc])};
+    $display("write_rate: one AWID %s, %0d heads on the request escape VC and %0d adaptive; tile %0d took request flits over %0d cycles,%s",
+             where, escape_heads, adaptive_heads, targets[0], eject_last - eject_first + 1, text);
+    if (adaptive_heads > 0)
+      $display("write_rate: one AWID %s, adaptive heads by position:%s", where, adaptive_text);
+    $display("write_rate: one AWID %s, request flits taken by tile %0d in 60 cycles from 600 cycles after its first: %s",
+             where, targets[0], eject_pattern);
+  endfunction
+
+  // Every pattern runs before any is judged, because a failure ends the
+  // run. Every AW comes before the last W beat of the write ahead of it,
+  // so by doc/ni.rst (Decision) only the first write to each tile goes
+  // adaptive when there are two or four, and none with one.
   virtual task run();
-    real rates[3];
+    real   rates[3];
+    int    adaptive[3];
+    string problems = "";
     wait_cycles(12);
     bring_up();
     phase = PhaseTraffic;
-    pattern(1, rates[0]);
-    pattern(2, rates[1]);
-    pattern(4, rates[2]);
+    pattern(1, rates[0], adaptive[0]);
+    pattern(2, rates[1], adaptive[1]);
+    pattern(4, rates[2], adaptive[2]);
     drain();
-    foreach (rates[i])
-      if (rates[i] < Tolerance * SpecRate)
-        fail($sformatf("write_rate: %.3f beats a cycle over %0d tile(s), below %.3f", rates[i],
-                       1 << i, Tolerance * SpecRate));
     check();
+    foreach (rates[i]) begin
+      int tiles_used = 1 << i;
+      int expected_adaptive = (tiles_used == 1) ? 0 : tiles_used;
+      if (adaptive[i] != expected_adaptive)
+        problems = {problems, $sformatf("; %0d adaptive heads over %0d tile(s), expected %0d",
+                                        adaptive[i], tiles_used, expected_adaptive)};
+      if (rates[i] < Tolerance * SpecRate)
+        problems = {problems, $sformatf("; %.3f beats a cycle over %0d tile(s), below %.3f",
+                                        rates[i], tiles_used, Tolerance * SpecRate)};
+    end
+    if (problems != "") fail({"write_rate", problems});
   endtask
 endclass
