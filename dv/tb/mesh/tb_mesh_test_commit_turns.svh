@@ -5,7 +5,6 @@ class commit_turns_test extends time_base_test;
 
   lny_fault_map   next_map;
   lny_route_model next_route;
-  bit             quiet_commit;
   int             lead = 3000;
   int             drops;
 
