@@ -103,6 +103,7 @@ package tb_mesh_agent_pkg;
       if (req.w_valid && rsp.w_ready) begin
         w_beat++;
         if (w_beat == w_queue[0].wdata.size()) begin
+          w_queue[0].w_cycle = cycle;
           void'(w_queue.pop_front());
           w_beat = 0;
         end
@@ -230,6 +231,7 @@ package tb_mesh_agent_pkg;
         axi_w_t w = write_beats.pop_front();
         longint beat = beat_of(write_bursts[0].aw.addr) + write_bursts[0].beat;
         sram.write(tile, beat, w.data, w.strb);
+        scoreboard.beat_performed(tile, beat, w.data, w.strb);
         write_bursts[0].beat++;
         if (w.last != (write_bursts[0].beat == int'(write_bursts[0].aw.len) + 1))
           fail($sformatf("tile %0d SRAM: WLAST at beat %0d of a %0d-beat burst", tile,
