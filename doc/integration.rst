@@ -319,8 +319,14 @@ are written would miss them and be routed by XY.
        :doc:`link`, Link-down). After a reset elsewhere this is the
        neighbours' step.
    * - traffic
-     - none
-     - The cores may send.
+     - HOLD (0x0304)
+     - The cores may send once HOLD bit 5 is clear, one TIMEOUT after the
+       tile's time became valid (see :doc:`ni`, Packet lifetime). At the
+       first bring-up of the whole mesh no request of an earlier
+       incarnation is in flight, so software may write TIMEOUT 65 until
+       bit 5 clears on every NI and then the mesh's TIMEOUT, as the mesh
+       testbench does. A tile that rejoins after its own reset keeps the
+       whole wait.
 
 A tile that rejoins after its own reset repeats on itself every row from
 link latency to the check except time sync and cut placement. Its

@@ -95,9 +95,70 @@ class mesh_test;
     $display("cycle %0d: bring-up done on %0d tiles, traffic starts", cycle, configured);
   endtask
 
+  // The NIs take no AR or AW for TIMEOUT cycles after their time becomes
+  // valid. After the first bring-up of the whole mesh no earlier
+  // incarnation has requests in flight, so we shorten the wait as software
+  // may (doc/integration.rst): TIMEOUT 65 until HOLD shows the wait over
+  // (bit 5) in every NI, then the bench's TIMEOUT again. +full_start_wait
+  // keeps the whole wait.
+  localparam reg_addr_t RegTimeout = RegNiBase + 14'h000;
+  localparam reg_addr_t RegHold = RegNiBase + 14'h004;
+  localparam int HoldStartWait = 5;
+
+  task end_start_wait();
+    longint start = cycle;
+    int     waiting;
+    set_timeout(65);
+    do begin
+      wait_cycles(20);
+      start_waits(waiting);
+    end while (waiting > 0 && cycle - start < 5000);
+    if (waiting > 0) fail($sformatf("%0d NIs still in their start wait at TIMEOUT 65", waiting));
+    set_timeout(timeout_cycles);
+    wait_cycles(4);
+    start_waits(waiting);
+    $display("cycle %0d: start wait over in every NI, %0d waiting again at TIMEOUT %0d", cycle,
+             waiting, timeout_cycles);
+    while (waiting > 0) begin
+      wait_cycles(500);
+      start_waits(waiting);
+    end
+  endtask
+
+  task set_timeout(int value);
+    register_op writes[$];
+    for (int t = 0; t < tiles; t++)
+      if (map.tile_alive(t)) writes.push_back(queue_write(t, RegTimeout, reg_data_t'(value)));
+    wait_writes(writes);
+  endtask
+
+  // NIs whose HOLD shows the start wait
+  task start_waits(output int waiting);
+    register_op reads[$];
+    waiting = 0;
+    for (int t = 0; t < tiles; t++) begin
+      register_op operation = new();
+      if (!map.tile_alive(t)) continue;
+      operation.addr = RegHold;
+      register_ops[t].push_back(operation);
+      reads.push_back(operation);
+    end
+    foreach (reads[i]) begin
+      while (!reads[i].done) wait_cycles(1);
+      if (reads[i].error) fail("a read of HOLD answered with an error");
+      if (reads[i].data[HoldStartWait]) waiting++;
+    end
+  endtask
+
   // Until every live core has issued its share
   virtual task traffic();
     phase = PhaseTraffic;
+    if (bring_up_round == 1 && !$test$plusargs("full_start_wait")) begin
+      int load = load_permille;
+      load_permille = 0;
+      end_start_wait();
+      load_permille = load;
+    end
     forever begin
       bit done = 1;
       wait_cycles(1);

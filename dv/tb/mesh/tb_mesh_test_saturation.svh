@@ -226,60 +226,6 @@ class mesh_test_saturation extends mesh_test;
       end
   endfunction
 
-  // The NIs take no AR or AW for TIMEOUT cycles after their time becomes
-  // valid, which would leave the first sweep with nothing delivered. No
-  // earlier incarnation has requests in flight here, so we shorten the wait
-  // as software may after reset: TIMEOUT 65 until HOLD shows the wait over
-  // (bit 5) in every NI, then the bench's TIMEOUT again.
-  localparam reg_addr_t RegTimeout = RegNiBase + 14'h000;
-  localparam reg_addr_t RegHold = RegNiBase + 14'h004;
-  localparam int HoldStartWait = 5;
-
-  task end_start_wait();
-    longint start = cycle;
-    int     waiting;
-    set_timeout(65);
-    do begin
-      wait_cycles(20);
-      start_waits(waiting);
-    end while (waiting > 0 && cycle - start < 5000);
-    if (waiting > 0) fail($sformatf("%0d NIs still in their start wait at TIMEOUT 65", waiting));
-    set_timeout(timeout_cycles);
-    wait_cycles(4);
-    start_waits(waiting);
-    $display("cycle %0d: start wait over in every NI, %0d waiting again at TIMEOUT %0d", cycle,
-             waiting, timeout_cycles);
-    while (waiting > 0) begin
-      wait_cycles(500);
-      start_waits(waiting);
-    end
-  endtask
-
-  task set_timeout(int value);
-    register_op writes[$];
-    for (int t = 0; t < tiles; t++)
-      if (map.tile_alive(t)) writes.push_back(queue_write(t, RegTimeout, reg_data_t'(value)));
-    wait_writes(writes);
-  endtask
-
-  // NIs whose HOLD shows the start wait
-  task start_waits(output int waiting);
-    register_op reads[$];
-    waiting = 0;
-    for (int t = 0; t < tiles; t++) begin
-      register_op operation = new();
-      if (!map.tile_alive(t)) continue;
-      operation.addr = RegHold;
-      register_ops[t].push_back(operation);
-      reads.push_back(operation);
-    end
-    foreach (reads[i]) begin
-      while (!reads[i].done) wait_cycles(1);
-      if (reads[i].error) fail("a read of HOLD answered with an error");
-      if (reads[i].data[HoldStartWait]) waiting++;
-    end
-  endtask
-
   // Registers that every router gets after each bring-up, before traffic.
   // The drivers serve a test's accesses only in the traffic phase, so it
   // starts at load 0. Lowered reservations go first, so the sum never
