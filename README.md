@@ -43,8 +43,9 @@ time base, an AXI4 network interface, and JTAG and APB4 configuration.
   exactly L (4 to 16 cycles).
 - Three-stage switch (input, allocate, traverse) with shared input
   buffers, lookahead routing through two table banks, XY on a table miss,
-  a dead-neighbour mask, escape VCs with a per-class turn mask, and a guard
-  that drops, answers and logs violating packets.
+  a dead-neighbour mask, escape VCs with a per-class turn mask, a
+  programmed escape wait before an adaptive head falls back to the escape
+  VC, and a guard that drops, answers and logs violating packets.
 - Scheduled class: per-output slot tables in two banks, slot counters
   started by a bit-serial remainder unit, a two-cycle bypass for flits on
   their slot, demotion of the others, and a scheduled stream port between
@@ -54,7 +55,10 @@ time base, an AXI4 network interface, and JTAG and APB4 configuration.
   two-bank table commit at a programmed time T with drain and release.
 - AXI4 network interface with 64 read and 64 write tags, a 1,024-beat
   reorder buffer, per-ID ordering, 64-bit fetch-add and compare-swap on
-  AWUSER, an end-to-end timeout and 8-bit tag generations.
+  AWUSER, an end-to-end timeout and 8-bit tag generations. Writes and
+  atomics go adaptive like reads unless they follow another of their AWID
+  to the same tile, and a write that must wait for one of its AWID and
+  tile is parked so that other writes pass it.
 - Configuration by JTAG (IEEE 1149.1 TAP with IDCODE, BYPASS and a
   48-bit CFGACC register with posted reads) and APB4 on one register
   bus, per-router counters and an error log of the last 16 events.
@@ -100,12 +104,18 @@ tool runs each step.
 
 ## Status
 
-This is release 1.0. Every router answers IDCODE with version field 0x1
-(`doc/tap.rst`), and the misses against the requirements' figures are in
-the known issues below.
+This tree is release 1.0 with later changes, and every router still
+answers IDCODE with version field 0x1 (`doc/tap.rst`). Since the release,
+writes and atomics go adaptive unless order is needed, the switch has an
+escape wait, the link crossing leaves more room for the clock trees, the
+link transmitter's resume no longer replays an acknowledged word, a
+scheduled flit toward a dead port is dropped as `doc/slots.rst` now says,
+and the reads past an array's end are guarded. The misses against the
+requirements' figures are in the known issues below.
 
 The requirements' commands were run as typed on a fresh clone of the
-release, on five cores of an 8-core machine that other jobs kept loaded:
+release, on five cores of an 8-core machine that other jobs kept loaded.
+Of these, only the 8x8 command was run again since (last row):
 
 | command | result | time |
 |---|---|---|
@@ -114,6 +124,7 @@ release, on five cores of an 8-core machine that other jobs kept loaded:
 | `make sim MESH=8x8 TRAFFIC=uniform LOAD=0.9 SCHED=tests/sched/ring64.slt` | passes | 469 s, the 8x8 build taken from the compiler cache |
 | `make tap`, then the OpenOCD command below | four IDCODEs, the table written, all four routers armed | 1,003 s for `make tap` (251 s build), 747 s for the OpenOCD session |
 | `make pnr` | not run as one command; it starts with the small router, whose detailed routing fails (see known issues) | per top: 5.5 min for `lny_cfg` and `lny_time`, 7.4 min for `lny_link` and `lny_meso`, 15 min for `lny_switch` (and 30 min for its first attempt, which failed), 14 and 29 min for the two failed `lny_ni` attempts |
+| `make test BUILD=small MESH=8x8 FAULTS=tests/maps/dead3_link2.map SEED=11`, again | 1 passed: 3,050 transactions, memory and order checks clean, 26,700 cycles. Run with the adaptive writes and the escape wait, before the NI took its epoch at the handshake and before the link and slot-unit changes | 1,968 s (425 s build, 1,543 s run), with NPROC=2 |
 
 All units are built and joined in `lny_router` and `lny_mesh`. `make test`
 runs the unit testbenches of the library, the configuration unit and its
@@ -198,21 +209,20 @@ constraints of c26cca6.
 | commit under best-effort traffic, 8x8 small mesh, a phase per tile | no loss, duplicate or misdelivery | scoreboard and memory check clean on seeds 37, 46 and 47: 64 routers flip at T, 34 and 22 packets straddle T on seeds 37 and 46, 4 same-ID write pairs in order (about 24,000 cycles, 15 to 31 minutes each). Seed 47 passed after the test allowed SLVERR on the one request still open at the held target when its hold began, which `doc/ni.rst` gives for a request that times out | `make test TEST=mesh RUNS=long` (`commit_straddle`, seeds 37, 46, 47) |
 | commit at T, 8x8 small mesh, a phase per tile | same time value at every router | all 64 routers flip at T, largest counter difference 1 across the commit (64,000 samples) | `make test TEST=mesh RUNS=long` (`commit_time`, seed 35) |
 | phase drift past half a cycle, 4x4 large mesh | retrain, scoreboard clean | one keep retrain on each end at 33 steps, nothing lost | `make test TEST=mesh` (test `drift`) |
-| saturation throughput with `dead3.map` against the fault-free mesh, 8x8 small | 70 % or more | 50.7 % (1.039 against 2.049 transactions per cycle, seed 21; narrowest-cut bound 79.8 %, busiest escape link (6,3) S with 284 routes); 52.3 % with the same builder and the earlier, coarser load steps, and 52.0 % and 53.3 % with the earlier up*/down* builder on 63e6407, the best figure of the two builders | `make test TEST=mesh RUNS=long` (`saturation`, seed 21, a `known` entry); `make saturation` runs the same |
-| saturation throughput with `edge3.map`, `pair3.map` and `random3_seed1.map`, 8x8 small | 70 % or more | edge3 59.2 % (1.214 against 2.049; cut bound 79.8 %, busiest escape link (3,1) E with 286 routes), pair3 40.9 % (0.837; cut bound 75.0 %, (3,0) W with 386 routes), random3_seed1 58.5 % (1.199; cut bound 81.3 %, (2,4) N with 288 routes) | `make test TEST=mesh RUNS=long` (`saturation` with `+saturation_map`, `known` entries) |
+| saturation throughput with three dead tiles against the fault-free mesh from the same run, 8x8 small, uniform random | 70 % or more | missed on every map. Best figure each (seed 21): `dead3` 63.6 % (1.205 against 1.893 transactions per cycle, ESCAPE_WAIT 15; 59.9 % at 0), `edge3` 68.3 % (1.417 against 2.077, ESCAPE_WAIT 0; 67.9 % at 15), `pair3` 58.7 % (1.112 against 1.893, ESCAPE_WAIT 15; 49.0 % at 0), `random3_seed1` 66.6 % (1.384 against 2.077, ESCAPE_WAIT 0; 65.3 % at 15). Narrowest-cut bounds 79.8, 79.8, 75.0 and 81.3 %. Escape VCs carry 9 to 35 % of the request flits at these figures, against 85 to 90 % in release 1.0, which reached 50.7, 59.2, 40.9 and 58.5 %. Past the knee delivery falls (see known issues) | `make saturation MAP=tests/maps/<map>.map ESCAPE_WAIT=<0 or 15>`; `dead3` at 0 through make itself, the other seven from a copy of the same build with the same plusargs, two at a time |
 | busiest escape link of the builder's tables, 8x8 small | | dead3 284, dead3_link2 284, random3_seed1 288, edge3 286, pair3 386 routes, against 128 for XY on the fault-free mesh | `make test TEST=tables` |
-| OpenOCD bring-up command on a four-router chain | works as typed | four IDCODEs read, router 2's shadow bank holds the file's table, all four routers commit at 0x9C40 (`make test TEST=tap_mesh`, TCK at half the core clock). As typed on a fresh clone against `make tap`: four IDCODEs 0x10002001, 11 table entries written without a fault, all four armed at 0x9C40, the server stopped by itself; 1,003 s for `make tap` with its build and 747 s for the OpenOCD session. `make tap` stops at cycle 26,349, before T, so the flip is checked only by `tap_mesh` | `make test TEST=tap_mesh`, `make tap` |
+| OpenOCD bring-up command on a four-router chain | works as typed | `tap_mesh` (TCK at half the core clock): four IDCODEs read, router 2's shadow bank holds the file's table, all four routers commit at 0x9C40, the session taking 8,903 TCK cycles (12,935 before redundant scans left the Tcl procedures). At a 50 MHz TCK against 384 MHz tiles (small build) the session takes 5,151 TCK cycles (7,167 before) and ends at core cycle 40,265, and the fixed 0x9C40 commit is armed on all four routers, the last at time 39,810 against the last arm time of 39,936. The timed long entry follows `doc/tap.rst` (flood, read TIME, commit at a later T) and all four routers flip at T in the same cycle (547 s). The large timed entry and `make tap` as typed were not run on the current code | `make test TEST=tap_mesh`, `make test TEST=tap_mesh RUNS=long BUILD=small` |
 | link retry model | no error | no error, 901,705 states, 266 s on four threads of a loaded machine | `make model` |
 | table-commit model | no error | no error, 1,356,786 states, 30 s on four threads (loaded) | `make model` |
-| worst slack, `lny_link` large | 0 or better at 384 MHz | +208.3 ps (34,405 cells), in the crossing from the FIFO's entries to the latency pad's length | `make synth SYNTH_TOP=lny_link BUILD=large` |
-| worst slack, `lny_meso` large | 0 or better at 384 MHz | +338.8 ps (14,441 cells), from the write pointer into its sample under the 550 ps bound | `make synth SYNTH_TOP=lny_meso BUILD=large` |
-| worst slack, `lny_switch` large, with the slot unit | 0 or better at 384 MHz | +169.4 ps (236,297 cells), from `in_flit_i` into the input's `second_choice_q` | `make synth SYNTH_TOP=lny_switch BUILD=large` |
-| worst slack, `lny_ni` large | 0 or better at 384 MHz | +149.1 ps (150,989 cells), from `time_valid_i` through a gate driving 60 loads into a read tag's `ordered_q`; +359.0 ps with the constraints before c26cca6, which timed the straps | `make synth SYNTH_TOP=lny_ni BUILD=large` |
+| worst slack, `lny_link` large | 0 or better at 384 MHz | missed: -91.1 ps (35,172 cells) at the `rx_early_valid_o` port, because the unit's 30 % output budget leaves 318.8 ps of the 1,100 ps crossing bound for the link's part; the crossing inside the unit from +122.5 ps, paths on the core clock alone from +303.8 ps. The whole tile times this path and meets it (rows below) | `make synth SYNTH_TOP=lny_link BUILD=large` |
+| worst slack, `lny_meso` large | 0 or better at 384 MHz | +159.5 ps (14,440 cells), from the FIFO's entries to the `read_wires_o` port under the 1,100 ps crossing bound | `make synth SYNTH_TOP=lny_meso BUILD=large` |
+| worst slack, `lny_switch` large, with the slot unit | 0 or better at 384 MHz, about 10 % spare | +222.4 ps, 8.5 % of the period (235,636 cells), from the slot unit's register request port into its read data | `make synth SYNTH_TOP=lny_switch BUILD=large` |
+| worst slack, `lny_ni` large | 0 or better at 384 MHz | +273.2 ps (166,870 cells), from `time_load_i` into a write tag's `waiting_q` | `make synth SYNTH_TOP=lny_ni BUILD=large` |
 | worst slack, `lny_time` large | 0 or better at 384 MHz | +378.5 ps (6,588 cells), from the sync stage into the time's high half | `make synth SYNTH_TOP=lny_time BUILD=large` |
-| worst slack, `lny_tdm` large | 0 or better at 384 MHz | +489.6 ps (31,037 cells), from `sched_delivered_i` into the slot counters | `make synth SYNTH_TOP=lny_tdm BUILD=large` |
-| worst slack, `lny_cfg` large | 0 or better at 384 MHz | +382.3 ps (34,093 cells), in the error log's sequence | `make synth SYNTH_TOP=lny_cfg BUILD=large` |
-| worst slack, `lny_router` large, whole tile | 0 or better at 384 MHz | +136.1 ps (562,387 cells), in the link crossing (FIFO entries to the receiver's wire-error output); paths on the core clock alone from +191.5 ps | `make synth SYNTH_TOP=lny_router BUILD=large` |
-| worst slack, `lny_router` small, whole tile | 0 or better at 384 MHz | +105.1 ps (347,835 cells), in the link crossing into the slot unit's claim; paths on the core clock alone from +262.4 ps | `make synth SYNTH_TOP=lny_router BUILD=small` |
+| worst slack, `lny_tdm` large | 0 or better at 384 MHz | +453.8 ps (30,659 cells), from `sched_injected_i` into its counter | `make synth SYNTH_TOP=lny_tdm BUILD=large` |
+| worst slack, `lny_cfg` large | 0 or better at 384 MHz | +320.1 ps (34,168 cells), in the error log's sequence | `make synth SYNTH_TOP=lny_cfg BUILD=large` |
+| worst slack, `lny_router` large, whole tile | 0 or better at 384 MHz | +44.3 ps (578,770 cells), from a crossing FIFO entry into the slot unit's claim | `make synth SYNTH_TOP=lny_router BUILD=large` |
+| worst slack, `lny_router` small, whole tile | 0 or better at 384 MHz | +40.8 ps (346,348 cells), from a crossing FIFO entry into the slot unit's claim | `make synth SYNTH_TOP=lny_router BUILD=small` |
 | layout of `lny_link`, `lny_meso`, `lny_time` and `lny_cfg` (large) on ASAP7 | setup 0 or better at 384 MHz at the slow corner, hold clean at the fast corner, TCK at 50 MHz, DRC clean | setup +155.0, +401.6, +644.8 and +886.5 ps at WC; hold +11.5, +17.2, +33.0 and +19.2 ps at BC; TCK +1,686.8 ps setup and +31.0 ps hold (`lny_cfg`); 0 DRC violations and 0 unrouted nets each | `make pnr` (with `PNR_TOPS`) |
 | layout of `lny_switch` (large, with the slot unit), `lny_ni` (large) and `lny_router` (small, whole) | as above | missed. `lny_switch`: setup -50.9 ps at WC (`in_valid_i[0]` to `bypass_flit_q`), hold +11.7 ps at BC, 0 DRC, 345,827 cells, 43.0 % utilization, 15 minutes; +37.4 ps with the constraints before c26cca6. `lny_ni`: detailed routing left 580 faults, so no final report (+224.3 ps after global routing). `lny_router` small: 1,352 and 1,516 faults on earlier RTL, not run again | `make pnr` (with `PNR_TOPS`) |
 | routed netlists against the RTL | equivalent | `lny_link`, `lny_meso`, `lny_time`, `lny_cfg` and `lny_switch` equivalent (the switch in 282 s with its 60 register files compared at their pins); `lny_ni`'s netlist from the layout that failed detailed routing also equivalent; no netlist of the small router | `make equivalence` (with `PNR_TOPS`) |
@@ -235,17 +245,17 @@ constraints of c26cca6.
 | the scheduled target's best-effort rate is printed, not checked | `sched_exact` counts the requests that the cores present and the NIs take, and fails below 99 % presented, but no run fails on a low rate taken, because the requirements give no best-effort figure for it |
 | the 8x8 reconfiguration runs use a 6,000-cycle NI timeout | their own load saturates the 8x8 small mesh, and with the 1,500-cycle timeout of the smaller meshes an atomic was answered, two hops short of its source, after the timeout had ended it (traced hop by hop). After a timeout across a commit a core's writes and atomics are held until the old bank is released, so one write waited about 7,000 cycles from its creation |
 | the long mesh runs are outside CI | `make test TEST=mesh RUNS=long` ran every entry in 82 minutes on five cores of a loaded machine; the 8x8 runs take 9 to 31 minutes each. CI runs one 8x8 small AXI run |
-| the 8x8 `sched_reset` runs fail | both seed 44 entries of `runs.long` fail the testbench's scheduled input-order check. In the 4,000-flit run a scheduled flit for the reset tile reached tile 19 W, the guard dropped it at the dead primary port (`EVENT_DEAD_OUTPUT`, seen with a probe on a copy of the tree) and the next flit of that input took the bypass, which the order model flags because it never removes a dropped flit. The 12,000-flit run fails the same way at tile 12 E (not probed). The drop came 34 cycles after the flit arrived, after the tile had left reset, and whether `doc/slots.rst` (dropped when it reaches a router) allows that delay is not decided. The entries are marked `known` |
+| the `sched_reset` order model confirms drops from the neighbours' error logs | both seed 44 entries of `runs.long` pass on the current RTL (4,000 flits in 787 s, 12,000 in 879 s). A scheduled flit toward a dead primary is dropped when it reaches the front of its VC (`doc/slots.rst`, Drops), and the model learns of the drop only from EVENT_DEAD_OUTPUT entries read over APB. The APB reader (about 8 cycles a read) cannot keep up during tile 11's retrain, so the logs lose entries, and where they do the test falls back to the DROPS counts, which confirm a count but not which flit. While the test waits out the 6,000-cycle fence it feeds no scheduled flits |
 | 8x8 time-base target: the error bound leaves no margin for some tile phases | `doc/time.rst` bounds the error at 20.3 ps a hop from code rounding plus 10 ps from the 20 ps flight asymmetry the tests allow, 243 ps over 8 hops, so the root's cut needs a gap of 486 ps (0.187 cycle) between tile phases. Random phases left widest gaps of 0.06 to 0.09 cycle in seeds 31 to 35, and tile clocks 1/64 cycle apart leave 41 ps, so a largest difference of 2 is possible there. The `time_sync` runs with seeds 71 to 75 and with evenly spaced phases (76) all gave one cycle on 7c9f8cd, so the bound is not reached in the runs, and no run has shown a difference of 2 |
-| saturation throughput with three dead tiles is 50.7 to 52.3 % of the fault-free figure with dead3, against 70 % | two attempts at the XY-based table builder (`doc/router.rst`) gave 29.9 % and then 50.7 to 52.3 %, and neither beats the 53.3 % of the earlier up*/down* builder. The 29.9 % was partly an artifact of coarse load steps that stepped past the knee. The second attempt merges rectangles instead of cutting a router's adaptive sets, chooses the turn that breaks a cycle by the busiest escape link, and keeps non-minimal primaries out of the adaptive sets. The knee comes from escape-link saturation (link (4,3) N carried 0.855 flits a cycle at 0.020 per tile, 77 % on escape VCs, with the earlier builder). Past the knee both the fault-free and the faulty meshes deliver less and less as open transactions climb to the outstanding limit of 2,048. It is not a deadlock (completions never stop and the network drains), and its cause in the RTL was not traced. edge3 gives 59.2 % and pair3 40.9 % |
+| saturation throughput with three dead tiles misses 70 % on every named map | after one attempt (writes adaptive unless order is needed, and the escape wait) the best figures are `dead3` 63.6 %, `edge3` 68.3 %, `pair3` 58.7 % and `random3_seed1` 66.6 % (release 1.0: 50.7, 59.2, 40.9 and 58.5 %). Escape VCs now carry 9 to 35 % of the request flits, and the busiest links at the figures are adaptive links beside the dead tiles. The second attempt, the builder's busiest escape link (still 284 to 386 routes against 128 for XY), was not made. With finer load steps `edge3` at wait 0 gave 66.5 % and `dead3` at 15 gave 65.3 %, so the load steps move the figure by a few percent |
+| past the knee, delivery falls by about 40 % | found by tracing `make saturation SATURATION_ARGS="+saturation_trace=1"` on the fault-free mesh: the request class fills the shared pool of nearly every input buffer (22 shared and 2 reserved flits per input), responses are left with their two reserved flits a hop, targets answer and so take requests at that rate, and the jam holds itself even from a fresh start. The RTL does what the specification says. The fault is in the flow-control rule, which lets one class take the whole shared pool, including the NI's local input. A per-class share of the pool is a specification change that has not been made. The measured saturation figure is therefore the last load step before the jam |
 | the table builder falls back to up*/down* where its search does not settle | on the seed-1 16x16 maps with 1 % and 3 % of tiles and links dead the builder says so and falls back (self-check passes, largest table 13 and 18 rectangles, 59 and 168 routers over 8). The 128x128 maps were not run. A 16x16 seed-2 map at 1 % settled |
 | the faulty-table mesh runs show little of a commit to new tables | `commit_turns` passes as a quiet commit with no packet straddling it, so it does not show old-epoch packets crossing it. `dr1` saw 131 fall-backs, 3 of them at a masked turn. No mesh run holds the adaptive VCs full at a router where review row DR-18 applies. The 128x128 maps were not run. `tests/maps/dead3.tbl` is generated by `make tables` from `tests/maps/dead3_4x4.map`, and the TAP mesh bench checks its turn masks in the shadow bank, a check not shown failing on a wrong mask |
 | `make saturation` and `make sim` use four tile phases and one wire flight | with a phase per tile the 8x8 mesh ran too slowly to finish. A phase per tile needs the `sim` test's `+tile_phases` plusarg, which the make target does not pass |
-| the switch meets 384 MHz before placement by +169.4 ps, short of the aim of about 10 % of the period | 6.5 % of the period with the constraints of c26cca6 (+106.1 ps before them, on the same RTL). Synthesis spends spare slack on area, so the figure moves by tens of picoseconds with the constraints. Two attempts were made, the second with a 260 ps synthesis margin |
+| the switch meets 384 MHz before placement by +222.4 ps, short of the aim of about 10 % of the period | 8.5 % of the period on the current RTL (`make synth SYNTH_TOP=lny_switch BUILD=large`), from the slot unit's register request port into its read data. The port path from `in_valid_i` to `bypass_flit_q` that missed in layout was fixed in the RTL (the bypass register now loads on the output's claim, +1,396 ps at its endpoint). Of six synthesis attempts the best was +247.9 ps, with the buffer banks' read enables taken from the requests alone, which was not kept because the recorded equivalence proof of mutant m42 then failed at the `lny_in` ports. The synthesis tool's own layout estimate leaves 55 ps, on a port-to-port path from `in_valid_i` to `occupancy_o` |
 | layout misses on three tops | each after two attempts or more. `lny_switch` routes clean but misses setup by 50.9 ps at WC on a port path (`in_valid_i[0]` to `bypass_flit_q`, 30 % of the period outside); at 40 % utilization and density 0.55 global routing ran out of tracks beside the input buffers' register files, so the committed floorplan is 35 % and 0.50. With the constraints before c26cca6 (the straps still timed) the same RTL at 40 % routed with +37.4 ps. `lny_ni` ends detailed routing with 580 faults on M4 at the pin edges of five of the reorder buffer's `fakeregfile_128x64` macros, whose own M4 supply rails end 0.024 um from their signal pins (3,407 with a 2 um halo, 580 with a 5 um halo and `syn/macro_tracks.tcl`). The small router whole ended detailed routing with 2,051, 1,352 and 1,516 faults where register files are stacked, on earlier RTL, and was not laid out again; layout places 44,542 tie cells on the set inputs of its reset flops, which adds to the crowding. So there is no routed small router for the gate-level run, and `make pnr` as typed fails at its first top. At the fast corner the library lacks the A-to-Y arcs of XOR2 and XNOR2, so hold through those pins is not timed. The equivalence runs match registers freely and, with several clocks, leave the crossings unchecked |
 | the gate-level run covers the synthesized netlist only | `make gls GLS_STAGE=synth` passes after the crossing's read wires were held quiet until the first read point is placed, the switch's injection flit register was reset and the NI's tag state stopped loading from unwritten storage. The bench makes the netlist time root and waits 200 cycles before traffic, because no NI takes a request before its time is valid. In four-state runs the link transmitter's `sent_vc_q` loads X without a valid, and the TAP side's access registers stay X while TCK is idle. The time unit's step assertion fires at the first edge after reset in four states, so the run turns assertions off in the RTL neighbours |
 | a dead link direction under a CRC-error limit goes down about 1,000 cycles late | every window of CRC errors now counts toward the limit (so that a wire stuck at 1 on a quiet link retrains), so a direction that has really died first starts a keep retrain, which stalls until the 1,024-cycle step time-out (`doc/link.rst`) |
-| the link transmitter would replay an acknowledged word on a resume without a pause | found by the replay-window proof: reload word 0, resume, word 0 acknowledged with a round trip of 1, and word 0 is replayed. The training unit never resumes without a pause first, which the proof assumes rather than proves |
 | the flat 2x2 build does not delay the data wires and does not move the phase codes | the drift test therefore runs on the 4x4 build only |
 | mesh test `dr1` (4x4) is outside CI | it takes 5 to 7 minutes. The release run saw 131 fall-backs, 3 at a masked turn, so other seeds may see none at a masked turn |
 | flows that share a source NI with a flow through a reset tile may arrive late | `doc/slots.rst` allows it (marked late, never lost). The `sched_reset` test pauses such senders, so the late path through a source NI is not exercised |
@@ -255,17 +265,22 @@ constraints of c26cca6.
 | the planted faults against the scheduled checks run outside CI | `make mutants MUTANT_UNITS=sched` killed s01 to s04 (88 minutes on a loaded machine, 48 minutes of processor time, each row a fresh 2x2 mesh build). The runner keeps no log of a killed row, so which check fired is not recorded. The lines for them were found by searching the RTL, and more of it was read than the table's comment first said |
 | the two slot models meet only through the switch | each compares the switch with its own prediction, so they agree only in that neither fails a run. The second model does not check the bypass credit timing, the occupancy output or SLOT_CHECK and SLOT_PEAK |
 | several proofs are bounded | the input buffer's free list and the allocator's credits, pool and VC ownership are proved to 5 cycles, which never wraps the free ring or runs out of credits, because k-induction did not close (35 minutes on the buffer, 15 on the allocator). The link replay window (12 cycles) and the NI tags (11 cycles) stay bounded. The allocator proof leaves out link failures, credit reloads and reservation writes, and the bank proof stops at the switch registers' write port. Every proof reads the small build. The proof frontend ignores `anyconst`, which the proofs avoid. The new checkers' concurrent assertions are linted but not compiled into a testbench |
-| `make coverage` leaves out the hierarchical mesh builds | the 4x4 large and 8x8 small mesh builds and the TAP mesh bench (9 runs of `make test`) were not timed at `-O0` and are taken in only with `COVERAGE_ALL=1`, so the figures hold no mesh run of the small build, no mesh-level drift and no TAP chain. The figures came from three invocations on one tree (62 minutes, stopped in the table builder's bench, which holds no RTL, then 20 and 15 minutes on two shared cores), not one timed run. 21 points in units above target are listed in `doc/testplan.rst` as not reached by any test. The step arm of the link's error counters (`lny_link_regs`) and the NI receiver's `read_space` show no count although the counters test checks the counters, and neither was looked into. Verilator 5.052 gives the mesh covergroup's `int` enum kind point 64 automatic bins, so its kind by response cross means nothing until the kind gets explicit bins |
+| `make coverage` leaves out the hierarchical mesh builds | the 4x4 large and 8x8 small mesh builds and the TAP mesh bench (9 runs of `make test`) were not timed at `-O0` and are taken in only with `COVERAGE_ALL=1`, so the figures hold no mesh run of the small build, no mesh-level drift and no TAP chain. The figures came from three invocations on one tree (62 minutes, stopped in the table builder's bench, which holds no RTL, then 20 and 15 minutes on two shared cores), not one timed run. 21 points in units above target are listed in `doc/testplan.rst` as not reached by any test. The figures are those of release 1.0 and `make coverage` was not run on the current RTL. The step arm of the link's error counters and the NI receiver's `read_space` showed no count because Verilator 5.052 counts no case or if arm that ends in `return`. Both functions now assign a result instead, and the link and NI benches alone then counted them (`lny_pkg` and `lny_ram` still have such functions). The mesh covergroup's kind point now has six explicit bins |
 | the 2x2 mesh runs are the only simulation of `lny_mesh` itself | the 4x4 and 8x8 builds wire parameter-free tile wrappers around the router in the testbench, because a hierarchical block cannot take `lny_router`'s type parameters. The TAP mesh bench keeps a wrapper of its own |
-| the commit at 0x9C40 cannot be armed in time with TCK at 50 MHz | the OpenOCD session takes about 12,900 TCK cycles, about 99,000 core cycles at 50 MHz, past the last arm time of 39,936. `tap_mesh` in CI runs TCK at half the core clock. `doc/tap.rst` says bring-up floods first, reads TIME and gives `lny_commit` a later T. Of the two runs of `dv/tb/tap_mesh/runs.long` (every tile clocked, TCK near 48 MHz, the commit not judged), both pass (the small in 804 s; the large in 2,634 s once the runner's limit was raised from its 2,400 s default, which stopped it the first time). In both, OpenOCD read the four IDCODEs and wrote the table, and all four routers refused the commit at 0x9C40 because the session had passed its last arm time (the small one ended at cycle 58,356), as this row says |
+| the fixed 0x9C40 commit of the requirements' OpenOCD command has little margin at 50 MHz and none for the large build | after redundant scans left the Tcl procedures the session takes 5,151 TCK cycles at 50 MHz in the small build, and router 3 is armed at time 39,810 against the last arm time of 39,936. At 48 MHz router 3 is refused (41,465). The large build's table needs 358 scans (22,343 TCK cycles), so 0x9C40 cannot be met at any TCK the bench runs. `doc/tap.rst` therefore brings up by a flood, a TIME read and a commit at a later T, which the timed `tap_mesh` long entry judges at 50 MHz (small build passed; the large entry, about 2,600 s, was not run) |
 | TRST_N forgets an answer owed, and LOST is not readable over APB | a core reset after TRST_N and before the next capture loses an access without FAULT (`doc/tap.rst`) |
 | the error log merges a repeat only with the entry just before it | a flood that alternates between two ports still fills the 16 entries; the lost count says how many events were lost |
 | the counters test's wire counts assume no remapped wire | CRC_ERRORS is checked only as a bound, because a link reports one event per cycle |
 | scheduled densities of the small build at L = 16 | the bypass credit loop is L + 9, so the small build holds a full-rate schedule only up to L = 13 and 88 % at L = 16. Derived in `doc/slots.rst`, not measured |
 | the hierarchical mesh build can race on a block's precompiled header or archive | `dv/scripts/run_tests` builds once more on exactly those failures |
 | register-file macro behaviour is assumed | `lny_ram` relies on the macro holding its read data between reads, an active-high write mask and old data on a read-write collision, which the Liberty files do not state |
-| the crossing's read bound leaves 15 ps for the clock trees and assumes drift is acted on at once | the read point keeps a read more than 36/64 cycle (1,465 ps) after its write up to the drift retrain, and `syn/constraints.sdc` bounds the crossing at 1,450 ps with clock latency ignored, so a forwarded clock tree later than the core tree by more than 15 ps eats the margin. Nothing constrains that difference, and no whole tile has been laid out. A link that is settling (32 cycles) or waiting for its reload (up to 1,024 cycles) acts on the drift flag only when it is up (`doc/link.rst`, Drift) |
+| the crossing keeps 405 ps for the clock trees, and its pointer samples about 40 ps | the read point moved one step later and the CRC and sequence results are applied after the read edge, so every read stays more than 37/64 cycle (1,505 ps) after its write up to the drift retrain, and `syn/constraints.sdc` bounds the crossing at 1,100 ps (`doc/link.rst`). The write pointer's samples keep their 550 ps bound, which leaves about 40 ps for the same clock-tree difference, left as it is because a tighter bound pushes on layout. No routed tile has timed the crossing with propagated clocks. A link that is settling or waiting for its reload acts on the drift flag only when it is up |
+| `lny_link` alone misses its early-output port budget by 91.1 ps | `make synth SYNTH_TOP=lny_link BUILD=large`: at a pad of 0 the early outputs come straight from the crossing read, and the unit's standard 30 % output budget leaves 318.8 ps of the 1,100 ps bound for the link's part. The whole tile times that path and meets it by +40.8 ps (small) and +44.3 ps (large) before layout, which may not survive placement. Dropping the sequence check from the early valid at a pad of 0 would save about 100 ps but changes the documented early-output behaviour |
 | a rejoining root's CUT write is reasoned, not run | `doc/time.rst` (Reset) has a reset root write CUT with the mesh's value before ROOT, from the RTL (CUT resets to 128 and the root sends its own CUT in its floods). No mesh test resets the root |
 | hold at the fast corner rests on many delay buffers | the routed switch holds 72,932 hold buffers and the NI 31,326, because the port minimum delays (5 % of the period) are taken from the ideal clock edge while the clock tree's latency is 294 to 605 ps, and the register files' clock pins are reached about 300 ps before the flops. Clock skew is about 300 ps in both |
-| the equivalence runs' reference reports reads past the end of an array | `lny_tdm_regs.sv` lines 141 and 142, `lny_tdm.sv` 205 and 406, `lny_in.sv` 618, `lny_switch.sv` 408, `lny_ram.sv` 193, `lny_fifo.sv` 62, `lny_ni_inject.sv` 241 and `lny_cfg_count.sv` 162 can index past an array's end for some input values, and the equivalence check treats what they read as don't-care. Whether any of them is reachable was not checked |
+| reads past an array's end | of the ten places the equivalence reference reported in release 1.0, eight are now guarded in the RTL (`lny_tdm_regs` two, `lny_tdm` two, `lny_in`, `lny_switch`, `lny_ni_inject`, `lny_cfg_count`), `lny_ram`'s row read is guarded for a one-row RAM and held by an assertion otherwise, and `lny_fifo`'s pointers are held below the depth by an assertion that runs in every simulation (the reference still reports it for a depth-3 FIFO in `lny_ni_sched`). The reference was run on each unit as it was changed, not on the merged tile |
 | the CI time on two cores was measured on older code | `.ci/run` pinned to two cores passed on b7630f7 in 3,936 s (65.6 min). Since then the switch bench gained three mutant rows (46 to 112 s each on six cores), the tables test slowed (67 to 76 s of processor time per build, from 16 to 18 s) and four unit benches gained covergroups, none of which was timed on two cores. On six cores the release code took 1,212 s (20.2 min) with a layout running on the other two. On two cores about 46 minutes went to lint and tests, in which the three mesh builds took 38 minutes of processor time, 19 minutes to elaboration and the mutant rows, and 71 s to the proofs. The recorded equivalence proofs (about 33 minutes on two cores) and the planted scheduled faults (48 minutes of processor time) are kept out of CI to stay within the time |
+| one AWID's ordered stream to one tile runs at 82 % of the injection rate on the 4x4 mesh | mesh test `write_rate` (4x4, seed 82, a `known` entry of `runs.long`): 96 back-to-back 16-beat writes with one AWID to one tile reach 0.770 beats a cycle, against the full rate of `doc/ni.rst` (Write rate). All go ordered on the request escape VC, and the target takes request flits four cycles in six on that VC alone, which points at the single VC's credit loop into the target's ejection buffer; the cause was not confirmed in the RTL. Rotating over two and four tiles runs at full rate. The NI bench's `stream_rate`, whose network model has no ejection limit, passes. The same test counts six adaptive writes where it expects four with four tiles. The NI completes a write for ordering when its response arrives, before its B reaches the core, so that count check may be stricter than `doc/ni.rst`; the memory and order checks found no swap |
+| an NI takes no AR or AW for one TIMEOUT after its time becomes valid | this is what keeps a restarted tile's new writes behind its old ones (`doc/ni.rst`, Packet lifetime), and with TIMEOUT at its reset value of 65,536 it holds the first request about 171 us. The mesh testbench writes TIMEOUT 65 until HOLD bit 5 clears after the first bring-up of the whole mesh (`doc/integration.rst`), and keeps the whole wait for a tile that rejoins. `reset_rewrite` rewrites only after the neighbours' fence, by which time the old writes are stale anyway, so it does not show what the wait adds |
+| weaknesses of the write ordering found by reasoning | with both park entries taken, a third write that must park stops the decision stage, so unrelated writes wait again (the DR-22 stall returns in that case). A request whose head is still in the NI when the old bank is released (waiting for W beats, or parked) leaves with the old epoch and is dropped and logged by a router, after its source has timed it out. During a quiet commit the core can issue no AR or AW for the whole drain. With TIMEOUT at 0 a request taken before an epoch change whose head leaves after the release is dropped and never answered. `lny_ni_order` has no formal proof and no mutant rows, and the NI bench's network model delivers packets of a released bank instead of dropping them |
+| the layout figures are those of release 1.0 | `make pnr`, `make equivalence` and `make gls` have not been run on the current RTL, whose link, crossing, switch, NI and slot unit have changed |
