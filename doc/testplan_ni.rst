@@ -145,6 +145,70 @@ the failure, and the cases are kept with the known issues.
        and three cycles apart, then a read after it
      - DR-4, Ordering
      - passes
+   * - ``pair_offsets``
+     - two writes of one AWID and tile at every AW offset, with the escape
+       route slow and held busy, so a second write sent adaptive while
+       the first is ordered would land first: memory holds the later
+       write, and every decision agrees with the rules the ports show
+     - DR-21, Ordering (Decision)
+     - passes
+   * - ``epoch_offsets``, ``epoch_handshake``
+     - the epoch changes on each cycle around two writes of a pair, and
+       from four cycles before to three after a read, a write with late
+       data and an atomic: every head carries the epoch of its handshake,
+       and no ordered write of the new epoch is injected before every
+       ordered write of the old epoch has arrived
+     - DR-21, Epoch hold
+     - passes
+   * - ``lost_adaptive``
+     - an adaptive write lost in the network, a write of its pair behind
+       it, then writes of other pairs: the others complete within their
+       round trip, the parked write completes or times out as specified,
+       and a write sent after its own deadline is discarded at its
+       destination
+     - DR-22, Park buffer, Timeouts and order
+     - passes
+   * - ``timed_out_pred``
+     - a timed-out adaptive write, a write of its pair, and the first
+       write's packet arriving after both: the late packet is discarded
+       as stale and memory holds the later write
+     - DR-20, DR-22, Timeouts and order
+     - passes
+   * - ``atomic_pair``
+     - an atomic followed by a write of its pair over the same word: old
+       value and final memory as the model gives
+     - Ordering, Atomics
+     - passes
+   * - ``stream_rate``
+     - one AWID streaming 16-beat writes to one tile and rotating over two
+       and four tiles: beats per cycle after the first round trip against
+       the rate table, and only the first write to each tile of a
+       rotation adaptive
+     - DR-24, Write rate
+     - passes; 0.944, 0.944 and 0.936 beats a cycle with a 100-cycle
+       one-way delay
+   * - ``start_wait``
+     - after reset no AR or AW is taken until TIMEOUT cycles after the
+       time became valid, with TIMEOUT written before the time is valid,
+       left at its reset value, and lowered during the wait
+     - DR-25, Packet lifetime
+     - passes
+   * - ``quiet_drain``
+     - reads, writes and an atomic taken up to two cycles before a quiet
+       commit leave during the drain with the old epoch and complete OKAY,
+       AR and AW readies stay low from the epoch change to the release,
+       and requests offered meanwhile are taken after it with the new
+       epoch
+     - Quiet commit
+     - passes
+   * - ``atomic_epoch``, ``atomic_hold``
+     - an atomic parked behind its pair while a later ordered atomic of
+       its AWID returns its R beat behind it, across an epoch change: the
+       epoch hold counts the ordered atomic only until its response
+       arrives, the parked atomic keeps its handshake epoch and every
+       atomic completes
+     - Decision, Epoch hold
+     - passes
    * - ``dr8``
      - a 16-beat read whose response stalls after two beats past its
        timeout while 63 other reads hold every other tag: SLVERR with zero

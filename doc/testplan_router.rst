@@ -125,6 +125,17 @@ gives the state of the last run of both builds.
        when they are held by open packets.
      - Routing step 3, DR-1
      - passes, both builds
+   * - ``escape_wait``
+     - With ESCAPE_WAIT 0 a head whose adaptive VCs are held falls back to
+       the escape VC at once. With waits of 1, 8 and a random value it
+       falls back exactly 3 + N cycles after arrival at zero load, and
+       takes an adaptive VC instead when one frees during a wait of 60.
+       Lowering the register from 200 to 5 and raising it from 12 to 30
+       while a head waits apply from the cycle after the write's answer.
+       Two random runs with a wait of 12 keep the scoreboard's bound that
+       no fall-back leaves before arrival + 3 + ESCAPE_WAIT.
+     - Routing step 3, Escape wait
+     - passes, both builds
    * - ``guard``
      - Drops of a real escape-to-escape turn, a U-turn, a dead primary for
        an ordered request and a scheduled flit (by register and by
