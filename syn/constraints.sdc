@@ -19,6 +19,18 @@ set link_receiver_max [expr {$link_sender_max + $link_skew_max}]
 
 create_clock -name core_clk -period $core_period [get_ports clk_i]
 
+# Port delays of the core clock are taken from a virtual clock that stands
+# for the neighbouring tile's flops, whose edge comes a whole clock tree
+# after the one at our clk_i pin. Without that latency, hold repair pads
+# every input path by the capturing tree's full insertion delay. The
+# latency is a source latency because a plain one is dropped once clocks
+# are propagated, and core_clk takes the same value as its ideal latency
+# so that both sides agree until the tree is built.
+set tile_insertion_delay 300
+create_clock -name core_clk_io -period $core_period
+set_clock_latency -source $tile_insertion_delay [get_clocks core_clk_io]
+set_clock_latency $tile_insertion_delay [get_clocks core_clk]
+
 # TCK. The TAP reaches the register bus through the CFGACC handshake in
 # lny_cfg_tap: the request and acknowledge toggles pass two-flop
 # synchronizers, and the address, data and direction are held on TCK from
@@ -33,10 +45,10 @@ set tck_clock_ports [get_ports -quiet tck_i]
 set tck_data_ports [get_ports -quiet {tms_i tdi_i trst_ni tdo_o}]
 if {[llength $tck_clock_ports] > 0} {
   create_clock -name tck -period $tck_period $tck_clock_ports
-  set_max_delay -ignore_clock_latency -from [get_clocks tck] -to [get_clocks core_clk] $core_period
-  set_max_delay -ignore_clock_latency -from [get_clocks core_clk] -to [get_clocks tck] $core_period
-  set_false_path -hold -from [get_clocks tck] -to [get_clocks core_clk]
-  set_false_path -hold -from [get_clocks core_clk] -to [get_clocks tck]
+  set_max_delay -ignore_clock_latency -from [get_clocks tck] -to [get_clocks {core_clk core_clk_io}] $core_period
+  set_max_delay -ignore_clock_latency -from [get_clocks {core_clk core_clk_io}] -to [get_clocks tck] $core_period
+  set_false_path -hold -from [get_clocks tck] -to [get_clocks {core_clk core_clk_io}]
+  set_false_path -hold -from [get_clocks {core_clk core_clk_io}] -to [get_clocks tck]
 }
 
 # Forwarded clocks of the inbound links. They run at the core frequency
@@ -68,6 +80,14 @@ foreach clock $rx_clocks {
   set_max_delay -ignore_clock_latency -from [get_clocks core_clk] -to [get_clocks $clock] $crossing_max
   set_false_path -hold -from [get_clocks $clock] -to [get_clocks core_clk]
   set_false_path -hold -from [get_clocks core_clk] -to [get_clocks $clock]
+}
+
+# Core ports that reach the crossing keep the same bound
+foreach clock $rx_clocks {
+  set_max_delay -ignore_clock_latency -from [get_clocks $clock] -to [get_clocks core_clk_io] $crossing_max
+  set_max_delay -ignore_clock_latency -from [get_clocks core_clk_io] -to [get_clocks $clock] $crossing_max
+  set_false_path -hold -from [get_clocks $clock] -to [get_clocks core_clk_io]
+  set_false_path -hold -from [get_clocks core_clk_io] -to [get_clocks $clock]
 }
 
 # The write pointer is sampled on whichever core edge the phase code puts
@@ -175,7 +195,7 @@ foreach port [all_outputs] {
     lappend core_outputs $port
   }
 }
-set_port_delays core_clk $core_period $core_inputs $core_outputs
+set_port_delays core_clk_io $core_period $core_inputs $core_outputs
 
 if {[llength $tck_clock_ports] > 0} {
   set tck_inputs {}
