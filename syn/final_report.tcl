@@ -26,10 +26,12 @@ foreach corner $::env(CORNERS) {
   }
 }
 
-# Cells and macros
+# Cells and macros, with tie cells and the hold buffers of the repairs
 set block [ord::get_db_block]
 set cells 0
 set macros 0
+set ties 0
+set hold_buffers 0
 set cell_area 0.0
 set macro_area 0.0
 set units [[ord::get_db_tech] getDbUnitsPerMicron]
@@ -45,6 +47,12 @@ foreach instance [$block getInsts] {
   } else {
     incr cells
     set cell_area [expr {$cell_area + $area}]
+  }
+  if {[string match TIE* [$master getName]]} {
+    incr ties
+  }
+  if {[string match hold* [$instance getName]]} {
+    incr hold_buffers
   }
 }
 
@@ -76,8 +84,43 @@ puts $summary [format "macro_area %.1f" $macro_area]
 puts $summary [format "die_area %.1f" $die_area]
 puts $summary [format "utilization %.1f" \
   [expr {100.0 * ($cell_area + $macro_area) / $core_area}]]
+puts $summary [format "tie_cells %d" $ties]
+puts $summary [format "hold_buffers %d" $hold_buffers]
 puts $summary [format "nets %d" $nets]
 puts $summary [format "unrouted %d" $unrouted]
+
+# Skew of each clock tree at the slow corner
+foreach clock [all_clocks] {
+  if {[llength [get_property $clock sources]] == 0} {
+    continue
+  }
+  sta::redirect_string_begin
+  report_clock_skew -setup -corner $::env(CORNER) -clock $clock -digits 1
+  set text [sta::redirect_string_end]
+  if {[regexp {(-?[0-9]+\.[0-9]) +setup skew} $text -> skew]} {
+    puts $summary "skew [get_name $clock] $skew"
+  } else {
+    puts $summary "skew [get_name $clock] unread"
+  }
+}
+
+# The crossing with propagated clocks. The constraints bound it with clock
+# latency ignored, so here we time the same paths against the read point's
+# least distance from the write (37/64 cycle) with both trees counted.
+set rx_clocks [get_clocks -quiet rx_clk_*]
+if {[llength $rx_clocks] > 0} {
+  set distance [expr {[get_property [get_clocks core_clk] period] * 37.0 / 64.0}]
+  set_max_delay -from $rx_clocks -to [get_clocks core_clk] $distance
+  foreach corner $::env(CORNERS) {
+    set paths [find_timing_paths -path_delay max -corner $corner -from $rx_clocks \
+      -to [get_clocks core_clk] -group_path_count 1 -sort_by_slack]
+    if {[llength $paths] == 0} {
+      puts $summary "crossing $corner none"
+    } else {
+      puts $summary [format "crossing %s %.1f" $corner [expr {[[lindex $paths 0] slack] / 1e-12}]]
+    }
+  }
+}
 close $summary
 
 # Delays of the slow corner for the gate-level run

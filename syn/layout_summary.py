@@ -7,7 +7,10 @@ import re
 import sys
 
 SLACK = re.compile(r"slack (\w+) (\S+) (setup|hold) (none|-?\d+\.\d)$")
-COUNT = re.compile(r"(cells|macros|cell_area|macro_area|die_area|utilization|nets|unrouted) (\d+(?:\.\d+)?)$")
+COUNT = re.compile(r"(cells|macros|cell_area|macro_area|die_area|utilization|tie_cells|hold_buffers|nets|unrouted) "
+                   r"(\d+(?:\.\d+)?)$")
+SKEW = re.compile(r"skew (\w+) (-?\d+\.\d)$")
+CROSSING = re.compile(r"crossing (\w+) (-?\d+\.\d)$")
 PERIOD = re.compile(r"period (\w+) (\d+\.\d)$")
 VIOLATIONS = re.compile(r"Number of violations = (\d+)\.")
 POWER_TOTAL = re.compile(r"^Total +[-+.e0-9]+ +[-+.e0-9]+ +[-+.e0-9]+ +([-+.e0-9]+) ", re.MULTILINE)
@@ -15,7 +18,7 @@ SETUP_CORNER = "WC"
 HOLD_CORNER = "BC"
 
 # Clock periods in ps: the core and link clocks at 384 MHz, TCK at 50 MHz
-TARGET_PERIODS = {"core_clk": 2604.0, "tck": 20000.0}
+TARGET_PERIODS = {"core_clk": 2604.0, "core_clk_io": 2604.0, "tck": 20000.0}
 LINK_CLOCK = re.compile(r"(rx|tx)_clk_\d+$")
 
 
@@ -39,13 +42,21 @@ def read_summary(path):
     slacks = {}
     figures = {}
     periods = {}
+    skews = {}
+    crossings = {}
     for line in read(path).splitlines():
         if not line.strip():
             continue
         slack = SLACK.match(line)
         count = COUNT.match(line)
         period = PERIOD.match(line)
-        if slack:
+        skew = SKEW.match(line)
+        crossing = CROSSING.match(line)
+        if skew:
+            skews[skew.group(1)] = float(skew.group(2))
+        elif crossing:
+            crossings[crossing.group(1)] = float(crossing.group(2))
+        elif slack:
             corner, clock, check, value = slack.groups()
             slacks[(corner, clock, check)] = None if value == "none" else float(value)
         elif count:
@@ -54,7 +65,8 @@ def read_summary(path):
             periods[period.group(1)] = float(period.group(2))
         else:
             raise ReportError(f"{path}: cannot parse '{line}'")
-    missing = {"cells", "macros", "cell_area", "macro_area", "utilization", "nets", "unrouted"} - figures.keys()
+    missing = {"cells", "macros", "cell_area", "macro_area", "utilization", "tie_cells", "hold_buffers",
+               "nets", "unrouted"} - figures.keys()
     if missing or not slacks:
         raise ReportError(f"{path}: no {', '.join(sorted(missing)) or 'slacks'}")
 
@@ -66,6 +78,8 @@ def read_summary(path):
             raise ReportError(f"{path}: clock {clock} has no target period")
         if periods[clock] != target_period(clock):
             raise ReportError(f"{path}: clock {clock} at {periods[clock]} ps, target {target_period(clock)} ps")
+    figures["skews"] = skews
+    figures["crossings"] = crossings
     return slacks, figures, periods
 
 
@@ -140,7 +154,14 @@ def summarize(top_dir):
           f"utilization {figures['utilization']:.1f} %")
     print(f"  DRC violations {drc}, unrouted nets {int(figures['unrouted'])} of {int(figures['nets'])}, "
           f"power {power * 1e3:.2f} mW at {SETUP_CORNER} (default activity)")
+    print(f"  tie cells {int(figures['tie_cells'])}, hold buffers {int(figures['hold_buffers'])}")
     print(f"  worst setup path {start} -> {end}, {path_slack:+.1f} ps at {path_corner}")
+    if figures["skews"]:
+        print("  routed skew at " + SETUP_CORNER + ": "
+              + ", ".join(f"{clock} {value:.1f} ps" for clock, value in sorted(figures["skews"].items())))
+    if figures["crossings"]:
+        print("  crossing against 37/64 cycle, propagated clocks: "
+              + ", ".join(f"{corner} {value:+.1f} ps" for corner, value in sorted(figures["crossings"].items())))
 
     # Setup is signed off at the slow corner and hold at the fast one, but a
     # negative slack at the other corner fails as well
