@@ -171,7 +171,8 @@ PNR_TOPS ?= small/lny_router large/lny_link large/lny_meso large/lny_switch larg
   large/lny_time large/lny_cfg
 PNR_DIRS := $(addprefix build/pnr/,$(PNR_TOPS))
 RTL_SOURCES := $(wildcard rtl/*.sv rtl/*.f)
-LAYOUT_SETTINGS := syn/config.mk syn/constraints.sdc syn/final_report.tcl syn/macro_tracks.tcl
+LAYOUT_SETTINGS := syn/config.mk syn/constraints.sdc syn/final_report.tcl syn/macro_tracks.tcl \
+  syn/macro_rows.tcl
 define newline
 
 

@@ -36,13 +36,18 @@ export POST_FINAL_REPORT_TCL = $(LNY_ROOT)/syn/final_report.tcl
 export CORE_UTILIZATION = 45
 export PLACE_DENSITY    = 0.60
 
+# Reset flops keep the netlist's one tie cell per value on their unused
+# set or reset input, shared through buffers where the load needs it,
+# rather than a tie cell of their own each
+export SKIP_REPAIR_TIE_FANOUT = 1
+
 ifeq ($(LNY_TOP),lny_router)
-  # The router whole gets a lower utilization and a 10 um halo beside the
-  # register files. Detailed routing still leaves M4 and M5 faults along
-  # the edges of the stacked register files.
-  export CORE_UTILIZATION = 35
-  export PLACE_DENSITY    = 0.50
-  export MACRO_PLACE_HALO = 10 10
+  # Register files in rows at the top and bottom edges, a channel beside
+  # every pin edge (macro_rows.tcl)
+  export CORE_UTILIZATION     = 35
+  export PLACE_DENSITY        = 0.50
+  export MACRO_PLACE_HALO     = 4 4
+  export POST_MACRO_PLACE_TCL = $(LNY_ROOT)/syn/macro_rows.tcl
 endif
 ifeq ($(LNY_TOP),lny_switch)
   # At 40 % and 0.55 global routing ran out of tracks at the die edge
