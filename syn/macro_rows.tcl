@@ -11,6 +11,7 @@
 
 set block [ord::get_db_block]
 set units [[ord::get_db_tech] getDbUnitsPerMicron]
+set core [$block getCoreArea]
 
 # Gaps, from microns. The flow runs this file inside a procedure, so
 # everything here stays local.
@@ -18,8 +19,14 @@ set channel [expr {round(12.0 * $units)}]
 set edge_gap [expr {round(2.0 * $units)}]
 set row_gap [expr {round(30.0 * $units)}]
 set tallest 0
-set core [$block getCoreArea]
-set row_height [[[lindex [$block getRows] 0] getSite] getHeight]
+
+# The platform's grid puts a VSS and VDD pair of M5 straps every 5.4 um,
+# covering 0.24 to 0.552 um from the core's left edge in each period. A
+# strap over a pin column blocks the pins' vias to M5 (one register file
+# of the first small router layout sat so), so we put every pin column in
+# the middle of the gap between two pairs.
+set strap_pitch [expr {round(5.4 * $units)}]
+set gap_middle [expr {[$core xMin] + round(3.096 * $units)}]
 
 # Macros by name
 set macros {}
@@ -47,12 +54,26 @@ foreach entry $macros {
   set width [$master getWidth]
   set height [$master getHeight]
 
-  # Next row when this one is full
-  if {$x + $width > $right} {
+  # Next row when this one is full, with room for the snap below
+  if {$x + $width + $strap_pitch > $right} {
     incr row
     incr rows_used
     set x $left
   }
+
+  # Pins on the left edge in R0, so mirror the macros left of the middle
+  if {$x + $width / 2 < $middle} {
+    set orient MY
+    set pin_offset $width
+  } else {
+    set orient R0
+    set pin_offset 0
+  }
+
+  # Pin column to the middle of the next strap gap
+  set pin_x [expr {$x + $pin_offset}]
+  set pin_x [expr {$pin_x + ($gap_middle - $pin_x) % $strap_pitch}]
+  set x [expr {$pin_x - $pin_offset}]
 
   # Row y: even rows hang from the top, odd rows stand on the bottom
   set depth [expr {($row / 2) * ($row_gap + $tallest)}]
@@ -61,19 +82,9 @@ foreach entry $macros {
   } else {
     set y [expr {[$core yMin] + $edge_gap + $depth}]
   }
-  set y [expr {[$core yMin] + (($y - [$core yMin]) / $row_height) * $row_height}]
-
-  # Pins on the left edge in R0, so mirror the macros left of the middle
-  if {$x + $width / 2 < $middle} {
-    set orient MY
-  } else {
-    set orient R0
-  }
-
-  $inst setPlacementStatus PLACED
-  $inst setOrient $orient
-  $inst setLocation $x $y
-  $inst setPlacementStatus FIRM
+  # place_macro puts the M4 pins on their tracks
+  place_macro -macro_name [$inst getName] -orientation $orient \
+    -location [list [expr {double($x) / $units}] [expr {double($y) / $units}]]
   incr placed
   set x [expr {$x + $width + $channel}]
 }
