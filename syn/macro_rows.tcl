@@ -82,8 +82,11 @@ foreach entry $macros {
   } else {
     set y [expr {[$core yMin] + $edge_gap + $depth}]
   }
-  # place_macro puts the M4 pins on their tracks
-  place_macro -macro_name [$inst getName] -orientation $orient \
+  # place_macro puts the M4 pins on their tracks. The macro placer
+  # before us leaves the macros locked, and those not moved yet may still
+  # lie where this one goes.
+  $inst setPlacementStatus PLACED
+  place_macro -macro_name [$inst getName] -orientation $orient -allow_overlap \
     -location [list [expr {double($x) / $units}] [expr {double($y) / $units}]]
   incr placed
   set x [expr {$x + $width + $channel}]
