@@ -4,10 +4,15 @@
 # edge, and M1 to M4 are blocked over them. Stacked or packed tight, their
 # pin edges faced each other or a neighbour's back and detailed routing
 # failed there. We line them up side by side in rows at the core's top and
-# bottom edges, leave a routing channel beside every pin edge, and turn
-# each one so that its pins face the middle of the die. A row that is full
-# goes on in a second row further in. Macros are taken in name order, so
-# the register files of one unit stay together.
+# bottom edges and leave a routing channel beside every pin edge. A row
+# that is full goes on in a second row further in. Macros are taken in
+# name order, so the register files of one unit stay together.
+#
+# Every macro stays unmirrored, pins to the left. In the first small
+# router laid out this way, with the macros left of the middle mirrored
+# to face it, all 1,521 faults of detailed routing sat at the pin edges of
+# the eight mirrored fakeregfile_128x64, none at the eight unmirrored ones
+# or at the mirrored fakeregfile_32x46.
 
 set block [ord::get_db_block]
 set units [[ord::get_db_tech] getDbUnitsPerMicron]
@@ -41,7 +46,6 @@ set macros [lsort -index 0 $macros]
 # Rows from the outside in: top, bottom, then the next pair inward
 set left [expr {[$core xMin] + $edge_gap}]
 set right [expr {[$core xMax] - $edge_gap}]
-set middle [expr {([$core xMin] + [$core xMax]) / 2}]
 set row 0
 set x $left
 set row_depth 0
@@ -61,19 +65,8 @@ foreach entry $macros {
     set x $left
   }
 
-  # Pins on the left edge in R0, so mirror the macros left of the middle
-  if {$x + $width / 2 < $middle} {
-    set orient MY
-    set pin_offset $width
-  } else {
-    set orient R0
-    set pin_offset 0
-  }
-
-  # Pin column to the middle of the next strap gap
-  set pin_x [expr {$x + $pin_offset}]
-  set pin_x [expr {$pin_x + ($gap_middle - $pin_x) % $strap_pitch}]
-  set x [expr {$pin_x - $pin_offset}]
+  # Pin column, the left edge, to the middle of the next strap gap
+  set x [expr {$x + ($gap_middle - $x) % $strap_pitch}]
 
   # Row y: even rows hang from the top, odd rows stand on the bottom
   set depth [expr {($row / 2) * ($row_gap + $tallest)}]
@@ -82,11 +75,12 @@ foreach entry $macros {
   } else {
     set y [expr {[$core yMin] + $edge_gap + $depth}]
   }
+
   # place_macro puts the M4 pins on their tracks. The macro placer
   # before us leaves the macros locked, and those not moved yet may still
   # lie where this one goes.
   $inst setPlacementStatus PLACED
-  place_macro -macro_name [$inst getName] -orientation $orient -allow_overlap \
+  place_macro -macro_name [$inst getName] -orientation R0 -allow_overlap \
     -location [list [expr {double($x) / $units}] [expr {double($y) / $units}]]
   incr placed
   set x [expr {$x + $width + $channel}]
