@@ -57,11 +57,13 @@ ifeq ($(LNY_TOP),lny_switch)
 endif
 ifeq ($(LNY_TOP),lny_ni)
   # The reorder buffer's 32 register files left 3,407 routing faults at
-  # their pin edges when packed 2 um apart. A wider halo and an M5 track
-  # along the inner end of their pins (macro_tracks.tcl) bring that down to
-  # 580, still on M4 at the pin edges of five of them.
-  export MACRO_PLACE_HALO     = 5 5
-  export POST_MACRO_PLACE_TCL = $(LNY_ROOT)/syn/macro_tracks.tcl
+  # their pin edges when packed 2 um apart, and 580 with a 5 um halo and
+  # an M5 track along the inner end of their pins. They now go in rows as
+  # in the router, on a die with room for four rows.
+  export CORE_UTILIZATION     = 35
+  export PLACE_DENSITY        = 0.50
+  export MACRO_PLACE_HALO     = 4 4
+  export POST_MACRO_PLACE_TCL = $(LNY_ROOT)/syn/macro_rows.tcl
 endif
 ifeq ($(LNY_TOP),lny_meso)
   # Few cells but hundreds of ports: the die must hold the pins
