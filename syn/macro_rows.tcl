@@ -11,8 +11,9 @@
 # Every macro stays unmirrored, pins to the left. In the first small
 # router laid out this way, with the macros left of the middle mirrored
 # to face it, all 1,521 faults of detailed routing sat at the pin edges of
-# the eight mirrored fakeregfile_128x64, none at the eight unmirrored ones
-# or at the mirrored fakeregfile_32x46.
+# the eleven fakeregfile_128x64 in the bottom row (ten of them mirrored),
+# and none at the five unmirrored ones in the top row or at any other
+# macro. Why the bottom row failed was not found.
 
 set block [ord::get_db_block]
 set units [[ord::get_db_tech] getDbUnitsPerMicron]
