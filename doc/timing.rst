@@ -720,11 +720,12 @@ Constraints
      - the CFGACC fields are held on TCK until the core has read them,
        at least two core cycles after its synchronizer sees the request
    * - ``link_rx_clk_i``, ``rx_clk_i`` (forwarded clocks)
-     - 2,604 ps each, crossings to and from the core clock at most 1,450 ps,
+     - 2,604 ps each, crossings to and from the core clock at most 1,100 ps,
        clock latency ignored, not checked for hold
-     - the read point keeps every read more than 36/64 cycle (1,465 ps)
-       after its write up to the drift retrain (:doc:`link`, Drift), and
-       the same distance gives hold
+     - the read point keeps every read more than 37/64 cycle (1,505 ps)
+       after its write up to the drift retrain (:doc:`link`, Drift),
+       which leaves 405 ps for the forwarded clock's tree arriving later
+       than the core clock's. The same distance gives hold
    * - write pointer samples (``sample_rise_q``, ``sample_fall_q``)
      - at most 550 ps from the forwarded clock
      - each sample is used only when the write is at least a quarter cycle
@@ -753,11 +754,39 @@ Constraints
      - max 30 % and min 5 % of the TCK period
      -
    * - every other port
-     - max 30 % and min 5 % of the core period
-     -
+     - max 30 % and min 5 % of the core period, from the virtual clock
+       ``core_clk_io``, which has a source latency of 300 ps
+     - the flops at the other end sit behind a clock tree like ours
+       (`Port delays and the clock tree`_)
 
 Every data port thus has a separate minimum and maximum delay. The
 forwarded clock outputs carry a clock and have none.
+
+Port delays and the clock tree
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A core port's neighbour in the tile launches and captures on its own
+clock tree, so its edge comes about one insertion delay after the edge at
+``clk_i``. The port delays are therefore given against ``core_clk_io``, a
+virtual clock with the tile's expected insertion delay (300 ps) as source
+latency. Before the clock tree is built ``core_clk`` carries the same
+300 ps as ideal latency, so both sides agree during placement. After the
+tree, ``core_clk`` takes its real latency and ``core_clk_io`` keeps its
+300 ps. A plain latency on a virtual clock would be dropped once clocks
+are propagated, which is why it is a source latency.
+
+With the port delays taken from the ideal edge, an input whose minimum
+delay is 5 % of the period (130.2 ps) had to be padded by the whole
+latency of the capturing tree, which is how the release layouts came to
+hold 72,932 hold buffers in the switch and 31,326 in the NI. Now hold
+repair covers only the part of the capturing tree's latency beyond
+300 ps. For example, the clock tree of the small router's first layout
+reached its flops 378 to 541 ps after ``clk_i`` (as the tree builder
+reported it), so a path from an input to the latest flop needs about
+110 ps of its own delay (541 ps less 300 ps and the 130.2 ps minimum),
+where it needed 411 ps before. The exceptions
+between the core clock and TCK or the forwarded clocks apply to
+``core_clk_io`` as well.
 
 Link budget
 ~~~~~~~~~~~
@@ -985,26 +1014,54 @@ constraints before c26cca6, which differ for the switch only in timing
 the straps, the same RTL at 40 % and 0.55 routed with +37.4 ps at WC and
 +7.6 ps of hold at BC.
 
-Two tops miss, each after two attempts:
+Two tops missed on the release RTL, and one still does:
 
-* ``lny_ni`` (large) ends detailed routing with faults on M4 at the pin
-  edges of the reorder buffer's 32 ``fakeregfile_128x64`` macros, whose
-  own M4 supply rails end 0.024 um from their signal pins. With a 2 um
-  halo 3,407 faults were left. A 5 um halo and a sideways shift that puts
-  an M5 track at the inner end of each macro's pins
-  (``syn/macro_tracks.tcl``) left 580 on five macros. The flow then stops
-  before its final report. After global routing the worst setup slack was
-  +224.3 ps at WC and the worst hold slack +1.0 ps at BC.
+* ``lny_ni`` (large) ended detailed routing of the release RTL with
+  faults on M4 at the pin edges of the reorder buffer's
+  ``fakeregfile_128x64`` macros, whose own M4 supply rails end 0.024 um
+  from their signal pins. With a 2 um halo 3,407 faults were left, and
+  with a 5 um halo and an M5 track at the inner end of each macro's pins
+  (``syn/macro_tracks.tcl``) 580. With the register files in rows
+  (below) it now routes clean.
 * ``lny_router`` (small, whole) ended detailed routing with 2,051, 1,352
   and 1,516 faults on M4 and M5 at the pin edges of stacked register
-  files in three attempts (40 % and then 35 % utilization, a 10 um halo,
-  and rows kept 10 um from the register files), on earlier RTL. After
-  global routing its worst setup slack was +254.8 ps. It was not laid out
-  again on the release RTL.
+  files in three attempts on earlier RTL. It was then laid out twice on
+  the RTL of 938b65f with its 45 register files in rows at the top and
+  bottom of the core, 12 um channels between them
+  (``syn/macro_rows.tcl``), 35 % utilization and a 4 um halo. The first
+  of these stopped in global routing, because the script had set the
+  macros' positions directly and their M4 pins lay off the tracks. It now
+  places them with ``place_macro``. The second completed detailed routing
+  with 1,521 faults, all at the pin edges of the eleven
+  ``fakeregfile_128x64`` of the reorder buffer in the bottom row (M4
+  spacing, end-of-line and shorts against the macros' own M4 supply
+  rails, a few on M5 and M6). Ten of them had been mirrored to face the
+  middle of the die and one had not. The five in the top row, unmirrored,
+  and every ``fakeregfile_32x46`` and ``fakeregfile_64x64``, mirrored or
+  not, had none. Why the bottom row failed was not found. The script now
+  leaves every macro unmirrored, which the NI layout below tried. The
+  small router was not laid out again. Its final report did
+  not run, because extraction stops at shorts, so the routed skew and
+  the crossing's slack with propagated clocks were not measured. After
+  global routing it had +79.3 ps of setup slack at WC, 37.8 %
+  utilization and 175 ps of setup skew on the core clock (latency 324 to
+  498 ps as the tree builder reported it). The flow took 14.5 minutes
+  from the synthesized netlist.
 
-Hold at BC is met only with many delay buffers (72,932 in the switch and
-31,326 in the NI), because the port minimum delays are taken from the
-ideal clock edge while the clock tree's latency is 294 to 605 ps.
+With the port delays taken from ``core_clk_io``, the small router's
+layout above needed 5,273 hold buffers (412 after the clock tree and
+4,861 after global routing) for 345,459 cells. The release layouts held
+72,932 in the switch and 31,326 in the NI, because the port minimum
+delays were taken from the ideal clock edge while the clock tree's
+latency was 294 to 605 ps.
+
+Reset flops no longer take a tie cell each. The flow keeps the netlist's
+one tie cell per value (``SKIP_REPAIR_TIE_FANOUT``), and layout splits
+the tie nets by place where their load or wire needs it. The routed NI
+holds 5,518 tie cells for 22,813 reset flops. In the small router the placement step split the two tie nets
+8,067 ways (its routed count was not read, because its final report did
+not run), where the release flow placed 44,542 tie cells, one per reset
+flop.
 
 At the fast corner the Liberty of the simple cells lacks the A-to-Y arc
 group of ``XOR2x1``, ``XOR2x2``, ``XNOR2x1`` and ``XNOR2x2`` that the slow
