@@ -1063,6 +1063,82 @@ holds 5,518 tie cells for 22,813 reset flops. In the small router the placement 
 not run), where the release flow placed 44,542 tie cells, one per reset
 flop.
 
+Layouts after release 1.0
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each row is one run of ``make pnr PNR_TOPS=<top> NPROC=3`` with the
+constraints and settings of this tree, read by ``syn/layout_summary.py``.
+The RTL is that of c3fe902, which no RTL change separates from ba7d6d8,
+except for the small router, which ran on 938b65f. Setup is the worst
+slack of any clock at WC and hold the worst at BC, in picoseconds. Hold
+buffers are the cells that hold repair inserted, counted by name in the
+routed layout. The time is the whole make call, synthesis included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - top
+     - setup WC
+     - hold BC
+     - cells
+     - utilization
+     - DRC
+     - unrouted nets
+     - hold buffers
+     - tie cells
+     - time
+   * - ``lny_ni`` (large)
+     - +754.3
+     - +17.0
+     - 190,891
+     - 36.9 %
+     - 0
+     - 0
+     - 2,015
+     - 5,518
+     - 6.4 min
+   * - ``lny_switch`` (large)
+     - +123.9
+     - +12.4
+     - 276,048
+     - 37.7 %
+     - 0
+     - 0
+     - 7,484
+     - 8,192
+     - 7.9 min
+   * - ``lny_time`` (large)
+     - +523.2
+     - +22.4
+     - 7,677
+     - 38.3 %
+     - 0
+     - 0
+     - 0
+     - 78
+     - 0.9 min
+   * - ``lny_router`` (small)
+     - +79.3 after global routing
+     - not reported
+     - 345,459 before layout
+     - 37.8 % at placement
+     - 1,521
+     - not reported
+     - 5,273 by the log
+     - not reported
+     - 14.5 min
+
+The NI's worst setup path is a port path (``mem_rsp_i`` to ``mem_req_o``),
+and on the core clock alone it has +786.4 ps. Its 42 register files sit
+in three rows and none has a fault. The switch's worst path also runs
+from port to port (``out_ready_i[1]`` to ``occupancy_o[195]``), and on the
+core clock alone it has +258.5 ps. The release miss, ``in_valid_i[0]``
+to ``bypass_flit_q``, is not among its worst paths. The routed skew of
+the core clock at WC is 41.6 ps in the NI, 147.6 ps in the switch and
+13.7 ps in the time unit. The NI's routed netlist was proved equal to its
+RTL by ``make equivalence PNR_TOPS=large/lny_ni`` in 67 s, with its 42
+register files compared at their pins.
+
 At the fast corner the Liberty of the simple cells lacks the A-to-Y arc
 group of ``XOR2x1``, ``XOR2x2``, ``XNOR2x1`` and ``XNOR2x2`` that the slow
 corner's cells have, and the timer passes those arcs by with a warning.
