@@ -1128,12 +1128,14 @@ routed layout. The time is the whole make call, synthesis included.
      - not reported
      - 14.5 min
 
-The NI's worst setup path is a port path (``mem_rsp_i`` to ``mem_req_o``),
-and on the core clock alone it has +786.4 ps. Its 42 register files sit
-in three rows and none has a fault. The switch's worst path also runs
-from port to port (``out_ready_i[1]`` to ``occupancy_o[195]``), and on the
-core clock alone it has +258.5 ps. The release miss, ``in_valid_i[0]``
-to ``bypass_flit_q``, is not among its worst paths. The routed skew of
+The NI's worst setup path runs from port to port (``mem_rsp_i`` to
+``mem_req_o``), and paths captured by the core clock have +786.4 ps. Its
+42 register files sit in three rows and none has a fault. The switch's
+worst path also runs from port to port (``out_ready_i[1]`` to
+``occupancy_o[195]``), and paths captured by the core clock have
++258.5 ps (from ``reg_req_i[38]``). The release miss, ``in_valid_i[0]``
+to ``bypass_flit_q``, was not timed on its own, and it no longer sets
+the worst slack. The routed skew of
 the core clock at WC is 41.6 ps in the NI, 147.6 ps in the switch and
 13.7 ps in the time unit. The NI's routed netlist was proved equal to its
 RTL by ``make equivalence PNR_TOPS=large/lny_ni`` in 67 s, with its 42
