@@ -99,6 +99,9 @@ foreach clock [all_clocks] {
   set text [sta::redirect_string_end]
   if {[regexp {(-?[0-9]+\.[0-9]) +setup skew} $text -> skew]} {
     puts $summary "skew [get_name $clock] $skew"
+  } elseif {[string match "*No launch/capture paths found*" $text]} {
+    # A forwarded clock leaving on a port has no flops of its own
+    puts $summary "skew [get_name $clock] none"
   } else {
     puts $summary "skew [get_name $clock] unread"
   }

@@ -9,7 +9,7 @@ import sys
 SLACK = re.compile(r"slack (\w+) (\S+) (setup|hold) (none|-?\d+\.\d)$")
 COUNT = re.compile(r"(cells|macros|cell_area|macro_area|die_area|utilization|tie_cells|hold_buffers|nets|unrouted) "
                    r"(\d+(?:\.\d+)?)$")
-SKEW = re.compile(r"skew (\w+) (-?\d+\.\d)$")
+SKEW = re.compile(r"skew (\w+) (none|-?\d+\.\d)$")
 CROSSING = re.compile(r"crossing (\w+) (-?\d+\.\d)$")
 PERIOD = re.compile(r"period (\w+) (\d+\.\d)$")
 VIOLATIONS = re.compile(r"Number of violations = (\d+)\.")
@@ -53,7 +53,8 @@ def read_summary(path):
         skew = SKEW.match(line)
         crossing = CROSSING.match(line)
         if skew:
-            skews[skew.group(1)] = float(skew.group(2))
+            if skew.group(2) != "none":
+                skews[skew.group(1)] = float(skew.group(2))
         elif crossing:
             crossings[crossing.group(1)] = float(crossing.group(2))
         elif slack:
