@@ -1117,6 +1117,36 @@ routed layout. The time is the whole make call, synthesis included.
      - 0
      - 78
      - 0.9 min
+   * - ``lny_link`` (large)
+     - -85.1
+     - +23.7
+     - 39,368
+     - 47.9 %
+     - 0
+     - 0
+     - 3
+     - 503
+     - 2.0 min, layout alone
+   * - ``lny_meso`` (large)
+     - +122.2
+     - +21.7
+     - 16,508
+     - 27.0 %
+     - 0
+     - 0
+     - 0
+     - 12
+     - 4.9 min with
+   * - ``lny_cfg`` (large)
+     - +879.8
+     - +16.0
+     - 39,145
+     - 49.4 %
+     - 0
+     - 0
+     - 427
+     - 186
+     - the link's first run
    * - ``lny_router`` (small)
      - +79.3 after global routing
      - not reported
@@ -1137,7 +1167,29 @@ worst path also runs from port to port (``out_ready_i[1]`` to
 to ``bypass_flit_q``, was not timed on its own, and it no longer sets
 the worst slack. The routed skew of
 the core clock at WC is 41.6 ps in the NI, 147.6 ps in the switch and
-13.7 ps in the time unit. The NI's routed netlist was proved equal to its
+13.7 ps in the time unit. TCK in ``lny_cfg`` has +1,821.4 ps of setup at
+WC and +29.3 ps of hold at BC.
+
+``lny_link`` misses by 85.1 ps on one path, from the crossing FIFO's
+entries (``u_meso.entry_q``) through the early-arrival logic to the
+output ``rx_early_valid_o``. The crossing bound of 1,100 ps less the
+output delay of 781.2 ps leaves that path 318.8 ps, and it takes
+403.9 ps. Paths captured by the core clock have +312.5 ps. The path
+was there under the release constraints too, when the bound was
+1,450 ps. It needs a register before the port or a bound of its own,
+which is the link's to decide. The link's first run routed the same
+way, but its summary stopped at the skew of the outbound forwarded
+clock, which has no flops of its own, so the report script was mended
+and the link laid out again.
+
+The crossing, timed again in the final report against its least
+distance of 37/64 cycle (1,505 ps) with both clock trees propagated,
+has +381.6 ps at WC and +475.0 ps at BC in ``lny_link`` and +395.2 ps
+and +481.0 ps in ``lny_meso``. These are unit layouts. The small
+router's crossing was not timed this way, because its final report did
+not run.
+
+The NI's routed netlist was proved equal to its
 RTL by ``make equivalence PNR_TOPS=large/lny_ni`` in 67 s, with its 42
 register files compared at their pins.
 

@@ -113,7 +113,7 @@ release, on five cores of an 8-core machine that other jobs kept loaded:
 | `make test BUILD=small MESH=8x8 FAULTS=tests/maps/dead3_link2.map SEED=11` | 1 passed | 1,986 s (782 s build, 1,203 s run) |
 | `make sim MESH=8x8 TRAFFIC=uniform LOAD=0.9 SCHED=tests/sched/ring64.slt` | passes | 469 s, the 8x8 build taken from the compiler cache |
 | `make tap`, then the OpenOCD command below | four IDCODEs, the table written, all four routers armed | 1,003 s for `make tap` (251 s build), 747 s for the OpenOCD session |
-| `make pnr` | not run as one command; it starts with the small router, whose detailed routing fails (see known issues) | per top: 5.5 min for `lny_cfg` and `lny_time`, 7.4 min for `lny_link` and `lny_meso`, 15 min for `lny_switch` (and 30 min for its first attempt, which failed), 14 and 29 min for the two failed `lny_ni` attempts |
+| `make pnr` | not run as one command, because the small router whole still fails detailed routing and `lny_link` misses setup (see known issues). Each top was run with `PNR_TOPS` on the final RTL but the small router | synthesis and layout: 0.9 min for `lny_time`, 4.9 min for `lny_link`, `lny_meso` and `lny_cfg` in one call, 6.4 min for `lny_ni` and 7.9 min for `lny_switch`; layout alone 2.0 min for `lny_link` run again and 14.5 min for the small router |
 
 All units are built and joined in `lny_router` and `lny_mesh`. `make test`
 runs the unit testbenches of the library, the configuration unit and its
@@ -213,8 +213,8 @@ constraints of c26cca6.
 | worst slack, `lny_cfg` large | 0 or better at 384 MHz | +382.3 ps (34,093 cells), in the error log's sequence | `make synth SYNTH_TOP=lny_cfg BUILD=large` |
 | worst slack, `lny_router` large, whole tile | 0 or better at 384 MHz | +136.1 ps (562,387 cells), in the link crossing (FIFO entries to the receiver's wire-error output); paths on the core clock alone from +191.5 ps | `make synth SYNTH_TOP=lny_router BUILD=large` |
 | worst slack, `lny_router` small, whole tile | 0 or better at 384 MHz | +105.1 ps (347,835 cells), in the link crossing into the slot unit's claim; paths on the core clock alone from +262.4 ps | `make synth SYNTH_TOP=lny_router BUILD=small` |
-| layout of `lny_link`, `lny_meso`, `lny_time` and `lny_cfg` (large) on ASAP7 | setup 0 or better at 384 MHz at the slow corner, hold clean at the fast corner, TCK at 50 MHz, DRC clean | setup +155.0, +401.6, +644.8 and +886.5 ps at WC; hold +11.5, +17.2, +33.0 and +19.2 ps at BC; TCK +1,686.8 ps setup and +31.0 ps hold (`lny_cfg`); 0 DRC violations and 0 unrouted nets each | `make pnr` (with `PNR_TOPS`) |
-| layout of `lny_switch` (large, with the slot unit), `lny_ni` (large) and `lny_router` (small, whole) | as above | missed. `lny_switch`: setup -50.9 ps at WC (`in_valid_i[0]` to `bypass_flit_q`), hold +11.7 ps at BC, 0 DRC, 345,827 cells, 43.0 % utilization, 15 minutes; +37.4 ps with the constraints before c26cca6. `lny_ni`: detailed routing left 580 faults, so no final report (+224.3 ps after global routing). `lny_router` small: 1,352 and 1,516 faults on earlier RTL, not run again | `make pnr` (with `PNR_TOPS`) |
+| layout of `lny_ni`, `lny_switch` (with the slot unit), `lny_meso`, `lny_time` and `lny_cfg` (large) on ASAP7 | setup 0 or better at 384 MHz at the slow corner, hold clean at the fast corner, TCK at 50 MHz, DRC clean | all five pass on c3fe902. Setup +754.3, +123.9, +122.2, +523.2 and +879.8 ps at WC; hold +17.0, +12.4, +21.7, +22.4 and +16.0 ps at BC; TCK +1,821.4 ps setup and +29.3 ps hold (`lny_cfg`); 0 DRC violations and 0 unrouted nets each. Hold buffers 2,015, 7,484, 0, 0 and 427; tie cells 5,518, 8,192, 12, 78 and 186. The meso unit's crossing, timed with propagated clocks against 37/64 cycle, has +395.2 ps at WC and +481.0 ps at BC (`doc/timing.rst`, Layouts after release 1.0) | `make pnr PNR_TOPS=large/<top> NPROC=3` |
+| layout of `lny_link` (large) and `lny_router` (small, whole) | as above | missed. `lny_link` on c3fe902: setup -85.1 ps at WC from the crossing FIFO entry `u_meso.entry_q` to the output `rx_early_valid_o`, which the crossing's 1,100 ps bound and the 781.2 ps output delay leave 318.8 ps; the rest meets (core clock +312.5 ps), hold +23.7 ps at BC, 0 DRC, 47.9 % utilization; its crossing with propagated clocks has +381.6 ps at WC. `lny_router` small, on 938b65f: detailed routing left 1,521 faults at the pin edges of the eleven `fakeregfile_128x64` in the bottom register-file row, so no final report; +79.3 ps setup after global routing, 37.8 % utilization, 5,273 hold buffers by the log | `make pnr PNR_TOPS=large/lny_link NPROC=3`, `make pnr PNR_TOPS=small/lny_router NPROC=3` |
 | routed netlists against the RTL | equivalent | `lny_link`, `lny_meso`, `lny_time`, `lny_cfg` and `lny_switch` equivalent (the switch in 282 s with its 60 register files compared at their pins); `lny_ni`'s netlist from the layout that failed detailed routing also equivalent; no netlist of the small router | `make equivalence` (with `PNR_TOPS`) |
 | gate-level run of the synthesized small router, every flop starting at X | no X on an output after reset | passes: IDCODE and TILE_XY read, all four links trained by cycle 223, the netlist made time root, traffic through all five ports over 1,086 cycles, no X on an output; idle data fields carry X, which the bench allows. The routed netlist was not run | `make gls GLS_STAGE=synth` |
 | proofs | undecided fails | `lny_fifo`, `lny_rr_arb`, the TAP controller against the 16-state table, the switch allocator's grants, the NI receiver's generation check and the two banks with the commit at T, by induction (seconds each); the link's replay window bounded at 12 cycles, the NI's tags at 11, the input buffer's free list and the allocator's credits, pool and VC ownership at 5; 15 runs with 5 cover runs, 188 s with two jobs, and 33 s in the release CI run on six cores | `make formal` |
@@ -242,7 +242,7 @@ constraints of c26cca6.
 | the faulty-table mesh runs show little of a commit to new tables | `commit_turns` passes as a quiet commit with no packet straddling it, so it does not show old-epoch packets crossing it. `dr1` saw 131 fall-backs, 3 of them at a masked turn. No mesh run holds the adaptive VCs full at a router where review row DR-18 applies. The 128x128 maps were not run. `tests/maps/dead3.tbl` is generated by `make tables` from `tests/maps/dead3_4x4.map`, and the TAP mesh bench checks its turn masks in the shadow bank, a check not shown failing on a wrong mask |
 | `make saturation` and `make sim` use four tile phases and one wire flight | with a phase per tile the 8x8 mesh ran too slowly to finish. A phase per tile needs the `sim` test's `+tile_phases` plusarg, which the make target does not pass |
 | the switch meets 384 MHz before placement by +169.4 ps, short of the aim of about 10 % of the period | 6.5 % of the period with the constraints of c26cca6 (+106.1 ps before them, on the same RTL). Synthesis spends spare slack on area, so the figure moves by tens of picoseconds with the constraints. Two attempts were made, the second with a 260 ps synthesis margin |
-| layout misses on three tops | each after two attempts or more. `lny_switch` routes clean but misses setup by 50.9 ps at WC on a port path (`in_valid_i[0]` to `bypass_flit_q`, 30 % of the period outside); at 40 % utilization and density 0.55 global routing ran out of tracks beside the input buffers' register files, so the committed floorplan is 35 % and 0.50. With the constraints before c26cca6 (the straps still timed) the same RTL at 40 % routed with +37.4 ps. `lny_ni` ends detailed routing with 580 faults on M4 at the pin edges of five of the reorder buffer's `fakeregfile_128x64` macros, whose own M4 supply rails end 0.024 um from their signal pins (3,407 with a 2 um halo, 580 with a 5 um halo and `syn/macro_tracks.tcl`). The small router whole ended detailed routing with 2,051, 1,352 and 1,516 faults where register files are stacked, on earlier RTL, and was not laid out again; layout places 44,542 tie cells on the set inputs of its reset flops, which adds to the crowding. So there is no routed small router for the gate-level run, and `make pnr` as typed fails at its first top. At the fast corner the library lacks the A-to-Y arcs of XOR2 and XNOR2, so hold through those pins is not timed. The equivalence runs match registers freely and, with several clocks, leave the crossings unchecked |
+| layout misses on two tops | `lny_link` misses setup by 85.1 ps at WC on `rx_early_valid_o`, which comes from the crossing FIFO's entries through logic to a port and so has 1,100 ps less the 781.2 ps output delay. The path was there in the release layout too, when the crossing bound was 1,450 ps; the 1,100 ps bound that the crossing margin change set takes the difference. The fix (a register before the port, or a bound of its own for this output) belongs to the link The small router whole, laid out twice with its register files in rows (`syn/macro_rows.tcl`) on 938b65f, first stopped in global routing (macro pins off their tracks), then ended detailed routing with 1,521 faults on M4 at the pin edges of the eleven `fakeregfile_128x64` in its bottom row, ten mirrored and one not. The five in the top row and every other macro were clean, and why the bottom row failed was not found. The script now leaves every macro unmirrored, which the NI routed clean with, but the small router was not run again. So there is no routed small router for the gate-level run, no routed skew or crossing slack of it, and `make pnr` as typed fails at its first top. At the fast corner the library lacks the A-to-Y arcs of XOR2 and XNOR2, so hold through those pins is not timed. The equivalence runs match registers freely and, with several clocks, leave the crossings unchecked |
 | the gate-level run covers the synthesized netlist only | `make gls GLS_STAGE=synth` passes after the crossing's read wires were held quiet until the first read point is placed, the switch's injection flit register was reset and the NI's tag state stopped loading from unwritten storage. The bench makes the netlist time root and waits 200 cycles before traffic, because no NI takes a request before its time is valid. In four-state runs the link transmitter's `sent_vc_q` loads X without a valid, and the TAP side's access registers stay X while TCK is idle. The time unit's step assertion fires at the first edge after reset in four states, so the run turns assertions off in the RTL neighbours |
 | a dead link direction under a CRC-error limit goes down about 1,000 cycles late | every window of CRC errors now counts toward the limit (so that a wire stuck at 1 on a quiet link retrains), so a direction that has really died first starts a keep retrain, which stalls until the 1,024-cycle step time-out (`doc/link.rst`) |
 | the link transmitter would replay an acknowledged word on a resume without a pause | found by the replay-window proof: reload word 0, resume, word 0 acknowledged with a round trip of 1, and word 0 is replayed. The training unit never resumes without a pause first, which the proof assumes rather than proves |
@@ -266,6 +266,6 @@ constraints of c26cca6.
 | register-file macro behaviour is assumed | `lny_ram` relies on the macro holding its read data between reads, an active-high write mask and old data on a read-write collision, which the Liberty files do not state |
 | the crossing's read bound leaves 15 ps for the clock trees and assumes drift is acted on at once | the read point keeps a read more than 36/64 cycle (1,465 ps) after its write up to the drift retrain, and `syn/constraints.sdc` bounds the crossing at 1,450 ps with clock latency ignored, so a forwarded clock tree later than the core tree by more than 15 ps eats the margin. Nothing constrains that difference, and no whole tile has been laid out. A link that is settling (32 cycles) or waiting for its reload (up to 1,024 cycles) acts on the drift flag only when it is up (`doc/link.rst`, Drift) |
 | a rejoining root's CUT write is reasoned, not run | `doc/time.rst` (Reset) has a reset root write CUT with the mesh's value before ROOT, from the RTL (CUT resets to 128 and the root sends its own CUT in its floods). No mesh test resets the root |
-| hold at the fast corner rests on many delay buffers | the routed switch holds 72,932 hold buffers and the NI 31,326, because the port minimum delays (5 % of the period) are taken from the ideal clock edge while the clock tree's latency is 294 to 605 ps, and the register files' clock pins are reached about 300 ps before the flops. Clock skew is about 300 ps in both |
+| port timing assumes one insertion delay for the far end | the core ports are timed against `core_clk_io`, a virtual clock with a 300 ps source latency at both corners, which cut the switch's hold buffers from 72,932 to 7,484 and the NI's from 31,326 to 2,015. The trees themselves differ (the small router's reached its flops 324 to 498 ps after `clk_i` as the tree builder reported it, the units' 14 to 148 ps of routed skew at WC), so a tile whose tree is much faster or slower than 300 ps at the far end of a port shifts that port's hold or setup margin by the difference |
 | the equivalence runs' reference reports reads past the end of an array | `lny_tdm_regs.sv` lines 141 and 142, `lny_tdm.sv` 205 and 406, `lny_in.sv` 618, `lny_switch.sv` 408, `lny_ram.sv` 193, `lny_fifo.sv` 62, `lny_ni_inject.sv` 241 and `lny_cfg_count.sv` 162 can index past an array's end for some input values, and the equivalence check treats what they read as don't-care. Whether any of them is reachable was not checked |
 | the CI time on two cores was measured on older code | `.ci/run` pinned to two cores passed on b7630f7 in 3,936 s (65.6 min). Since then the switch bench gained three mutant rows (46 to 112 s each on six cores), the tables test slowed (67 to 76 s of processor time per build, from 16 to 18 s) and four unit benches gained covergroups, none of which was timed on two cores. On six cores the release code took 1,212 s (20.2 min) with a layout running on the other two. On two cores about 46 minutes went to lint and tests, in which the three mesh builds took 38 minutes of processor time, 19 minutes to elaboration and the mutant rows, and 71 s to the proofs. The recorded equivalence proofs (about 33 minutes on two cores) and the planted scheduled faults (48 minutes of processor time) are kept out of CI to stay within the time |
