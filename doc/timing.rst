@@ -1186,12 +1186,18 @@ The crossing, timed again in the final report against its least
 distance of 37/64 cycle (1,505 ps) with both clock trees propagated,
 has +381.6 ps at WC and +475.0 ps at BC in ``lny_link`` and +395.2 ps
 and +481.0 ps in ``lny_meso``. These are unit layouts. The small
-router's crossing was not timed this way, because its final report did
-not run.
+router's final report did not run, so we timed its last layout by hand
+(not part of the repository) with placement parasitics instead of
+extracted ones, on the detailed-routed layout with its faults. That
+estimate gives the crossing +323.1 ps at WC and +447.3 ps at BC against
+37/64 cycle, on the path from the FIFO entries into the slot unit's
+claim, and 169.4 ps of setup skew on the core clock at WC. Its worst hold
+slack over both corners was +16.8 ps.
 
-The NI's routed netlist was proved equal to its
-RTL by ``make equivalence PNR_TOPS=large/lny_ni`` in 67 s, with its 42
-register files compared at their pins.
+``make equivalence`` proved every routed netlist in the table but the
+small router's equal to its RTL: the NI in 67 s with its 42 register
+files compared at their pins, and the switch, link, meso, time and
+configuration units in one call of 4.5 minutes.
 
 At the fast corner the Liberty of the simple cells lacks the A-to-Y arc
 group of ``XOR2x1``, ``XOR2x2``, ``XNOR2x1`` and ``XNOR2x2`` that the slow
