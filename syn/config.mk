@@ -37,8 +37,8 @@ export CORE_UTILIZATION = 45
 export PLACE_DENSITY    = 0.60
 
 # Reset flops keep the netlist's one tie cell per value on their unused
-# set or reset input, shared through buffers where the load needs it,
-# rather than a tie cell of their own each
+# set or reset input, and layout splits the tie nets by place where their
+# load needs it, rather than giving every flop a tie cell of its own
 export SKIP_REPAIR_TIE_FANOUT = 1
 
 ifeq ($(LNY_TOP),lny_router)
