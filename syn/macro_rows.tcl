@@ -28,9 +28,10 @@ set tallest 0
 
 # The platform's grid puts a VSS and VDD pair of M5 straps every 5.4 um,
 # covering 0.24 to 0.552 um from the core's left edge in each period. A
-# strap over a pin column blocks the pins' vias to M5 (one register file
-# of the first small router layout sat so), so we put every pin column in
-# the middle of the gap between two pairs.
+# strap over a pin column would lie where the pins need their vias to M5,
+# and one across the edge of a register file in the first small router
+# layout also left 44 of its supply vias out. So we put every pin column
+# in the middle of the gap between two pairs.
 set strap_pitch [expr {round(5.4 * $units)}]
 set gap_middle [expr {[$core xMin] + round(3.096 * $units)}]
 
