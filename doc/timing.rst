@@ -697,7 +697,9 @@ slot unit, ``lny_ni``, ``lny_time`` and ``lny_cfg``. The small router (about
 317,000 cells) is laid out whole. The results land in
 ``build/pnr/<build>/<top>/``, and a top is laid out again only when its
 netlist or the layout settings change. ``syn/layout_summary.py`` reads
-the flow's reports and prints the figures below. It fails when a report
+the flow's reports and prints the figures below, with the tie cells, the
+hold buffers, the routed skew of each clock and, where a top has a link
+crossing, the crossing's slack with propagated clocks. It fails when a report
 or a section is missing or a line does not parse, when a clock does not
 run at its target period, and when a top has a negative setup or hold
 slack at either corner, a DRC violation or an unrouted net.
