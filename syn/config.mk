@@ -36,13 +36,18 @@ export POST_FINAL_REPORT_TCL = $(LNY_ROOT)/syn/final_report.tcl
 export CORE_UTILIZATION = 45
 export PLACE_DENSITY    = 0.60
 
+# Reset flops keep the netlist's one tie cell per value on their unused
+# set or reset input, and layout splits the tie nets by place where their
+# load needs it, rather than giving every flop a tie cell of its own
+export SKIP_REPAIR_TIE_FANOUT = 1
+
 ifeq ($(LNY_TOP),lny_router)
-  # The router whole gets a lower utilization and a 10 um halo beside the
-  # register files. Detailed routing still leaves M4 and M5 faults along
-  # the edges of the stacked register files.
-  export CORE_UTILIZATION = 35
-  export PLACE_DENSITY    = 0.50
-  export MACRO_PLACE_HALO = 10 10
+  # Register files in rows at the top and bottom edges, a channel beside
+  # every pin edge (macro_rows.tcl)
+  export CORE_UTILIZATION     = 35
+  export PLACE_DENSITY        = 0.50
+  export MACRO_PLACE_HALO     = 4 4
+  export POST_MACRO_PLACE_TCL = $(LNY_ROOT)/syn/macro_rows.tcl
 endif
 ifeq ($(LNY_TOP),lny_switch)
   # At 40 % and 0.55 global routing ran out of tracks at the die edge
@@ -52,11 +57,13 @@ ifeq ($(LNY_TOP),lny_switch)
 endif
 ifeq ($(LNY_TOP),lny_ni)
   # The reorder buffer's 32 register files left 3,407 routing faults at
-  # their pin edges when packed 2 um apart. A wider halo and an M5 track
-  # along the inner end of their pins (macro_tracks.tcl) bring that down to
-  # 580, still on M4 at the pin edges of five of them.
-  export MACRO_PLACE_HALO     = 5 5
-  export POST_MACRO_PLACE_TCL = $(LNY_ROOT)/syn/macro_tracks.tcl
+  # their pin edges when packed 2 um apart, and 580 with a 5 um halo and
+  # an M5 track along the inner end of their pins. They now go in rows as
+  # in the router, on a die with room for four rows.
+  export CORE_UTILIZATION     = 35
+  export PLACE_DENSITY        = 0.50
+  export MACRO_PLACE_HALO     = 4 4
+  export POST_MACRO_PLACE_TCL = $(LNY_ROOT)/syn/macro_rows.tcl
 endif
 ifeq ($(LNY_TOP),lny_meso)
   # Few cells but hundreds of ports: the die must hold the pins

@@ -123,7 +123,7 @@ Of these, only the 8x8 command was run again since (last row):
 | `make test BUILD=small MESH=8x8 FAULTS=tests/maps/dead3_link2.map SEED=11` | 1 passed | 1,986 s (782 s build, 1,203 s run) |
 | `make sim MESH=8x8 TRAFFIC=uniform LOAD=0.9 SCHED=tests/sched/ring64.slt` | passes | 469 s, the 8x8 build taken from the compiler cache |
 | `make tap`, then the OpenOCD command below | four IDCODEs, the table written, all four routers armed | 1,003 s for `make tap` (251 s build), 747 s for the OpenOCD session |
-| `make pnr` | not run as one command; it starts with the small router, whose detailed routing fails (see known issues) | per top: 5.5 min for `lny_cfg` and `lny_time`, 7.4 min for `lny_link` and `lny_meso`, 15 min for `lny_switch` (and 30 min for its first attempt, which failed), 14 and 29 min for the two failed `lny_ni` attempts |
+| `make pnr` | not run as one command, because the small router whole still fails detailed routing and `lny_link` misses setup (see known issues). Each top was run with `PNR_TOPS` on the final RTL but the small router | synthesis and layout: 0.9 min for `lny_time`, 4.9 min for `lny_link`, `lny_meso` and `lny_cfg` in one call, 6.4 min for `lny_ni` and 7.9 min for `lny_switch`; layout alone 2.0 min for `lny_link` run again and 14.5 min for the small router |
 | `make test BUILD=small MESH=8x8 FAULTS=tests/maps/dead3_link2.map SEED=11`, again | 1 passed: 3,050 transactions, memory and order checks clean, 26,700 cycles. Run with the adaptive writes and the escape wait, before the NI took its epoch at the handshake and before the link and slot-unit changes | 1,968 s (425 s build, 1,543 s run), with NPROC=2 |
 
 All units are built and joined in `lny_router` and `lny_mesh`. `make test`
@@ -223,9 +223,9 @@ constraints of c26cca6.
 | worst slack, `lny_cfg` large | 0 or better at 384 MHz | +320.1 ps (34,168 cells), in the error log's sequence | `make synth SYNTH_TOP=lny_cfg BUILD=large` |
 | worst slack, `lny_router` large, whole tile | 0 or better at 384 MHz | +44.3 ps (578,770 cells), from a crossing FIFO entry into the slot unit's claim | `make synth SYNTH_TOP=lny_router BUILD=large` |
 | worst slack, `lny_router` small, whole tile | 0 or better at 384 MHz | +40.8 ps (346,348 cells), from a crossing FIFO entry into the slot unit's claim | `make synth SYNTH_TOP=lny_router BUILD=small` |
-| layout of `lny_link`, `lny_meso`, `lny_time` and `lny_cfg` (large) on ASAP7 | setup 0 or better at 384 MHz at the slow corner, hold clean at the fast corner, TCK at 50 MHz, DRC clean | setup +155.0, +401.6, +644.8 and +886.5 ps at WC; hold +11.5, +17.2, +33.0 and +19.2 ps at BC; TCK +1,686.8 ps setup and +31.0 ps hold (`lny_cfg`); 0 DRC violations and 0 unrouted nets each | `make pnr` (with `PNR_TOPS`) |
-| layout of `lny_switch` (large, with the slot unit), `lny_ni` (large) and `lny_router` (small, whole) | as above | missed. `lny_switch`: setup -50.9 ps at WC (`in_valid_i[0]` to `bypass_flit_q`), hold +11.7 ps at BC, 0 DRC, 345,827 cells, 43.0 % utilization, 15 minutes; +37.4 ps with the constraints before c26cca6. `lny_ni`: detailed routing left 580 faults, so no final report (+224.3 ps after global routing). `lny_router` small: 1,352 and 1,516 faults on earlier RTL, not run again | `make pnr` (with `PNR_TOPS`) |
-| routed netlists against the RTL | equivalent | `lny_link`, `lny_meso`, `lny_time`, `lny_cfg` and `lny_switch` equivalent (the switch in 282 s with its 60 register files compared at their pins); `lny_ni`'s netlist from the layout that failed detailed routing also equivalent; no netlist of the small router | `make equivalence` (with `PNR_TOPS`) |
+| layout of `lny_ni`, `lny_switch` (with the slot unit), `lny_meso`, `lny_time` and `lny_cfg` (large) on ASAP7 | setup 0 or better at 384 MHz at the slow corner, hold clean at the fast corner, TCK at 50 MHz, DRC clean | all five pass on c3fe902. Setup +754.3, +123.9, +122.2, +523.2 and +879.8 ps at WC; hold +17.0, +12.4, +21.7, +22.4 and +16.0 ps at BC; TCK +1,821.4 ps setup and +29.3 ps hold (`lny_cfg`); 0 DRC violations and 0 unrouted nets each. Hold buffers 2,015, 7,484, 0, 0 and 427; tie cells 5,518, 8,192, 12, 78 and 186. The meso unit's crossing, timed with propagated clocks against 37/64 cycle, has +395.2 ps at WC and +481.0 ps at BC (`doc/timing.rst`, Layouts after release 1.0) | `make pnr PNR_TOPS=large/<top> NPROC=3` |
+| layout of `lny_link` (large) and `lny_router` (small, whole) | as above | missed. `lny_link` on c3fe902: setup -85.1 ps at WC from the crossing FIFO entry `u_meso.entry_q` to the output `rx_early_valid_o`, which the crossing's 1,100 ps bound and the 781.2 ps output delay leave 318.8 ps; the rest meets (core clock +312.5 ps), hold +23.7 ps at BC, 0 DRC, 47.9 % utilization; its crossing with propagated clocks has +381.6 ps at WC. `lny_router` small, on 938b65f: detailed routing left 1,521 faults at the pin edges of the eleven `fakeregfile_128x64` in the bottom register-file row, so no final report; +79.3 ps setup after global routing, 37.8 % utilization, 5,273 hold buffers by the log | `make pnr PNR_TOPS=large/lny_link NPROC=3`, `make pnr PNR_TOPS=small/lny_router NPROC=3` |
+| routed netlists against the RTL | equivalent | `lny_ni`, `lny_switch` (60 register files compared at their pins), `lny_link`, `lny_meso`, `lny_time` and `lny_cfg` equivalent on c3fe902 (67 s for the NI, 4.5 min for the other five in one call); no netlist of the small router | `make equivalence PNR_TOPS=...` |
 | gate-level run of the synthesized small router, every flop starting at X | no X on an output after reset | passes: IDCODE and TILE_XY read, all four links trained by cycle 223, the netlist made time root, traffic through all five ports over 1,086 cycles, no X on an output; idle data fields carry X, which the bench allows. The routed netlist was not run | `make gls GLS_STAGE=synth` |
 | proofs | undecided fails | `lny_fifo`, `lny_rr_arb`, the TAP controller against the 16-state table, the switch allocator's grants, the NI receiver's generation check and the two banks with the commit at T, by induction (seconds each); the link's replay window bounded at 12 cycles, the NI's tags at 11, the input buffer's free list and the allocator's credits, pool and VC ownership at 5; 15 runs with 5 cover runs, 188 s with two jobs, and 33 s in the release CI run on six cores | `make formal` |
 | second slot model in the switch runs | no disagreement | 1,536 scheduled flits judged against `doc/slots.rst` over the 50 switch runs of the bench before `spec_order` and `dead_busy` were added, none failed, 9 cases left open where the specification allows either outcome | `make test TEST=switch` |
@@ -253,7 +253,7 @@ constraints of c26cca6.
 | the faulty-table mesh runs show little of a commit to new tables | `commit_turns` passes as a quiet commit with no packet straddling it, so it does not show old-epoch packets crossing it. `dr1` saw 131 fall-backs, 3 of them at a masked turn. No mesh run holds the adaptive VCs full at a router where review row DR-18 applies. The 128x128 maps were not run. `tests/maps/dead3.tbl` is generated by `make tables` from `tests/maps/dead3_4x4.map`, and the TAP mesh bench checks its turn masks in the shadow bank, a check not shown failing on a wrong mask |
 | `make saturation` and `make sim` use four tile phases and one wire flight | with a phase per tile the 8x8 mesh ran too slowly to finish. A phase per tile needs the `sim` test's `+tile_phases` plusarg, which the make target does not pass |
 | the switch meets 384 MHz before placement by +222.4 ps, short of the aim of about 10 % of the period | 8.5 % of the period on the current RTL (`make synth SYNTH_TOP=lny_switch BUILD=large`), from the slot unit's register request port into its read data. The port path from `in_valid_i` to `bypass_flit_q` that missed in layout was fixed in the RTL (the bypass register now loads on the output's claim, +1,396 ps at its endpoint). Of six synthesis attempts the best was +247.9 ps, with the buffer banks' read enables taken from the requests alone, which was not kept because the recorded equivalence proof of mutant m42 then failed at the `lny_in` ports. The synthesis tool's own layout estimate leaves 55 ps, on a port-to-port path from `in_valid_i` to `occupancy_o` |
-| layout misses on three tops | each after two attempts or more. `lny_switch` routes clean but misses setup by 50.9 ps at WC on a port path (`in_valid_i[0]` to `bypass_flit_q`, 30 % of the period outside); at 40 % utilization and density 0.55 global routing ran out of tracks beside the input buffers' register files, so the committed floorplan is 35 % and 0.50. With the constraints before c26cca6 (the straps still timed) the same RTL at 40 % routed with +37.4 ps. `lny_ni` ends detailed routing with 580 faults on M4 at the pin edges of five of the reorder buffer's `fakeregfile_128x64` macros, whose own M4 supply rails end 0.024 um from their signal pins (3,407 with a 2 um halo, 580 with a 5 um halo and `syn/macro_tracks.tcl`). The small router whole ended detailed routing with 2,051, 1,352 and 1,516 faults where register files are stacked, on earlier RTL, and was not laid out again; layout places 44,542 tie cells on the set inputs of its reset flops, which adds to the crowding. So there is no routed small router for the gate-level run, and `make pnr` as typed fails at its first top. At the fast corner the library lacks the A-to-Y arcs of XOR2 and XNOR2, so hold through those pins is not timed. The equivalence runs match registers freely and, with several clocks, leave the crossings unchecked |
+| layout misses on two tops | `lny_link` misses setup by 85.1 ps at WC on `rx_early_valid_o`, which comes from the crossing FIFO's entries through logic to a port and so has 1,100 ps less the 781.2 ps output delay. The path was there in the release layout too, when the crossing bound was 1,450 ps; the 1,100 ps bound that the crossing margin change set takes the difference. The fix (a register before the port, or a bound of its own for this output) belongs to the link The small router whole, laid out twice with its register files in rows (`syn/macro_rows.tcl`) on 938b65f, first stopped in global routing (macro pins off their tracks), then ended detailed routing with 1,521 faults on M4 at the pin edges of the eleven `fakeregfile_128x64` in its bottom row, ten mirrored and one not. The five in the top row and every other macro were clean, and why the bottom row failed was not found. The script now leaves every macro unmirrored, which the NI routed clean with, but the small router was not run again. So there is no routed small router for the gate-level run, and its skew and crossing slack are only estimated (169.4 ps, and +323.1 ps against 37/64 cycle at WC, with placement parasitics on the faulty layout), and `make pnr` as typed fails at its first top. At the fast corner the library lacks the A-to-Y arcs of XOR2 and XNOR2, so hold through those pins is not timed. The equivalence runs match registers freely and, with several clocks, leave the crossings unchecked |
 | the gate-level run covers the synthesized netlist only | `make gls GLS_STAGE=synth` passes after the crossing's read wires were held quiet until the first read point is placed, the switch's injection flit register was reset and the NI's tag state stopped loading from unwritten storage. The bench makes the netlist time root and waits 200 cycles before traffic, because no NI takes a request before its time is valid. In four-state runs the link transmitter's `sent_vc_q` loads X without a valid, and the TAP side's access registers stay X while TCK is idle. The time unit's step assertion fires at the first edge after reset in four states, so the run turns assertions off in the RTL neighbours |
 | a dead link direction under a CRC-error limit goes down about 1,000 cycles late | every window of CRC errors now counts toward the limit (so that a wire stuck at 1 on a quiet link retrains), so a direction that has really died first starts a keep retrain, which stalls until the 1,024-cycle step time-out (`doc/link.rst`) |
 | the flat 2x2 build does not delay the data wires and does not move the phase codes | the drift test therefore runs on the 4x4 build only |
@@ -277,10 +277,9 @@ constraints of c26cca6.
 | the crossing keeps 405 ps for the clock trees, and its pointer samples about 40 ps | the read point moved one step later and the CRC and sequence results are applied after the read edge, so every read stays more than 37/64 cycle (1,505 ps) after its write up to the drift retrain, and `syn/constraints.sdc` bounds the crossing at 1,100 ps (`doc/link.rst`). The write pointer's samples keep their 550 ps bound, which leaves about 40 ps for the same clock-tree difference, left as it is because a tighter bound pushes on layout. No routed tile has timed the crossing with propagated clocks. A link that is settling or waiting for its reload acts on the drift flag only when it is up |
 | `lny_link` alone misses its early-output port budget by 91.1 ps | `make synth SYNTH_TOP=lny_link BUILD=large`: at a pad of 0 the early outputs come straight from the crossing read, and the unit's standard 30 % output budget leaves 318.8 ps of the 1,100 ps bound for the link's part. The whole tile times that path and meets it by +40.8 ps (small) and +44.3 ps (large) before layout, which may not survive placement. Dropping the sequence check from the early valid at a pad of 0 would save about 100 ps but changes the documented early-output behaviour |
 | a rejoining root's CUT write is reasoned, not run | `doc/time.rst` (Reset) has a reset root write CUT with the mesh's value before ROOT, from the RTL (CUT resets to 128 and the root sends its own CUT in its floods). No mesh test resets the root |
-| hold at the fast corner rests on many delay buffers | the routed switch holds 72,932 hold buffers and the NI 31,326, because the port minimum delays (5 % of the period) are taken from the ideal clock edge while the clock tree's latency is 294 to 605 ps, and the register files' clock pins are reached about 300 ps before the flops. Clock skew is about 300 ps in both |
+| port timing assumes one insertion delay for the far end | the core ports are timed against `core_clk_io`, a virtual clock with a 300 ps source latency at both corners, which cut the switch's hold buffers from 72,932 to 7,484 and the NI's from 31,326 to 2,015. The trees themselves differ (the small router's reached its flops 324 to 498 ps after `clk_i` as the tree builder reported it, the units' 14 to 148 ps of routed skew at WC), so a tile whose tree is much faster or slower than 300 ps at the far end of a port shifts that port's hold or setup margin by the difference |
 | reads past an array's end | of the ten places the equivalence reference reported in release 1.0, eight are now guarded in the RTL (`lny_tdm_regs` two, `lny_tdm` two, `lny_in`, `lny_switch`, `lny_ni_inject`, `lny_cfg_count`), `lny_ram`'s row read is guarded for a one-row RAM and held by an assertion otherwise, and `lny_fifo`'s pointers are held below the depth by an assertion that runs in every simulation (the reference still reports it for a depth-3 FIFO in `lny_ni_sched`). The reference was run on each unit as it was changed, not on the merged tile |
 | the CI time on two cores was measured on older code | `.ci/run` pinned to two cores passed on b7630f7 in 3,936 s (65.6 min). Since then the switch bench gained three mutant rows (46 to 112 s each on six cores), the tables test slowed (67 to 76 s of processor time per build, from 16 to 18 s) and four unit benches gained covergroups, none of which was timed on two cores. On six cores the release code took 1,212 s (20.2 min) with a layout running on the other two. On two cores about 46 minutes went to lint and tests, in which the three mesh builds took 38 minutes of processor time, 19 minutes to elaboration and the mutant rows, and 71 s to the proofs. The recorded equivalence proofs (about 33 minutes on two cores) and the planted scheduled faults (48 minutes of processor time) are kept out of CI to stay within the time |
 | one AWID's ordered stream to one tile runs at 82 % of the injection rate on the 4x4 mesh | mesh test `write_rate` (4x4, seed 82, a `known` entry of `runs.long`): 96 back-to-back 16-beat writes with one AWID to one tile reach 0.770 beats a cycle, against the full rate of `doc/ni.rst` (Write rate). All go ordered on the request escape VC, and the target takes request flits four cycles in six on that VC alone, which points at the single VC's credit loop into the target's ejection buffer; the cause was not confirmed in the RTL. Rotating over two and four tiles runs at full rate. The NI bench's `stream_rate`, whose network model has no ejection limit, passes. The same test counts six adaptive writes where it expects four with four tiles. The NI completes a write for ordering when its response arrives, before its B reaches the core, so that count check may be stricter than `doc/ni.rst`; the memory and order checks found no swap |
 | an NI takes no AR or AW for one TIMEOUT after its time becomes valid | this is what keeps a restarted tile's new writes behind its old ones (`doc/ni.rst`, Packet lifetime), and with TIMEOUT at its reset value of 65,536 it holds the first request about 171 us. The mesh testbench writes TIMEOUT 65 until HOLD bit 5 clears after the first bring-up of the whole mesh (`doc/integration.rst`), and keeps the whole wait for a tile that rejoins. `reset_rewrite` rewrites only after the neighbours' fence, by which time the old writes are stale anyway, so it does not show what the wait adds |
 | weaknesses of the write ordering found by reasoning | with both park entries taken, a third write that must park stops the decision stage, so unrelated writes wait again (the DR-22 stall returns in that case). A request whose head is still in the NI when the old bank is released (waiting for W beats, or parked) leaves with the old epoch and is dropped and logged by a router, after its source has timed it out. During a quiet commit the core can issue no AR or AW for the whole drain. With TIMEOUT at 0 a request taken before an epoch change whose head leaves after the release is dropped and never answered. `lny_ni_order` has no formal proof and no mutant rows, and the NI bench's network model delivers packets of a released bank instead of dropping them |
-| the layout figures are those of release 1.0 | `make pnr`, `make equivalence` and `make gls` have not been run on the current RTL, whose link, crossing, switch, NI and slot unit have changed |
