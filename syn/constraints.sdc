@@ -181,6 +181,13 @@ if {[llength [get_cells -quiet {u_rst_sync*}]] > 0} {
   set_false_path -from [get_ports rst_ni]
 }
 
+# Inside the link and crossing units rst_ni also clears the write side's
+# reset synchronizer on the forwarded clock, which retimes its release
+# there, so that path is not timed either
+if {[llength $rx_clocks] > 0} {
+  set_false_path -from [get_ports rst_ni] -to [get_clocks $rx_clocks]
+}
+
 # Every other data port belongs to the core clock but the TAP ones
 set core_inputs {}
 foreach port [all_inputs -no_clocks] {
