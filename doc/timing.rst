@@ -1281,10 +1281,11 @@ Synthesis of every unit
 -----------------------
 
 Every unit and both tiles were synthesized with
-``make synth SYNTH_TOP=<top> BUILD=<build>`` on the release RTL with the
-constraints of c26cca6 and the 260 ps synthesis margin, reported at the
+``make synth SYNTH_TOP=<top> BUILD=<build>`` on the current RTL with the
+constraints of this tree and the 260 ps synthesis margin, reported at the
 full period. The figures are the synthesis tool's own, with ideal clocks
-and before placement. No endpoint fails in any of them.
+and before placement. Only ``lny_link`` alone misses, at a port whose
+path the whole tile times and meets.
 
 .. list-table::
    :header-rows: 1
@@ -1294,41 +1295,39 @@ and before placement. No endpoint fails in any of them.
      - worst slack (ps)
      - worst path
    * - ``lny_link``
-     - 34,405
-     - +208.3
-     - crossing FIFO entry to the pad's ``length_q``
+     - 35,500
+     - -77.3
+     - crossing FIFO entry to the ``rx_early_valid_o`` port, whose output
+       budget leaves about 320 ps of the 1,100 ps crossing bound
    * - ``lny_meso``
-     - 14,441
-     - +338.8
-     - ``write_pointer_q`` to ``sample_rise_q``
+     - 14,446
+     - +159.5
+     - crossing FIFO entry to the ``read_wires_o`` port
    * - ``lny_tdm``
-     - 31,037
-     - +489.6
-     - ``sched_delivered_i`` to ``u_regs.delivered_q``
+     - 30,690
+     - +475.8
+     - register request port to ``u_regs.rdata_q``
    * - ``lny_switch``
-     - 236,297
-     - +169.4
-     - ``in_flit_i`` to the input's ``second_choice_q``
+     - 235,775
+     - +283.9
+     - ``in_valid_i`` to the ``occupancy_o`` port
    * - ``lny_ni``
-     - 150,989
-     - +149.1
-     - ``time_valid_i`` through a gate driving 60 loads to
-       ``u_read_tags.ordered_q``
+     - 166,467
+     - +359.2
+     - the manager's command queue into its read records
    * - ``lny_time``
-     - 6,588
-     - +378.5
-     - sync stage into the time's high half
+     - 6,616
+     - +397.7
+     - ``sync_rx_msg_i`` into the sync stage
    * - ``lny_cfg``
-     - 34,093
-     - +382.3
+     - 33,947
+     - +241.7
      - the error log's ``capture_valid_q`` to ``place_sequence_q``
    * - ``lny_router`` (large)
-     - 562,387
-     - +136.1
-     - crossing FIFO entry to ``u_rx.wire_error_o``; core clock alone
-       from +191.5
+     - 579,358
+     - +94.6
+     - crossing FIFO entry to ``u_tdm.claim_empty_q``
    * - ``lny_router`` (small)
-     - 347,835
-     - +105.1
-     - crossing FIFO entry to ``u_tdm.claim_empty_q``; core clock alone
-       from +262.4
+     - 346,345
+     - +24.0
+     - crossing FIFO entry to ``u_tdm.claim_single_q``

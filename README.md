@@ -182,8 +182,9 @@ below was measured on the release RTL (that of e172d12, unchanged since but
 for one comment) unless its row says otherwise. The long mesh runs are from
 one `make test TEST=mesh RUNS=long` on a fresh clone, with the entries of
 `runs.long` put in another order and five simulations at once on a loaded
-machine, so their times are only a guide. Synthesis and layout use the
-constraints of c26cca6.
+machine, so their times are only a guide. The synthesis rows were
+measured on the current RTL with the constraints of this tree, whose core
+ports are timed from a clock with the tile's expected insertion delay.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -214,15 +215,15 @@ constraints of c26cca6.
 | OpenOCD bring-up command on a four-router chain | works as typed | `tap_mesh` (TCK at half the core clock): four IDCODEs read, router 2's shadow bank holds the file's table, all four routers commit at 0x9C40, the session taking 8,903 TCK cycles (12,935 before redundant scans left the Tcl procedures). At a 50 MHz TCK against 384 MHz tiles (small build) the session takes 5,151 TCK cycles (7,167 before) and ends at core cycle 40,265, and the fixed 0x9C40 commit is armed on all four routers, the last at time 39,810 against the last arm time of 39,936. The timed long entry follows `doc/tap.rst` (flood, read TIME, commit at a later T) and all four routers flip at T in the same cycle (547 s). The large timed entry and `make tap` as typed were not run on the current code | `make test TEST=tap_mesh`, `make test TEST=tap_mesh RUNS=long BUILD=small` |
 | link retry model | no error | no error, 901,705 states, 266 s on four threads of a loaded machine | `make model` |
 | table-commit model | no error | no error, 1,356,786 states, 30 s on four threads (loaded) | `make model` |
-| worst slack, `lny_link` large | 0 or better at 384 MHz | missed: -91.1 ps (35,172 cells) at the `rx_early_valid_o` port, because the unit's 30 % output budget leaves 318.8 ps of the 1,100 ps crossing bound for the link's part; the crossing inside the unit from +122.5 ps, paths on the core clock alone from +303.8 ps. The whole tile times this path and meets it (rows below) | `make synth SYNTH_TOP=lny_link BUILD=large` |
-| worst slack, `lny_meso` large | 0 or better at 384 MHz | +159.5 ps (14,440 cells), from the FIFO's entries to the `read_wires_o` port under the 1,100 ps crossing bound | `make synth SYNTH_TOP=lny_meso BUILD=large` |
-| worst slack, `lny_switch` large, with the slot unit | 0 or better at 384 MHz, about 10 % spare | +222.4 ps, 8.5 % of the period (235,636 cells), from the slot unit's register request port into its read data | `make synth SYNTH_TOP=lny_switch BUILD=large` |
-| worst slack, `lny_ni` large | 0 or better at 384 MHz | +273.2 ps (166,870 cells), from `time_load_i` into a write tag's `waiting_q` | `make synth SYNTH_TOP=lny_ni BUILD=large` |
-| worst slack, `lny_time` large | 0 or better at 384 MHz | +378.5 ps (6,588 cells), from the sync stage into the time's high half | `make synth SYNTH_TOP=lny_time BUILD=large` |
-| worst slack, `lny_tdm` large | 0 or better at 384 MHz | +453.8 ps (30,659 cells), from `sched_injected_i` into its counter | `make synth SYNTH_TOP=lny_tdm BUILD=large` |
-| worst slack, `lny_cfg` large | 0 or better at 384 MHz | +320.1 ps (34,168 cells), in the error log's sequence | `make synth SYNTH_TOP=lny_cfg BUILD=large` |
-| worst slack, `lny_router` large, whole tile | 0 or better at 384 MHz | +44.3 ps (578,770 cells), from a crossing FIFO entry into the slot unit's claim | `make synth SYNTH_TOP=lny_router BUILD=large` |
-| worst slack, `lny_router` small, whole tile | 0 or better at 384 MHz | +40.8 ps (346,348 cells), from a crossing FIFO entry into the slot unit's claim | `make synth SYNTH_TOP=lny_router BUILD=small` |
+| worst slack, `lny_link` large | 0 or better at 384 MHz | missed: -77.3 ps (35,500 cells) at the `rx_early_valid_o` port, from a crossing FIFO entry, because the unit's output budget leaves about 320 ps of the 1,100 ps crossing bound for the link's part. The whole tile times this path and meets it (rows below) | `make synth SYNTH_TOP=lny_link BUILD=large` |
+| worst slack, `lny_meso` large | 0 or better at 384 MHz | +159.5 ps (14,446 cells), from the FIFO's entries to the `read_wires_o` port under the 1,100 ps crossing bound | `make synth SYNTH_TOP=lny_meso BUILD=large` |
+| worst slack, `lny_switch` large, with the slot unit | 0 or better at 384 MHz, about 10 % spare | +283.9 ps, 10.9 % of the period (235,775 cells), from `in_valid_i` to the `occupancy_o` port | `make synth SYNTH_TOP=lny_switch BUILD=large` |
+| worst slack, `lny_ni` large | 0 or better at 384 MHz | +359.2 ps (166,467 cells), in the manager's read records | `make synth SYNTH_TOP=lny_ni BUILD=large` |
+| worst slack, `lny_time` large | 0 or better at 384 MHz | +397.7 ps (6,616 cells), from `sync_rx_msg_i` into the sync stage | `make synth SYNTH_TOP=lny_time BUILD=large` |
+| worst slack, `lny_tdm` large | 0 or better at 384 MHz | +475.8 ps (30,690 cells), from the register request port into the read data | `make synth SYNTH_TOP=lny_tdm BUILD=large` |
+| worst slack, `lny_cfg` large | 0 or better at 384 MHz | +241.7 ps (33,947 cells), in the error log's sequence | `make synth SYNTH_TOP=lny_cfg BUILD=large` |
+| worst slack, `lny_router` large, whole tile | 0 or better at 384 MHz | +94.6 ps (579,358 cells), from a crossing FIFO entry into the slot unit's claim | `make synth SYNTH_TOP=lny_router BUILD=large` |
+| worst slack, `lny_router` small, whole tile | 0 or better at 384 MHz | +24.0 ps (346,345 cells), from a crossing FIFO entry into the slot unit's claim | `make synth SYNTH_TOP=lny_router BUILD=small` |
 | layout of `lny_ni`, `lny_switch` (with the slot unit), `lny_meso`, `lny_time` and `lny_cfg` (large) on ASAP7 | setup 0 or better at 384 MHz at the slow corner, hold clean at the fast corner, TCK at 50 MHz, DRC clean | all five pass on c3fe902. Setup +754.3, +123.9, +122.2, +523.2 and +879.8 ps at WC; hold +17.0, +12.4, +21.7, +22.4 and +16.0 ps at BC; TCK +1,821.4 ps setup and +29.3 ps hold (`lny_cfg`); 0 DRC violations and 0 unrouted nets each. Hold buffers 2,015, 7,484, 0, 0 and 427; tie cells 5,518, 8,192, 12, 78 and 186. The meso unit's crossing, timed with propagated clocks against 37/64 cycle, has +395.2 ps at WC and +481.0 ps at BC (`doc/timing.rst`, Layouts after release 1.0) | `make pnr PNR_TOPS=large/<top> NPROC=3` |
 | layout of `lny_link` (large) and `lny_router` (small, whole) | as above | missed. `lny_link` on c3fe902: setup -85.1 ps at WC from the crossing FIFO entry `u_meso.entry_q` to the output `rx_early_valid_o`, which the crossing's 1,100 ps bound and the 781.2 ps output delay leave 318.8 ps; the rest meets (core clock +312.5 ps), hold +23.7 ps at BC, 0 DRC, 47.9 % utilization; its crossing with propagated clocks has +381.6 ps at WC. `lny_router` small, on 938b65f: detailed routing left 1,521 faults at the pin edges of the eleven `fakeregfile_128x64` in the bottom register-file row, so no final report; +79.3 ps setup after global routing, 37.8 % utilization, 5,273 hold buffers by the log | `make pnr PNR_TOPS=large/lny_link NPROC=3`, `make pnr PNR_TOPS=small/lny_router NPROC=3` |
 | routed netlists against the RTL | equivalent | `lny_ni`, `lny_switch` (60 register files compared at their pins), `lny_link`, `lny_meso`, `lny_time` and `lny_cfg` equivalent on c3fe902 (67 s for the NI, 4.5 min for the other five in one call); no netlist of the small router | `make equivalence PNR_TOPS=...` |
@@ -252,7 +253,7 @@ constraints of c26cca6.
 | the table builder falls back to up*/down* where its search does not settle | on the seed-1 16x16 maps with 1 % and 3 % of tiles and links dead the builder says so and falls back (self-check passes, largest table 13 and 18 rectangles, 59 and 168 routers over 8). The 128x128 maps were not run. A 16x16 seed-2 map at 1 % settled |
 | the faulty-table mesh runs show little of a commit to new tables | `commit_turns` passes as a quiet commit with no packet straddling it, so it does not show old-epoch packets crossing it. `dr1` saw 131 fall-backs, 3 of them at a masked turn. No mesh run holds the adaptive VCs full at a router where review row DR-18 applies. The 128x128 maps were not run. `tests/maps/dead3.tbl` is generated by `make tables` from `tests/maps/dead3_4x4.map`, and the TAP mesh bench checks its turn masks in the shadow bank, a check not shown failing on a wrong mask |
 | `make saturation` and `make sim` use four tile phases and one wire flight | with a phase per tile the 8x8 mesh ran too slowly to finish. A phase per tile needs the `sim` test's `+tile_phases` plusarg, which the make target does not pass |
-| the switch meets 384 MHz before placement by +222.4 ps, short of the aim of about 10 % of the period | 8.5 % of the period on the current RTL (`make synth SYNTH_TOP=lny_switch BUILD=large`), from the slot unit's register request port into its read data. The port path from `in_valid_i` to `bypass_flit_q` that missed in layout was fixed in the RTL (the bypass register now loads on the output's claim, +1,396 ps at its endpoint). Of six synthesis attempts the best was +247.9 ps, with the buffer banks' read enables taken from the requests alone, which was not kept because the recorded equivalence proof of mutant m42 then failed at the `lny_in` ports. The synthesis tool's own layout estimate leaves 55 ps, on a port-to-port path from `in_valid_i` to `occupancy_o` |
+| the switch's spare slack before placement moves with the constraints | `make synth SYNTH_TOP=lny_switch BUILD=large` gives +283.9 ps (10.9 % of the period) with this tree's constraints and gave +222.4 ps (8.5 %) on the same RTL before the core ports were timed from a clock with the tile's insertion delay, because synthesis spends spare slack on area. The port path from `in_valid_i` to `bypass_flit_q` that missed in the release layout was fixed in the RTL (the bypass register now loads on the output's claim), and the routed switch meets setup by +123.9 ps |
 | layout misses on two tops | `lny_link` misses setup by 85.1 ps at WC on `rx_early_valid_o`, which comes from the crossing FIFO's entries through logic to a port and so has 1,100 ps less the 781.2 ps output delay. The path was there in the release layout too, when the crossing bound was 1,450 ps; the 1,100 ps bound that the crossing margin change set takes the difference. The fix (a register before the port, or a bound of its own for this output) belongs to the link The small router whole, laid out twice with its register files in rows (`syn/macro_rows.tcl`) on 938b65f, first stopped in global routing (macro pins off their tracks), then ended detailed routing with 1,521 faults on M4 at the pin edges of the eleven `fakeregfile_128x64` in its bottom row, ten mirrored and one not. The five in the top row and every other macro were clean, and why the bottom row failed was not found. The script now leaves every macro unmirrored, which the NI routed clean with, but the small router was not run again. So there is no routed small router for the gate-level run, and its skew and crossing slack are only estimated (169.4 ps, and +323.1 ps against 37/64 cycle at WC, with placement parasitics on the faulty layout), and `make pnr` as typed fails at its first top. At the fast corner the library lacks the A-to-Y arcs of XOR2 and XNOR2, so hold through those pins is not timed. The equivalence runs match registers freely and, with several clocks, leave the crossings unchecked |
 | the gate-level run covers the synthesized netlist only | `make gls GLS_STAGE=synth` passes after the crossing's read wires were held quiet until the first read point is placed, the switch's injection flit register was reset and the NI's tag state stopped loading from unwritten storage. The bench makes the netlist time root and waits 200 cycles before traffic, because no NI takes a request before its time is valid. In four-state runs the link transmitter's `sent_vc_q` loads X without a valid, and the TAP side's access registers stay X while TCK is idle. The time unit's step assertion fires at the first edge after reset in four states, so the run turns assertions off in the RTL neighbours |
 | a dead link direction under a CRC-error limit goes down about 1,000 cycles late | every window of CRC errors now counts toward the limit (so that a wire stuck at 1 on a quiet link retrains), so a direction that has really died first starts a keep retrain, which stalls until the 1,024-cycle step time-out (`doc/link.rst`) |
@@ -275,7 +276,7 @@ constraints of c26cca6.
 | the hierarchical mesh build can race on a block's precompiled header or archive | `dv/scripts/run_tests` builds once more on exactly those failures |
 | register-file macro behaviour is assumed | `lny_ram` relies on the macro holding its read data between reads, an active-high write mask and old data on a read-write collision, which the Liberty files do not state |
 | the crossing keeps 405 ps for the clock trees, and its pointer samples about 40 ps | the read point moved one step later and the CRC and sequence results are applied after the read edge, so every read stays more than 37/64 cycle (1,505 ps) after its write up to the drift retrain, and `syn/constraints.sdc` bounds the crossing at 1,100 ps (`doc/link.rst`). The write pointer's samples keep their 550 ps bound, which leaves about 40 ps for the same clock-tree difference, left as it is because a tighter bound pushes on layout. No routed tile has timed the crossing with propagated clocks. A link that is settling or waiting for its reload acts on the drift flag only when it is up |
-| `lny_link` alone misses its early-output port budget by 91.1 ps | `make synth SYNTH_TOP=lny_link BUILD=large`: at a pad of 0 the early outputs come straight from the crossing read, and the unit's standard 30 % output budget leaves 318.8 ps of the 1,100 ps bound for the link's part. The whole tile times that path and meets it by +40.8 ps (small) and +44.3 ps (large) before layout, which may not survive placement. Dropping the sequence check from the early valid at a pad of 0 would save about 100 ps but changes the documented early-output behaviour |
+| `lny_link` alone misses its early-output port budget by 77.3 ps before placement and 85.1 ps after | `make synth SYNTH_TOP=lny_link BUILD=large` and `make pnr`: at a pad of 0 the early outputs come straight from the crossing read, and the unit's standard 30 % output budget leaves 318.8 ps of the 1,100 ps bound for the link's part. The whole tile times that path and meets it by +24.0 ps (small) and +94.6 ps (large) before layout, which may not survive placement. Dropping the sequence check from the early valid at a pad of 0 would save about 100 ps but changes the documented early-output behaviour |
 | a rejoining root's CUT write is reasoned, not run | `doc/time.rst` (Reset) has a reset root write CUT with the mesh's value before ROOT, from the RTL (CUT resets to 128 and the root sends its own CUT in its floods). No mesh test resets the root |
 | port timing assumes one insertion delay for the far end | the core ports are timed against `core_clk_io`, a virtual clock with a 300 ps source latency at both corners, which cut the switch's hold buffers from 72,932 to 7,484 and the NI's from 31,326 to 2,015. The trees themselves differ (the small router's reached its flops 324 to 498 ps after `clk_i` as the tree builder reported it, the units' 14 to 148 ps of routed skew at WC), so a tile whose tree is much faster or slower than 300 ps at the far end of a port shifts that port's hold or setup margin by the difference |
 | reads past an array's end | of the ten places the equivalence reference reported in release 1.0, eight are now guarded in the RTL (`lny_tdm_regs` two, `lny_tdm` two, `lny_in`, `lny_switch`, `lny_ni_inject`, `lny_cfg_count`), `lny_ram`'s row read is guarded for a one-row RAM and held by an assertion otherwise, and `lny_fifo`'s pointers are held below the depth by an assertion that runs in every simulation (the reference still reports it for a depth-3 FIFO in `lny_ni_sched`). The reference was run on each unit as it was changed, not on the merged tile |
