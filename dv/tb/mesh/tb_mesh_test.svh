@@ -93,6 +93,17 @@ class mesh_test;
     phase = PhaseTrain;
     while (configured < map.live_count()) wait_cycles(1);
     $display("cycle %0d: bring-up done on %0d tiles, traffic starts", cycle, configured);
+
+    // The drivers serve register accesses only in the traffic phase, so the
+    // cores are held at load 0 meanwhile
+    if (bring_up_round == 1 && !$test$plusargs("full_start_wait")) begin
+      int load = load_permille;
+      load_permille = 0;
+      phase = PhaseTraffic;
+      end_start_wait();
+      phase = PhaseTrain;
+      load_permille = load;
+    end
   endtask
 
   // The NIs take no AR or AW for TIMEOUT cycles after their time becomes
@@ -153,12 +164,6 @@ class mesh_test;
   // Until every live core has issued its share
   virtual task traffic();
     phase = PhaseTraffic;
-    if (bring_up_round == 1 && !$test$plusargs("full_start_wait")) begin
-      int load = load_permille;
-      load_permille = 0;
-      end_start_wait();
-      load_permille = load;
-    end
     forever begin
       bit done = 1;
       wait_cycles(1);

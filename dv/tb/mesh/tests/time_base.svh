@@ -204,9 +204,9 @@ virtual class time_base_test extends timed_test;
   // The first cycle with the new epoch must be the one whose time is T.
   // A head shown on the injection port in cycle t was chosen in cycle
   // t - 1 and carries the epoch that the NI registered in cycle t - 2.
-  // Outside a quiet drain a write or atomic carries the epoch of its
-  // ordering decision instead, which comes before its injection, so after
-  // T it may still carry the old epoch, but never the new one before.
+  // A request carries the epoch of its AR or AW handshake instead, which
+  // comes before its injection, so after T it may still carry the old
+  // epoch, but never the new one before.
   function void watch_tile(int tile);
     longint unsigned now = tile_view[tile].time_value;
     if (last_epoch.exists(tile) && tile_view[tile].epoch !== last_epoch[tile] &&
@@ -220,8 +220,8 @@ virtual class time_base_test extends timed_test;
       if (flit.head && !head_time.exists(key)) begin
         head_t head = unpack_head(flit.data);
         bit    wanted = (now - 2 >= commit_at) ? new_epoch : !new_epoch;
-        bit    decided = (head.base.kind == KIND_WRITE_REQ ||
-                          head.base.kind == KIND_ATOMIC_REQ) && !quiet_commit;
+        bit    decided = head.base.kind == KIND_READ_REQ || head.base.kind == KIND_WRITE_REQ ||
+                         head.base.kind == KIND_ATOMIC_REQ;
         if (head.base.epoch != wanted && !(decided && head.base.epoch == !new_epoch)) begin
           epoch_errors++;
           if (epoch_errors <= 10)
