@@ -76,7 +76,7 @@ make test TEST=link BUILD=small
 make test TEST=mesh RUNS=long  # 4x4 and 8x8 mesh runs, outside CI
 make test BUILD=small MESH=8x8 FAULTS=tests/maps/dead3_link2.map SEED=11
 make sim MESH=8x8 TRAFFIC=uniform LOAD=0.9 SCHED=tests/sched/ring64.slt
-make saturation MAP=tests/maps/dead3.map  # 8x8, fault-free against MAP
+make saturation MAP=tests/maps/dead3.map ESCAPE_WAIT=15  # 8x8, fault-free against MAP
 make tables MAP=tests/maps/dead3.map      # one table file per router
 make tap                       # 4x4 mesh serving remote_bitbang to OpenOCD
 make model                     # protocol models, outside CI
@@ -153,8 +153,10 @@ builds. At the mesh level it runs:
   the NI's timeout, and the flit, CRC-error, rewind and retrain counters
   against counts taken from the wires;
 - a 4x4 large mesh built with a testbench tile as a hierarchical block:
-  AXI traffic, ordering, bit flips, stuck wires, a killed link, and phase
-  drift past half a cycle with a keep retrain on both ends;
+  AXI traffic, ordering per source, AWID and tile, bit flips, stuck
+  wires, a killed link, phase drift past half a cycle with a keep retrain
+  on both ends, and a source tile reset in mid-stream of same-ID writes
+  with a rewrite of the same word after its bring-up;
 - an 8x8 small mesh with three dead tiles and two dead links
   (`dead3_link2`), AXI traffic;
 - the OpenOCD bring-up command against a 4x4 small mesh.
