@@ -28,8 +28,6 @@ class mesh_test_drift extends mesh_test;
       drift_port = $urandom % MeshPorts;
     end while (!map.tile_alive(drift_tile) || !map.link_alive(drift_tile, drift_port));
     neighbour = map.neighbour(drift_tile, drift_port);
-    first_code[0] = int'(phase_code(drift_tile, drift_port));
-    first_code[1] = int'(phase_code(neighbour, drift_port ^ 2));
 
     // One retrain per end is what the checks below expect
     if (drift_steps(drift_tile, drift_port) > 2 * DriftLimit ||
@@ -38,6 +36,11 @@ class mesh_test_drift extends mesh_test;
                      drift_total));
 
     phase = PhaseTraffic;
+
+    // The monitor counts from the code each end trained on, which can sit a
+    // step from the model's code when the phase lies on a step boundary
+    read_trained_code(drift_tile, drift_port, first_code[0]);
+    read_trained_code(neighbour, drift_port ^ 2, first_code[1]);
     wait_cycles(300);
     $display("cycle %0d: link %0d %s drifts by %0d ps", cycle, drift_tile, port_name(drift_port),
              drift_total);
@@ -61,6 +64,15 @@ class mesh_test_drift extends mesh_test;
     int start = (clock_phase[next] + flight[4*tile+port] - clock_phase[tile] + 2 * Period) % Period;
     return (64 * (start + drift_total)) / Period - (64 * start) / Period;
   endfunction
+
+  task read_trained_code(int tile, int port, output int code);
+    register_op phase_word = new();
+    phase_word.addr = link_register(port, 'h05);
+    register_access(tile, phase_word);
+    if (phase_word.error)
+      fail($sformatf("tile %0d port %s: PHASE read refused", tile, port_name(port)));
+    code = int'(phase_word.data[5:0]);
+  endtask
 
   // Each end must have made a keep retrain just past half a cycle of drift,
   // without a link-down, and be up again
