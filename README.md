@@ -211,7 +211,7 @@ ports are timed from a clock with the tile's expected insertion delay.
 | commit under best-effort traffic, 4x4 large mesh | no loss, duplicate or misdelivery | scoreboard clean, 16 routers flip at T, 3 packets straddle T, 4 same-ID write pairs in order, a timed-out write answered | `make test TEST=mesh RUNS=long` (`commit_straddle`, seed 36) |
 | commit under best-effort traffic, 8x8 small mesh, a phase per tile | no loss, duplicate or misdelivery | scoreboard and memory check clean on seeds 37, 46 and 47: 64 routers flip at T, 34 and 22 packets straddle T on seeds 37 and 46, 4 same-ID write pairs in order (about 24,000 cycles, 15 to 31 minutes each). Seed 47 passed after the test allowed SLVERR on the one request still open at the held target when its hold began, which `doc/ni.rst` gives for a request that times out | `make test TEST=mesh RUNS=long` (`commit_straddle`, seeds 37, 46, 47) |
 | commit at T, 8x8 small mesh, a phase per tile | same time value at every router | all 64 routers flip at T, largest counter difference 1 across the commit (64,000 samples) | `make test TEST=mesh RUNS=long` (`commit_time`, seed 35) |
-| phase drift past half a cycle, 4x4 large mesh | retrain, scoreboard clean | one keep retrain on each end at 33 steps, nothing lost | `make test TEST=mesh` (test `drift`) |
+| phase drift past half a cycle, 4x4 large mesh | retrain at 33 steps, scoreboard clean | fails on the current RTL (a `known` entry): the link tile 0 E, trained at code 33, retrains after its code has moved 32 steps. One keep retrain on each end at 33 steps and nothing lost on release 1.0 and on the link unit's own branch, where the test drove another link | `make test TEST=mesh` (test `drift`) |
 | saturation throughput with three dead tiles against the fault-free mesh from the same run, 8x8 small, uniform random | 70 % or more | missed on every map. Best figure each (seed 21): `dead3` 63.6 % (1.205 against 1.893 transactions per cycle, ESCAPE_WAIT 15; 59.9 % at 0), `edge3` 68.3 % (1.417 against 2.077, ESCAPE_WAIT 0; 67.9 % at 15), `pair3` 58.7 % (1.112 against 1.893, ESCAPE_WAIT 15; 49.0 % at 0), `random3_seed1` 66.6 % (1.384 against 2.077, ESCAPE_WAIT 0; 65.3 % at 15). Narrowest-cut bounds 79.8, 79.8, 75.0 and 81.3 %. Escape VCs carry 9 to 35 % of the request flits at these figures, against 85 to 90 % in release 1.0, which reached 50.7, 59.2, 40.9 and 58.5 %. Past the knee delivery falls (see known issues) | `make saturation MAP=tests/maps/<map>.map ESCAPE_WAIT=<0 or 15>`; `dead3` at 0 through make itself, the other seven from a copy of the same build with the same plusargs, two at a time |
 | busiest escape link of the builder's tables, 8x8 small | | dead3 284, dead3_link2 284, random3_seed1 288, edge3 286, pair3 386 routes, against 128 for XY on the fault-free mesh | `make test TEST=tables` |
 | OpenOCD bring-up command on a four-router chain | works as typed | `tap_mesh` (TCK at half the core clock): four IDCODEs read, router 2's shadow bank holds the file's table, all four routers commit at 0x9C40, the session taking 8,903 TCK cycles (12,935 before redundant scans left the Tcl procedures). At a 50 MHz TCK against 384 MHz tiles (small build) the session takes 5,151 TCK cycles (7,167 before) and ends at core cycle 40,265, and the fixed 0x9C40 commit is armed on all four routers, the last at time 39,810 against the last arm time of 39,936. The timed long entry follows `doc/tap.rst` (flood, read TIME, commit at a later T) and all four routers flip at T in the same cycle (547 s). The large timed entry and `make tap` as typed were not run on the current code | `make test TEST=tap_mesh`, `make test TEST=tap_mesh RUNS=long BUILD=small` |
@@ -286,3 +286,4 @@ ports are timed from a clock with the tile's expected insertion delay.
 | one AWID's ordered stream to one tile runs at 82 % of the injection rate on the 4x4 mesh | mesh test `write_rate` (4x4, seed 82, a `known` entry of `runs.long`): 96 back-to-back 16-beat writes with one AWID to one tile reach 0.770 beats a cycle, against the full rate of `doc/ni.rst` (Write rate). All go ordered on the request escape VC, and the target takes request flits four cycles in six on that VC alone, which points at the single VC's credit loop into the target's ejection buffer; the cause was not confirmed in the RTL. Rotating over two and four tiles runs at full rate. The NI bench's `stream_rate`, whose network model has no ejection limit, passes. The same test counts six adaptive writes where it expects four with four tiles. The NI completes a write for ordering when its response arrives, before its B reaches the core, so that count check may be stricter than `doc/ni.rst`; the memory and order checks found no swap |
 | an NI takes no AR or AW for one TIMEOUT after its time becomes valid | this is what keeps a restarted tile's new writes behind its old ones (`doc/ni.rst`, Packet lifetime), and with TIMEOUT at its reset value of 65,536 it holds the first request about 171 us. The mesh testbench writes TIMEOUT 65 until HOLD bit 5 clears after the first bring-up of the whole mesh (`doc/integration.rst`), and keeps the whole wait for a tile that rejoins. `reset_rewrite` rewrites only after the neighbours' fence, by which time the old writes are stale anyway, so it does not show what the wait adds |
 | weaknesses of the write ordering found by reasoning | with both park entries taken, a third write that must park stops the decision stage, so unrelated writes wait again (the DR-22 stall returns in that case). A request whose head is still in the NI when the old bank is released (waiting for W beats, or parked) leaves with the old epoch and is dropped and logged by a router, after its source has timed it out. During a quiet commit the core can issue no AR or AW for the whole drain. With TIMEOUT at 0 a request taken before an epoch change whose head leaves after the release is dropped and never answered. `lny_ni_order` has no formal proof and no mutant rows, and the NI bench's network model delivers packets of a released bank instead of dropping them |
+| two mesh CI runs fail on the current RTL and are `known` | `drift` (4x4, seed 10): after the bench's shortened start wait changed the random link choice, the driven link (tile 0 E, trained at code 33, read from its PHASE register) retrains when its code has moved 32 steps, where `doc/link.rst` (Drift) says the monitor flags at 33; whether the monitor or the document is wrong was not traced. `sched_demote` (2x2, seed 49): scheduled flit 165 (tile 3 to 0) enters its source router at time 2117 against its launch time 2114; seed 50 passes, and the cause was not traced. Both appeared only in the last CI runs, after the write ordering, link, slot-unit and bench changes had all been merged |
