@@ -232,9 +232,9 @@ ports are timed from a clock with the tile's expected insertion delay.
 | gate-level run of the synthesized small router, every flop starting at X | no X on an output after reset | passes: IDCODE and TILE_XY read, all four links trained by cycle 223, the netlist made time root, traffic through all five ports over 1,086 cycles, no X on an output; idle data fields carry X, which the bench allows. The routed netlist was not run | `make gls GLS_STAGE=synth` |
 | proofs | undecided fails | `lny_fifo`, `lny_rr_arb`, the TAP controller against the 16-state table, the switch allocator's grants, the NI receiver's generation check and the two banks with the commit at T, by induction (seconds each); the link's replay window bounded at 12 cycles, the NI's tags at 11, the input buffer's free list and the allocator's credits, pool and VC ownership at 5; 15 runs with 5 cover runs, 188 s with two jobs, and 33 s in the release CI run on six cores | `make formal` |
 | second slot model in the switch runs | no disagreement | 1,536 scheduled flits judged against `doc/slots.rst` over the 50 switch runs of the bench before `spec_order` and `dead_busy` were added, none failed, 9 cases left open where the specification allows either outcome | `make test TEST=switch` |
-| mutants | every drawn row killed or proved equivalent, at most two waived | 38 killed, 0 survived, 10 proved equivalent with every recorded proof run again, 0 waived; 54 min 41 s on two loaded cores (07a6a22, the release RTL) | `make mutants MUTANT_PROOFS=1 MUTANT_UNITS="lib route guard cfg time ni tdm link meso tap alloc in"` |
+| mutants | every drawn row killed or proved equivalent, at most two waived | on the current RTL in CI: 37 killed, 0 survived, 10 equivalent by their recorded proofs (not run again), 0 waived; m27 left the table because its line (the NI's ordered completion count) is gone. Release 1.0: 38 killed, 0 survived, 10 proved equivalent with every recorded proof run again, 0 waived; 54 min 41 s on two loaded cores (07a6a22, the release RTL) | `make mutants MUTANT_PROOFS=1 MUTANT_UNITS="lib route guard cfg time ni tdm link meso tap alloc in"` |
 | line and branch coverage per unit, both builds merged | 90 % of lines and 85 % of branches in every unit | every unit meets both, the lowest being the NI at 97.9 % of lines and the link at 97.5 % of branches; the library's figures after 25 elaboration-only points are excluded (40.0 % of lines without). From 266 runs of the unit benches and the flat 2x2 mesh; the hierarchical 4x4, 8x8 and TAP mesh builds are left out (see known issues) | `make coverage` |
-| CI time | under 90 minutes on two cores, under 30 on eight | 20.2 min on six cores (19df951, the release code and tests): 280 passed, 0 failed; mutants 38 killed, 0 survived, 10 equivalent, 0 waived; 15 proofs. 65.6 min on two cores, last measured on b7630f7 | `.ci/run` on a fresh clone with an empty HOME, pinned with `taskset` |
+| CI time | under 90 minutes on two cores, under 30 on eight | 1,283 s (21.4 min) on eight cores on e229a86, the current code but for documents: 317 passed, 0 failed, 2 known failures; mutants 37 killed, 0 survived, 10 equivalent (proofs not run again), 0 waived; 15 proofs in 43 s. Two cores: not measured on the current code (65.6 min on b7630f7, before release 1.0) | `.ci/run` on a fresh clone with an empty HOME, pinned with `taskset -c 0-7` |
 
 ## Known issues
 
@@ -282,7 +282,7 @@ ports are timed from a clock with the tile's expected insertion delay.
 | a rejoining root's CUT write is reasoned, not run | `doc/time.rst` (Reset) has a reset root write CUT with the mesh's value before ROOT, from the RTL (CUT resets to 128 and the root sends its own CUT in its floods). No mesh test resets the root |
 | port timing assumes one insertion delay for the far end | the core ports are timed against `core_clk_io`, a virtual clock with a 300 ps source latency at both corners, which cut the switch's hold buffers from 72,932 to 7,484 and the NI's from 31,326 to 2,015. The trees themselves differ (the small router's reached its flops 324 to 498 ps after `clk_i` as the tree builder reported it, the units' 14 to 148 ps of routed skew at WC), so a tile whose tree is much faster or slower than 300 ps at the far end of a port shifts that port's hold or setup margin by the difference |
 | reads past an array's end | of the ten places the equivalence reference reported in release 1.0, eight are now guarded in the RTL (`lny_tdm_regs` two, `lny_tdm` two, `lny_in`, `lny_switch`, `lny_ni_inject`, `lny_cfg_count`), `lny_ram`'s row read is guarded for a one-row RAM and held by an assertion otherwise, and `lny_fifo`'s pointers are held below the depth by an assertion that runs in every simulation (the reference still reports it for a depth-3 FIFO in `lny_ni_sched`). The reference was run on each unit as it was changed, not on the merged tile |
-| the CI time on two cores was measured on older code | `.ci/run` pinned to two cores passed on b7630f7 in 3,936 s (65.6 min). Since then the switch bench gained three mutant rows (46 to 112 s each on six cores), the tables test slowed (67 to 76 s of processor time per build, from 16 to 18 s) and four unit benches gained covergroups, none of which was timed on two cores. On six cores the release code took 1,212 s (20.2 min) with a layout running on the other two. On two cores about 46 minutes went to lint and tests, in which the three mesh builds took 38 minutes of processor time, 19 minutes to elaboration and the mutant rows, and 71 s to the proofs. The recorded equivalence proofs (about 33 minutes on two cores) and the planted scheduled faults (48 minutes of processor time) are kept out of CI to stay within the time |
+| the CI time on two cores was not measured on the current code | `.ci/run` pinned to two cores passed on b7630f7 in 3,936 s (65.6 min). A two-core run of this session's code was stopped when three mesh tests failed on the NI's start wait, which the bench now shortens, and there was no time for another. Eight cores took 21.4 min on the current code |
 | one AWID's ordered stream to one tile runs at 82 % of the injection rate on the 4x4 mesh | mesh test `write_rate` (4x4, seed 82, a `known` entry of `runs.long`): 96 back-to-back 16-beat writes with one AWID to one tile reach 0.770 beats a cycle, against the full rate of `doc/ni.rst` (Write rate). All go ordered on the request escape VC, and the target takes request flits four cycles in six on that VC alone, which points at the single VC's credit loop into the target's ejection buffer; the cause was not confirmed in the RTL. Rotating over two and four tiles runs at full rate. The NI bench's `stream_rate`, whose network model has no ejection limit, passes. The same test counts six adaptive writes where it expects four with four tiles. The NI completes a write for ordering when its response arrives, before its B reaches the core, so that count check may be stricter than `doc/ni.rst`; the memory and order checks found no swap |
 | an NI takes no AR or AW for one TIMEOUT after its time becomes valid | this is what keeps a restarted tile's new writes behind its old ones (`doc/ni.rst`, Packet lifetime), and with TIMEOUT at its reset value of 65,536 it holds the first request about 171 us. The mesh testbench writes TIMEOUT 65 until HOLD bit 5 clears after the first bring-up of the whole mesh (`doc/integration.rst`), and keeps the whole wait for a tile that rejoins. `reset_rewrite` rewrites only after the neighbours' fence, by which time the old writes are stale anyway, so it does not show what the wait adds |
 | weaknesses of the write ordering found by reasoning | with both park entries taken, a third write that must park stops the decision stage, so unrelated writes wait again (the DR-22 stall returns in that case). A request whose head is still in the NI when the old bank is released (waiting for W beats, or parked) leaves with the old epoch and is dropped and logged by a router, after its source has timed it out. During a quiet commit the core can issue no AR or AW for the whole drain. With TIMEOUT at 0 a request taken before an epoch change whose head leaves after the release is dropped and never answered. `lny_ni_order` has no formal proof and no mutant rows, and the NI bench's network model delivers packets of a released bank instead of dropping them |
