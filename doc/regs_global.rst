@@ -20,8 +20,8 @@ block answers one cycle after ``valid``.
      - IDCODE
      - 31:0
      - read-only
-     - 0x10001001 (small build 0x10002001)
-     - the TAP's IDCODE (IEEE 1149.1 layout): version 1 in 31:28, part
+     - 0x20001001 (small build 0x20002001)
+     - the TAP's IDCODE (IEEE 1149.1 layout): version 2 in 31:28, part
        number 0x0001 (small build 0x0002) in 27:12, manufacturer identity
        0x000 in 11:1 and 1 in bit 0. The manufacturer field is a
        placeholder that must be replaced by an assigned JEDEC code.

@@ -58,7 +58,7 @@ IDCODE register (0x0000) reads the same value.
    * - 31:28
      - version
      - ``IdVersion``
-     - 0x1, release 1.0
+     - 0x2, release 1.1
    * - 27:12
      - part number
      - ``IdPart``
@@ -72,8 +72,8 @@ IDCODE register (0x0000) reads the same value.
      -
      -
 
-So a router of the large build answers 0x10001001 and one of the small
-build 0x10002001.
+So a router of the large build answers 0x20001001 and one of the small
+build 0x20002001.
 
 Chains
 ------

@@ -11,7 +11,7 @@ The testbench was written from the TAP, configuration unit and interface
 specifications and the port list of ``lny_cfg`` only.
 
 Tile 0 keeps the default IDCODE parameters. Tiles 1 to 3 set
-``IdVersion`` to 2, 3 and 4, so a chain with TAPs out of order or an
+``IdVersion`` to 3, 4 and 5, so a chain with TAPs out of order or an
 IDCODE taken from the wrong tile shows up.
 
 Components

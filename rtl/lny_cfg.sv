@@ -12,7 +12,7 @@ module lny_cfg #(
     parameter type reg_req_t = lny_pkg::reg_req_t,
     parameter type reg_rsp_t = lny_pkg::reg_rsp_t,
     parameter int EventCount = lny_pkg::MeshPorts + 2 * lny_pkg::PortCount + 1,
-    parameter logic [3:0] IdVersion = 4'h1,
+    parameter logic [3:0] IdVersion = 4'h2,
     parameter logic [15:0] IdPart = (lny_pkg::DataBits == 256) ? 16'h0001 : 16'h0002,
     parameter logic [10:0] IdManufacturer = 11'h000
 ) (

@@ -10,7 +10,7 @@
 // flag of our own, which the capture answers as FAULT.
 
 module lny_cfg_tap #(
-    parameter lny_pkg::reg_data_t IdCode = 32'h1000_1001
+    parameter lny_pkg::reg_data_t IdCode = 32'h2000_1001
 ) (
     input  logic               tck_i,
     input  logic               trst_ni,

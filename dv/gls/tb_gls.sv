@@ -15,7 +15,7 @@ module tb_gls;
   localparam int RunTimeout = 20000;
   localparam int TimeFlood = 200;
   localparam int XCheckDelay = 16;
-  localparam logic [31:0] IdcodeSmall = 32'h1000_2001;
+  localparam logic [31:0] IdcodeSmall = 32'h2000_2001;
 
   logic clk;
   logic rst_n;

@@ -10,7 +10,7 @@ module tb_cfg_apb;
   localparam int TransferLimit = 200;
   localparam int LogEntries = 16;
   localparam int IrqBits = 6;
-  localparam logic [31:0] ExpectedIdCode = (DataBits == 256) ? 32'h1000_1001 : 32'h1000_2001;
+  localparam logic [31:0] ExpectedIdCode = (DataBits == 256) ? 32'h2000_1001 : 32'h2000_2001;
 
   // Global block word offsets
   localparam int AddrIdCode = 'h00;

@@ -8,12 +8,12 @@ module tb_tap;
   import tap_env_pkg::*;
 
   localparam int EventCount = 1;
-  localparam logic [31:0] DefaultIdcode = (DataBits == 256) ? 32'h1000_1001 : 32'h1000_2001;
+  localparam logic [31:0] DefaultIdcode = (DataBits == 256) ? 32'h2000_1001 : 32'h2000_2001;
   localparam int ApbWaitLimit = 200;
 
   // Tile 0 keeps the default IDCODE, the others differ in the version field
   function automatic logic [3:0] tile_version(int tile);
-    return 4'(tile + 1);
+    return 4'(tile + 2);
   endfunction
 
   function automatic logic [31:0] tile_idcode(int tile);

@@ -25,7 +25,7 @@ module tb_tap_mesh
 
   localparam int Tables = 5;
   localparam int TableWords = 2 * Tables * RectCount;
-  localparam logic [31:0] ExpectedIdCode = (DataBits == 256) ? 32'h1000_1001 : 32'h1000_2001;
+  localparam logic [31:0] ExpectedIdCode = (DataBits == 256) ? 32'h2000_1001 : 32'h2000_2001;
   localparam logic [4:0] IrIdCode = 5'b00001;
   localparam logic [4:0] IrCfgAcc = 5'b01000;
 
