@@ -822,6 +822,14 @@ change exceeds 32 (half a cycle) either way, it starts a keep retrain.
 ``link_up_o`` stays high and ``tx_ready_o`` low during a keep retrain,
 and the flits in the pad are delivered.
 
+The other end starts its own keep retrain when it sees the training
+messages (see `Training`_), whatever its own code has done. When both
+directions drift together, only the end whose code first moves 33 steps
+is flagged, and the other end may then have moved 32. For example, a
+link trained at code 37 on one end and 33 on the other, with a flight
+that grows, can flag the first end at code 6 (33 steps) while the
+second end follows at code 1 (32 steps).
+
 Drift moves the read distance by the true change of phase. With the
 code at p and the trained read distance D, the true distance of a read
 lies between D - (p - p0) - 1 and D - (p - p0), where p0 is the trained
