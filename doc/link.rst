@@ -103,10 +103,13 @@ the type parameters ``reg_req_t`` and ``reg_rsp_t``.
      - out
      - ``logic``, ``flit_t``
      - the values that ``rx_valid_o`` and ``rx_flit_o`` take in the
-       next cycle. With the pad at 0 cycles the early valid comes from
-       the crossing read before the CRC check, so it is also high for a
-       word whose CRC then fails, and ``rx_valid_o`` stays low in the
-       next cycle. At every other pad length it is exact.
+       next cycle. When the pad is at 0 cycles in this cycle or the next,
+       the early flit is the word being read from the crossing and the
+       early valid is high in every cycle in which RX takes words (and
+       for a poisoned tail). It then also announces idle and control
+       words (VC 7), words that fail their CRC or sequence check, and
+       ``rx_valid_o`` stays low in the next cycle. At every other pad
+       length both are exact.
    * - ``occupancy_i``
      - in
      - ``vc_occupancy_t``
@@ -865,6 +868,11 @@ The word skipped or repeated may be one that RX has already
 acknowledged, which is why only idle words may be touched. P reverts
 to the trained value at every retrain.
 
+The early outputs follow the change. A shortening from P = 1 to 0
+presents the word read in the cycle of the change next, so in that cycle
+``rx_early_flit_o`` is that word, and ``rx_early_valid_o`` follows the
+P = 0 rule (see `Ports`_).
+
 Reset
 -----
 
@@ -973,16 +981,19 @@ the crossing is the CRC syndrome (``u_rx.syndrome_q``), with a slack of
 ``make synth SYNTH_TOP=lny_meso BUILD=large`` the one-hot read reaches
 ``read_wires_o`` after 159 ps.
 
-With P = 0 the early outputs come combinationally from the crossing read,
-so their whole path into the slot unit takes the crossing's bound. The
-link's part of it (FIFO read, un-remap and sequence check) reaches
-``rx_early_valid_o`` after 410 ps in the same run. The unit's synthesis
-gives that port the usual 30 % output budget, which leaves 318.8 ps of the
-1,100 ps, so it reports the port 91.1 ps short. The path is timed whole
-in the router, and it is the router's tightest crossing path. It ends in
-the slot unit's claim registers with +5.8 ps in
-``make synth SYNTH_TOP=lny_router BUILD=small`` and +84.1 ps in
-``make synth SYNTH_TOP=lny_router BUILD=large``.
+With P = 0 the early flit comes combinationally from the crossing read,
+so its path into the slot unit takes the crossing's bound. The unit's
+synthesis gives the early ports the usual 30 % output budget, which leaves
+them 318.8 ps of the 1,100 ps. The early valid at P = 0 used to be the
+checked valid of the read word, and its FIFO read, un-remap and sequence
+check took about 400 ps, which missed that budget by 77.3 ps. It is now
+taken from RX state alone (the link takes words, or a poisoned tail is
+sent), so the port is off the crossing. The slot unit only claims for a
+flit on the scheduled VC, so the extra announcements of idle and control
+words cost nothing, and a flit word that fails its CRC or sequence check
+costs best effort at most one cycle on one output, as a failed CRC did
+before. The early flit reaches its port after the FIFO read and the
+un-remap alone (see :doc:`timing`, Synthesis of every unit).
 
 The write-pointer samples are used only when the code puts the write at
 least 16 steps (651 ps) from the sampling edge. The falling-edge sample

@@ -110,7 +110,8 @@ against that model, never against another design output.
        rising, three cycles of low ``tx_ready_o`` before it and high
        ``tx_ready_o`` after it, no sync ready on a link that is not up,
        valid VC numbers. ``rx_valid_o`` and ``rx_flit_o`` repeat the early
-       outputs of the cycle before.
+       outputs of the cycle before. With the pad at 0 in either cycle an
+       early valid may be followed by no flit, and otherwise never.
    * - keep retrain
      - after a RETRAIN event on an up link, ``tx_ready_o`` is low from the
        second cycle on for at least 104 cycles (64 pattern messages, eight
@@ -258,9 +259,11 @@ CONTROL.retrain on A. The status column gives the result of the last
        L = 8 large)
    * - ``pad``
      - 16 pad changes under traffic, most of them requested within six
-       cycles of a received sync, alternating sides and directions
+       cycles of a received sync, alternating sides and directions. Each
+       step is chosen from the P that ROUND_TRIP reads, so a link trained
+       at P = 1 also runs at P = 0 (seed 105 at L = 4 large).
      - R2-3
-     - passes (L = 4, 8 large, L = 16 small)
+     - passes (L = 4 twice, 8 large, L = 16 small)
    * - ``reset``
      - four resets of one side at a random point in the cycle, for 2 to
        22 cycles, with a flit and a register read in the first cycle

@@ -98,6 +98,7 @@ module lny_link
   logic                             crossing_running;
   link_wires_t                      read_wires;
   pad_word_t                        pad_word;
+  logic                             pad_announce;
   logic                             pad_keep;
   logic          [     PadBits-1:0] pad_length;
   logic          [     PadBits-1:0] pad_out_length;
@@ -275,6 +276,7 @@ module lny_link
       .running_o       (crossing_running),
       .read_wires_o    (read_wires),
       .pad_word_i      (pad_word),
+      .pad_announce_i  (pad_announce),
       .pad_keep_i      (pad_keep),
       .pad_load_i      (pad_load),
       .pad_length_i    (pad_length_trained),
@@ -294,6 +296,7 @@ module lny_link
       .run_i             (rx_run),
       .clear_i           (clear),
       .pad_word_o        (pad_word),
+      .pad_announce_o    (pad_announce),
       .pad_keep_o        (pad_keep),
       .pad_empty_i       (pad_empty),
       .pad_out_i         (pad_out),

@@ -20,6 +20,7 @@ module lny_link_rx
     input  logic          run_i,
     input  logic          clear_i,
     output pad_word_t     pad_word_o,
+    output logic          pad_announce_o,
     output logic          pad_keep_o,
     input  logic          pad_empty_i,
     // Only the flit half of the pad output is tracked
@@ -138,6 +139,9 @@ module lny_link_rx
           flit: '{vc: issue_vc, head: 1'b1, tail: 1'b1, data: '0}
       };
   assign pad_word_o = issue ? poison_word : checked;
+
+  // Words that may enter the pad as a flit, from state alone
+  assign pad_announce_o = run_i || issue;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -7,9 +7,8 @@
 // or repeats one word, and we only make it while that word is idle.
 // The read edge captures valid and sync before the CRC verdict, which
 // arrives as keep_i in the next cycle and clears them in stage 0. With P = 0
-// the early outputs come from the read cycle itself, so they are high for
-// every word that would be valid or a sync, and for a few that then fail
-// their CRC.
+// the early flit comes from the read cycle itself, and the early valid is
+// announce_i, which RX raises for every word it may accept.
 
 module lny_meso_pad
   import lny_pkg::*;
@@ -18,6 +17,7 @@ module lny_meso_pad
     input  logic                    clk_i,
     input  logic                    rst_ni,
     input  pad_word_t               word_i,
+    input  logic                    announce_i,
     input  logic                    keep_i,
     input  logic                    load_i,
     input  logic      [PadBits-1:0] length_i,
@@ -41,16 +41,18 @@ module lny_meso_pad
   logic      [    Taps-1:0] tap_sync_q;
   logic      [    Taps-1:0] tap_valid;
   logic      [    Taps-1:0] tap_sync;
-  flit_t                    tap_flit_q   [    Taps];
+  flit_t                    tap_flit_q      [    Taps];
   logic                     out_valid_q;
   logic                     out_sync_q;
   flit_t                    out_flit_q;
   logic      [ PadBits-1:0] length_q;
   logic      [ PadBits-1:0] out_length_q;
   logic      [         1:0] adjust_q;
-  pad_word_t                tap_word     [TapSlots];
+  pad_word_t                tap_word        [TapSlots];
   logic      [TapSlots-1:0] tap_idle;
   pad_word_t                early;
+  logic                     early_tap_valid;
+  logic                     early_direct;
   logic                     skipped_idle;
   logic                     lengthen;
   logic                     shorten;
@@ -119,7 +121,18 @@ module lny_meso_pad
           sync: out_sync_q,
           flit: out_flit_q
       };
-  assign early_o = early;
+
+  // Early outputs. With P = 0 the valid is taken from RX state instead of the
+  // read word, which keeps the port off the crossing read. A shortening from
+  // P = 1 skips the tap word, so the early outputs show the read word then.
+  assign early_direct = (length_q == '0) || (shorten && !load_i && length_q == LengthOne);
+  assign early_tap_valid = tap_word[length_q-LengthOne].valid;
+  assign early_o = '{
+          valid: early_direct ? announce_i : early_tap_valid,
+          sync: early_direct ? word_i.sync : early.sync,
+          flit: early_direct ? word_i.flit : early.flit
+      };
+
   assign empty_o = !(|tap_valid) && !(|tap_sync) && !out_valid_q && !out_sync_q;
 
   // Length changes. Lengthening repeats the word about to be presented,
@@ -165,6 +178,9 @@ module lny_meso_pad
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(word_i.valid && word_i.sync))
   else $error("lny_meso_pad: word is both flit and sync");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) word_i.valid |-> announce_i)
+  else $error("lny_meso_pad: flit entered without an announcement");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (lengthen || shorten) |=> (length_q != $past(

@@ -51,6 +51,7 @@ module tb_link;
   logic                 rx_clk        [2];
   logic                 rx_early_valid[2];
   flit_t                rx_early_flit [2];
+  logic                 pad_zero      [2];
   logic                 sync_tx_valid [2];
   sync_msg_t            sync_tx_msg   [2];
   logic                 sync_tx_ready [2];
@@ -183,6 +184,7 @@ module tb_link;
   int     kill_count;
   bit     prev_early_valid [2];
   flit_t  prev_early_flit  [2];
+  bit     prev_pad_zero    [2];
   bit     up_fell_once     [2];
   longint keep_ready_from  [2];
   longint keep_ready_until [2];
@@ -309,6 +311,10 @@ module tb_link;
   always @(posedge u_link_b.u_meso.write_clock) begin
     crossing_written[1][u_link_b.u_meso.write_pointer_q] = $realtime;
   end
+
+  // Pad length in force, which sets how exact the early valid is
+  assign pad_zero[0] = (u_link_a.u_meso.pad_length_o == '0);
+  assign pad_zero[1] = (u_link_b.u_meso.pad_length_o == '0);
 
   always @(posedge clk[0]) check_crossing(0, u_link_a.u_meso.read_select_q, port_a.link_up);
 
@@ -504,11 +510,11 @@ module tb_link;
     end
 
     // Early outputs lead the presented ones by one cycle. With the pad at
-    // zero the early valid does not wait for the CRC, so while a wire fault
-    // is on it may be high for a word that is then dropped.
-    if (rst_n[s] && prev_early_valid[s] && !port.rx_valid &&
-        (wire_into[0].faulty() || wire_into[1].faulty())) begin
-      board.saw("early valid for a word that failed its CRC");
+    // zero in either cycle the early valid is high for every word RX may
+    // take, so it may announce a word without a flit or one that fails its
+    // checks. Otherwise it is exact, wire faults included.
+    if (rst_n[s] && prev_early_valid[s] && !port.rx_valid && (prev_pad_zero[s] || pad_zero[s])) begin
+      board.saw("early valid at pad 0 without a flit");
     end else if (rst_n[s] && prev_early_valid[s] != port.rx_valid) begin
       board.fail($sformatf("side %0d: rx_valid_o %0d after rx_early_valid_o %0d", s, port.rx_valid,
                            prev_early_valid[s]));
@@ -517,6 +523,7 @@ module tb_link;
     end
     prev_early_valid[s] = rx_early_valid[s];
     prev_early_flit[s]  = rx_early_flit[s];
+    prev_pad_zero[s]    = pad_zero[s];
 
     // Training and fault periods may hold flits back
     if (up && port.tx_ready && !wire_into[0].faulty() && !wire_into[1].faulty() && !clock.drifting()) begin

@@ -721,7 +721,9 @@
     board.need("credit reload");
   endtask
 
-  // Pad changes under traffic, in the idle gap after a sync and at other times
+  // Pad changes under traffic, in the idle gap after a sync and at other
+  // times. The pad is read from ROUND_TRIP, so a link trained at P = 1 also
+  // runs at P = 0.
   task automatic test_pad();
     int shift[2];
     random_clocks(0.3);
@@ -735,12 +737,15 @@
       int  step;
       int  pad_now;
       bit  in_gap;
+      logic [31:0] value;
       sender   = $urandom_range(1);
       receiver = 1 - sender;
       in_gap   = round % 4 != 3;
-      pad_now  = clock.expected_pad(receiver, latency, 0.0) + shift[receiver];
+      reg_read(receiver, RegRoundTrip, value);
+      pad_now  = int'(value[11:8]);
       step     = $urandom_range(1) ? 1 : -1;
-      if (pad_now + step < 1 || pad_now + step > 13 || shift[receiver] + step > 2 || shift[receiver] + step < -1) step = -step;
+      if (pad_now + step < 0 || pad_now + step > 13 || shift[receiver] + step > 2 || shift[receiver] + step < -1) step = -step;
+      if (pad_now + step == 0) board.saw("pad at 0");
       if (in_gap) begin
         int waited;
         last_sync_rx[receiver] = 0;
@@ -763,6 +768,7 @@
     end
     drain_and_check(20000);
     check_counter_step();
+    $display("tb_link: %0d pad requests to P = 0", board.seen("pad at 0"));
     board.need("pad change");
     board.need("sync sent");
     board.need("counter step checked");
