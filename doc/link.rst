@@ -975,9 +975,10 @@ been measured.
 The write reset and the running flag cross with the same bound. Only the
 FIFO read, the un-remap, the CRC tree, the sequence check and the training
 vote sit in the read cycle (see `Path budget`_). In
-``make synth SYNTH_TOP=lny_link BUILD=large`` the slowest register behind
-the crossing is the CRC syndrome (``u_rx.syndrome_q``), with a slack of
-+122.5 ps against the bound. In
+``make synth SYNTH_TOP=lny_link BUILD=large`` the slowest registers behind
+the crossing are the pad's ``adjust_q`` (+216.7 ps against the bound),
+which waits for an idle word to lengthen the pad, and the CRC syndrome
+(``u_rx.syndrome_q``, +295.7 ps). In
 ``make synth SYNTH_TOP=lny_meso BUILD=large`` the one-hot read reaches
 ``read_wires_o`` after 159 ps.
 
@@ -992,8 +993,10 @@ sent), so the port is off the crossing. The slot unit only claims for a
 flit on the scheduled VC, so the extra announcements of idle and control
 words cost nothing, and a flit word that fails its CRC or sequence check
 costs best effort at most one cycle on one output, as a failed CRC did
-before. The early flit reaches its port after the FIFO read and the
-un-remap alone (see :doc:`timing`, Synthesis of every unit).
+before. The early flit still comes from the read. It reaches its port
+after the FIFO read, the un-remap and the pad's tap select, 296.6 ps in
+``make synth SYNTH_TOP=lny_link BUILD=large``, and 321.8 ps in the unit's
+layout, which misses the 318.8 ps by 3.0 ps (see :doc:`timing`, Layout).
 
 The write-pointer samples are used only when the code puts the write at
 least 16 steps (651 ps) from the sampling edge. The falling-edge sample

@@ -1071,7 +1071,9 @@ Layouts after release 1.0
 Each row is one run of ``make pnr PNR_TOPS=<top> NPROC=3`` with the
 constraints and settings of this tree, read by ``syn/layout_summary.py``.
 The RTL is that of c3fe902, which no RTL change separates from ba7d6d8,
-except for the small router, which ran on 938b65f. Setup is the worst
+except for the small router, which ran on 938b65f, and ``lny_link``,
+which ran on 8fe9577 (early valid at P = 0 from RX state, see below).
+Setup is the worst
 slack of any clock at WC and hold the worst at BC, in picoseconds. Hold
 buffers are the cells that hold repair inserted, counted by name in the
 routed layout. The time is the whole make call, synthesis included.
@@ -1120,15 +1122,15 @@ routed layout. The time is the whole make call, synthesis included.
      - 78
      - 0.9 min
    * - ``lny_link`` (large)
-     - -85.1
-     - +23.7
-     - 39,368
-     - 47.9 %
+     - -3.0
+     - +16.3
+     - 40,049
+     - 47.7 %
      - 0
      - 0
-     - 3
-     - 503
-     - 2.0 min, layout alone
+     - 1
+     - 497
+     - 3.7 min
    * - ``lny_meso`` (large)
      - +122.2
      - +21.7
@@ -1172,22 +1174,30 @@ the core clock at WC is 41.6 ps in the NI, 147.6 ps in the switch and
 13.7 ps in the time unit. TCK in ``lny_cfg`` has +1,821.4 ps of setup at
 WC and +29.3 ps of hold at BC.
 
-``lny_link`` misses by 85.1 ps on one path, from the crossing FIFO's
-entries (``u_meso.entry_q``) through the early-arrival logic to the
-output ``rx_early_valid_o``. The crossing bound of 1,100 ps less the
-output delay of 781.2 ps leaves that path 318.8 ps, and it takes
-403.9 ps. Paths captured by the core clock have +312.5 ps. The path
-was there under the release constraints too, when the bound was
-1,450 ps. It needs a register before the port or a bound of its own,
-which is the link's to decide. The link's first run routed the same
+On c3fe902 ``lny_link`` missed by 85.1 ps on one path, from the crossing
+FIFO's entries (``u_meso.entry_q``) through the early-arrival logic to
+the output ``rx_early_valid_o``. The crossing bound of 1,100 ps less the
+output delay of 781.2 ps leaves that path 318.8 ps, and it took
+403.9 ps. The early valid at P = 0 now comes from RX state
+(:doc:`link`, Timing notes), so that port starts at a register. The
+layout of 8fe9577 still misses by 3.0 ps at WC, now on the early flit,
+from ``u_meso.entry_q[1][211]`` to ``rx_early_flit_o[204]``. That path
+is the FIFO read, the un-remap and the pad's tap select (241 ps after the
+clock), then two buffers that layout placed before the port, and it
+arrives after 321.8 ps. Synthesis gave the same ports +22.2 ps. The path
+was there before as well, hidden behind the early valid. Paths captured
+by the core clock have +218.5 ps, and the routed skew at WC is 21.7 ps
+on the core clock and 6.0 ps on ``rx_clk_0``. Inside the tile the early
+flit is timed whole into the slot unit's claim, with +58.3 ps (small)
+and +123.4 ps (large) in synthesis. The link's first run on c3fe902 routed the same
 way, but its summary stopped at the skew of the outbound forwarded
 clock, which has no flops of its own, so the report script was mended
 and the link laid out again.
 
 The crossing, timed again in the final report against its least
 distance of 37/64 cycle (1,505 ps) with both clock trees propagated,
-has +381.6 ps at WC and +475.0 ps at BC in ``lny_link`` and +395.2 ps
-and +481.0 ps in ``lny_meso``. These are unit layouts. The small
+has +355.3 ps at WC and +462.1 ps at BC in ``lny_link`` (8fe9577) and
++395.2 ps and +481.0 ps in ``lny_meso``. These are unit layouts. The small
 router's final report did not run, so we timed its last layout by hand
 (not part of the repository) with placement parasitics instead of
 extracted ones, on the detailed-routed layout with its faults. That
@@ -1199,7 +1209,9 @@ slack over both corners was +16.8 ps.
 ``make equivalence`` proved every routed netlist in the table but the
 small router's equal to its RTL: the NI in 67 s with its 42 register
 files compared at their pins, and the switch, link, meso, time and
-configuration units in one call of 4.5 minutes.
+configuration units in one call of 4.5 minutes. The ``lny_link`` layout of
+8fe9577 was proved equal to its RTL again with
+``make equivalence PNR_TOPS=large/lny_link``.
 
 At the fast corner the Liberty of the simple cells lacks the A-to-Y arc
 group of ``XOR2x1``, ``XOR2x2``, ``XNOR2x1`` and ``XNOR2x2`` that the slow
@@ -1284,8 +1296,14 @@ Every unit and both tiles were synthesized with
 ``make synth SYNTH_TOP=<top> BUILD=<build>`` on the current RTL with the
 constraints of this tree and the 260 ps synthesis margin, reported at the
 full period. The figures are the synthesis tool's own, with ideal clocks
-and before placement. Only ``lny_link`` alone misses, at a port whose
-path the whole tile times and meets.
+and before placement. Every top meets the clock. The ``lny_link``,
+``lny_meso`` and tile rows were run again after the early valid at P = 0
+was taken from RX state (:doc:`link`, Timing notes), and the other units
+do not contain the link. Before that change ``lny_link`` missed by
+77.3 ps, from the crossing FIFO entries to ``rx_early_valid_o``, whose
+output budget leaves 318.8 ps of the 1,100 ps crossing bound, and the
+tiles gave +94.6 ps (large, 579,358 cells) and +24.0 ps (small, 346,345
+cells) on the crossing into the slot unit's claim.
 
 .. list-table::
    :header-rows: 1
@@ -1295,12 +1313,13 @@ path the whole tile times and meets.
      - worst slack (ps)
      - worst path
    * - ``lny_link``
-     - 35,500
-     - -77.3
-     - crossing FIFO entry to the ``rx_early_valid_o`` port, whose output
-       budget leaves about 320 ps of the 1,100 ps crossing bound
+     - 36,013
+     - +22.2
+     - crossing FIFO entry to the ``rx_early_flit_o`` port (296.6 ps of
+       the 318.8 ps its output budget leaves). ``rx_early_valid_o`` now
+       starts at a register and has +398.1 ps
    * - ``lny_meso``
-     - 14,446
+     - 14,713
      - +159.5
      - crossing FIFO entry to the ``read_wires_o`` port
    * - ``lny_tdm``
@@ -1324,10 +1343,12 @@ path the whole tile times and meets.
      - +241.7
      - the error log's ``capture_valid_q`` to ``place_sequence_q``
    * - ``lny_router`` (large)
-     - 579,358
-     - +94.6
-     - crossing FIFO entry to ``u_tdm.claim_empty_q``
+     - 580,111
+     - +123.4
+     - crossing FIFO entry to ``u_tdm.claim_single_q``, through the early
+       flit
    * - ``lny_router`` (small)
-     - 346,345
-     - +24.0
-     - crossing FIFO entry to ``u_tdm.claim_single_q``
+     - 347,096
+     - +58.3
+     - crossing FIFO entry to ``u_tdm.claim_single_q``, through the early
+       flit
