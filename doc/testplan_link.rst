@@ -261,9 +261,9 @@ CONTROL.retrain on A. The status column gives the result of the last
      - 16 pad changes under traffic, most of them requested within six
        cycles of a received sync, alternating sides and directions. Each
        step is chosen from the P that ROUND_TRIP reads, so a link trained
-       at P = 1 also runs at P = 0 (seed 105 at L = 4 large).
+       at P = 1 also runs at P = 0 (L = 4, seed 105 large and 106 small).
      - R2-3
-     - passes (L = 4 twice, 8 large, L = 16 small)
+     - passes (L = 4 twice and 8 large, L = 4 and 16 small)
    * - ``reset``
      - four resets of one side at a random point in the cycle, for 2 to
        22 cycles, with a flit and a register read in the first cycle
