@@ -1184,7 +1184,8 @@ layout of 8fe9577 still misses by 3.0 ps at WC, now on the early flit,
 from ``u_meso.entry_q[1][211]`` to ``rx_early_flit_o[204]``. That path
 is the FIFO read, the un-remap and the pad's tap select (241 ps after the
 clock), then two buffers that layout placed before the port, and it
-arrives after 321.8 ps. Synthesis gave the same ports +22.2 ps. The path
+arrives after 321.8 ps. It is the only failing endpoint, since the total
+negative slack is also -3.0 ps. Synthesis gave the same ports +22.2 ps. The path
 was there before as well, hidden behind the early valid. Paths captured
 by the core clock have +218.5 ps, and the routed skew at WC is 21.7 ps
 on the core clock and 6.0 ps on ``rx_clk_0``. Inside the tile the early
