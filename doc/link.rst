@@ -107,9 +107,9 @@ the type parameters ``reg_req_t`` and ``reg_rsp_t``.
        the early flit is the word being read from the crossing and the
        early valid is high in every cycle in which RX takes words (and
        for a poisoned tail). It then also announces idle and control
-       words (VC 7), words that fail their CRC or sequence check, and
-       ``rx_valid_o`` stays low in the next cycle. At every other pad
-       length both are exact.
+       words (VC 7) and words that fail their CRC or sequence check,
+       after which ``rx_valid_o`` stays low. At every other pad length
+       both are exact.
    * - ``occupancy_i``
      - in
      - ``vc_occupancy_t``
@@ -997,6 +997,10 @@ before. The early flit still comes from the read. It reaches its port
 after the FIFO read, the un-remap and the pad's tap select, 296.6 ps in
 ``make synth SYNTH_TOP=lny_link BUILD=large``, and 321.8 ps in the unit's
 layout, which misses the 318.8 ps by 3.0 ps (see :doc:`timing`, Layout).
+The path is timed whole in the tile, where it is the tightest crossing
+path. It ends in the slot unit's claim registers with +58.3 ps in
+``make synth SYNTH_TOP=lny_router BUILD=small`` and +123.4 ps in
+``make synth SYNTH_TOP=lny_router BUILD=large``.
 
 The write-pointer samples are used only when the code puts the write at
 least 16 steps (651 ps) from the sampling edge. The falling-edge sample
