@@ -415,6 +415,19 @@ is being rebuilt from the new value. To be on time a
 flit must be taken at least four cycles before T, and flits must be
 presented in increasing order of T, at most one per cycle of T.
 
+Flits of the core that wait at the local input keep their credits. The NI
+can send on the scheduled VC while fewer than two of its flits are in that
+VC or the shared pool has room (see Flow control in :doc:`ni`), so under
+best-effort load two waiting flits leave the next flit without a credit in
+its due cycle, and that flit is late too.
+
+Example: a late flit of the core enters the local input in cycle 2085 and
+waits there for its grant until cycle 2123. The flit due in cycle 2113
+arrives on its slot and is demoted behind it (see `Order`_). The flit due
+in cycle 2114 finds both credits taken and the pool full, so it enters in
+cycle 2117 with the late mark and is counted in SCHED_LATE, not in
+DEMOTIONS.
+
 The NI sets the head fields: kind ``KIND_SCHED``, source, destination,
 the current epoch and the route written by the injection stage. SCHED_INJECTED
 counts every scheduled flit injected, on time or late.
