@@ -74,9 +74,24 @@ virtual class sched_base_test extends time_base_test;
   int              cascades;
   bit              taken_as_dropped [int];
 
+  // Scheduled flits of each local input while they may hold one of the
+  // NI's credits of the scheduled VC, by tile and serial
+  typedef struct {
+    longint unsigned arrival;
+    longint unsigned departure;
+    bit              left;
+  } local_entry_t;
+
+  local_entry_t    local_held [int][int];
+
   localparam int ClassScheduled = 0;
   localparam int ClassRequest = 1;
   localparam int ClassResponse = 2;
+
+  // The NI's own flits of each VC at the local input, and the cycles a
+  // credit of a departed flit may still take to reach it
+  localparam int InjectReserved = 2;
+  localparam int CreditReturn = 2;
 
   bit          trace_sched;
 
@@ -254,10 +269,24 @@ virtual class sched_base_test extends time_base_test;
       end
     end else if (now != flit.launch) begin
       late++;
+      // Nested, because the simulator may call a function of an && before
+      // testing the operands ahead of it
+      if (late_mark && !flit.handed_late) begin
+        if (late_injection(serial, tile, local_credits(tile, flit.launch) >= InjectReserved)) begin
+          flit.marked = 1;
+          flits[serial].marked = 1;
+        end
+      end
       deviation(serial, $sformatf("flit %0d (tile %0d to %0d) entered tile %0d at time %0d, its launch time is %0d",
                                   serial, flit.src, flit.dst, tile, now, flit.launch));
     end
-    if (flit.here < 0) flit.injected_late = late_mark;
+    if (flit.here < 0) begin
+      local_entry_t held;
+      held.arrival = now;
+      held.left = 0;
+      local_held[tile][serial] = held;
+      flit.injected_late = late_mark;
+    end
     flit.here = tile;
     flit.input_port = input_port;
     flit.late_mark = late_mark;
@@ -361,6 +390,24 @@ virtual class sched_base_test extends time_base_test;
       end
   endfunction
 
+  // The NI finds no scheduled credit only while at least its reserved
+  // flits of that VC are in the local input. Flits that have left are
+  // counted until their credit is surely back.
+  function int local_credits(int tile, longint unsigned due);
+    int held = 0;
+    int done[$];
+    if (!local_held.exists(tile)) return 0;
+    foreach (local_held[tile][serial]) begin
+      local_entry_t entry = local_held[tile][serial];
+      if (entry.arrival >= due) continue;
+      if (entry.left && entry.departure + CreditReturn < due) done.push_back(serial);
+      else if (!entry.left && due > entry.arrival + 20000) done.push_back(serial);
+      else held++;
+    end
+    foreach (done[i]) local_held[tile].delete(done[i]);
+    return held;
+  endfunction
+
   // Condition 7 can fail for a flit arriving in cycle t only when the
   // flits sent on its output with credits possibly still out reach the
   // bypass limit (R - min(R, 2) on a mesh output, the NI's four on L)
@@ -397,6 +444,11 @@ virtual class sched_base_test extends time_base_test;
     if (trace_sched)
       $display("cycle %0d: flit %0d leaves tile %0d %s at %0d", cycle, serial, tile, where, now);
     input_departure(serial, tile, flit.input_port, now, behind_waiting, behind_departed, ahead);
+    if (flit.input_port == int'(PORT_L) && local_held.exists(tile) &&
+        local_held[tile].exists(serial)) begin
+      local_held[tile][serial].left = 1;
+      local_held[tile][serial].departure = now;
+    end
     credit_short = credits_short(tile, output_port, flit.arrival);
     output_departure(serial, tile, output_port, now);
     if (flit.from_tile >= 0)
@@ -456,6 +508,13 @@ virtual class sched_base_test extends time_base_test;
   virtual function void demotion(int serial, int tile, bit explained);
   endfunction
 
+  // A flit that its NI injected late with the late mark although the core
+  // handed it over in time. It is excused from there on when the test
+  // returns 1.
+  virtual function bit late_injection(int serial, int tile, bit explained);
+    return 0;
+  endfunction
+
   function int serial_of(flit_t flit);
     sched_head_t head = sched_head_t'(flit.data);
     return int'(head.payload[31:0]);
@@ -490,6 +549,7 @@ virtual class sched_base_test extends time_base_test;
         input_queue.delete(tile * PortCount + port);
         output_queue.delete(tile * PortCount + port);
       end
+      local_held.delete(tile);
       return;
     end
     if (last_time.exists(tile) && tile_view[tile].time_valid && now != last_time[tile] + 1)

@@ -18,6 +18,7 @@ class sched_demote_test extends sched_exact_test;
   int withheld_seen;
   int withheld_demoted;
   int late_delivered;
+  int credit_late [int];
 
   virtual function void configure();
     super.configure();
@@ -45,7 +46,9 @@ class sched_demote_test extends sched_exact_test;
     end
 
     // The late flow is one whose source sends nothing in the next 12 slots,
-    // so the late handover delays no other flit at the core
+    // so the late handover delays no other flit at the core. While the late
+    // flit waits for its grant at the router, it can still hold back the
+    // next flits of its tile.
     foreach (schedule.flows[0][i]) begin
       bit clear = 1;
       if (i == withheld_flow || late_flow >= 0) continue;
@@ -81,6 +84,15 @@ class sched_demote_test extends sched_exact_test;
     if (must_demote(serial, tile)) withheld_demoted++;
   endfunction
 
+  // The NI misses a flit's launch time for want of a scheduled credit only
+  // while earlier flits of its tile hold the VC. Any other late injection
+  // is a deviation.
+  virtual function bit late_injection(int serial, int tile, bit explained);
+    if (!explained) return 0;
+    credit_late[tile] = credit_late.exists(tile) ? credit_late[tile] + 1 : 1;
+    return 1;
+  endfunction
+
   virtual function bit excused_flit(int serial);
     return flits.exists(serial) && (flits[serial].marked || flits[serial].handed_late);
   endfunction
@@ -113,10 +125,13 @@ class sched_demote_test extends sched_exact_test;
         fail($sformatf("tile %0d: DEMOTIONS is %0d, %0d flits were demoted there", t, value,
                        expected));
       read_register(t, RegSchedLate, value);
-      expected = planned_late.exists(t) ? planned_late[t] : 0;
+      expected = (planned_late.exists(t) ? planned_late[t] : 0) +
+          (credit_late.exists(t) ? credit_late[t] : 0);
       if (value != reg_data_t'(expected) || (late_at.exists(t) ? late_at[t] : 0) != expected)
-        fail($sformatf("tile %0d: SCHED_LATE is %0d and %0d flits were injected late, %0d were handed over late",
-                       t, value, late_at.exists(t) ? late_at[t] : 0, expected));
+        fail($sformatf("tile %0d: SCHED_LATE is %0d and %0d flits were injected late, %0d were handed over late and %0d found no credit",
+                       t, value, late_at.exists(t) ? late_at[t] : 0,
+                       planned_late.exists(t) ? planned_late[t] : 0,
+                       credit_late.exists(t) ? credit_late[t] : 0));
       read_register(t, RegSchedInjected, value);
       expected = injected_at.exists(t) ? injected_at[t] : 0;
       if (value != reg_data_t'(expected))
@@ -148,10 +163,13 @@ class sched_demote_test extends sched_exact_test;
 
   virtual function void results();
     int total_late = 0;
+    int total_short = 0;
     foreach (planned_late[t]) total_late += planned_late[t];
+    foreach (credit_late[t]) total_short += credit_late[t];
     super.results();
-    $display("sched_demote: %0d flits of the withheld flow delivered, %0d demoted at tile %0d, %0d more behind a waiting flit, %0d of %0d late handovers delivered",
-             withheld_seen, withheld_demoted, withheld_tile, cascades, late_delivered, total_late);
+    $display("sched_demote: %0d flits of the withheld flow delivered, %0d demoted at tile %0d, %0d more behind a waiting flit, %0d of %0d late handovers delivered, %0d injected late behind waiting flits",
+             withheld_seen, withheld_demoted, withheld_tile, cascades, late_delivered, total_late,
+             total_short);
     if (withheld_demoted == 0) fail("no flit was demoted at the withheld slot");
     if (total_late == 0 || late_delivered != total_late)
       fail($sformatf("%0d of %0d flits handed over late were delivered", late_delivered,
