@@ -564,7 +564,10 @@ Mesh tests
        other demoted flit must be delivered with the late mark, every
        demotion must be explained (see below), DEMOTIONS, SCHED_LATE,
        SCHED_INJECTED and SCHED_DELIVERED of every router must match the
-       flits seen, and every other flit must stay exact.
+       flits seen, and every other flit must stay exact. A flit of the
+       core that finds two earlier flits of its tile still waiting at the
+       local input may instead be injected late with the late mark, and
+       is then counted in SCHED_LATE.
      - Demotion, Order, Scheduled injection (:doc:`slots`)
      - see the runs table
    * - ``sched_commit``
