@@ -240,8 +240,9 @@ gls: $(GLS_INPUT)
 	  > $(GLS_DIR)/run.log 2>&1; status=$$?; grep -E '^(cycle|gls)|ERROR|Error' $(GLS_DIR)/run.log | head -n 40; \
 	  test $$status -eq 0 && grep -q "gls: PASS" $(GLS_DIR)/run.log || { echo "gls $(GLS_STAGE): FAIL"; exit 1; }
 
-# Clock ports of each top, for the equivalence check
-PNR_CLOCKS_lny_router := clk_i tck_i link_rx_clk_i
+# Clock ports of each top, for the equivalence check. The checker names a
+# clock by its bit, so a clock vector is listed bit by bit.
+PNR_CLOCKS_lny_router := clk_i tck_i $(foreach bit,0 1 2 3,link_rx_clk_i[$(bit)])
 PNR_CLOCKS_lny_link   := clk_i rx_clk_i
 PNR_CLOCKS_lny_meso   := clk_i rx_clk_i
 PNR_CLOCKS_lny_cfg    := clk_i tck_i
