@@ -55,6 +55,7 @@ clock: [$(subst $(space),$(comma) ,$(foreach clock,$(2),"$(clock)"))]
 $(if $(word 2,$(2)),control_rule: off)
 hints: ["in/stages"]
 budget_wall_s: 3600
+threads: $(NPROC)
 report_json: report.json
 log_file: eqcheck.log
 endef
