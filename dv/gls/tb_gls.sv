@@ -12,7 +12,8 @@ module tb_gls;
   localparam logic [PhaseBits-1:0] Phase = PhaseBits'((64 * Flight) / Period);
   localparam int Neighbours = MeshPorts;
   localparam int LinkTimeout = 3000;
-  localparam int RunTimeout = 20000;
+  localparam int StartTimeout = 70000;
+  localparam int RunTimeout = 80000;
   localparam int TimeFlood = 200;
   localparam int XCheckDelay = 16;
   localparam logic [31:0] IdcodeSmall = 32'h1000_2001;
@@ -286,6 +287,26 @@ module tb_gls;
     end
   endtask
 
+  // The NI takes no AR or AW until one TIMEOUT (65,536 cycles at reset)
+  // after its time became valid. The neighbours' waits end shortly after
+  // ours, and their cores hold their requests until then.
+  task automatic wait_start();
+    reg_data_t status;
+    bit        slverr;
+    forever begin
+      apb_access(1'b0, 14'h0304, '0, status, slverr);
+      if (!slverr && status[5] === 1'b0) break;
+      if (cycle > StartTimeout) begin
+        errors++;
+        $error("NI of the netlist still in its start wait after %0d cycles (status %h)", cycle,
+               status);
+        return;
+      end
+      repeat (256) @(posedge clk);
+    end
+    $display("cycle %0d: the NI of the netlist takes requests", cycle);
+  endtask
+
   function automatic axi_addr_t tile_address(tile_xy_t tile, int offset);
     axi_addr_t address;
     address = '0;
@@ -375,6 +396,7 @@ module tb_gls;
       $error("ROOT write to the netlist refused");
     end
     repeat (TimeFlood) @(posedge clk);
+    if (errors == 0) wait_start();
 
     // The centre's core to every neighbour: out through each mesh port, in
     // through the local port, answers back the other way
