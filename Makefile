@@ -237,7 +237,7 @@ gls: $(GLS_INPUT)
 	@sed 's/^module lny_router\b/module lny_router_gates/' $(GLS_NETLIST) > $(GLS_DIR)/lny_router_gates.v
 	@$(if $(GLS_DELAYS),cp $(GLS_ROUTED).sdf $(GLS_DIR)/lny_router_gates.sdf)
 	@$(call GLS_CMD,$(GLS_SOURCES) $(GLS_DELAYS),tb_gls,$(or $(SEED),1)) \
-	  > $(GLS_DIR)/run.log 2>&1; status=$$?; grep -E '^(cycle|gls)|ERROR|Error' $(GLS_DIR)/run.log | head -n 40; \
+	  > $(GLS_DIR)/run.log 2>&1; status=$$?; grep -E '^(cycle [0-9]+:|gls)|ERROR|Error' $(GLS_DIR)/run.log | head -n 40; \
 	  test $$status -eq 0 && grep -q "gls: PASS" $(GLS_DIR)/run.log || { echo "gls $(GLS_STAGE): FAIL"; exit 1; }
 
 # Clock ports of each top, for the equivalence check. The checker names a
