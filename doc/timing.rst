@@ -1016,7 +1016,7 @@ constraints before c26cca6, which differ for the switch only in timing
 the straps, the same RTL at 40 % and 0.55 routed with +37.4 ps at WC and
 +7.6 ps of hold at BC.
 
-Two tops missed on the release RTL, and one still does:
+Two tops missed on the release RTL. Both now route clean:
 
 * ``lny_ni`` (large) ended detailed routing of the release RTL with
   faults on M4 at the pin edges of the reorder buffer's
@@ -1040,19 +1040,19 @@ Two tops missed on the release RTL, and one still does:
   rails, a few on M5 and M6). Ten of them had been mirrored to face the
   middle of the die and one had not. The five in the top row, unmirrored,
   and every ``fakeregfile_32x46`` and ``fakeregfile_64x64``, mirrored or
-  not, had none. Why the bottom row failed was not found. The script now
-  leaves every macro unmirrored, which the NI layout below tried. The
-  small router was not laid out again. Its final report did
-  not run, because extraction stops at shorts, so the routed skew and
-  the crossing's slack with propagated clocks were not measured. After
-  global routing it had +79.3 ps of setup slack at WC, 37.8 %
-  utilization and 175 ps of setup skew on the core clock (latency 324 to
-  498 ps as the tree builder reported it). The flow took 14.5 minutes
-  from the synthesized netlist.
+  not, had none. Why the bottom row failed was not found. Its final
+  report did not run, because extraction stops at shorts. The script now
+  leaves every macro unmirrored, as in the NI layout below. With that
+  and the other settings of this tree, the small router routed clean at
+  the first attempt on the RTL of c13b80d (`Layouts after release 1.0`_).
+  Which change cleared the bottom row was not isolated.
 
 With the port delays taken from ``core_clk_io``, the small router's
-layout above needed 5,273 hold buffers (412 after the clock tree and
-4,861 after global routing) for 345,459 cells. The release layouts held
+layout of 938b65f needed 5,273 hold buffers (412 after the clock tree and
+4,861 after global routing) for 345,459 cells. The routed layout of
+c13b80d holds 10,997 (5,753 after the clock tree and 5,244 after global
+routing) for 346,345 cells from synthesis. Why the count doubled was not
+looked into. The release layouts held
 72,932 in the switch and 31,326 in the NI, because the port minimum
 delays were taken from the ideal clock edge while the clock tree's
 latency was 294 to 605 ps.
@@ -1060,10 +1060,9 @@ latency was 294 to 605 ps.
 Reset flops no longer take a tie cell each. The flow keeps the netlist's
 one tie cell per value (``SKIP_REPAIR_TIE_FANOUT``), and layout splits
 the tie nets by place where their load or wire needs it. The routed NI
-holds 5,518 tie cells for 22,813 reset flops. In the small router the placement step split the two tie nets
-8,067 ways (its routed count was not read, because its final report did
-not run), where the release flow placed 44,542 tie cells, one per reset
-flop.
+holds 5,518 tie cells for 22,813 reset flops, and the routed small
+router 8,109, where the release flow placed 44,542 tie cells in the small
+router, one per reset flop.
 
 Layouts after release 1.0
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1071,7 +1070,7 @@ Layouts after release 1.0
 Each row is one run of ``make pnr PNR_TOPS=<top> NPROC=3`` with the
 constraints and settings of this tree, read by ``syn/layout_summary.py``.
 The RTL is that of c3fe902, which no RTL change separates from ba7d6d8,
-except for the small router, which ran on 938b65f. Setup is the worst
+except for the small router, which ran on c13b80d. Setup is the worst
 slack of any clock at WC and hold the worst at BC, in picoseconds. Hold
 buffers are the cells that hold repair inserted, counted by name in the
 routed layout. The time is the whole make call, synthesis included.
@@ -1150,15 +1149,15 @@ routed layout. The time is the whole make call, synthesis included.
      - 186
      - the link's first run
    * - ``lny_router`` (small)
-     - +79.3 after global routing
-     - not reported
-     - 345,459 before layout
-     - 37.8 % at placement
-     - 1,521
-     - not reported
-     - 5,273 by the log
-     - not reported
-     - 14.5 min
+     - +97.3
+     - +18.5
+     - 399,035
+     - 37.6 %
+     - 0
+     - 0
+     - 10,997
+     - 8,109
+     - 19.3 min, 18.0 min layout alone
 
 The NI's worst setup path runs from port to port (``mem_rsp_i`` to
 ``mem_req_o``), and paths captured by the core clock have +786.4 ps. Its
@@ -1187,19 +1186,32 @@ and the link laid out again.
 The crossing, timed again in the final report against its least
 distance of 37/64 cycle (1,505 ps) with both clock trees propagated,
 has +381.6 ps at WC and +475.0 ps at BC in ``lny_link`` and +395.2 ps
-and +481.0 ps in ``lny_meso``. These are unit layouts. The small
-router's final report did not run, so we timed its last layout by hand
-(not part of the repository) with placement parasitics instead of
-extracted ones, on the detailed-routed layout with its faults. That
-estimate gives the crossing +323.1 ps at WC and +447.3 ps at BC against
-37/64 cycle, on the path from the FIFO entries into the slot unit's
-claim, and 169.4 ps of setup skew on the core clock at WC. Its worst hold
-slack over both corners was +16.8 ps.
+and +481.0 ps in ``lny_meso``. These are unit layouts. In the routed
+small router (``make pnr PNR_TOPS=small/lny_router``) it has +319.9 ps
+at WC and +445.3 ps at BC, and the routed setup skew of the core clock
+at WC is 264.0 ps. The worst setup path of that layout is a crossing
+path too, from a FIFO entry of link 1 (``u_meso.entry_q``) into the
+slot unit's claim (``u_switch.u_tdm.claim_single_q``), with +97.3 ps
+against the 1,100 ps bound.
 
-``make equivalence`` proved every routed netlist in the table but the
-small router's equal to its RTL: the NI in 67 s with its 42 register
-files compared at their pins, and the switch, link, meso, time and
-configuration units in one call of 4.5 minutes.
+The crossing must keep at least 400 ps at the worst drift, or the
+routed skew plus two code steps if that is larger. Here that is
+264.0 ps plus 81.4 ps, or 345.4 ps, so 400 ps applies. The bound leaves
+405 ps for the clock trees, which meets it. With both trees counted,
+however, the worst crossing path of the routed small router ends
+319.9 ps before its read at WC, which is 80.1 ps short of 400 ps if the
+requirement is read as the margin left in the layout. The skew of the
+forwarded clocks' own trees is 3.4 to 9.1 ps.
+
+``make equivalence`` proved every routed netlist in the table equal to
+its RTL: the NI in 67 s with its 42 register files compared at their
+pins, the switch, link, meso, time and configuration units in one call
+of 4.5 minutes, and the small router
+(``make equivalence PNR_TOPS=small/lny_router``) in one call of
+4.5 minutes with its 45 register files compared at their pins. The
+small router's first call stopped before any proof, because the job
+named the forwarded clock vector ``link_rx_clk_i`` as one clock and the
+checker takes a clock by its bit. The Makefile now lists the four bits.
 
 At the fast corner the Liberty of the simple cells lacks the A-to-Y arc
 group of ``XOR2x1``, ``XOR2x2``, ``XNOR2x1`` and ``XNOR2x2`` that the slow
@@ -1245,6 +1257,9 @@ layouts of the results table above unless it says otherwise.
      - equivalent, on the netlist of the layout that failed detailed
        routing (constraints before c26cca6)
      - 44
+   * - ``lny_router`` (small)
+     - equivalent, on the RTL of c13b80d
+     - 45
 
 Gate-level run
 --------------
@@ -1255,8 +1270,11 @@ corner's delays from the layout and the timing checks off. The netlist is
 tile (1, 1) of a 3 by 3 mesh, and each neighbour is an RTL router with its
 own core and SRAM model. Every register of the netlist starts at X. After
 reset the test reads IDCODE and TILE_XY over APB, waits for all four links
-of the netlist to train, then writes and reads back a burst from the
-centre's core to every neighbour, from three neighbours to the centre's
+of the netlist to train, makes the netlist the time root and waits until
+its NI takes requests. The NI takes no AR or AW until one TIMEOUT after
+its time became valid, which is 65,536 cycles at the reset value, so this
+wait takes most of the run. The test then writes and reads back a burst
+from the centre's core to every neighbour, from three neighbours to the centre's
 SRAM, and from the west neighbour to the east one straight through the
 centre. From 16 cycles after reset every handshake, clock, link wire,
 ``irq_o`` and ``tdo_o`` of the netlist must be known, and every data field
@@ -1274,8 +1292,20 @@ the injection register, the NI's read queue and the start-time RAMs),
 which the RTL hid because an X condition takes the else branch there. The
 RTL now keeps the crossing's read wires quiet until the first read point
 is placed, resets the injection register and no longer loads the NI's tag
-state from unwritten storage. The routed small router has no final
-netlist, so the test was not run with delays.
+state from unwritten storage.
+
+On the RTL of c13b80d the test as it was stopped at its watchdog (20,000
+cycles) with the centre's first AW never taken, in both netlists and in
+a run by hand with the RTL in the netlist's place, because it started the traffic 200 cycles after the time
+root and the NI had been given its start wait in the meantime. The test
+now reads the start-wait bit of the NI's STATUS until it clears. Both
+``make gls`` (the routed netlist of
+``make pnr PNR_TOPS=small/lny_router``, with its slow-corner delays) and
+``make gls GLS_STAGE=synth`` then pass: IDCODE and TILE_XY read, all four
+links trained by cycle 223, requests taken from cycle 65,924, traffic
+through all five ports up to cycle 66,586 and no X on an output. Idle
+data fields carry X in 66,561 cycles, which the test allows. The run
+with delays took about 7 minutes.
 
 Synthesis of every unit
 -----------------------
