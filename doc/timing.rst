@@ -1067,13 +1067,16 @@ router, one per reset flop.
 Layouts after release 1.0
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each row is one run of ``make pnr PNR_TOPS=<top> NPROC=3`` with the
-constraints and settings of this tree, read by ``syn/layout_summary.py``.
-The RTL is that of c3fe902, which no RTL change separates from ba7d6d8,
-except for the small router, which ran on c13b80d. Setup is the worst
-slack of any clock at WC and hold the worst at BC, in picoseconds. Hold
-buffers are the cells that hold repair inserted, counted by name in the
-routed layout. The time is the whole make call, synthesis included.
+The rows are from runs on the RTL of c13b80d with the constraints and
+settings of this tree, read by ``syn/layout_summary.py``. The small
+router ran alone as ``make pnr PNR_TOPS=small/lny_router NPROC=3``. The
+large units then ran in one call of ``make pnr NPROC=3`` as typed, which
+kept the small router's layout because nothing it depends on had
+changed, and took 20.0 minutes. That call fails, because ``lny_link``
+misses setup. Setup is the worst slack of any clock at WC and hold the
+worst at BC, in picoseconds. Hold buffers are the cells that hold repair
+inserted, counted by name in the routed layout. The time of a unit is its
+share of the call, synthesis included, from the times of its files.
 
 .. list-table::
    :header-rows: 1
@@ -1097,7 +1100,7 @@ routed layout. The time is the whole make call, synthesis included.
      - 0
      - 2,015
      - 5,518
-     - 6.4 min
+     - 5.3 min
    * - ``lny_switch`` (large)
      - +123.9
      - +12.4
@@ -1107,7 +1110,7 @@ routed layout. The time is the whole make call, synthesis included.
      - 0
      - 7,484
      - 8,192
-     - 7.9 min
+     - 9.0 min
    * - ``lny_time`` (large)
      - +523.2
      - +22.4
@@ -1119,25 +1122,25 @@ routed layout. The time is the whole make call, synthesis included.
      - 78
      - 0.9 min
    * - ``lny_link`` (large)
-     - -85.1
-     - +23.7
-     - 39,368
-     - 47.9 %
+     - -81.8
+     - +19.5
+     - 39,433
+     - 47.7 %
      - 0
      - 0
-     - 3
-     - 503
-     - 2.0 min, layout alone
+     - 24
+     - 500
+     - 2.0 min
    * - ``lny_meso`` (large)
-     - +122.2
-     - +21.7
-     - 16,508
-     - 27.0 %
+     - +121.4
+     - +22.7
+     - 16,569
+     - 27.1 %
      - 0
      - 0
      - 0
-     - 12
-     - 4.9 min with
+     - 11
+     - 1.2 min
    * - ``lny_cfg`` (large)
      - +879.8
      - +16.0
@@ -1147,7 +1150,7 @@ routed layout. The time is the whole make call, synthesis included.
      - 0
      - 427
      - 186
-     - the link's first run
+     - 1.7 min
    * - ``lny_router`` (small)
      - +97.3
      - +18.5
@@ -1171,22 +1174,19 @@ the core clock at WC is 41.6 ps in the NI, 147.6 ps in the switch and
 13.7 ps in the time unit. TCK in ``lny_cfg`` has +1,821.4 ps of setup at
 WC and +29.3 ps of hold at BC.
 
-``lny_link`` misses by 85.1 ps on one path, from the crossing FIFO's
+``lny_link`` misses by 81.8 ps on one path, from the crossing FIFO's
 entries (``u_meso.entry_q``) through the early-arrival logic to the
 output ``rx_early_valid_o``. The crossing bound of 1,100 ps less the
 output delay of 781.2 ps leaves that path 318.8 ps, and it takes
-403.9 ps. Paths captured by the core clock have +312.5 ps. The path
-was there under the release constraints too, when the bound was
-1,450 ps. It needs a register before the port or a bound of its own,
-which is the link's to decide. The link's first run routed the same
-way, but its summary stopped at the skew of the outbound forwarded
-clock, which has no flops of its own, so the report script was mended
-and the link laid out again.
+400.6 ps. Paths captured by the core clock have +320.2 ps. On c3fe902
+the same path missed by 85.1 ps. It was there under the release
+constraints too, when the bound was 1,450 ps. It needs a register
+before the port or a bound of its own, which is the link's to decide.
 
 The crossing, timed again in the final report against its least
 distance of 37/64 cycle (1,505 ps) with both clock trees propagated,
-has +381.6 ps at WC and +475.0 ps at BC in ``lny_link`` and +395.2 ps
-and +481.0 ps in ``lny_meso``. These are unit layouts. In the routed
+has +386.1 ps at WC and +477.0 ps at BC in ``lny_link`` and +402.3 ps
+and +484.4 ps in ``lny_meso``. These are unit layouts. In the routed
 small router (``make pnr PNR_TOPS=small/lny_router``) it has +319.9 ps
 at WC and +445.3 ps at BC, and the routed setup skew of the core clock
 at WC is 264.0 ps. The worst setup path of that layout is a crossing
@@ -1204,11 +1204,11 @@ requirement is read as the margin left in the layout. The skew of the
 forwarded clocks' own trees is 3.4 to 9.1 ps.
 
 ``make equivalence`` proved every routed netlist in the table equal to
-its RTL: the NI in 67 s with its 42 register files compared at their
-pins, the switch, link, meso, time and configuration units in one call
-of 4.5 minutes, and the small router
-(``make equivalence PNR_TOPS=small/lny_router``) in one call of
-4.5 minutes with its 45 register files compared at their pins. The
+its RTL. The small router
+(``make equivalence PNR_TOPS=small/lny_router``) took one call of
+4.5 minutes with its 45 register files compared at their pins, and the
+six units then took one call of ``make equivalence NPROC=3`` of
+4.6 minutes, 3.0 of them for the switch. The
 small router's first call stopped before any proof, because the job
 named the forwarded clock vector ``link_rx_clk_i`` as one clock and the
 checker takes a clock by its bit. The Makefile now lists the four bits.
@@ -1229,8 +1229,8 @@ unwritten memory word, a read past the end of an array) may take any
 value in the netlist. On tops with more than one clock the check does not
 look for glitches on clocks and resets, and it does not check the clock
 crossings themselves. Only a proof passes. A failed or undecided proof
-fails the target. Every row below is a run on the release RTL, from the
-layouts of the results table above unless it says otherwise.
+fails the target. Every row below is a run on the RTL of c13b80d, from
+the layouts of `Layouts after release 1.0`_.
 
 .. list-table::
    :header-rows: 1
@@ -1254,11 +1254,10 @@ layouts of the results table above unless it says otherwise.
      - equivalent
      - 60
    * - ``lny_ni`` (large)
-     - equivalent, on the netlist of the layout that failed detailed
-       routing (constraints before c26cca6)
-     - 44
+     - equivalent
+     - 42
    * - ``lny_router`` (small)
-     - equivalent, on the RTL of c13b80d
+     - equivalent
      - 45
 
 Gate-level run
