@@ -70,7 +70,8 @@ widths.
    * - ``eject_credit_o``
      - out
      - ``credit_t``
-     - a slot freed in the NI's ejection buffer. Driven from flops.
+     - one flit of the ejection buffer credited back (see `Flow
+       control`_). Driven from flops.
    * - ``guard_error_valid_i``, ``guard_error_head_i``, ``guard_error_ready_o``
      - in, in, out
      - ``logic``, ``head_t``, ``logic``
@@ -885,10 +886,27 @@ that flits are counted against a shared pool of INJECT_SHARED flits
 (see :doc:`regs_ni`). Each credit on ``inject_credit_i`` frees one flit
 of its VC.
 
-The ejection buffer holds ``NiEjectDepth`` (4) flits per VC, and the
-router must not send a flit on a VC that has none free. The NI returns
-one credit on ``eject_credit_o`` for every flit it takes out, at most one
-per cycle, possibly some cycles later.
+The router may have ``NiEjectDepth`` (4) flits of each VC in the NI that
+are not yet credited back. The NI returns one credit on
+``eject_credit_o`` for every flit, at most one per cycle. On most VCs the
+ejection buffer holds those four flits, and a flit is credited once it
+has been taken out, two cycles later at the earliest. Counted from the
+flit leaving the router, that loop takes six cycles, so one such VC alone
+carries four flits in six cycles and a full-rate stream needs two VCs.
+
+The request escape VC carries every ordered write to a tile, so a stream
+of one AWID to one tile has no second VC. Its buffer therefore holds
+``NiEjectDepth + NiEscapeSpare`` (6) flits, and its credits can go back
+early. While fewer than ``NiEscapeSpare`` (2) flits in the buffer have been
+credited, an arriving flit is credited in the next cycle, and a flit
+that is taken out while some are credited ahead owes no credit of its
+own. The loop then takes four cycles, so the VC carries one flit per
+cycle as long as the flits are taken out at that rate. For example, a
+write streaming in at one flit per cycle, each flit taken out in the
+cycle after it arrives, has every flit credited in the cycle after its
+arrival, and at most one flit in the buffer is counted ahead. An early
+credit that cannot go out at once, because other credits are owed, waits
+behind them, and the scheduled VC's credits go first.
 
 Reset
 -----

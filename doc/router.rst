@@ -96,7 +96,7 @@ types.
    * - ``eject_credit_i``
      - in
      - ``credit_t``
-     - a slot freed in the NI ejection buffer
+     - a flit of the local output credited back by the NI
    * - ``guard_error_valid_o``, ``guard_error_head_o``
      - out
      - ``logic``, ``head_t``
@@ -279,8 +279,13 @@ define what this router assumes of every downstream buffer, so software must
 program every router alike. They may only be changed while no traffic is in
 flight. Reset gives two flits per VC.
 
-The local output has no shared pool. Each VC may hold ``NiEjectDepth`` (4)
-flits in the NI, and ``eject_credit_i`` returns them one at a time.
+The local output has no shared pool. The switch sends at most
+``NiEjectDepth`` (4) flits of a VC that the NI has not credited back, and
+``eject_credit_i`` returns them one at a time. A credit in cycle c lets the
+next flit of its VC leave on ``eject_valid_o`` in cycle c+3, so one VC
+alone streams at one flit per cycle only when the NI credits each flit in
+the cycle after it arrives. The NI does that on the request escape VC
+only (see :doc:`ni`, Flow control).
 
 The local input is accounted by the NI. The switch only requires that the
 NI never has more than ``BufferFlits`` flits outstanding in total.

@@ -69,7 +69,7 @@ module lny_ni
   localparam int ReadInfoBits = $bits(tile_xy_t) + 1 + TagBits + 8;
   localparam int WriteInfoBits = $bits(tile_xy_t);
   localparam int RobAddrBits = TagBits + LenBits;
-  localparam int PendingBits = $clog2(NiEjectDepth + 1);
+  localparam int PendingBits = $clog2(NiEjectDepth + NiEscapeSpare + 1);
   localparam int CreditBits = $clog2(2 * NiEjectDepth + 1);
 
   typedef logic [TagBits-1:0] tag_t;
@@ -222,7 +222,7 @@ module lny_ni
       assign eject_count[vc] = '0;
     end else begin : g_fifo
       lny_fifo #(
-          .Depth (NiEjectDepth),
+          .Depth ((vc == int'(VcReqEscape)) ? NiEjectDepth + NiEscapeSpare : NiEjectDepth),
           .data_t(flit_t)
       ) u_buffer (
           .clk_i  (clk_i),
@@ -247,6 +247,34 @@ module lny_ni
 
   for (genvar vc = 0; vc < VcCount; vc++) begin : g_pending
     assign pending_any[vc] = pending_q[vc] != '0;
+  end
+
+  // Early credits of the request escape VC. While fewer than NiEscapeSpare
+  // of its buffered flits have had their credit returned, an arriving flit
+  // has its credit returned at once, so the router sees it one cycle after
+  // sending and the loop takes four cycles. A flit that leaves while some
+  // are counted owes no credit of its own. Every flit is thus credited
+  // exactly once and never before it arrives, and the buffer's extra slots
+  // hold the flits credited ahead.
+  localparam int EarlyBits = $clog2(NiEscapeSpare + 1);
+
+  logic [EarlyBits-1:0] early_q;
+  logic early_credit;
+  logic early_direct;
+  logic early_pop;
+  logic [VcCount-1:0][1:0] owed;
+
+  assign early_credit = eject_valid_i && eject_flit_i.vc == VcReqEscape &&
+      int'(early_q) < NiEscapeSpare;
+  assign early_direct = early_credit && !(|pending_any);
+  assign early_pop = eject_pop[VcReqEscape] && early_q != '0;
+
+  // Credits owed from this cycle. An early credit that cannot go out at
+  // once, because others are owed, joins them.
+  always_comb begin
+    for (int vc = 0; vc < VcCount; vc++) owed[vc] = 2'(eject_pop[vc]);
+    owed[VcReqEscape] = 2'(eject_pop[VcReqEscape] && !early_pop) +
+        2'(early_credit && !early_direct);
   end
 
   // The scheduled VC's credit goes first, because the bypass to L has only
@@ -274,13 +302,16 @@ module lny_ni
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q      <= '0;
+      early_q        <= '0;
       eject_credit_q <= '{valid: 1'b0, vc: VcNone};
     end else begin
       for (int vc = 0; vc < VcCount; vc++) begin
-        pending_q[vc] <= pending_q[vc] + CreditBits'(eject_pop[vc]) - CreditBits'(credit_grant[vc]);
+        pending_q[vc] <= pending_q[vc] + CreditBits'(owed[vc]) - CreditBits'(credit_grant[vc]);
       end
-      eject_credit_q.valid <= credit_granted;
-      eject_credit_q.vc    <= credit_granted ? credit_vc : VcNone;
+      early_q <= early_q + EarlyBits'(early_credit) - EarlyBits'(early_pop);
+
+      eject_credit_q.valid <= credit_granted || early_direct;
+      eject_credit_q.vc    <= credit_granted ? credit_vc : early_direct ? VcReqEscape : VcNone;
     end
   end
 
@@ -1028,13 +1059,20 @@ module lny_ni
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(read_timeout && write_timeout))
   else $error("lny_ni: two timeouts in one cycle");
 
-  // Flits held plus credits owed never exceed the buffer
+  // Flits held and not yet credited plus credits owed never exceed what
+  // the router counts
   for (genvar vc = 0; vc < VcCount; vc++) begin : g_pending_check
+    localparam int Early = (vc == int'(VcReqEscape)) ? 1 : 0;
+
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        int'(eject_count[vc]) + int'(pending_q[vc]) <=
+        int'(eject_count[vc]) - Early * int'(early_q) + int'(pending_q[vc]) <=
         ((vc == int'(VcSched)) ? 2 * NiEjectDepth : NiEjectDepth))
     else $error("lny_ni: more credits owed than buffer slots");
   end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      int'(early_q) <= NiEscapeSpare && int'(early_q) <= int'(eject_count[VcReqEscape]))
+  else $error("lny_ni: more early credits than escape flits held");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !active_q |->
       !core_rsp_o.ar_ready && !core_rsp_o.aw_ready && !core_rsp_o.w_ready &&

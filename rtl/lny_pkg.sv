@@ -441,6 +441,11 @@ package lny_pkg;
   // NI ejection buffer, flits per VC, as seen by the local output credits
   localparam int NiEjectDepth = 4;
 
+  // Extra slots of the NI's request escape VC, whose credits go back as the
+  // flits arrive. An ordered stream to one tile has that VC alone, and its
+  // credit loop is six cycles when a credit waits for the flit to leave.
+  localparam int NiEscapeSpare = 2;
+
   // AXI4 channels
   typedef logic [IdBits-1:0] axi_id_t;
   typedef logic [AddrBits-1:0] axi_addr_t;
