@@ -34,19 +34,66 @@ class write_rate_test extends mesh_test;
   string  adaptive_text;
   string  eject_pattern;
 
+  // Heads sent to each target and write responses back from it, for the
+  // Decision rules of doc/ni.rst
+  int     pattern_tiles;
+  int     heads_to [int];
+  int     answers_from [int];
+  bit     escape_seen;
+  string  rule_text;
+
   function new();
     tile_views = 1;
+  endfunction
+
+  // The NI completes a write for ordering when its response arrives, so
+  // a response ejected here before a head leaves is the earliest its
+  // decision could have seen. The order rules then read:
+  //   - with one tile, every write goes ordered, the first because the
+  //     next one is queued behind it
+  //   - once an ordered head has left, the mode bit is set and every later
+  //     write goes ordered
+  //   - before that, the first write to each tile goes adaptive
+  //   - and a later one may go adaptive only if every earlier write to its
+  //     tile had been answered, else it parks and leaves ordered
+  function void check_head(head_t head, bit escape);
+    int    dst = int'(head.base.dst.y) * cols + int'(head.base.dst.x);
+    int    earlier = heads_to.exists(dst) ? heads_to[dst] : 0;
+    int    answered = answers_from.exists(dst) ? answers_from[dst] : 0;
+    int    position = escape_heads + adaptive_heads;
+    string problem = "";
+    if ((pattern_tiles == 1 || escape_seen) && !escape) begin
+      problem = "adaptive, where the AWID's writes go ordered";
+    end else if (pattern_tiles > 1 && !escape_seen && earlier == 0 && escape) begin
+      problem = "ordered, as the first write to its tile";
+    end else if (pattern_tiles > 1 && earlier > 0 && answered < earlier && !escape) begin
+      problem = $sformatf("adaptive with %0d of %0d earlier writes to its tile unanswered",
+                          earlier - answered, earlier);
+    end
+    if (problem != "")
+      rule_text = {rule_text, $sformatf("; head %0d to tile %0d %s", position, dst, problem)};
+    heads_to[dst] = earlier + 1;
+    if (escape) escape_seen = 1;
   endfunction
 
   virtual function void tile_edge(int tile);
     flit_t flit;
     if (!counting) return;
+    if (tile == source && tile_view[tile].eject_valid && tile_view[tile].eject_flit.head &&
+        vc_class(tile_view[tile].eject_flit.vc) == CLASS_RSP) begin
+      head_t head = unpack_head(tile_view[tile].eject_flit.data);
+      int    from = int'(head.base.src.y) * cols + int'(head.base.src.x);
+      if (head.id == RateId && head.base.kind inside {KIND_WRITE_RSP, KIND_ERROR_RSP})
+        answers_from[from] = answers_from.exists(from) ? answers_from[from] + 1 : 1;
+    end
     if (tile == source && tile_view[tile].inject_valid && tile_view[tile].inject_flit.head) begin
       flit = tile_view[tile].inject_flit;
       if (vc_class(flit.vc) == CLASS_REQ && vc_is_escape(flit.vc)) begin
+        check_head(unpack_head(flit.data), 1'b1);
         escape_heads++;
       end else if (vc_class(flit.vc) == CLASS_REQ) begin
         head_t head = unpack_head(flit.data);
+        check_head(head, 1'b0);
         adaptive_heads++;
         adaptive_text = {adaptive_text, $sformatf(" %0d (to %0d,%0d)",
                                                   escape_heads + adaptive_heads,
@@ -96,14 +143,19 @@ class write_rate_test extends mesh_test;
   // One pattern: writes in turn to the first `count` targets, every write
   // of a target to the same 16 beats, so that the order check sees any two
   // writes of the pair that swap
-  task pattern(int count, output real rate, output int adaptive);
+  task pattern(int count, output real rate, output string rules);
     mesh_txn sent[$];
     longint  start;
     longint  first_done;
     int      window_first;
     string   where = (count == 1) ? "to 1 tile" : $sformatf("over %0d tiles in turn", count);
     rate = 0.0;
-    adaptive = -1;
+    rules = "";
+    pattern_tiles = count;
+    heads_to.delete();
+    answers_from.delete();
+    escape_seen = 0;
+    rule_text = "";
     escape_heads = 0;
     adaptive_heads = 0;
     eject_flits.delete();
@@ -121,7 +173,10 @@ class write_rate_test extends mesh_test;
     while (scoreboard.open_count() > 0 && cycle < start + 20 * writes * Beats) wait_cycles(1);
     counting = 0;
     report_flits(where);
-    adaptive = adaptive_heads;
+    rules = rule_text;
+    if (escape_heads + adaptive_heads != writes)
+      rules = {rules, $sformatf("; %0d request heads for %0d writes", escape_heads + adaptive_heads,
+                                writes)};
     if (scoreboard.open_count() > 0) begin
       $display("write_rate: one AWID %s, %0d writes still open", where, scoreboard.open_count());
       return;
@@ -159,27 +214,25 @@ class write_rate_test extends mesh_test;
   endfunction
 
   // Every pattern runs before any is judged, because a failure ends the
-  // run. Every AW comes before the last W beat of the write ahead of it,
-  // so by doc/ni.rst (Decision) only the first write to each tile goes
-  // adaptive when there are two or four, and none with one.
+  // run. Every AW comes before the last W beat of the write ahead of it.
+  // How many second writes go adaptive depends on when the first ones
+  // complete, so each head is checked against the rules above instead.
   virtual task run();
     real   rates[3];
-    int    adaptive[3];
+    string rules[3];
     string problems = "";
     wait_cycles(12);
     bring_up();
     phase = PhaseTraffic;
-    pattern(1, rates[0], adaptive[0]);
-    pattern(2, rates[1], adaptive[1]);
-    pattern(4, rates[2], adaptive[2]);
+    pattern(1, rates[0], rules[0]);
+    pattern(2, rates[1], rules[1]);
+    pattern(4, rates[2], rules[2]);
     drain();
     check();
     foreach (rates[i]) begin
       int tiles_used = 1 << i;
-      int expected_adaptive = (tiles_used == 1) ? 0 : tiles_used;
-      if (adaptive[i] != expected_adaptive)
-        problems = {problems, $sformatf("; %0d adaptive heads over %0d tile(s), expected %0d",
-                                        adaptive[i], tiles_used, expected_adaptive)};
+      if (rules[i] != "")
+        problems = {problems, $sformatf("; over %0d tile(s)%s", tiles_used, rules[i])};
       if (rates[i] < Tolerance * SpecRate)
         problems = {problems, $sformatf("; %.3f beats a cycle over %0d tile(s), below %.3f",
                                         rates[i], tiles_used, Tolerance * SpecRate)};
