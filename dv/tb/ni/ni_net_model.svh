@@ -86,8 +86,10 @@ class ni_endpoint;
   vc_t              credit_vc[$];
   ni_packet         assembling[VcCount];
 
-  // Ejection
+  // Ejection, with credits not yet usable held back
   int               eject_credits[VcCount];
+  longint           eject_credit_due[$];
+  vc_t              eject_credit_vc[$];
   ni_packet         lanes[VcCount];
   ni_packet         waiting[$];
 
@@ -119,6 +121,8 @@ class ni_endpoint;
     shared_size = BufferFlits - VcCount * CFG.reserved_flits;
     foreach (occupancy[vc]) occupancy[vc] = 0;
     foreach (eject_credits[vc]) eject_credits[vc] = NiEjectDepth;
+    eject_credit_due.delete();
+    eject_credit_vc.delete();
     foreach (assembling[vc]) assembling[vc] = null;
     foreach (lanes[vc]) lanes[vc] = null;
     credit_due.delete();
@@ -146,6 +150,11 @@ class ni_net_model;
   int            credit_delay_min = 1;
   int            credit_delay_max = 1;
   int            eject_rate = 100;
+
+  // Cycles an ejection credit waits before a flit may use it. With no wait
+  // the model sends the next flit of a VC in the cycle after the credit,
+  // and the switch sends it three cycles after, which a wait of 2 gives.
+  int            eject_credit_wait = 0;
 
   // Records for the tests
   ni_packet      injected[$];
@@ -312,11 +321,16 @@ class ni_net_model;
     // Ejection credits back from the NI
     if (vif.eject_credit.valid) begin
       vc_t vc = vif.eject_credit.vc;
+      int held = 0;
       if (trace) $display("%0d %s eject credit vc %0d", cycle, endpoint.name, vc);
-      endpoint.eject_credits[vc]++;
-      if (endpoint.eject_credits[vc] > NiEjectDepth) begin
+      foreach (endpoint.eject_credit_vc[i]) if (endpoint.eject_credit_vc[i] == vc) held++;
+      if (endpoint.eject_credits[vc] + held >= NiEjectDepth) begin
         fail($sformatf("%s returned more eject credits than flits on VC %0d", endpoint.name, vc));
-        endpoint.eject_credits[vc] = NiEjectDepth;
+      end else if (eject_credit_wait > 0) begin
+        endpoint.eject_credit_due.push_back(cycle + eject_credit_wait);
+        endpoint.eject_credit_vc.push_back(vc);
+      end else begin
+        endpoint.eject_credits[vc]++;
       end
     end
 
@@ -675,6 +689,11 @@ class ni_net_model;
     if (endpoint.guard_queue.size() > 0) endpoint.next_guard_head = endpoint.guard_queue[0];
 
     // One flit per cycle out of the lanes that hold credit
+    while (endpoint.eject_credit_due.size() > 0 && endpoint.eject_credit_due[0] <= cycle) begin
+      vc_t vc = endpoint.eject_credit_vc.pop_front();
+      endpoint.eject_credits[vc]++;
+      void'(endpoint.eject_credit_due.pop_front());
+    end
     open_lanes(endpoint);
     for (int vc = 0; vc < VcCount; vc++) begin
       ni_packet packet = endpoint.lanes[vc];

@@ -343,7 +343,10 @@ task automatic test_timed_out_pred();
 endtask
 
 // DR-24: one AWID streaming 16-beat writes to one tile and rotating over
-// two and four tiles, at full rate after the first round trip
+// two and four tiles, at full rate after the first round trip. With
+// +eject_credit_wait=2 the network model takes as long as the switch to
+// use an ejection credit, so the one-tile stream shows the escape VC's
+// credit loop.
 
 task automatic test_stream_rate();
   tile_xy_t patterns[3][$];
@@ -354,6 +357,7 @@ task automatic test_stream_rate();
   patterns[0] = '{TileB};
   patterns[1] = '{TileB, TileC};
   patterns[2] = '{TileB, TileC, TileD, TileE};
+  void'($value$plusargs("eject_credit_wait=%d", net.eject_credit_wait));
   net.set_delay(one_way);
   net.remote_delay = one_way;
   for (int t = 0; t < 2; t++) begin
