@@ -440,10 +440,14 @@ Mesh tests
        goes to the same 16 beats. The rate is taken from the last W beat
        of each burst, from the last B of the first round to the end, and
        must be at least 97 % of 16/17 of a beat per cycle. Every AW comes
-       before the last W beat of the write ahead of it, so the source may
-       inject request heads on an adaptive VC only for the first write to
-       each tile (none, two and four). The log also gives the first
-       target's ejected request flits per VC and 60 cycles of them.
+       before the last W beat of the write ahead of it. Each request head
+       the source injects is checked against the Decision rules. With one
+       tile every head is ordered. With two and four, the first write to
+       each tile goes adaptive, a later one may go adaptive only if every
+       earlier write to its tile had its response back at the source
+       before the head left, and no head goes adaptive after an ordered
+       one. The log also gives the first target's ejected request flits
+       per VC and 60 cycles of them.
      - Write rate (:doc:`ni`), DR-24
      - see the runs table
    * - ``link_retry``

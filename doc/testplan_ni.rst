@@ -183,10 +183,11 @@ the failure, and the cases are kept with the known issues.
      - one AWID streaming 16-beat writes to one tile and rotating over two
        and four tiles: beats per cycle after the first round trip against
        the rate table, and only the first write to each tile of a
-       rotation adaptive
-     - DR-24, Write rate
+       rotation adaptive. With ``+eject_credit_wait=2`` the network model
+       uses each ejection credit three cycles after it, as the switch does.
+     - DR-24, Write rate, Flow control
      - passes; 0.944, 0.944 and 0.936 beats a cycle with a 100-cycle
-       one-way delay
+       one-way delay, with and without the credit wait
    * - ``start_wait``
      - after reset no AR or AW is taken until TIMEOUT cycles after the
        time became valid, with TIMEOUT written before the time is valid,
