@@ -251,11 +251,11 @@ module lny_ni
 
   // Early credits of the request escape VC. While fewer than NiEscapeSpare
   // of its buffered flits have had their credit returned, an arriving flit
-  // has its credit returned at once, so the router sees it one cycle after
-  // sending and the loop takes four cycles. A flit that leaves while some
-  // are counted owes no credit of its own. Every flit is thus credited
-  // exactly once and never before it arrives, and the buffer's extra slots
-  // hold the flits credited ahead.
+  // has its credit returned in the next cycle, which cuts the VC's loop
+  // from six cycles to four. A flit that leaves while some are counted
+  // owes no credit of its own, so every flit is credited once and never
+  // before it arrives. The buffer's extra slots hold the flits credited
+  // ahead.
   localparam int EarlyBits = $clog2(NiEscapeSpare + 1);
 
   logic [EarlyBits-1:0] early_q;
