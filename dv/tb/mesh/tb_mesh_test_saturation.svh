@@ -229,13 +229,13 @@ class mesh_test_saturation extends mesh_test;
   // Registers that every router gets after each bring-up, before traffic.
   // The drivers serve a test's accesses only in the traffic phase, so it
   // starts at load 0. Lowered reservations go first, so the sum never
-  // passes the buffer.
+  // passes the buffer. The first bring-up has already ended its start wait.
   task program_routers();
     register_op writes[$];
     int         total = 0;
     load_permille = 0;
     phase = PhaseTraffic;
-    end_start_wait();
+    if (bring_up_round > 1) end_start_wait();
     if (escape_wait < 0 && reserve.size() == 0) return;
     foreach (reserve[v]) total += reserve[v];
     for (int t = 0; t < tiles; t++) begin
