@@ -110,13 +110,14 @@ latency:
 	@grep -h "zero-load latency" build/test/*/switch/run0.log
 
 # Saturation throughput with three dead tiles (MAP, dead3.map unless
-# given) against the fault-free mesh. ESCAPE_WAIT programs every router,
-# and SATURATION_ARGS passes more plusargs (+saturation_trace=1, +loads=...)
+# given) against the fault-free mesh. ESCAPE_WAIT and RESERVE (five VC
+# reservations, a,b,c,d,e) program every router, and SATURATION_ARGS passes
+# more plusargs (+saturation_trace=1, +loads=...)
 saturation:
 	@python3 dv/scripts/run_tests --jobs $(NPROC) --macros "$(MACRO_MODELS)" --test mesh \
 	  --build small --timeout 7200 --plusargs "+mesh=8x8 +seed=$(or $(SEED),21) +test=saturation \
 	  $(if $(MAP),+saturation_map=$(MAP)) $(if $(ESCAPE_WAIT),+escape_wait=$(ESCAPE_WAIT)) \
-	  $(SATURATION_ARGS)"; \
+	  $(if $(RESERVE),+reserve=$(RESERVE)) $(SATURATION_ARGS)"; \
 	  status=$$?; grep -h "^saturation\|^route model" build/test/small/mesh_ROWS8_COLS8/run0.log; \
 	  exit $$status
 
