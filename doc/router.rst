@@ -406,6 +406,79 @@ figure, while ``edge3`` and ``random3_seed1`` did slightly better with 0,
 and the fault-free mesh itself saturated lower with 15 (1.893 against
 2.077 transactions per cycle). On a fault-free mesh we therefore keep 0.
 
+With dead tiles we also suggest larger reservations for the response
+class, 2, 2, 8, 6 and 2 flits for VC 0 to 4 of the small build (12 shared),
+together with the wait of 15. Past the knee the request class fills the
+shared pool, and the responses are then left with their own reservation a
+hop. The table gives ``make saturation MAP=tests/maps/<map>.map
+ESCAPE_WAIT=15 RESERVE=<values>`` on the 8x8 small mesh, in transactions
+per cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Map
+     - ``RESERVE``
+     - Fault-free
+     - Three dead tiles
+     - Ratio
+   * - ``dead3``
+     - 2,2,2,2,2
+     - 1.905
+     - 1.305
+     - 68.5 %
+   * - ``dead3``
+     - 2,2,8,6,2
+     - 1.797
+     - 1.257
+     - 69.9 %
+   * - ``edge3``
+     - 2,2,2,2,2
+     - 1.905
+     - 1.299
+     - 68.2 %
+   * - ``edge3``
+     - 2,2,8,6,2
+     - 1.797
+     - 1.279
+     - 71.1 %
+   * - ``pair3``
+     - 2,2,2,2,2
+     - 1.905
+     - 0.927
+     - 48.7 %
+   * - ``pair3``
+     - 2,2,8,6,2
+     - 1.797
+     - 1.050
+     - 58.4 %
+   * - ``random3_seed1``
+     - 2,2,2,2,2
+     - 1.905
+     - 1.265
+     - 66.4 %
+   * - ``random3_seed1``
+     - 2,2,8,6,2
+     - 1.797
+     - 1.183
+     - 65.8 %
+
+The ratio rises on three of the four maps, mostly because the fault-free
+mesh saturates about 6 % lower with these values. Of the dead-tile maps
+only ``pair3``, the worst one, delivers more, and ``random3_seed1`` drops
+slightly at a wait of 15 but reaches 70.4 % (1.309 against 1.860) at a
+wait of 0. On a fault-free mesh we keep the reset values.
+
+Note that each figure rests on the one load step at the knee, which
+either holds or jams within its window, so a small shift in timing moves
+the ratio by several points. The 63.6 % of ``dead3`` above was measured
+with an earlier version of the testbench. The current one gives 66.6 %
+(1.257 against 1.887) without ``RESERVE``, and 68.5 % with the reset
+values written once more, which only starts the traffic 48 cycles later.
+A finer load grid (``+loads=15,18,20,22,...,36,40,50``) with the new
+values did not help either, with 68.3 % on ``dead3`` and 49.4 % on
+``pair3``.
+
 The router does not check that the ports of a set lie on a minimal path.
 The table builder (see Table building below) puts only such ports into a
 set and keeps the primary port inside the turn mask. The primary need not
