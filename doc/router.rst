@@ -411,13 +411,12 @@ figure, while ``edge3`` and ``random3_seed1`` did slightly better with 0,
 and the fault-free mesh itself saturated lower with 15 (1.893 against
 2.077 transactions per cycle). On a fault-free mesh we therefore keep 0.
 
-With dead tiles we also suggest larger reservations for the response
-class, 2, 2, 8, 6 and 2 flits for VC 0 to 4 of the small build (12 shared),
-together with the wait of 15. Past the knee the request class fills the
-shared pool, and the responses are then left with their own reservation a
-hop. The table gives ``make saturation MAP=tests/maps/<map>.map
-ESCAPE_WAIT=15 RESERVE=<values>`` on the 8x8 small mesh, in transactions
-per cycle.
+We also measured larger reservations for the response class with dead
+tiles, 2, 2, 8, 6 and 2 flits for VC 0 to 4 of the small build (12
+shared), because past the knee the request class fills the shared pool
+and the responses are then left with their own reservation a hop. The
+table gives ``make saturation MAP=tests/maps/<map>.map ESCAPE_WAIT=15
+RESERVE=<values>`` on the 8x8 small mesh, in transactions per cycle.
 
 .. list-table::
    :header-rows: 1
@@ -472,7 +471,9 @@ The ratio rises on three of the four maps, mostly because the fault-free
 mesh saturates about 6 % lower with these values. Of the dead-tile maps
 only ``pair3``, the worst one, delivers more, and ``random3_seed1`` drops
 slightly at a wait of 15 but reaches 70.4 % (1.309 against 1.860) at a
-wait of 0. On a fault-free mesh we keep the reset values.
+wait of 0. Because the gain comes mostly from the fault-free figure,
+we keep the reset values as the recommendation on every mesh, and
+``RESERVE`` stays a knob of ``make saturation``.
 
 Note that each figure rests on the one load step at the knee, which
 either holds or jams within its window, so a small shift in timing moves
