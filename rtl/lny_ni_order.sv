@@ -47,7 +47,8 @@ module lny_ni_order
     // Status
     output logic     [               1:0]                ordered_open_o,
     output logic     [               1:0][CountBits-1:0] ordered_count_o,
-    output logic                                         parked_o
+    output logic                                         parked_o,
+    output logic                                         stopped_o
 );
 
   typedef logic [TagBits-1:0] tag_t;
@@ -322,6 +323,20 @@ module lny_ni_order
   end
 
   assign parked_o = |park_valid_q;
+
+  // Stopped decision stage. The head must park and both entries are
+  // taken, so the request stage takes no AW until it moves.
+  logic stopped_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stopped_q <= 1'b0;
+    end else begin
+      stopped_q <= burst_valid_i && head_must_park && !park_room;
+    end
+  end
+
+  assign stopped_o = stopped_q;
 
   // Outstanding ordered writes per epoch, counted from injection so a
   // held head never waits for one behind it, and seen a cycle late

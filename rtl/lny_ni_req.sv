@@ -213,6 +213,7 @@ module lny_ni_req
   write_claims_t write_claims;
   logic          read_tag_left;
   logic          write_tag_left;
+  logic          order_stopped;
 
   assign read_claims = read_claims_t'(read_in_use_i) + read_claims_t'(ar_valid_q) +
       read_claims_t'(aw_valid_q && aw_atomic);
@@ -223,10 +224,12 @@ module lny_ni_req
   // Neither ready looks at a valid. An atomic taken while no read tag is
   // left waits in the AW stage for one, and ARs wait behind it. A quiet
   // drain takes no request, so nothing of the new epoch is sent before
-  // the old bank is released.
+  // the old bank is released. While the ordering decision is stopped on a
+  // full park buffer no AW is taken either, so no deadline starts behind it.
   assign ar_ready_o = active_i && !quiet_hold_i && (!ar_valid_q || ar_go) && read_tag_left &&
       !(aw_valid_q && aw_atomic && !aw_go);
-  assign aw_ready_o = active_i && !quiet_hold_i && (!aw_valid_q || aw_go) && write_tag_left;
+  assign aw_ready_o = active_i && !quiet_hold_i && (!aw_valid_q || aw_go) && write_tag_left &&
+      !order_stopped;
 
   // The deadline, the stamp and the epoch are taken at the handshake
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -501,7 +504,8 @@ module lny_ni_req
       .sent_i         (write_sent_i),
       .ordered_open_o (ordered_open_o),
       .ordered_count_o(ordered_count_o),
-      .parked_o       (parked_o)
+      .parked_o       (parked_o),
+      .stopped_o      (order_stopped)
   );
 
   assign slot_done = go_slot;
