@@ -295,8 +295,11 @@ predecessor does not hold up unrelated traffic. A write whose pair
 matches a parked write also parks, behind it, and writes of one pair
 leave the park buffer in AW order. When a write has to park and both
 entries are taken, the decision stage stops and the writes behind it
-wait as well. A parked write that can leave goes ahead of the next
-decision in that cycle. The write buffer holds four bursts in all, so
+wait as well. From the cycle after it stops until it moves again the NI
+takes no AW, so a request that the core offers meanwhile starts its
+deadline only when it is taken. A write or atomic taken before the stop
+and queued behind it can still time out. A parked write that can leave
+goes ahead of the next decision in that cycle. The write buffer holds four bursts in all, so
 two can stream while two are parked.
 
 After a write has been decided, writes and atomics go to the network in
