@@ -177,7 +177,8 @@ claim. The flit takes the bypass when all of the following hold:
 #. no earlier flit of input ``i`` waits in the scheduled VC of ``lny_in``
    for its switch grant in cycle t (see `Order`_);
 #. the flit is really there in cycle t (``in_valid_i``). The link's
-   early signal can announce a word that then fails its CRC.
+   early signal can announce a word that then fails its CRC, and at a
+   pad of 0 also one that fails its sequence check.
 
 A flit that takes the bypass is kept away from ``lny_in`` and held in a
 register per output. In cycle t+1 it passes the output register of the

@@ -95,7 +95,8 @@ Router and network interface
    * - ``eject_credit``
      - NI to router
      - ``credit_t``
-     - a slot freed in the NI's ejection buffer
+     - an ejection buffer credit, given as a slot is freed (on arrival for
+       up to two flits of the request escape VC, see :doc:`router`)
    * - ``guard_error_valid``, ``guard_error_head``, ``guard_error_ready``
      - router to NI
      - ``logic``, ``head_t``, ``logic``

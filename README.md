@@ -104,14 +104,19 @@ tool runs each step.
 
 ## Status
 
-This tree is release 1.0 with later changes, and every router still
-answers IDCODE with version field 0x1 (`doc/tap.rst`). Since the release,
-writes and atomics go adaptive unless order is needed, the switch has an
-escape wait, the link crossing leaves more room for the clock trees, the
-link transmitter's resume no longer replays an acknowledged word, a
-scheduled flit toward a dead port is dropped as `doc/slots.rst` now says,
-and the reads past an array's end are guarded. The misses against the
-requirements' figures are in the known issues below.
+This tree is release 1.0 with later changes. Every router now answers
+IDCODE with version field 0x2 (`doc/tap.rst`), but the release 1.1 runs
+(every command as typed and every entry of `runs.long` on this RTL) have
+not been made. Since release 1.0, writes and atomics go adaptive unless
+order is needed, the switch has an escape wait, the link crossing leaves
+more room for the clock trees, the link transmitter's resume no longer
+replays an acknowledged word, a scheduled flit toward a dead port is
+dropped as `doc/slots.rst` now says, the reads past an array's end are
+guarded, the link's early valid at a pad of 0 comes from registers, the
+NI returns the request escape VC's credits as its flits arrive, and the
+NI takes no AW while its ordering decision is stopped on a full park
+buffer. The misses against the requirements' figures are in the known
+issues below.
 
 The requirements' commands were run as typed on a fresh clone of the
 release, on five cores of an 8-core machine that other jobs kept loaded.
@@ -155,8 +160,8 @@ builds. At the mesh level it runs:
 - a 4x4 large mesh built with a testbench tile as a hierarchical block:
   AXI traffic, ordering per source, AWID and tile, bit flips, stuck
   wires, a killed link, phase drift past half a cycle with a keep retrain
-  on both ends, and a source tile reset in mid-stream of same-ID writes
-  with a rewrite of the same word after its bring-up;
+  on both ends (two seeds), and a source tile reset in mid-stream of
+  same-ID writes with a rewrite of the same word after its bring-up;
 - an 8x8 small mesh with three dead tiles and two dead links
   (`dead3_link2`), AXI traffic;
 - the OpenOCD bring-up command against a 4x4 small mesh.
@@ -211,7 +216,8 @@ ports are timed from a clock with the tile's expected insertion delay.
 | commit under best-effort traffic, 4x4 large mesh | no loss, duplicate or misdelivery | scoreboard clean, 16 routers flip at T, 3 packets straddle T, 4 same-ID write pairs in order, a timed-out write answered | `make test TEST=mesh RUNS=long` (`commit_straddle`, seed 36) |
 | commit under best-effort traffic, 8x8 small mesh, a phase per tile | no loss, duplicate or misdelivery | scoreboard and memory check clean on seeds 37, 46 and 47: 64 routers flip at T, 34 and 22 packets straddle T on seeds 37 and 46, 4 same-ID write pairs in order (about 24,000 cycles, 15 to 31 minutes each). Seed 47 passed after the test allowed SLVERR on the one request still open at the held target when its hold began, which `doc/ni.rst` gives for a request that times out | `make test TEST=mesh RUNS=long` (`commit_straddle`, seeds 37, 46, 47) |
 | commit at T, 8x8 small mesh, a phase per tile | same time value at every router | all 64 routers flip at T, largest counter difference 1 across the commit (64,000 samples) | `make test TEST=mesh RUNS=long` (`commit_time`, seed 35) |
-| phase drift past half a cycle, 4x4 large mesh | retrain at 33 steps, scoreboard clean | fails on the current RTL (a `known` entry): the link tile 0 E, trained at code 33, retrains after its code has moved 32 steps. One keep retrain on each end at 33 steps and nothing lost on release 1.0 and on the link unit's own branch, where the test drove another link | `make test TEST=mesh` (test `drift`) |
+| phase drift past half a cycle, 4x4 large mesh | retrain at 33 steps, scoreboard clean | passes on seeds 10 and 11 (CI) and 12, 13, 16 and 17 (run once each): on every run the end whose code leads retrains at 33 steps and the other end, which follows its neighbour's training messages (`doc/link.rst`, Drift), at 32 or 33, one keep retrain per end, no link-down, nothing lost | `make test TEST=mesh` (test `drift`) |
+| one AWID's writes to one tile, and rotating over two and four tiles, 4x4 large mesh | full injection rate (16/17 beat a cycle) after the first round trip | 0.956 beats a cycle to one tile, 0.941 over two and 0.933 over four; every request head checked against the decision rules of `doc/ni.rst`. Before the NI returned the request escape VC's credits as its flits arrive, one tile took 0.770 (the target's six-cycle credit loop on that VC gave four flits in six cycles). Run before the NI stopped taking AW on a full park buffer | `make test TEST=mesh RUNS=long` (`write_rate`, seed 82) |
 | saturation throughput with three dead tiles against the fault-free mesh from the same run, 8x8 small, uniform random | 70 % or more | missed on every map. Best figure each (seed 21): `dead3` 63.6 % (1.205 against 1.893 transactions per cycle, ESCAPE_WAIT 15; 59.9 % at 0), `edge3` 68.3 % (1.417 against 2.077, ESCAPE_WAIT 0; 67.9 % at 15), `pair3` 58.7 % (1.112 against 1.893, ESCAPE_WAIT 15; 49.0 % at 0), `random3_seed1` 66.6 % (1.384 against 2.077, ESCAPE_WAIT 0; 65.3 % at 15). Narrowest-cut bounds 79.8, 79.8, 75.0 and 81.3 %. Escape VCs carry 9 to 35 % of the request flits at these figures, against 85 to 90 % in release 1.0, which reached 50.7, 59.2, 40.9 and 58.5 %. Past the knee delivery falls (see known issues) | `make saturation MAP=tests/maps/<map>.map ESCAPE_WAIT=<0 or 15>`; `dead3` at 0 through make itself, the other seven from a copy of the same build with the same plusargs, two at a time |
 | busiest escape link of the builder's tables, 8x8 small | | dead3 284, dead3_link2 284, random3_seed1 288, edge3 286, pair3 386 routes, against 128 for XY on the fault-free mesh | `make test TEST=tables` |
 | OpenOCD bring-up command on a four-router chain | works as typed | `tap_mesh` (TCK at half the core clock): four IDCODEs read, router 2's shadow bank holds the file's table, all four routers commit at 0x9C40, the session taking 8,903 TCK cycles (12,935 before redundant scans left the Tcl procedures). At a 50 MHz TCK against 384 MHz tiles (small build) the session takes 5,151 TCK cycles (7,167 before) and ends at core cycle 40,265, and the fixed 0x9C40 commit is armed on all four routers, the last at time 39,810 against the last arm time of 39,936. The timed long entry follows `doc/tap.rst` (flood, read TIME, commit at a later T) and all four routers flip at T in the same cycle (547 s). The large timed entry and `make tap` as typed were not run on the current code | `make test TEST=tap_mesh`, `make test TEST=tap_mesh RUNS=long BUILD=small` |
@@ -244,7 +250,7 @@ ports are timed from a clock with the tile's expected insertion delay.
 | the target NI checks a request's age when it takes the request from its ejection buffer | a request already queued behind a stalled SRAM can still be performed after its source's timeout, though before any later request of that source. Every NI must have the same TIMEOUT, above 64, and a software load of the time shifts every age. Only one stale event of each kind waits to be logged, the others are counted |
 | a head granted in the cycle its output's mask rises still leaves, and a packet holding the output VC finishes on it | a head not yet granted no longer requests an output marked dead (review row T-2) and is dropped, answered and logged. The switch test `dead_busy` keeps the input busy in every cycle, fails on the RTL before the fix (889dd51) and passes now; `dead_wait` passes on both |
 | VC and switch allocation are no longer separate stages | to keep the allocate stage on registered flags, a head's output VC is granted by the output arbiter together with the port, and a head that loses keeps no VC (`lny_vc_alloc` is gone). The requirements name separable VC and speculative switch allocation. The free and credit flags are conservative where a grant of the same cycle could take the last credit or VC, and no saturation run has measured what that costs |
-| under the scheduled order rule one demotion holds back the later scheduled flits of its input until it leaves | on an output whose reservation has no slack, a single missed bypass credit can then demote a run of flits. The no-slack schedule (`alternate4.slt`) failed this way until the NI returned the scheduled VC's ejection credit first, and now passes. Under full best-effort load a late flit waited about 30 cycles for its grant in a development run of `sched_demote` and demoted 18 on-time flits of other flows behind it, as `doc/slots.rst` allows. Why such flits wait that long was not traced |
+| under the scheduled order rule one demotion holds back the later scheduled flits of its input until it leaves | on an output whose reservation has no slack, a single missed bypass credit can then demote a run of flits. The no-slack schedule (`alternate4.slt`) failed this way until the NI returned the scheduled VC's ejection credit first, and now passes. Under full best-effort load a late flit waited about 30 cycles for its grant in a development run of `sched_demote` and demoted 18 on-time flits of other flows behind it, as `doc/slots.rst` allows. In `sched_demote` seed 49 a late handover waited 38 cycles at its local input, the flit due on the next slot was demoted behind it, and with both reserved credits held and the shared pool full the flit after that was injected 3 cycles late with the late mark, which `doc/slots.rst` (Scheduled injection) now describes. The test excuses such a flit only when two earlier flits of its tile were still at the local input within two cycles, a condition taken from the credit rule rather than from the NI's pool, which the bench cannot see, so a fault that left a free shared slot unused in that case would pass. Why such flits wait that long was not traced |
 | the scheduled target's best-effort rate is printed, not checked | `sched_exact` counts the requests that the cores present and the NIs take, and fails below 99 % presented, but no run fails on a low rate taken, because the requirements give no best-effort figure for it |
 | the 8x8 reconfiguration runs use a 6,000-cycle NI timeout | their own load saturates the 8x8 small mesh, and with the 1,500-cycle timeout of the smaller meshes an atomic was answered, two hops short of its source, after the timeout had ended it (traced hop by hop). After a timeout across a commit a core's writes and atomics are held until the old bank is released, so one write waited about 7,000 cycles from its creation |
 | the long mesh runs are outside CI | `make test TEST=mesh RUNS=long` ran every entry in 82 minutes on five cores of a loaded machine; the 8x8 runs take 9 to 31 minutes each. CI runs one 8x8 small AXI run |
@@ -283,7 +289,9 @@ ports are timed from a clock with the tile's expected insertion delay.
 | port timing assumes one insertion delay for the far end | the core ports are timed against `core_clk_io`, a virtual clock with a 300 ps source latency at both corners, which cut the switch's hold buffers from 72,932 to 7,484 and the NI's from 31,326 to 2,015. The trees themselves differ (the small router's reached its flops 324 to 498 ps after `clk_i` as the tree builder reported it, the units' 14 to 148 ps of routed skew at WC), so a tile whose tree is much faster or slower than 300 ps at the far end of a port shifts that port's hold or setup margin by the difference |
 | reads past an array's end | of the ten places the equivalence reference reported in release 1.0, eight are now guarded in the RTL (`lny_tdm_regs` two, `lny_tdm` two, `lny_in`, `lny_switch`, `lny_ni_inject`, `lny_cfg_count`), `lny_ram`'s row read is guarded for a one-row RAM and held by an assertion otherwise, and `lny_fifo`'s pointers are held below the depth by an assertion that runs in every simulation (the reference still reports it for a depth-3 FIFO in `lny_ni_sched`). The reference was run on each unit as it was changed, not on the merged tile |
 | the CI time on two cores was not measured on the current code | `.ci/run` pinned to two cores passed on b7630f7 in 3,936 s (65.6 min). A two-core run of this session's code was stopped when three mesh tests failed on the NI's start wait, which the bench now shortens, and there was no time for another. Eight cores took 21.4 min on the current code |
-| one AWID's ordered stream to one tile runs at 82 % of the injection rate on the 4x4 mesh | mesh test `write_rate` (4x4, seed 82, a `known` entry of `runs.long`): 96 back-to-back 16-beat writes with one AWID to one tile reach 0.770 beats a cycle, against the full rate of `doc/ni.rst` (Write rate). All go ordered on the request escape VC, and the target takes request flits four cycles in six on that VC alone, which points at the single VC's credit loop into the target's ejection buffer; the cause was not confirmed in the RTL. Rotating over two and four tiles runs at full rate. The NI bench's `stream_rate`, whose network model has no ejection limit, passes. The same test counts six adaptive writes where it expects four with four tiles. The NI completes a write for ordering when its response arrives, before its B reaches the core, so that count check may be stricter than `doc/ni.rst`; the memory and order checks found no swap |
 | an NI takes no AR or AW for one TIMEOUT after its time becomes valid | this is what keeps a restarted tile's new writes behind its old ones (`doc/ni.rst`, Packet lifetime), and with TIMEOUT at its reset value of 65,536 it holds the first request about 171 us. The mesh testbench writes TIMEOUT 65 until HOLD bit 5 clears after the first bring-up of the whole mesh (`doc/integration.rst`), and keeps the whole wait for a tile that rejoins. `reset_rewrite` rewrites only after the neighbours' fence, by which time the old writes are stale anyway, so it does not show what the wait adds |
-| weaknesses of the write ordering found by reasoning | with both park entries taken, a third write that must park stops the decision stage, so unrelated writes wait again (the DR-22 stall returns in that case). A request whose head is still in the NI when the old bank is released (waiting for W beats, or parked) leaves with the old epoch and is dropped and logged by a router, after its source has timed it out. During a quiet commit the core can issue no AR or AW for the whole drain. With TIMEOUT at 0 a request taken before an epoch change whose head leaves after the release is dropped and never answered. `lny_ni_order` has no formal proof and no mutant rows, and the NI bench's network model delivers packets of a released bank instead of dropping them |
-| two mesh CI runs fail on the current RTL and are `known` | `drift` (4x4, seed 10): after the bench's shortened start wait changed the random link choice, the driven link (tile 0 E, trained at code 33, read from its PHASE register) retrains when its code has moved 32 steps, where `doc/link.rst` (Drift) says the monitor flags at 33; whether the monitor or the document is wrong was not traced. `sched_demote` (2x2, seed 49): scheduled flit 165 (tile 3 to 0) enters its source router at time 2117 against its launch time 2114; seed 50 passes, and the cause was not traced. Both appeared only in the last CI runs, after the write ordering, link, slot-unit and bench changes had all been merged |
+| weaknesses of the write ordering found by reasoning | with both park entries taken, a third write that must park stops the decision stage, so unrelated writes wait again (the DR-22 stall returns in that case). The mesh run `link_retry` (2x2, seed 71) showed it once the NI's escape credits had changed the timing: three writes and an atomic of one AWID toward a tile behind the dead link, the first lost, stopped the stage for about 1,200 cycles, and an atomic to the tile itself, taken during the stop, ended with SLVERR. The NI now takes no AW while the stage is stopped, so a request offered then starts its deadline only when taken, and that run passes, but a request taken just before the stop can still time out (`doc/ni.rst`, Park buffer). No NI bench test drives a full park buffer. A request whose head is still in the NI when the old bank is released (waiting for W beats, or parked) leaves with the old epoch and is dropped and logged by a router, after its source has timed it out. During a quiet commit the core can issue no AR or AW for the whole drain. With TIMEOUT at 0 a request taken before an epoch change whose head leaves after the release is dropped and never answered. `lny_ni_order` has no formal proof and no mutant rows, and the NI bench's network model delivers packets of a released bank instead of dropping them |
+| the mesh drift test only lengthens the flight | the wire model takes no negative delay, so the mesh never drives the drift monitor's negative direction. The link bench's `drift` test moves the two ends' codes in opposite directions |
+| only the request escape VC returns its ejection credits early | the NI's other best-effort VCs keep the six-cycle credit loop with four flits each, so one VC carries at most four flits in six cycles into the NI. The small build has one adaptive VC per class, so unordered requests of many AWIDs to one tile may be held below the full rate that `doc/ni.rst` (Write rate) gives. Reasoned, not measured |
+| the NI's local input keeps two reserved flits per VC whatever RESERVE says | `lny_ni_inject` counts a fixed two flits per VC, and the benches write INJECT_SHARED as the buffer less the sum of RESERVE (`doc/integration.rst`), so with larger reservations the NI's shared share shrinks. `doc/regs_ni.rst` can be read either way, and this was not tested |
+| at a pad of 0 the link announces more early flits than arrive | the early valid now comes from RX state, so idle and control words (VC 7, which the slot unit ignores) and flit words that then fail their sequence check are announced too. An announced flit that does not arrive costs best effort at most one cycle on one output, as a CRC failure already did. |
