@@ -271,8 +271,12 @@ written says so, and the README's known-issues list carries it.
        writes of other pairs pass it. Deadlines start at the AXI
        handshake, and a write behind a timed-out write of its pair may
        itself time out (:doc:`ni`, Park buffer, Timeouts and order).
+       While a third write that must park finds both entries taken, the
+       NI takes no AW.
      - NI tests ``lost_adaptive`` (the other pairs complete within their
-       round trip) and ``timed_out_pred`` (memory holds the later write)
+       round trip) and ``timed_out_pred`` (memory holds the later write);
+       mesh test ``link_retry`` (2x2, seed 71) stops the decision stage
+       behind a lost write. No NI test fills the park buffer
    * - DR-23
      - A link trained at the shortest read distance, drift of 32/64 and a
        forwarded-clock tree 300 ps longer than the core tree. The read
@@ -285,8 +289,9 @@ written says so, and the README's known-issues list carries it.
        drift, with L = 4 kept at every phase (:doc:`link`).
      - link tests at L = 4, 8 and 16 over phase steps and over drift to the
        retrain point, with every read distance measured; mesh test
-       ``drift`` (4x4) and ``time_sync`` (8x8, seeds 71 and 76). No routed
-       tile has timed the crossing with propagated clocks yet
+       ``drift`` (4x4, seeds 10 and 11) and ``time_sync`` (8x8, seeds 71
+       and 76); the routed small router and the large meso unit timed
+       with propagated clocks (:doc:`timing`)
    * - DR-24
      - One AWID writes 16-beat bursts alternately to tiles A and B. With a
        rule that looks only at the next queued write, each write goes
@@ -298,7 +303,10 @@ written says so, and the README's known-issues list carries it.
        ordered, so a stream waits at most one round trip per period of
        activity (:doc:`ni`, Write rate).
      - NI test ``stream_rate`` (one, two and four tiles, measured against
-       the rate table); mesh test ``write_rate`` (4x4)
+       the rate table, with the switch's credit wait); mesh test
+       ``write_rate`` (4x4, ``runs.long``), which needed the request
+       escape VC's early ejection credits to reach the full rate to one
+       tile
    * - DR-25
      - Tile S streams ordered writes to D and write 3 is stuck near D when
        S's core resets. S is brought up again, the masks are cleared, and
