@@ -1331,9 +1331,11 @@ Every unit and both tiles were synthesized with
 constraints of this tree and the 260 ps synthesis margin, reported at the
 full period. The figures are the synthesis tool's own, with ideal clocks
 and before placement. Every top meets the clock. The ``lny_link``,
-``lny_meso`` and tile rows were run again after the early valid at P = 0
-was taken from RX state (:doc:`link`, Timing notes), and the other units
-do not contain the link. Before that change ``lny_link`` missed by
+``lny_meso``, ``lny_ni``, ``lny_cfg`` and tile rows were run on the final
+RTL, after the early valid at P = 0 was taken from RX state (:doc:`link`,
+Timing notes), the NI's escape credits and AW stop and the IDCODE
+version. ``lny_tdm``, ``lny_switch`` and ``lny_time`` hold none of those
+changes. Before the link change ``lny_link`` missed by
 77.3 ps, from the crossing FIFO entries to ``rx_early_valid_o``, whose
 output budget leaves 318.8 ps of the 1,100 ps crossing bound, and the
 tiles gave +94.6 ps (large, 579,358 cells) and +24.0 ps (small, 346,345
@@ -1365,24 +1367,24 @@ cells) on the crossing into the slot unit's claim.
      - +283.9
      - ``in_valid_i`` to the ``occupancy_o`` port
    * - ``lny_ni``
-     - 166,467
-     - +359.2
-     - the manager's command queue into its read records
+     - 170,075
+     - +475.7
+     - the manager's command queue into its write records
    * - ``lny_time``
      - 6,616
      - +397.7
      - ``sync_rx_msg_i`` into the sync stage
    * - ``lny_cfg``
-     - 33,947
-     - +241.7
+     - 34,094
+     - +260.2
      - the error log's ``capture_valid_q`` to ``place_sequence_q``
    * - ``lny_router`` (large)
-     - 580,111
-     - +123.4
-     - crossing FIFO entry to ``u_tdm.claim_single_q``, through the early
+     - 581,965
+     - +63.9
+     - crossing FIFO entry to ``u_tdm.claim_empty_q``, through the early
        flit
    * - ``lny_router`` (small)
-     - 347,096
-     - +58.3
-     - crossing FIFO entry to ``u_tdm.claim_single_q``, through the early
+     - 346,750
+     - +36.4
+     - crossing FIFO entry to ``u_tdm.claim_empty_q``, through the early
        flit

@@ -191,7 +191,9 @@ one `make test TEST=mesh RUNS=long` on a fresh clone, with the entries of
 `runs.long` put in another order and five simulations at once on a loaded
 machine, so their times are only a guide. The synthesis rows were
 measured on the current RTL with the constraints of this tree, whose core
-ports are timed from a clock with the tile's expected insertion delay.
+ports are timed from a clock with the tile's expected insertion delay
+(`lny_switch`, `lny_tdm` and `lny_time` on the RTL before the last link,
+NI and IDCODE changes, none of which they contain).
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -223,15 +225,15 @@ ports are timed from a clock with the tile's expected insertion delay.
 | OpenOCD bring-up command on a four-router chain | works as typed | `tap_mesh` (TCK at half the core clock): four IDCODEs read, router 2's shadow bank holds the file's table, all four routers commit at 0x9C40, the session taking 8,903 TCK cycles (12,935 before redundant scans left the Tcl procedures). At a 50 MHz TCK against 384 MHz tiles (small build) the session takes 5,151 TCK cycles (7,167 before) and ends at core cycle 40,265, and the fixed 0x9C40 commit is armed on all four routers, the last at time 39,810 against the last arm time of 39,936. The timed long entry follows `doc/tap.rst` (flood, read TIME, commit at a later T) and all four routers flip at T in the same cycle (547 s). The large timed entry and `make tap` as typed were not run on the current code | `make test TEST=tap_mesh`, `make test TEST=tap_mesh RUNS=long BUILD=small` |
 | link retry model | no error | no error, 901,705 states, 266 s on four threads of a loaded machine | `make model` |
 | table-commit model | no error | no error, 1,356,786 states, 30 s on four threads (loaded) | `make model` |
-| worst slack, `lny_link` large | 0 or better at 384 MHz | missed: -77.3 ps (35,500 cells) at the `rx_early_valid_o` port, from a crossing FIFO entry, because the unit's output budget leaves about 320 ps of the 1,100 ps crossing bound for the link's part. The whole tile times this path and meets it (rows below) | `make synth SYNTH_TOP=lny_link BUILD=large` |
-| worst slack, `lny_meso` large | 0 or better at 384 MHz | +159.5 ps (14,446 cells), from the FIFO's entries to the `read_wires_o` port under the 1,100 ps crossing bound | `make synth SYNTH_TOP=lny_meso BUILD=large` |
+| worst slack, `lny_link` large | 0 or better at 384 MHz | +22.2 ps (36,013 cells), from a crossing FIFO entry to the `rx_early_flit_o` port, whose output budget leaves 318.8 ps of the 1,100 ps crossing bound. `rx_early_valid_o` now starts at a register (+398.1 ps); before that change it missed by 77.3 ps | `make synth SYNTH_TOP=lny_link BUILD=large` |
+| worst slack, `lny_meso` large | 0 or better at 384 MHz | +159.5 ps (14,713 cells), from the FIFO's entries to the `read_wires_o` port under the 1,100 ps crossing bound | `make synth SYNTH_TOP=lny_meso BUILD=large` |
 | worst slack, `lny_switch` large, with the slot unit | 0 or better at 384 MHz, about 10 % spare | +283.9 ps, 10.9 % of the period (235,775 cells), from `in_valid_i` to the `occupancy_o` port | `make synth SYNTH_TOP=lny_switch BUILD=large` |
-| worst slack, `lny_ni` large | 0 or better at 384 MHz | +359.2 ps (166,467 cells), in the manager's read records | `make synth SYNTH_TOP=lny_ni BUILD=large` |
+| worst slack, `lny_ni` large | 0 or better at 384 MHz | +475.7 ps (170,075 cells), from the manager's command queue into its write records | `make synth SYNTH_TOP=lny_ni BUILD=large` |
 | worst slack, `lny_time` large | 0 or better at 384 MHz | +397.7 ps (6,616 cells), from `sync_rx_msg_i` into the sync stage | `make synth SYNTH_TOP=lny_time BUILD=large` |
 | worst slack, `lny_tdm` large | 0 or better at 384 MHz | +475.8 ps (30,690 cells), from the register request port into the read data | `make synth SYNTH_TOP=lny_tdm BUILD=large` |
-| worst slack, `lny_cfg` large | 0 or better at 384 MHz | +241.7 ps (33,947 cells), in the error log's sequence | `make synth SYNTH_TOP=lny_cfg BUILD=large` |
-| worst slack, `lny_router` large, whole tile | 0 or better at 384 MHz | +94.6 ps (579,358 cells), from a crossing FIFO entry into the slot unit's claim | `make synth SYNTH_TOP=lny_router BUILD=large` |
-| worst slack, `lny_router` small, whole tile | 0 or better at 384 MHz | +24.0 ps (346,345 cells), from a crossing FIFO entry into the slot unit's claim | `make synth SYNTH_TOP=lny_router BUILD=small` |
+| worst slack, `lny_cfg` large | 0 or better at 384 MHz | +260.2 ps (34,094 cells), in the error log's sequence | `make synth SYNTH_TOP=lny_cfg BUILD=large` |
+| worst slack, `lny_router` large, whole tile | 0 or better at 384 MHz | +63.9 ps (581,965 cells), from a crossing FIFO entry into the slot unit's claim | `make synth SYNTH_TOP=lny_router BUILD=large` |
+| worst slack, `lny_router` small, whole tile | 0 or better at 384 MHz | +36.4 ps (346,750 cells), from a crossing FIFO entry into the slot unit's claim | `make synth SYNTH_TOP=lny_router BUILD=small` |
 | layout of `lny_ni`, `lny_switch` (with the slot unit), `lny_meso`, `lny_time` and `lny_cfg` (large) on ASAP7 | setup 0 or better at 384 MHz at the slow corner, hold clean at the fast corner, TCK at 50 MHz, DRC clean | all five pass on c3fe902. Setup +754.3, +123.9, +122.2, +523.2 and +879.8 ps at WC; hold +17.0, +12.4, +21.7, +22.4 and +16.0 ps at BC; TCK +1,821.4 ps setup and +29.3 ps hold (`lny_cfg`); 0 DRC violations and 0 unrouted nets each. Hold buffers 2,015, 7,484, 0, 0 and 427; tie cells 5,518, 8,192, 12, 78 and 186. The meso unit's crossing, timed with propagated clocks against 37/64 cycle, has +395.2 ps at WC and +481.0 ps at BC (`doc/timing.rst`, Layouts after release 1.0) | `make pnr PNR_TOPS=large/<top> NPROC=3` |
 | layout of `lny_link` (large) and `lny_router` (small, whole) | as above | missed. `lny_link` on c3fe902: setup -85.1 ps at WC from the crossing FIFO entry `u_meso.entry_q` to the output `rx_early_valid_o`, which the crossing's 1,100 ps bound and the 781.2 ps output delay leave 318.8 ps; the rest meets (core clock +312.5 ps), hold +23.7 ps at BC, 0 DRC, 47.9 % utilization; its crossing with propagated clocks has +381.6 ps at WC. `lny_router` small, on 938b65f: detailed routing left 1,521 faults at the pin edges of the eleven `fakeregfile_128x64` in the bottom register-file row, so no final report; +79.3 ps setup after global routing, 37.8 % utilization, 5,273 hold buffers by the log | `make pnr PNR_TOPS=large/lny_link NPROC=3`, `make pnr PNR_TOPS=small/lny_router NPROC=3` |
 | routed netlists against the RTL | equivalent | `lny_ni`, `lny_switch` (60 register files compared at their pins), `lny_link`, `lny_meso`, `lny_time` and `lny_cfg` equivalent on c3fe902 (67 s for the NI, 4.5 min for the other five in one call); no netlist of the small router | `make equivalence PNR_TOPS=...` |
