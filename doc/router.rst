@@ -485,6 +485,14 @@ A finer load grid (``+loads=15,18,20,22,...,36,40,50``) with the new
 values did not help either, with 68.3 % on ``dead3`` and 49.4 % on
 ``pair3``.
 
+The table was measured before the NI returned the request escape VC's
+credits early and stopped taking AW on a full park buffer. On the RTL
+with both changes, at a wait of 15 (0 for ``random3_seed1``), the reset
+values give 69.0, 74.7, 48.6 and 67.6 % for ``dead3``, ``edge3``,
+``pair3`` and ``random3_seed1`` (fault-free 1.845 and 1.905), and
+2, 2, 8, 6 and 2 give 56.9, 67.1, 54.9 and 66.4 % (fault-free 1.869 and
+1.875). This confirms the reset values.
+
 The router does not check that the ports of a set lie on a minimal path.
 The table builder (see Table building below) puts only such ports into a
 set and keeps the primary port inside the turn mask. The primary need not
