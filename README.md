@@ -220,7 +220,7 @@ NI and IDCODE changes, none of which they contain).
 | commit at T, 8x8 small mesh, a phase per tile | same time value at every router | all 64 routers flip at T, largest counter difference 1 across the commit (64,000 samples) | `make test TEST=mesh RUNS=long` (`commit_time`, seed 35) |
 | phase drift past half a cycle, 4x4 large mesh | retrain at 33 steps, scoreboard clean | passes on seeds 10 and 11 (CI) and 12, 13, 16 and 17 (run once each): on every run the end whose code leads retrains at 33 steps and the other end, which follows its neighbour's training messages (`doc/link.rst`, Drift), at 32 or 33, one keep retrain per end, no link-down, nothing lost | `make test TEST=mesh` (test `drift`) |
 | one AWID's writes to one tile, and rotating over two and four tiles, 4x4 large mesh | full injection rate (16/17 beat a cycle) after the first round trip | 0.956 beats a cycle to one tile, 0.941 over two and 0.933 over four; every request head checked against the decision rules of `doc/ni.rst`. Before the NI returned the request escape VC's credits as its flits arrive, one tile took 0.770 (the target's six-cycle credit loop on that VC gave four flits in six cycles). Run before the NI stopped taking AW on a full park buffer | `make test TEST=mesh RUNS=long` (`write_rate`, seed 82) |
-| saturation throughput with three dead tiles against the fault-free mesh from the same run, 8x8 small, uniform random | 70 % or more | missed on every map. Best figure each (seed 21): `dead3` 63.6 % (1.205 against 1.893 transactions per cycle, ESCAPE_WAIT 15; 59.9 % at 0), `edge3` 68.3 % (1.417 against 2.077, ESCAPE_WAIT 0; 67.9 % at 15), `pair3` 58.7 % (1.112 against 1.893, ESCAPE_WAIT 15; 49.0 % at 0), `random3_seed1` 66.6 % (1.384 against 2.077, ESCAPE_WAIT 0; 65.3 % at 15). Narrowest-cut bounds 79.8, 79.8, 75.0 and 81.3 %. Escape VCs carry 9 to 35 % of the request flits at these figures, against 85 to 90 % in release 1.0, which reached 50.7, 59.2, 40.9 and 58.5 %. Past the knee delivery falls (see known issues) | `make saturation MAP=tests/maps/<map>.map ESCAPE_WAIT=<0 or 15>`; `dead3` at 0 through make itself, the other seven from a copy of the same build with the same plusargs, two at a time |
+| saturation throughput with three dead tiles against the fault-free mesh from the same run, 8x8 small, uniform random | 70 % or more | met on `edge3` only. Best figure each on the current RTL (seed 21): `edge3` 74.7 % (1.378 against 1.845 transactions per cycle, ESCAPE_WAIT 15), `dead3` 69.0 % (1.274 against 1.845, ESCAPE_WAIT 15), `pair3` 54.9 % (1.025 against 1.869, ESCAPE_WAIT 15, RESERVE=2,2,8,6,2; 48.6 % at the reset reservations) and `random3_seed1` 67.6 % (1.287 against 1.905, ESCAPE_WAIT 0). With RESERVE=2,2,8,6,2 the others gave 56.9, 67.1 and 66.4 %. Narrowest-cut bounds 79.8, 79.8, 75.0 and 81.3 %. On the RTL before the NI's escape credits and AW stop the same settings gave between 48.7 and 71.1 %, so each figure moves by several points with timing. Release 1.0 reached 50.7, 59.2, 40.9 and 58.5 %. Past the knee delivery falls (see known issues) | `make saturation MAP=tests/maps/<map>.map ESCAPE_WAIT=<n> RESERVE=<r>`; here the eight runs of a temporary runs file with the same plusargs through `make test TEST=mesh BUILD=small`, three at a time |
 | busiest escape link of the builder's tables, 8x8 small | | dead3 284, dead3_link2 284, random3_seed1 288, edge3 286, pair3 386 routes, against 128 for XY on the fault-free mesh | `make test TEST=tables` |
 | OpenOCD bring-up command on a four-router chain | works as typed | `tap_mesh` (TCK at half the core clock): four IDCODEs read, router 2's shadow bank holds the file's table, all four routers commit at 0x9C40, the session taking 8,903 TCK cycles (12,935 before redundant scans left the Tcl procedures). At a 50 MHz TCK against 384 MHz tiles (small build) the session takes 5,151 TCK cycles (7,167 before) and ends at core cycle 40,265, and the fixed 0x9C40 commit is armed on all four routers, the last at time 39,810 against the last arm time of 39,936. The timed long entry follows `doc/tap.rst` (flood, read TIME, commit at a later T) and all four routers flip at T in the same cycle (547 s). The large timed entry and `make tap` as typed were not run on the current code | `make test TEST=tap_mesh`, `make test TEST=tap_mesh RUNS=long BUILD=small` |
 | link retry model | no error | no error, 901,705 states, 266 s on four threads of a loaded machine | `make model` |
@@ -258,8 +258,8 @@ NI and IDCODE changes, none of which they contain).
 | the long mesh runs are outside CI | `make test TEST=mesh RUNS=long` ran every entry in 82 minutes on five cores of a loaded machine; the 8x8 runs take 9 to 31 minutes each. CI runs one 8x8 small AXI run |
 | the `sched_reset` order model confirms drops from the neighbours' error logs | both seed 44 entries of `runs.long` pass on the current RTL (4,000 flits in 787 s, 12,000 in 879 s). A scheduled flit toward a dead primary is dropped when it reaches the front of its VC (`doc/slots.rst`, Drops), and the model learns of the drop only from EVENT_DEAD_OUTPUT entries read over APB. The APB reader (about 8 cycles a read) cannot keep up during tile 11's retrain, so the logs lose entries, and where they do the test falls back to the DROPS counts, which confirm a count but not which flit. While the test waits out the 6,000-cycle fence it feeds no scheduled flits |
 | 8x8 time-base target: the error bound leaves no margin for some tile phases | `doc/time.rst` bounds the error at 20.3 ps a hop from code rounding plus 10 ps from the 20 ps flight asymmetry the tests allow, 243 ps over 8 hops, so the root's cut needs a gap of 486 ps (0.187 cycle) between tile phases. Random phases left widest gaps of 0.06 to 0.09 cycle in seeds 31 to 35, and tile clocks 1/64 cycle apart leave 41 ps, so a largest difference of 2 is possible there. The `time_sync` runs with seeds 71 to 75 and with evenly spaced phases (76) all gave one cycle on 7c9f8cd, so the bound is not reached in the runs, and no run has shown a difference of 2 |
-| saturation throughput with three dead tiles misses 70 % on every named map | after one attempt (writes adaptive unless order is needed, and the escape wait) the best figures are `dead3` 63.6 %, `edge3` 68.3 %, `pair3` 58.7 % and `random3_seed1` 66.6 % (release 1.0: 50.7, 59.2, 40.9 and 58.5 %). Escape VCs now carry 9 to 35 % of the request flits, and the busiest links at the figures are adaptive links beside the dead tiles. The second attempt, the builder's busiest escape link (still 284 to 386 routes against 128 for XY), was not made. With finer load steps `edge3` at wait 0 gave 66.5 % and `dead3` at 15 gave 65.3 %, so the load steps move the figure by a few percent |
-| past the knee, delivery falls by about 40 % | found by tracing `make saturation SATURATION_ARGS="+saturation_trace=1"` on the fault-free mesh: the request class fills the shared pool of nearly every input buffer (22 shared and 2 reserved flits per input), responses are left with their two reserved flits a hop, targets answer and so take requests at that rate, and the jam holds itself even from a fresh start. The RTL does what the specification says. The fault is in the flow-control rule, which lets one class take the whole shared pool, including the NI's local input. A per-class share of the pool is a specification change that has not been made. The measured saturation figure is therefore the last load step before the jam |
+| saturation throughput with three dead tiles misses 70 % on three of the four named maps | after two attempts (first, writes adaptive unless order is needed and the escape wait; second, larger response reservations through RESERVE, and a finer load grid) the best figures on the current RTL are `dead3` 69.0 %, `pair3` 54.9 % and `random3_seed1` 67.6 %, while `edge3` reaches 74.7 % (release 1.0: 50.7, 40.9, 58.5 and 59.2 %). Escape VCs carry 9 to 35 % of the request flits, and the busiest links at the figures are adaptive links beside the dead tiles. Larger response reservations raised the ratio on the earlier RTL mostly by lowering the fault-free figure, and on the current RTL they helped `pair3` alone, so `doc/router.rst` keeps the reset values. The builder's busiest escape link (284 to 386 routes against 128 for XY) was not changed, because the escape VCs no longer set the figure. Each figure rests on one load step at the knee and moves by several points with small timing shifts |
+| past the knee, delivery falls by about 40 % | found by tracing `make saturation SATURATION_ARGS="+saturation_trace=1"` on the fault-free mesh: the request class fills the shared pool of nearly every input buffer (22 shared and 2 reserved flits per input), responses are left with their two reserved flits a hop, targets answer and so take requests at that rate, and the jam holds itself even from a fresh start. The RTL does what the specification says. The fault is in the flow-control rule, which lets one class take the whole shared pool, including the NI's local input. Larger reservations for the responses (RESERVE=2,2,8,6,2) did not remove the jam and made it deeper on the fault-free mesh (1.417 against 1.686 transactions per cycle one step past the knee). A per-class limit on the shared pool, a change to the specification and the RTL, was not made. The measured saturation figure is therefore the last load step before the jam |
 | the table builder falls back to up*/down* where its search does not settle | on the seed-1 16x16 maps with 1 % and 3 % of tiles and links dead the builder says so and falls back (self-check passes, largest table 13 and 18 rectangles, 59 and 168 routers over 8). The 128x128 maps were not run. A 16x16 seed-2 map at 1 % settled |
 | the faulty-table mesh runs show little of a commit to new tables | `commit_turns` passes as a quiet commit with no packet straddling it, so it does not show old-epoch packets crossing it. `dr1` saw 131 fall-backs, 3 of them at a masked turn. No mesh run holds the adaptive VCs full at a router where review row DR-18 applies. The 128x128 maps were not run. `tests/maps/dead3.tbl` is generated by `make tables` from `tests/maps/dead3_4x4.map`, and the TAP mesh bench checks its turn masks in the shadow bank, a check not shown failing on a wrong mask |
 | `make saturation` and `make sim` use four tile phases and one wire flight | with a phase per tile the 8x8 mesh ran too slowly to finish. A phase per tile needs the `sim` test's `+tile_phases` plusarg, which the make target does not pass |
