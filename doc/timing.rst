@@ -1044,15 +1044,17 @@ Two tops missed on the release RTL. Both now route clean:
   report did not run, because extraction stops at shorts. The script now
   leaves every macro unmirrored, as in the NI layout below. With that
   and the other settings of this tree, the small router routed clean at
-  the first attempt on the RTL of c13b80d (`Layouts after release 1.0`_).
-  Which change cleared the bottom row was not isolated.
+  the first attempt on the RTL of c13b80d, and again on the final RTL
+  (`Layouts after release 1.0`_). Which change cleared the bottom row was
+  not isolated.
 
 With the port delays taken from ``core_clk_io``, the small router's
 layout of 938b65f needed 5,273 hold buffers (412 after the clock tree and
 4,861 after global routing) for 345,459 cells. The routed layout of
-c13b80d holds 10,997 (5,753 after the clock tree and 5,244 after global
-routing) for 346,345 cells from synthesis. Why the count doubled was not
-looked into. The release layouts held
+c13b80d held 10,997 (5,753 after the clock tree and 5,244 after global
+routing) for 346,345 cells from synthesis, and that of the final RTL
+5,025. Why the count moves that much between layouts was not looked into.
+The release layouts held
 72,932 in the switch and 31,326 in the NI, because the port minimum
 delays were taken from the ideal clock edge while the clock tree's
 latency was 294 to 605 ps.
@@ -1060,27 +1062,21 @@ latency was 294 to 605 ps.
 Reset flops no longer take a tie cell each. The flow keeps the netlist's
 one tie cell per value (``SKIP_REPAIR_TIE_FANOUT``), and layout splits
 the tie nets by place where their load or wire needs it. The routed NI
-holds 5,518 tie cells for 22,813 reset flops, and the routed small
-router 8,109, where the release flow placed 44,542 tie cells in the small
+holds 5,513 tie cells for 22,813 reset flops, and the routed small
+router 8,077, where the release flow placed 44,542 tie cells in the small
 router, one per reset flop.
 
 Layouts after release 1.0
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The rows are from runs with the constraints and settings of this tree,
-read by ``syn/layout_summary.py``, on the RTL of c13b80d (the same RTL as
-release 1.0's successor 7f081a5), except ``lny_link``, which ran on
-8fe9577 (early valid at P = 0 from RX state, see below). The small
-router ran alone as ``make pnr PNR_TOPS=small/lny_router NPROC=3``. The
-large units then ran in one call of ``make pnr NPROC=3`` as typed, which
-kept the small router's layout because nothing it depends on had
-changed, and took 20.0 minutes. That call fails, because ``lny_link``
-misses setup, and the link was laid out again alone on 8fe9577 with
-``make pnr PNR_TOPS=large/lny_link NPROC=2``. Setup is the worst slack
-of any clock at WC and hold the worst at BC, in picoseconds. Hold
-buffers are the cells that hold repair inserted, counted by name in the
-routed layout. The time of a unit is its share of the call, synthesis
-included, from the times of its files.
+The rows are from one call of ``make pnr NPROC=4`` as typed, on the
+final RTL with the constraints and settings of this tree, read by
+``syn/layout_summary.py``. The call took 32.7 minutes on six cores of a
+machine that was running other jobs, and it fails because ``lny_link``
+misses setup by 3.0 ps. Every top has every net routed and no DRC
+violation. Setup is the worst slack of any clock at WC and hold the
+worst at BC, in picoseconds. Hold buffers are the cells that hold repair
+inserted, counted by name in the routed layout.
 
 .. list-table::
    :header-rows: 1
@@ -1090,145 +1086,111 @@ included, from the times of its files.
      - hold BC
      - cells
      - utilization
-     - DRC
-     - unrouted nets
      - hold buffers
      - tie cells
-     - time
-   * - ``lny_ni`` (large)
-     - +754.3
-     - +17.0
-     - 190,891
-     - 36.9 %
+   * - ``lny_router`` (small, whole)
+     - +121.5
+     - +15.4
+     - 392,596
+     - 37.2 %
+     - 5,025
+     - 8,077
+   * - ``lny_link`` (large)
+     - -3.0
+     - +16.3
+     - 40,049
+     - 47.7 %
+     - 1
+     - 497
+   * - ``lny_meso`` (large)
+     - +122.6
+     - +16.1
+     - 16,828
+     - 27.0 %
      - 0
-     - 0
-     - 2,015
-     - 5,518
-     - 5.3 min
+     - 12
    * - ``lny_switch`` (large)
      - +123.9
      - +12.4
      - 276,048
      - 37.7 %
-     - 0
-     - 0
      - 7,484
      - 8,192
-     - 9.0 min
+   * - ``lny_ni`` (large)
+     - +694.8
+     - +15.3
+     - 194,259
+     - 36.9 %
+     - 3,109
+     - 5,513
    * - ``lny_time`` (large)
      - +523.2
      - +22.4
      - 7,677
      - 38.3 %
      - 0
-     - 0
-     - 0
      - 78
-     - 0.9 min
-   * - ``lny_link`` (large)
-     - -3.0
-     - +16.3
-     - 40,049
-     - 47.7 %
-     - 0
-     - 0
-     - 1
-     - 497
-     - 3.7 min
-   * - ``lny_meso`` (large)
-     - +121.4
-     - +22.7
-     - 16,569
-     - 27.1 %
-     - 0
-     - 0
-     - 0
-     - 11
-     - 1.2 min
    * - ``lny_cfg`` (large)
-     - +879.8
-     - +16.0
-     - 39,145
+     - +916.5
+     - +24.0
+     - 39,136
      - 49.4 %
-     - 0
-     - 0
-     - 427
-     - 186
-     - 1.7 min
-   * - ``lny_router`` (small)
-     - +97.3
-     - +18.5
-     - 399,035
-     - 37.6 %
-     - 0
-     - 0
-     - 10,997
-     - 8,109
-     - 19.3 min, 18.0 min layout alone
+     - 42
+     - 190
+
+The small router whole now routes clean with its 45 register files in
+rows, every one unmirrored, so the faults of the earlier layouts at the
+bottom row of ``fakeregfile_128x64`` are gone. Its worst setup path is a
+crossing path, from a FIFO entry of link 2 (``u_meso.entry_q``) into the
+slot unit's claim (``u_switch.u_tdm.claim_single_q``), with +121.5 ps
+against the 1,100 ps bound. TCK has +2,217.6 ps of setup at WC and
++34.1 ps of hold at BC. The routed skew of the core clock at WC is
+199.8 ps, and 2.9 to 13.2 ps on the forwarded clocks.
 
 The NI's worst setup path runs from port to port (``mem_rsp_i`` to
-``mem_req_o``), and paths captured by the core clock have +786.4 ps. Its
-42 register files sit in three rows and none has a fault. The switch's
-worst path also runs from port to port (``out_ready_i[1]`` to
+``mem_req_o``), and paths captured by the core clock have +798.7 ps. The
+switch's worst path also runs from port to port (``out_ready_i[1]`` to
 ``occupancy_o[195]``), and paths captured by the core clock have
-+258.5 ps (from ``reg_req_i[38]``). The release miss, ``in_valid_i[0]``
-to ``bypass_flit_q``, was not timed on its own, and it no longer sets
-the worst slack. The routed skew of
-the core clock at WC is 41.6 ps in the NI, 147.6 ps in the switch and
-13.7 ps in the time unit. TCK in ``lny_cfg`` has +1,821.4 ps of setup at
-WC and +29.3 ps of hold at BC.
++258.5 ps. The release miss, ``in_valid_i[0]`` to ``bypass_flit_q``, no
+longer sets the worst slack. The routed skew of the core clock at WC is
+42.4 ps in the NI, 147.6 ps in the switch and 13.7 ps in the time unit.
+TCK in ``lny_cfg`` has +1,827.0 ps of setup at WC and +31.2 ps of hold at
+BC.
 
-On c13b80d ``lny_link`` missed by 81.8 ps (85.1 ps on c3fe902) on one
-path, from the crossing FIFO's entries (``u_meso.entry_q``) through the
-early-arrival logic to the output ``rx_early_valid_o``. The crossing
-bound of 1,100 ps less the output delay of 781.2 ps leaves that path
-318.8 ps, and it took about 400 ps. The early valid at P = 0 now comes
-from RX state (:doc:`link`, Timing notes), so that port starts at a
-register. The layout of 8fe9577 still misses by 3.0 ps at WC, now on the
-early flit, from ``u_meso.entry_q[1][211]`` to ``rx_early_flit_o[204]``.
-That path is the FIFO read, the un-remap and the pad's tap select
-(241 ps after the clock), then two buffers that layout placed before the
-port, and it arrives after 321.8 ps. It is the only failing endpoint,
-since the total negative slack is also -3.0 ps. Synthesis gave the same
-ports +22.2 ps. The path was there before as well, hidden behind the
-early valid. A second layout with a setup repair margin of 20 ps ended
-at -4.8 ps on the same kind of path, so that setting was not kept. Paths
-captured by the core clock have +218.5 ps, and the routed skew at WC is
-21.7 ps on the core clock and 6.0 ps on ``rx_clk_0``. Inside the tile
-the early flit is timed whole into the slot unit's claim, with +58.3 ps
-(small) and +123.4 ps (large) in synthesis.
+``lny_link`` misses by 3.0 ps at WC on one endpoint, from
+``u_meso.entry_q[1][211]`` to the early flit port ``rx_early_flit_o[204]``.
+That path is the FIFO read, the un-remap and the pad's tap select (241 ps
+after the clock), then two buffers that layout placed before the port,
+and it arrives after 321.8 ps, where the crossing bound of 1,100 ps less
+the port's output delay of 781.2 ps leaves 318.8 ps. Synthesis gives it
++22.2 ps. Before the early valid at P = 0 came from RX state
+(:doc:`link`, Timing notes), the same unit missed by 81.8 to 85.1 ps on
+``rx_early_valid_o``, which hid this path. A layout with a setup repair
+margin of 20 ps ended at -4.8 ps, so that setting was not kept. Inside
+the tile the early flit is timed whole into the slot unit's claim, which
+the routed small router meets. Paths captured by the core clock have
++218.5 ps.
 
-The crossing, timed again in the final report against its least
-distance of 37/64 cycle (1,505 ps) with both clock trees propagated,
-has +355.3 ps at WC and +462.1 ps at BC in ``lny_link`` (8fe9577) and
-+402.3 ps and +484.4 ps in ``lny_meso``. These are unit layouts. In the
-routed small router (``make pnr PNR_TOPS=small/lny_router``) it has
-+319.9 ps at WC and +445.3 ps at BC, and the routed setup skew of the
-core clock at WC is 264.0 ps. The worst setup path of that layout is a
-crossing path too, from a FIFO entry of link 1 (``u_meso.entry_q``) into
-the slot unit's claim (``u_switch.u_tdm.claim_single_q``), with +97.3 ps
-against the 1,100 ps bound.
-
-The crossing must keep at least 400 ps at the worst drift, or the
-routed skew plus two code steps if that is larger. Here that is
-264.0 ps plus 81.4 ps, or 345.4 ps, so 400 ps applies. The bound leaves
+The crossing, timed in the final report against its least distance of
+37/64 cycle (1,505 ps) with both clock trees propagated, has +350.4 ps at
+WC and +461.2 ps at BC in the routed small router, +355.3 ps and
++462.1 ps in ``lny_link`` and +398.9 ps and +482.9 ps in ``lny_meso``.
+The crossing must keep at least 400 ps at the worst drift, or the routed
+skew plus two code steps if that is larger. In the small router that is
+199.8 ps plus 81.4 ps, or 281.2 ps, so 400 ps applies. The bound leaves
 405 ps for the clock trees, which meets it. With both trees counted,
-however, the worst crossing path of the routed small router ends
-319.9 ps before its read at WC, which is 80.1 ps short of 400 ps if the
-requirement is read as the margin left in the layout. The skew of the
-forwarded clocks' own trees is 3.4 to 9.1 ps.
+however, the worst crossing path of the routed small router ends 350.4 ps
+before its read at WC, 49.6 ps short of 400 ps if the requirement is
+read as the margin left in the layout.
 
-``make equivalence`` proved every routed netlist in the table equal to
-its RTL. The small router
-(``make equivalence PNR_TOPS=small/lny_router``) took one call of
-4.5 minutes with its 45 register files compared at their pins, and the
-six units then took one call of ``make equivalence NPROC=3`` of
-4.6 minutes, 3.0 of them for the switch. The
-small router's first call stopped before any proof, because the job
-named the forwarded clock vector ``link_rx_clk_i`` as one clock and the
-checker takes a clock by its bit. The Makefile now lists the four bits.
-The ``lny_link`` layout of 8fe9577 was proved equal to its RTL again
-with ``make equivalence PNR_TOPS=large/lny_link``.
+``make equivalence`` proved every routed netlist of that call equal to
+its RTL: the small router alone (``make equivalence
+PNR_TOPS=small/lny_router NPROC=2``) in 230 s with its 45 register files
+compared at their pins, and the six units in one further call of
+``make equivalence NPROC=4`` in 243 s. An earlier call stopped before any
+proof, because the job named the forwarded clock vector
+``link_rx_clk_i`` as one clock and the checker takes a clock by its bit.
+The Makefile now lists the four bits.
 
 At the fast corner the Liberty of the simple cells lacks the A-to-Y arc
 group of ``XOR2x1``, ``XOR2x2``, ``XNOR2x1`` and ``XNOR2x2`` that the slow
@@ -1246,8 +1208,8 @@ unwritten memory word, a read past the end of an array) may take any
 value in the netlist. On tops with more than one clock the check does not
 look for glitches on clocks and resets, and it does not check the clock
 crossings themselves. Only a proof passes. A failed or undecided proof
-fails the target. Every row below is a run on the RTL of c13b80d, from
-the layouts of `Layouts after release 1.0`_.
+fails the target. Every row below is a run on the final RTL, from the
+layouts of `Layouts after release 1.0`_.
 
 .. list-table::
    :header-rows: 1
@@ -1321,7 +1283,9 @@ now reads the start-wait bit of the NI's STATUS until it clears. Both
 links trained by cycle 223, requests taken from cycle 65,924, traffic
 through all five ports up to cycle 66,586 and no X on an output. Idle
 data fields carry X in 66,561 cycles, which the test allows. The run
-with delays took about 7 minutes.
+with delays took about 7 minutes. On the final RTL ``make gls`` passed
+again on the routed netlist of the ``make pnr`` call above, with the
+same events, in 5.0 minutes.
 
 Synthesis of every unit
 -----------------------

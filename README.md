@@ -128,7 +128,7 @@ Of these, only the 8x8 command was run again since (last row):
 | `make test BUILD=small MESH=8x8 FAULTS=tests/maps/dead3_link2.map SEED=11` | 1 passed | 1,986 s (782 s build, 1,203 s run) |
 | `make sim MESH=8x8 TRAFFIC=uniform LOAD=0.9 SCHED=tests/sched/ring64.slt` | passes | 469 s, the 8x8 build taken from the compiler cache |
 | `make tap`, then the OpenOCD command below | four IDCODEs, the table written, all four routers armed | 1,003 s for `make tap` (251 s build), 747 s for the OpenOCD session |
-| `make pnr` | not run as one command, because the small router whole still fails detailed routing and `lny_link` misses setup (see known issues). Each top was run with `PNR_TOPS` on the final RTL but the small router | synthesis and layout: 0.9 min for `lny_time`, 4.9 min for `lny_link`, `lny_meso` and `lny_cfg` in one call, 6.4 min for `lny_ni` and 7.9 min for `lny_switch`; layout alone 2.0 min for `lny_link` run again and 14.5 min for the small router |
+| `make pnr` | fails on `lny_link` alone, by 3.0 ps of setup at WC on one early-flit port (see known issues). The small router whole, `lny_meso`, `lny_switch`, `lny_ni`, `lny_time` and `lny_cfg` pass: every net routed, no DRC violation, setup and hold met at both corners. Run on the final RTL in this tree, not on a fresh clone | 1,961 s (32.7 min) with NPROC=4, on six cores of a loaded machine |
 | `make test BUILD=small MESH=8x8 FAULTS=tests/maps/dead3_link2.map SEED=11`, again | 1 passed: 3,050 transactions, memory and order checks clean, 26,700 cycles. Run with the adaptive writes and the escape wait, before the NI took its epoch at the handshake and before the link and slot-unit changes | 1,968 s (425 s build, 1,543 s run), with NPROC=2 |
 
 All units are built and joined in `lny_router` and `lny_mesh`. `make test`
@@ -234,10 +234,10 @@ NI and IDCODE changes, none of which they contain).
 | worst slack, `lny_cfg` large | 0 or better at 384 MHz | +260.2 ps (34,094 cells), in the error log's sequence | `make synth SYNTH_TOP=lny_cfg BUILD=large` |
 | worst slack, `lny_router` large, whole tile | 0 or better at 384 MHz | +63.9 ps (581,965 cells), from a crossing FIFO entry into the slot unit's claim | `make synth SYNTH_TOP=lny_router BUILD=large` |
 | worst slack, `lny_router` small, whole tile | 0 or better at 384 MHz | +36.4 ps (346,750 cells), from a crossing FIFO entry into the slot unit's claim | `make synth SYNTH_TOP=lny_router BUILD=small` |
-| layout of `lny_ni`, `lny_switch` (with the slot unit), `lny_meso`, `lny_time` and `lny_cfg` (large) on ASAP7 | setup 0 or better at 384 MHz at the slow corner, hold clean at the fast corner, TCK at 50 MHz, DRC clean | all five pass on c3fe902. Setup +754.3, +123.9, +122.2, +523.2 and +879.8 ps at WC; hold +17.0, +12.4, +21.7, +22.4 and +16.0 ps at BC; TCK +1,821.4 ps setup and +29.3 ps hold (`lny_cfg`); 0 DRC violations and 0 unrouted nets each. Hold buffers 2,015, 7,484, 0, 0 and 427; tie cells 5,518, 8,192, 12, 78 and 186. The meso unit's crossing, timed with propagated clocks against 37/64 cycle, has +395.2 ps at WC and +481.0 ps at BC (`doc/timing.rst`, Layouts after release 1.0) | `make pnr PNR_TOPS=large/<top> NPROC=3` |
-| layout of `lny_link` (large) and `lny_router` (small, whole) | as above | missed. `lny_link` on c3fe902: setup -85.1 ps at WC from the crossing FIFO entry `u_meso.entry_q` to the output `rx_early_valid_o`, which the crossing's 1,100 ps bound and the 781.2 ps output delay leave 318.8 ps; the rest meets (core clock +312.5 ps), hold +23.7 ps at BC, 0 DRC, 47.9 % utilization; its crossing with propagated clocks has +381.6 ps at WC. `lny_router` small, on 938b65f: detailed routing left 1,521 faults at the pin edges of the eleven `fakeregfile_128x64` in the bottom register-file row, so no final report; +79.3 ps setup after global routing, 37.8 % utilization, 5,273 hold buffers by the log | `make pnr PNR_TOPS=large/lny_link NPROC=3`, `make pnr PNR_TOPS=small/lny_router NPROC=3` |
+| layout of the small router whole and of `lny_meso`, `lny_switch` (with the slot unit), `lny_ni`, `lny_time` and `lny_cfg` (large) on ASAP7 | setup 0 or better at 384 MHz at the slow corner, hold clean at the fast corner, TCK at 50 MHz, DRC clean | all six pass on the final RTL. Setup +121.5, +122.6, +123.9, +694.8, +523.2 and +916.5 ps at WC; hold +15.4, +16.1, +12.4, +15.3, +22.4 and +24.0 ps at BC; TCK +2,217.6 ps (small router) and +1,827.0 ps (`lny_cfg`) of setup; 0 DRC violations and 0 unrouted nets each. The small router has 392,596 cells, 45 register files in rows, 37.2 % utilization, 5,025 hold buffers and 8,077 tie cells, and 199.8 ps of routed core-clock skew at WC. The crossing, timed with propagated clocks against 37/64 cycle, keeps +350.4 ps at WC in the small router and +398.9 ps in `lny_meso` (`doc/timing.rst`, Layouts after release 1.0) | `make pnr` |
+| layout of `lny_link` (large) | as above | missed by 3.0 ps: setup -3.0 ps at WC on one endpoint, from the crossing FIFO entry `u_meso.entry_q` to the output `rx_early_flit_o[204]`, which the 1,100 ps crossing bound and the 781.2 ps output delay leave 318.8 ps; the rest meets (core clock +218.5 ps), hold +16.3 ps at BC, 0 DRC, 47.7 % utilization; crossing +355.3 ps at WC with propagated clocks. Before the early valid came from registers the unit missed by 85.1 ps | `make pnr` |
 | routed netlists against the RTL | equivalent | `lny_ni`, `lny_switch` (60 register files compared at their pins), `lny_link`, `lny_meso`, `lny_time` and `lny_cfg` equivalent on c3fe902 (67 s for the NI, 4.5 min for the other five in one call); no netlist of the small router | `make equivalence PNR_TOPS=...` |
-| gate-level run of the synthesized small router, every flop starting at X | no X on an output after reset | passes: IDCODE and TILE_XY read, all four links trained by cycle 223, the netlist made time root, traffic through all five ports over 1,086 cycles, no X on an output; idle data fields carry X, which the bench allows. The routed netlist was not run | `make gls GLS_STAGE=synth` |
+| gate-level run of the routed small router, every flop starting at X | no X on an output after reset | passes with the slow corner's delays from the final layout: IDCODE (0x20002001) and TILE_XY read, all four links trained by cycle 223, requests taken from cycle 65,924 once the NI's start wait ends, traffic through all five ports up to cycle 66,586, no X on an output; idle data fields carry X, which the bench allows (302 s). The synthesized netlist passed with the same events on the RTL before the last NI and link changes | `make gls`, `make gls GLS_STAGE=synth` |
 | proofs | undecided fails | `lny_fifo`, `lny_rr_arb`, the TAP controller against the 16-state table, the switch allocator's grants, the NI receiver's generation check and the two banks with the commit at T, by induction (seconds each); the link's replay window bounded at 12 cycles, the NI's tags at 11, the input buffer's free list and the allocator's credits, pool and VC ownership at 5; 15 runs with 5 cover runs, 188 s with two jobs, and 33 s in the release CI run on six cores | `make formal` |
 | second slot model in the switch runs | no disagreement | 1,536 scheduled flits judged against `doc/slots.rst` over the 50 switch runs of the bench before `spec_order` and `dead_busy` were added, none failed, 9 cases left open where the specification allows either outcome | `make test TEST=switch` |
 | mutants | every drawn row killed or proved equivalent, at most two waived | on the current RTL in CI: 37 killed, 0 survived, 10 equivalent by their recorded proofs (not run again), 0 waived; m27 left the table because its line (the NI's ordered completion count) is gone. Release 1.0: 38 killed, 0 survived, 10 proved equivalent with every recorded proof run again, 0 waived; 54 min 41 s on two loaded cores (07a6a22, the release RTL) | `make mutants MUTANT_PROOFS=1 MUTANT_UNITS="lib route guard cfg time ni tdm link meso tap alloc in"` |
@@ -264,8 +264,7 @@ NI and IDCODE changes, none of which they contain).
 | the faulty-table mesh runs show little of a commit to new tables | `commit_turns` passes as a quiet commit with no packet straddling it, so it does not show old-epoch packets crossing it. `dr1` saw 131 fall-backs, 3 of them at a masked turn. No mesh run holds the adaptive VCs full at a router where review row DR-18 applies. The 128x128 maps were not run. `tests/maps/dead3.tbl` is generated by `make tables` from `tests/maps/dead3_4x4.map`, and the TAP mesh bench checks its turn masks in the shadow bank, a check not shown failing on a wrong mask |
 | `make saturation` and `make sim` use four tile phases and one wire flight | with a phase per tile the 8x8 mesh ran too slowly to finish. A phase per tile needs the `sim` test's `+tile_phases` plusarg, which the make target does not pass |
 | the switch's spare slack before placement moves with the constraints | `make synth SYNTH_TOP=lny_switch BUILD=large` gives +283.9 ps (10.9 % of the period) with this tree's constraints and gave +222.4 ps (8.5 %) on the same RTL before the core ports were timed from a clock with the tile's insertion delay, because synthesis spends spare slack on area. The port path from `in_valid_i` to `bypass_flit_q` that missed in the release layout was fixed in the RTL (the bypass register now loads on the output's claim), and the routed switch meets setup by +123.9 ps |
-| layout misses on two tops | `lny_link` misses setup by 85.1 ps at WC on `rx_early_valid_o`, which comes from the crossing FIFO's entries through logic to a port and so has 1,100 ps less the 781.2 ps output delay. The path was there in the release layout too, when the crossing bound was 1,450 ps; the 1,100 ps bound that the crossing margin change set takes the difference. The fix (a register before the port, or a bound of its own for this output) belongs to the link The small router whole, laid out twice with its register files in rows (`syn/macro_rows.tcl`) on 938b65f, first stopped in global routing (macro pins off their tracks), then ended detailed routing with 1,521 faults on M4 at the pin edges of the eleven `fakeregfile_128x64` in its bottom row, ten mirrored and one not. The five in the top row and every other macro were clean, and why the bottom row failed was not found. The script now leaves every macro unmirrored, which the NI routed clean with, but the small router was not run again. So there is no routed small router for the gate-level run, and its skew and crossing slack are only estimated (169.4 ps, and +323.1 ps against 37/64 cycle at WC, with placement parasitics on the faulty layout), and `make pnr` as typed fails at its first top. At the fast corner the library lacks the A-to-Y arcs of XOR2 and XNOR2, so hold through those pins is not timed. The equivalence runs match registers freely and, with several clocks, leave the crossings unchecked |
-| the gate-level run covers the synthesized netlist only | `make gls GLS_STAGE=synth` passes after the crossing's read wires were held quiet until the first read point is placed, the switch's injection flit register was reset and the NI's tag state stopped loading from unwritten storage. The bench makes the netlist time root and waits 200 cycles before traffic, because no NI takes a request before its time is valid. In four-state runs the link transmitter's `sent_vc_q` loads X without a valid, and the TAP side's access registers stay X while TCK is idle. The time unit's step assertion fires at the first edge after reset in four states, so the run turns assertions off in the RTL neighbours |
+| layout misses on one top | `lny_link` misses setup by 3.0 ps at WC after two attempts on its port paths (85.1 ps on `rx_early_valid_o`, then 3.0 ps once that port started at a register). The path runs from the crossing FIFO's entries through the read, the un-remap and the pad's tap select to `rx_early_flit_o`, and the unit's output budget leaves it 318.8 ps of the 1,100 ps crossing bound. Synthesis meets it (+22.2 ps) and the routed small router times the same path whole into the slot unit and meets it. A setup repair margin of 20 ps gave -4.8 ps. So `make pnr` as typed fails on this top alone. At the fast corner the library lacks the A-to-Y arcs of XOR2 and XNOR2, so hold through those pins is not timed. The equivalence runs match registers freely and, with several clocks, leave the crossings unchecked |
 | a dead link direction under a CRC-error limit goes down about 1,000 cycles late | every window of CRC errors now counts toward the limit (so that a wire stuck at 1 on a quiet link retrains), so a direction that has really died first starts a keep retrain, which stalls until the 1,024-cycle step time-out (`doc/link.rst`) |
 | the flat 2x2 build does not delay the data wires and does not move the phase codes | the drift test therefore runs on the 4x4 build only |
 | mesh test `dr1` (4x4) is outside CI | it takes 5 to 7 minutes. The release run saw 131 fall-backs, 3 at a masked turn, so other seeds may see none at a masked turn |
@@ -285,10 +284,9 @@ NI and IDCODE changes, none of which they contain).
 | scheduled densities of the small build at L = 16 | the bypass credit loop is L + 9, so the small build holds a full-rate schedule only up to L = 13 and 88 % at L = 16. Derived in `doc/slots.rst`, not measured |
 | the hierarchical mesh build can race on a block's precompiled header or archive | `dv/scripts/run_tests` builds once more on exactly those failures |
 | register-file macro behaviour is assumed | `lny_ram` relies on the macro holding its read data between reads, an active-high write mask and old data on a read-write collision, which the Liberty files do not state |
-| the crossing keeps 405 ps for the clock trees, and its pointer samples about 40 ps | the read point moved one step later and the CRC and sequence results are applied after the read edge, so every read stays more than 37/64 cycle (1,505 ps) after its write up to the drift retrain, and `syn/constraints.sdc` bounds the crossing at 1,100 ps (`doc/link.rst`). The write pointer's samples keep their 550 ps bound, which leaves about 40 ps for the same clock-tree difference, left as it is because a tighter bound pushes on layout. No routed tile has timed the crossing with propagated clocks. A link that is settling or waiting for its reload acts on the drift flag only when it is up |
-| `lny_link` alone misses its early-output port budget by 77.3 ps before placement and 85.1 ps after | `make synth SYNTH_TOP=lny_link BUILD=large` and `make pnr`: at a pad of 0 the early outputs come straight from the crossing read, and the unit's standard 30 % output budget leaves 318.8 ps of the 1,100 ps bound for the link's part. The whole tile times that path and meets it by +24.0 ps (small) and +94.6 ps (large) before layout, which may not survive placement. Dropping the sequence check from the early valid at a pad of 0 would save about 100 ps but changes the documented early-output behaviour |
+| the crossing keeps 405 ps for the clock trees, and its pointer samples about 40 ps | the read point moved one step later and the CRC and sequence results are applied after the read edge, so every read stays more than 37/64 cycle (1,505 ps) after its write up to the drift retrain, and `syn/constraints.sdc` bounds the crossing at 1,100 ps (`doc/link.rst`). The write pointer's samples keep their 550 ps bound, which leaves about 40 ps for the same clock-tree difference, left as it is because a tighter bound pushes on layout. With both clock trees propagated the routed small router keeps +350.4 ps at WC against 37/64 cycle (`lny_meso` +398.9 ps), 49.6 ps short of 400 ps if the requirement is read as the margin left in the layout rather than the 405 ps the bound leaves for the trees. A link that is settling or waiting for its reload acts on the drift flag only when it is up |
 | a rejoining root's CUT write is reasoned, not run | `doc/time.rst` (Reset) has a reset root write CUT with the mesh's value before ROOT, from the RTL (CUT resets to 128 and the root sends its own CUT in its floods). No mesh test resets the root |
-| port timing assumes one insertion delay for the far end | the core ports are timed against `core_clk_io`, a virtual clock with a 300 ps source latency at both corners, which cut the switch's hold buffers from 72,932 to 7,484 and the NI's from 31,326 to 2,015. The trees themselves differ (the small router's reached its flops 324 to 498 ps after `clk_i` as the tree builder reported it, the units' 14 to 148 ps of routed skew at WC), so a tile whose tree is much faster or slower than 300 ps at the far end of a port shifts that port's hold or setup margin by the difference |
+| port timing assumes one insertion delay for the far end | the core ports are timed against `core_clk_io`, a virtual clock with a 300 ps source latency at both corners, which cut the switch's hold buffers from 72,932 to 7,484 and the NI's from 31,326 to 2,015. The trees themselves differ (the routed small router has 199.8 ps of core-clock skew at WC, the units 14 to 148 ps), so a tile whose tree is much faster or slower than 300 ps at the far end of a port shifts that port's hold or setup margin by the difference |
 | reads past an array's end | of the ten places the equivalence reference reported in release 1.0, eight are now guarded in the RTL (`lny_tdm_regs` two, `lny_tdm` two, `lny_in`, `lny_switch`, `lny_ni_inject`, `lny_cfg_count`), `lny_ram`'s row read is guarded for a one-row RAM and held by an assertion otherwise, and `lny_fifo`'s pointers are held below the depth by an assertion that runs in every simulation (the reference still reports it for a depth-3 FIFO in `lny_ni_sched`). The reference was run on each unit as it was changed, not on the merged tile |
 | the CI time on two cores was not measured on the current code | `.ci/run` pinned to two cores passed on b7630f7 in 3,936 s (65.6 min). A two-core run of this session's code was stopped when three mesh tests failed on the NI's start wait, which the bench now shortens, and there was no time for another. Eight cores took 21.4 min on the current code |
 | an NI takes no AR or AW for one TIMEOUT after its time becomes valid | this is what keeps a restarted tile's new writes behind its old ones (`doc/ni.rst`, Packet lifetime), and with TIMEOUT at its reset value of 65,536 it holds the first request about 171 us. The mesh testbench writes TIMEOUT 65 until HOLD bit 5 clears after the first bring-up of the whole mesh (`doc/integration.rst`), and keeps the whole wait for a tile that rejoins. `reset_rewrite` rewrites only after the neighbours' fence, by which time the old writes are stale anyway, so it does not show what the wait adds |
