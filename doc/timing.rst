@@ -1062,7 +1062,7 @@ latency was 294 to 605 ps.
 Reset flops no longer take a tie cell each. The flow keeps the netlist's
 one tie cell per value (``SKIP_REPAIR_TIE_FANOUT``), and layout splits
 the tie nets by place where their load or wire needs it. The routed NI
-holds 5,513 tie cells for 22,813 reset flops, and the routed small
+holds 5,513 tie cells (for 22,813 reset flops on c3fe902), and the routed small
 router 8,077, where the release flow placed 44,542 tie cells in the small
 router, one per reset flop.
 
