@@ -242,7 +242,7 @@ NI and IDCODE changes, none of which they contain).
 | second slot model in the switch runs | no disagreement | 1,536 scheduled flits judged against `doc/slots.rst` over the 50 switch runs of the bench before `spec_order` and `dead_busy` were added, none failed, 9 cases left open where the specification allows either outcome | `make test TEST=switch` |
 | mutants | every drawn row killed or proved equivalent, at most two waived | on the current RTL in CI: 37 killed, 0 survived, 10 equivalent by their recorded proofs (not run again), 0 waived; m27 left the table because its line (the NI's ordered completion count) is gone. Release 1.0: 38 killed, 0 survived, 10 proved equivalent with every recorded proof run again, 0 waived; 54 min 41 s on two loaded cores (07a6a22, the release RTL) | `make mutants MUTANT_PROOFS=1 MUTANT_UNITS="lib route guard cfg time ni tdm link meso tap alloc in"` |
 | line and branch coverage per unit, both builds merged | 90 % of lines and 85 % of branches in every unit | every unit meets both, the lowest being the NI at 97.9 % of lines and the link at 97.5 % of branches; the library's figures after 25 elaboration-only points are excluded (40.0 % of lines without). From 266 runs of the unit benches and the flat 2x2 mesh; the hierarchical 4x4, 8x8 and TAP mesh builds are left out (see known issues) | `make coverage` |
-| CI time | under 90 minutes on two cores, under 30 on eight | 1,283 s (21.4 min) on eight cores on e229a86, the current code but for documents: 317 passed, 0 failed, 2 known failures; mutants 37 killed, 0 survived, 10 equivalent (proofs not run again), 0 waived; 15 proofs in 43 s. Two cores: not measured on the current code (65.6 min on b7630f7, before release 1.0) | `.ci/run` on a fresh clone with an empty HOME, pinned with `taskset -c 0-7` |
+| CI time | under 90 minutes on two cores, under 30 on eight | two cores: 3,709 s (61.8 min) on f326e59, the current code but for documents, while other jobs ran on the other six cores; eight cores: 1,008 s (16.8 min) on a6cb84e, the same code, on a quiet machine. Both: 324 passed, 0 failed, no known failures; mutants 37 killed, 0 survived, 10 equivalent (proofs not run again), 0 waived; 15 proofs | `.ci/run` on a fresh clone with an empty HOME, pinned with `taskset -c 0-1` and `taskset -c 0-7` |
 
 ## Known issues
 
@@ -288,7 +288,6 @@ NI and IDCODE changes, none of which they contain).
 | a rejoining root's CUT write is reasoned, not run | `doc/time.rst` (Reset) has a reset root write CUT with the mesh's value before ROOT, from the RTL (CUT resets to 128 and the root sends its own CUT in its floods). No mesh test resets the root |
 | port timing assumes one insertion delay for the far end | the core ports are timed against `core_clk_io`, a virtual clock with a 300 ps source latency at both corners, which cut the switch's hold buffers from 72,932 to 7,484 and the NI's from 31,326 to 2,015. The trees themselves differ (the routed small router has 199.8 ps of core-clock skew at WC, the units 14 to 148 ps), so a tile whose tree is much faster or slower than 300 ps at the far end of a port shifts that port's hold or setup margin by the difference |
 | reads past an array's end | of the ten places the equivalence reference reported in release 1.0, eight are now guarded in the RTL (`lny_tdm_regs` two, `lny_tdm` two, `lny_in`, `lny_switch`, `lny_ni_inject`, `lny_cfg_count`), `lny_ram`'s row read is guarded for a one-row RAM and held by an assertion otherwise, and `lny_fifo`'s pointers are held below the depth by an assertion that runs in every simulation (the reference still reports it for a depth-3 FIFO in `lny_ni_sched`). The reference was run on each unit as it was changed, not on the merged tile |
-| the CI time on two cores was not measured on the current code | `.ci/run` pinned to two cores passed on b7630f7 in 3,936 s (65.6 min). A two-core run of this session's code was stopped when three mesh tests failed on the NI's start wait, which the bench now shortens, and there was no time for another. Eight cores took 21.4 min on the current code |
 | an NI takes no AR or AW for one TIMEOUT after its time becomes valid | this is what keeps a restarted tile's new writes behind its old ones (`doc/ni.rst`, Packet lifetime), and with TIMEOUT at its reset value of 65,536 it holds the first request about 171 us. The mesh testbench writes TIMEOUT 65 until HOLD bit 5 clears after the first bring-up of the whole mesh (`doc/integration.rst`), and keeps the whole wait for a tile that rejoins. `reset_rewrite` rewrites only after the neighbours' fence, by which time the old writes are stale anyway, so it does not show what the wait adds |
 | weaknesses of the write ordering found by reasoning | with both park entries taken, a third write that must park stops the decision stage, so unrelated writes wait again (the DR-22 stall returns in that case). The mesh run `link_retry` (2x2, seed 71) showed it once the NI's escape credits had changed the timing: three writes and an atomic of one AWID toward a tile behind the dead link, the first lost, stopped the stage for about 1,200 cycles, and an atomic to the tile itself, taken during the stop, ended with SLVERR. The NI now takes no AW while the stage is stopped, so a request offered then starts its deadline only when taken, and that run passes, but a request taken just before the stop can still time out (`doc/ni.rst`, Park buffer). No NI bench test drives a full park buffer. A request whose head is still in the NI when the old bank is released (waiting for W beats, or parked) leaves with the old epoch and is dropped and logged by a router, after its source has timed it out. During a quiet commit the core can issue no AR or AW for the whole drain. With TIMEOUT at 0 a request taken before an epoch change whose head leaves after the release is dropped and never answered. `lny_ni_order` has no formal proof and no mutant rows, and the NI bench's network model delivers packets of a released bank instead of dropping them |
 | the mesh drift test only lengthens the flight | the wire model takes no negative delay, so the mesh never drives the drift monitor's negative direction. The link bench's `drift` test moves the two ends' codes in opposite directions |
