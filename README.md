@@ -120,7 +120,8 @@ issues below.
 
 The requirements' commands were run as typed on a fresh clone of the
 release, on five cores of an 8-core machine that other jobs kept loaded.
-Of these, only the 8x8 command was run again since (last row):
+Of these, `make pnr` was run again in this tree on the final RTL, and the
+8x8 command on earlier RTL (last row):
 
 | command | result | time |
 |---|---|---|
