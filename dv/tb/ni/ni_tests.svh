@@ -1311,6 +1311,7 @@ initial begin
     "pair_offsets": test_pair_offsets();
     "epoch_offsets": test_epoch_offsets();
     "lost_adaptive": test_lost_adaptive();
+    "park_full":    test_park_full();
     "atomic_pair":  test_atomic_pair();
     "timed_out_pred": test_timed_out_pred();
     "stream_rate":  test_stream_rate();

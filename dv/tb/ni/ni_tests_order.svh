@@ -735,3 +735,137 @@ task automatic test_epoch_handshake();
   for (int offset = 0; offset < 8; offset++)
   local_failures += model.compare_sram(sram[1], OffsetBits'(8192 * offset), 4096);
 endtask
+
+// A lost adaptive write and three writes of its pair behind it. Two park,
+// the third must park as well and stops the decision stage, and a request
+// of another AWID to another tile is offered while it is stopped. Round 0
+// leaves the pair 400 cycles behind the lost write so that every parked
+// write still has time to complete, and round 1 sends it right behind, so
+// that parked writes may time out as well.
+//
+// The stop itself does not show at the ports. We take the decision of the
+// third write to come within DecideSlack cycles of its last W beat, and
+// the end of the stop, once the lost write's timeout is reported on
+// event_o, within RiseSlack cycles.
+
+task automatic test_park_full();
+  localparam int DecideSlack = 8;
+  localparam int RiseSlack = 8;
+  int timeout = 1000;
+  int round_trip = 400;
+  int remote_d = net.remote_of(TileD);
+  int remote_e = net.remote_of(TileE);
+
+  set_timeout(timeout);
+  net.keep_log = 1'b1;
+  for (int round = 0; round < 2; round++) begin
+    int       base = 65536 * (round + 1);
+    int       stale_before = net.remote_stale;
+    int       discarded = 0;
+    ni_txn    lost = make_write(axi_id_t'(4), TileD, base, 3, 1'b1);
+    ni_txn    pair[3];
+    ni_txn    other;
+    ni_packet packet;
+    longint   stop_cycle;
+    longint   rise_cycle = -1;
+    longint   timeout_cycle = -1;
+    longint   deadline;
+    longint   last_inject = -1;
+
+    // The first write goes adaptive and never arrives
+    lost.expect_error(RESP_SLVERR);
+    net.intercept_requests = 1'b1;
+    core[0].push(lost);
+    wait_intercepted(1, 2000);
+    packet = net.intercepted.pop_front();
+    net.intercept_requests = 1'b0;
+    check(packet != null && !packet.head.ordered,
+          "park_full: a write with nothing of its pair queued or outstanding went ordered");
+
+    // Three more writes of the pair, over overlapping bytes
+    if (round == 0) wait_until(lost.request_cycle + 400);
+    for (int i = 0; i < 3; i++) begin
+      pair[i] = make_write(axi_id_t'(4), TileD, base + 2 * i * StrbBits, 3, 1'b1);
+      pair[i].allow_slverr = round == 1;
+      core[0].push(pair[i]);
+    end
+    for (int waited = 0; waited < 200 && pair[2].data_cycle == 0; waited++) @(posedge clk);
+    check(pair[2].data_cycle != 0, "park_full: last W beat of the third write of the pair not taken");
+
+    // Another AWID to another tile, offered while the stage is stopped
+    if (round == 0) other = make_atomic(axi_id_t'(6), TileB, base + 256, ATOMIC_FETCH_ADD, 64'd9, '0);
+    else other = make_write(axi_id_t'(6), TileE, base, 1, 1'b0);
+    stop_cycle = pair[2].data_cycle + DecideSlack;
+    wait_until(stop_cycle);
+    core[0].push(other);
+
+    // AW ready must stay low until the lost write has timed out
+    for (int waited = 0; waited < timeout + 400 && rise_cycle < 0; waited++) begin
+      @(posedge clk);
+      if (events[0].valid && events[0].reason == EVENT_TIMEOUT && timeout_cycle < 0)
+        timeout_cycle = cycle;
+      if (core_a_if.rsp.aw_ready) rise_cycle = cycle;
+    end
+    check(rise_cycle >= 0, "park_full: AW ready never rose after the stop");
+    check(timeout_cycle >= 0, "park_full: no timeout reported before AW ready rose");
+    check(rise_cycle < 0 || rise_cycle >= lost.request_cycle + timeout,
+          $sformatf("park_full: AW ready high %0d cycles after the third write's last W beat, %0d cycles after the lost write's AW",
+                    rise_cycle - pair[2].data_cycle, rise_cycle - lost.request_cycle));
+    check(rise_cycle < 0 || timeout_cycle < 0 ||
+          (rise_cycle >= timeout_cycle - 2 && rise_cycle <= timeout_cycle + RiseSlack),
+          $sformatf("park_full: AW ready rose %0d cycles after the lost write's timeout was reported",
+                    rise_cycle - timeout_cycle));
+    wait_request(other, 50);
+    check(other.request_cycle <= rise_cycle + 2,
+          $sformatf("park_full: %s taken %0d cycles after AW ready rose", other.describe(),
+                    other.request_cycle - rise_cycle));
+
+    // The other request ends OKAY within its round trip
+    wait_complete(other, round_trip, "park_full: request of another AWID");
+    check(!other.complete || other.done_cycle - other.request_cycle <= round_trip,
+          $sformatf("park_full: %s took %0d cycles from its AW", other.describe(),
+                    other.done_cycle - other.request_cycle));
+
+    // Writes of the pair leave ordered, in AW order, after the timeout
+    wait_complete(lost, 300, "park_full: lost write");
+    foreach (pair[i]) wait_complete(pair[i], timeout + 300, "park_full: parked write");
+    wait_cycles(100);
+    foreach (pair[i]) begin
+      packet = find_request(pair[i]);
+      deadline = pair[i].request_cycle + timeout;
+      check(packet != null, $sformatf("park_full: %s never sent", pair[i].describe()));
+      if (packet == null) continue;
+      check(packet.head.ordered, $sformatf("park_full: %s went adaptive", pair[i].describe()));
+      check(packet.inject_cycle >= lost.request_cycle + timeout,
+            $sformatf("park_full: %s injected %0d cycles after the lost write's AW, before its timeout",
+                      pair[i].describe(), packet.inject_cycle - lost.request_cycle));
+      check(packet.inject_cycle > last_inject,
+            $sformatf("park_full: %s injected ahead of an earlier write of its pair", pair[i].describe()));
+      last_inject = packet.inject_cycle;
+      if (packet.inject_cycle >= deadline) begin
+        discarded++;
+        check(pair[i].got_b_resp == RESP_SLVERR,
+              $sformatf("park_full: %s sent after its deadline completed OKAY", pair[i].describe()));
+      end
+      if (pair[i].got_b_resp == RESP_SLVERR)
+        check(pair[i].done_cycle <= deadline + 130 + 10,
+              $sformatf("park_full: %s answered SLVERR %0d cycles after its AW", pair[i].describe(),
+                        pair[i].done_cycle - pair[i].request_cycle));
+      $display("park_full: round %0d, %s %s, done %0d cycles after its AW with %s", round,
+               pair[i].describe(), sent_as(pair[i]), pair[i].done_cycle - pair[i].request_cycle,
+               pair[i].got_b_resp.name());
+    end
+    $display("park_full: round %0d, lost write AW at %0d, timeout reported at +%0d, AW ready low from %0d to %0d, other request taken at %0d and done at %0d",
+             round, lost.request_cycle, timeout_cycle - lost.request_cycle, stop_cycle, rise_cycle,
+             other.request_cycle, other.done_cycle);
+    drain(3000);
+    check(net.remote_stale - stale_before >= discarded,
+          $sformatf("park_full: %0d writes sent after their deadline, %0d discarded at tile D",
+                    discarded, net.remote_stale - stale_before));
+
+    // Memory holds the writes of the pair in AW order and the other request
+    local_failures += model.compare_sram(net.remote_memory[remote_d], OffsetBits'(base), 8 * StrbBits);
+    if (round == 0) local_failures += model.compare_sram(sram[1], OffsetBits'(base + 256), 8);
+    else local_failures += model.compare_sram(net.remote_memory[remote_e], OffsetBits'(base), 2 * StrbBits);
+  end
+endtask
