@@ -168,6 +168,19 @@ the failure, and the cases are kept with the known issues.
        destination
      - DR-22, Park buffer, Timeouts and order
      - passes
+   * - ``park_full``
+     - a lost adaptive write and three writes of its pair behind it, sent
+       400 cycles later and right behind: two park, the third stops the
+       decision stage, and a write or atomic of another AWID to another
+       tile offered meanwhile is taken only after the lost write's
+       timeout (AW ready low from 8 cycles after the third write's last W
+       beat to at most 8 cycles after the timeout event) and ends OKAY
+       within its round trip. The pair leaves ordered in AW order, a write
+       sent after its own deadline ends SLVERR and is discarded, and
+       memory holds what the model gives
+     - Park buffer, Timeouts and order
+     - passes. AW ready falls 2 cycles after the third write's last W
+       beat and rises 1 cycle after the timeout event, in both builds
    * - ``timed_out_pred``
      - a timed-out adaptive write, a write of its pair, and the first
        write's packet arriving after both: the late packet is discarded

@@ -767,6 +767,7 @@ task automatic test_park_full();
     ni_txn    other;
     ni_packet packet;
     longint   stop_cycle;
+    longint   low_cycle = -1;
     longint   rise_cycle = -1;
     longint   timeout_cycle = -1;
     longint   deadline;
@@ -796,7 +797,10 @@ task automatic test_park_full();
     if (round == 0) other = make_atomic(axi_id_t'(6), TileB, base + 256, ATOMIC_FETCH_ADD, 64'd9, '0);
     else other = make_write(axi_id_t'(6), TileE, base, 1, 1'b0);
     stop_cycle = pair[2].data_cycle + DecideSlack;
-    wait_until(stop_cycle);
+    while (cycle < stop_cycle) begin
+      @(posedge clk);
+      if (!core_a_if.rsp.aw_ready && low_cycle < 0) low_cycle = cycle;
+    end
     core[0].push(other);
 
     // AW ready must stay low until the lost write has timed out
@@ -855,9 +859,9 @@ task automatic test_park_full();
                pair[i].describe(), sent_as(pair[i]), pair[i].done_cycle - pair[i].request_cycle,
                pair[i].got_b_resp.name());
     end
-    $display("park_full: round %0d, lost write AW at %0d, timeout reported at +%0d, AW ready low from %0d to %0d, other request taken at %0d and done at %0d",
-             round, lost.request_cycle, timeout_cycle - lost.request_cycle, stop_cycle, rise_cycle,
-             other.request_cycle, other.done_cycle);
+    $display("park_full: round %0d, lost write AW at %0d, timeout reported at +%0d, third write's last W beat at %0d, AW ready low from %0d to %0d, other request taken at %0d and done at %0d",
+             round, lost.request_cycle, timeout_cycle - lost.request_cycle, pair[2].data_cycle, low_cycle,
+             rise_cycle, other.request_cycle, other.done_cycle);
     drain(3000);
     check(net.remote_stale - stale_before >= discarded,
           $sformatf("park_full: %0d writes sent after their deadline, %0d discarded at tile D",
