@@ -275,8 +275,10 @@ written says so, and the README's known-issues list carries it.
        NI takes no AW.
      - NI tests ``lost_adaptive`` (the other pairs complete within their
        round trip) and ``timed_out_pred`` (memory holds the later write);
-       mesh test ``link_retry`` (2x2, seed 71) stops the decision stage
-       behind a lost write. No NI test fills the park buffer
+       NI test ``park_full`` (a full park buffer behind a lost write
+       holds AW low until its timeout, and a request offered meanwhile
+       ends OKAY); mesh test ``link_retry`` (2x2, seed 71) stops the
+       decision stage behind a lost write
    * - DR-23
      - A link trained at the shortest read distance, drift of 32/64 and a
        forwarded-clock tree 300 ps longer than the core tree. The read

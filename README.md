@@ -290,7 +290,7 @@ NI and IDCODE changes, none of which they contain).
 | port timing assumes one insertion delay for the far end | the core ports are timed against `core_clk_io`, a virtual clock with a 300 ps source latency at both corners, which cut the switch's hold buffers from 72,932 to 7,484 and the NI's from 31,326 to 2,015. The trees themselves differ (the routed small router has 199.8 ps of core-clock skew at WC, the units 14 to 148 ps), so a tile whose tree is much faster or slower than 300 ps at the far end of a port shifts that port's hold or setup margin by the difference |
 | reads past an array's end | of the ten places the equivalence reference reported in release 1.0, eight are now guarded in the RTL (`lny_tdm_regs` two, `lny_tdm` two, `lny_in`, `lny_switch`, `lny_ni_inject`, `lny_cfg_count`), `lny_ram`'s row read is guarded for a one-row RAM and held by an assertion otherwise, and `lny_fifo`'s pointers are held below the depth by an assertion that runs in every simulation (the reference still reports it for a depth-3 FIFO in `lny_ni_sched`). The reference was run on each unit as it was changed, not on the merged tile |
 | an NI takes no AR or AW for one TIMEOUT after its time becomes valid | this is what keeps a restarted tile's new writes behind its old ones (`doc/ni.rst`, Packet lifetime), and with TIMEOUT at its reset value of 65,536 it holds the first request about 171 us. The mesh testbench writes TIMEOUT 65 until HOLD bit 5 clears after the first bring-up of the whole mesh (`doc/integration.rst`), and keeps the whole wait for a tile that rejoins. `reset_rewrite` rewrites only after the neighbours' fence, by which time the old writes are stale anyway, so it does not show what the wait adds |
-| weaknesses of the write ordering found by reasoning | with both park entries taken, a third write that must park stops the decision stage, so unrelated writes wait again (the DR-22 stall returns in that case). The mesh run `link_retry` (2x2, seed 71) showed it once the NI's escape credits had changed the timing: three writes and an atomic of one AWID toward a tile behind the dead link, the first lost, stopped the stage for about 1,200 cycles, and an atomic to the tile itself, taken during the stop, ended with SLVERR. The NI now takes no AW while the stage is stopped, so a request offered then starts its deadline only when taken, and that run passes, but a request taken just before the stop can still time out (`doc/ni.rst`, Park buffer). No NI bench test drives a full park buffer. A request whose head is still in the NI when the old bank is released (waiting for W beats, or parked) leaves with the old epoch and is dropped and logged by a router, after its source has timed it out. During a quiet commit the core can issue no AR or AW for the whole drain. With TIMEOUT at 0 a request taken before an epoch change whose head leaves after the release is dropped and never answered. `lny_ni_order` has no formal proof and no mutant rows, and the NI bench's network model delivers packets of a released bank instead of dropping them |
+| weaknesses of the write ordering found by reasoning | with both park entries taken, a third write that must park stops the decision stage, so unrelated writes wait again (the DR-22 stall returns in that case). The mesh run `link_retry` (2x2, seed 71) showed it once the NI's escape credits had changed the timing: three writes and an atomic of one AWID toward a tile behind the dead link, the first lost, stopped the stage for about 1,200 cycles, and an atomic to the tile itself, taken during the stop, ended with SLVERR. The NI now takes no AW while the stage is stopped, so a request offered then starts its deadline only when taken, and that run passes, but a request taken just before the stop can still time out (`doc/ni.rst`, Park buffer). The NI bench's `park_full` test fills the park buffer behind a lost write and checks that AW stays low until the timeout and that a request offered meanwhile ends OKAY (both builds, one timing phase only, since its seeds do not move the timing); no test takes a request just before the stop. A request whose head is still in the NI when the old bank is released (waiting for W beats, or parked) leaves with the old epoch and is dropped and logged by a router, after its source has timed it out. During a quiet commit the core can issue no AR or AW for the whole drain. With TIMEOUT at 0 a request taken before an epoch change whose head leaves after the release is dropped and never answered. `lny_ni_order` has no formal proof and no mutant rows, and the NI bench's network model delivers packets of a released bank instead of dropping them |
 | the mesh drift test only lengthens the flight | the wire model takes no negative delay, so the mesh never drives the drift monitor's negative direction. The link bench's `drift` test moves the two ends' codes in opposite directions |
 | only the request escape VC returns its ejection credits early | the NI's other best-effort VCs keep the six-cycle credit loop with four flits each, so one VC carries at most four flits in six cycles into the NI. The small build has one adaptive VC per class, so unordered requests of many AWIDs to one tile may be held below the full rate that `doc/ni.rst` (Write rate) gives. Reasoned, not measured |
 | the NI's local input keeps two reserved flits per VC whatever RESERVE says | `lny_ni_inject` counts a fixed two flits per VC, and the benches write INJECT_SHARED as the buffer less the sum of RESERVE (`doc/integration.rst`), so with larger reservations the NI's shared share shrinks. `doc/regs_ni.rst` can be read either way, and this was not tested |
