@@ -243,7 +243,7 @@ NI and IDCODE changes, none of which they contain).
 | second slot model in the switch runs | no disagreement | 1,536 scheduled flits judged against `doc/slots.rst` over the 50 switch runs of the bench before `spec_order` and `dead_busy` were added, none failed, 9 cases left open where the specification allows either outcome | `make test TEST=switch` |
 | mutants | every drawn row killed or proved equivalent, at most two waived | on the current RTL in CI: 37 killed, 0 survived, 10 equivalent by their recorded proofs (not run again), 0 waived; m27 left the table because its line (the NI's ordered completion count) is gone. Release 1.0: 38 killed, 0 survived, 10 proved equivalent with every recorded proof run again, 0 waived; 54 min 41 s on two loaded cores (07a6a22, the release RTL) | `make mutants MUTANT_PROOFS=1 MUTANT_UNITS="lib route guard cfg time ni tdm link meso tap alloc in"` |
 | line and branch coverage per unit, both builds merged | 90 % of lines and 85 % of branches in every unit | every unit meets both, the lowest being the NI at 97.9 % of lines and the link at 97.5 % of branches; the library's figures after 25 elaboration-only points are excluded (40.0 % of lines without). From 266 runs of the unit benches and the flat 2x2 mesh; the hierarchical 4x4, 8x8 and TAP mesh builds are left out (see known issues) | `make coverage` |
-| CI time | under 90 minutes on two cores, under 30 on eight | two cores: 3,709 s (61.8 min) on f326e59, the current code but for documents, while other jobs ran on the other six cores; eight cores: 1,008 s (16.8 min) on a6cb84e, the same code, on a quiet machine. Both: 324 passed, 0 failed, no known failures; mutants 37 killed, 0 survived, 10 equivalent (proofs not run again), 0 waived; 15 proofs | `.ci/run` on a fresh clone with an empty HOME, pinned with `taskset -c 0-1` and `taskset -c 0-7` |
+| CI time | under 90 minutes on two cores, under 30 on eight | two cores: 3,709 s (61.8 min) on f326e59, the current code but for documents and the NI bench's two `park_full` runs added since, while other jobs ran on the other six cores; eight cores: 1,008 s (16.8 min) on a6cb84e, the same code, on a quiet machine. Both: 324 passed, 0 failed, no known failures; mutants 37 killed, 0 survived, 10 equivalent (proofs not run again), 0 waived; 15 proofs | `.ci/run` on a fresh clone with an empty HOME, pinned with `taskset -c 0-1` and `taskset -c 0-7` |
 
 ## Known issues
 
