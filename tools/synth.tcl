@@ -54,8 +54,9 @@ set_design_rules -same_polarity
 read_sdc $sdc
 
 # A margin file tightens setup for the build only. Its uncertainty is
-# dropped again before the reports, which time against the clocks as the
-# constraints give them.
+# dropped again before the reports and the constraints are read once more,
+# so that their path bounds count again over the margin file's shorter ones
+# (of two alike, the later counts).
 set margin_sdc ""
 if {[info exists ::env(SYNTH_MARGIN_SDC)]} {
   set margin_sdc $::env(SYNTH_MARGIN_SDC)
@@ -73,6 +74,7 @@ if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
 
 if {$margin_sdc ne ""} {
   unset_clock_uncertainty -setup [all_clocks]
+  read_sdc $sdc
 }
 
 file mkdir $out_dir
