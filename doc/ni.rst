@@ -188,14 +188,25 @@ An atomic takes one of each. Tags come from two free lists in FIFO
 order (after reset tags 0 to 63 are handed out in order first). The AR
 and AW channels each have a one-entry input register, and a request
 waiting there counts as holding its tags. AR handshakes stop while no
-read tag is free. AW handshakes stop while no write tag is free. Neither
-ready depends on a valid. An atomic taken while no read tag is free
+read tag is free. AW handshakes stop while no write tag is free. AR
+handshakes also stop while a read in the AR register waits for room in
+the two-entry queue of read heads behind it, and AW handshakes while the
+two-entry queue of AWs waiting for their W beats is full. Read heads
+leave that queue only as they are injected, and an AW leaves its queue
+once its last W beat is in the write buffer, which needs a free slot
+(see `Write data`_). While requests cannot be injected the NI therefore
+stops taking ARs and AWs with most tags still free. Neither ready
+depends on a valid. An atomic taken while no read tag is free
 waits in the AW register until one frees, and AR handshakes stop while
 it waits there. When an AR and an atomic AW are taken together, the AR
-gets its read tag first. With every response held, a core can therefore
-have exactly 64 ARs and 64 AWs taken, and the last atomic among the AWs
-may still be waiting for its read tag. A request whose response has been
-handed to the core gives its tag back a cycle or two later.
+gets its read tag first.
+
+A read tag comes back once the last beat of its burst has left the ROB
+for the NI's four-beat R output queue, and a write tag once its B is in
+the two-entry B queue. With every response held, a core can therefore
+have 64 reads taken plus one for each burst whose last beat is in the R
+queue (68 with one-beat reads), and 66 writes and atomics. The last
+atomic among the AWs may still be waiting for its read tag.
 
 Read tag t owns ROB beats 16t to 16t + 15, so a response always has
 room. The ROB is a 1,024-beat 1R1W RAM.
@@ -204,7 +215,8 @@ At full rate the ejection port delivers 16 beats of a 16-beat read in
 17 flits, so reads return at most 16/17 of a beat per cycle. With 64
 tags of 16 beats that rate holds while the round trip, from the request
 head leaving the NI to the last beat leaving on R, is at most 1,088
-cycles.
+cycles. These figures hold for responses from one tile. When responses
+from several tiles meet at the ejection port and on R, the rate is free.
 
 Ordering
 ~~~~~~~~
@@ -720,9 +732,15 @@ at a time and issued to SRAM in that order, except for atomics, which
 are described below. A read request becomes one AR. A write request is
 buffered whole (two write packets can be buffered) and becomes one AW
 and its W beats, with the strobes from its strobe flits or all ones.
-Several reads and writes are in flight on the manager port at once. The
-NI uses ID 0 and AxSIZE ``SizeFull``, INCR bursts with the request's
+The NI uses ID 0 and AxSIZE ``SizeFull``, INCR bursts with the request's
 length, and expects responses in order.
+
+At most four reads and four writes are in flight on the manager port,
+each from its AR or AW until its last R beat or its B, and an atomic's
+read and write count among them. A read response packet takes a cycle
+for its head and one per beat, so 16-beat reads keep the full rate of
+16 beats in 17 cycles as long as the SRAM returns the first R beat at
+most 50 cycles after the AR handshake.
 
 Write bursts, once buffered, are written to SRAM without waiting for
 earlier B responses. An atomic is taken out of the request order into
@@ -800,7 +818,7 @@ router fills it.
 
 An atomic's response is a ``KIND_READ_RSP`` with ``atomic_op`` set and
 one data flit holding the old value in ``data[63:0]``. The NI picks an
-adaptive VC of the class that has a credit, and never injects on the
+adaptive VC of the class that has a credit. AXI packets never use the
 scheduled VC.
 
 Head fields sent by the NI:
@@ -875,10 +893,10 @@ The router can deliver a response on any response VC, the escape VC
 included, and a request on any request VC. The NI drains all of them.
 
 Packets that do not fit their class are consumed and dropped: a
-request kind on a response VC, a response kind on a request VC, and any
-``KIND_SCHED`` packet. Flits on the scheduled VC are consumed and
-dropped, because this version has no scheduled traffic. A guard head
-whose kind is not a request is taken and not answered.
+request kind on a response VC, a response kind on a request VC, and a
+``KIND_SCHED`` packet on either. Flits on the scheduled VC go to the
+core (see Scheduled ejection in :doc:`slots`). A guard head whose kind
+is not a request is taken and not answered.
 
 Flow control
 ------------

@@ -49,13 +49,14 @@ events first and advance two cycles after the event.
      - 6:0
      - read-only
      - 0
-     - read tags in use
+     - read tags given out. A request waiting in the AR or AW register
+       is not counted.
    * -
      -
      - 22:16
      - read-only
      - 0
-     - write tags in use
+     - write tags given out
    * - 0x0304
      - HOLD
      - 0
