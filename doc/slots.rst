@@ -167,7 +167,8 @@ claim. The flit takes the bypass when all of the following hold:
 #. the counter of bank ``e`` and output ``o`` is ready and
    ``bank_released_i[e]`` is low;
 #. the entry of slot s(t) in that table names input ``i``;
-#. ``o`` is not the input itself (the guard drops such a flit);
+#. ``o`` is not the input itself (for a mesh input the guard drops such
+   a flit, and a flit from L to L is demoted);
 #. no old-epoch flit claims ``o`` for the same cycle (see below);
 #. ``o`` is not dead (software mask, link down, link mask or off the
    mesh);
@@ -413,8 +414,13 @@ effort. While ``time_valid_i`` is low every flit is late. In the two
 cycles after a time load (``time_load_i`` high and the cycle after) no
 flit is due or late, because the NI's copy of the time two cycles ahead
 is being rebuilt from the new value. To be on time a
-flit must be taken at least four cycles before T, and flits must be
+flit must be taken at least three cycles before T, and flits must be
 presented in increasing order of T, at most one per cycle of T.
+
+T and the time are compared as unsigned 64-bit numbers, so launch times
+must not cross the wrap of the time. A flit whose T lies just past the
+wrap while the time is still below it counts as late and is injected at
+once, ahead of its launch time.
 
 Flits of the core that wait at the local input keep their credits. The NI
 can send on the scheduled VC while fewer than two of its flits are in that
