@@ -481,17 +481,17 @@ Crossings and exceptions
      - reason given
    * - ``rx_clk_p`` (crossing FIFO entries, running flag)
      - ``core_clk``
-     - at most 1,450 ps, clock latency ignored, hold not timed
-     - The read point keeps every read more than 36/64 cycle (1,465 ps)
+     - at most 1,100 ps, clock latency ignored, hold not timed
+     - The read point keeps every read more than 37/64 cycle (1,505 ps)
        after its write up to the drift retrain, and the same distance
        gives hold (see :doc:`link`, Drift).
    * - ``core_clk`` (write-side reset)
      - ``rx_clk_p``
-     - at most 1,450 ps, hold not timed
+     - at most 1,100 ps, clock latency ignored, hold not timed
      - the reset passes a two-flop synchronizer
    * - ``rx_clk_p`` (write pointer)
      - ``sample_rise_q``, ``sample_fall_q``
-     - at most 550 ps
+     - at most 550 ps, clock latency ignored, hold not timed
      - Each sample is used only when the phase code puts the write at
        least a quarter cycle (651 ps) from the sampling edge, less the
        drift of 1.5 cycles.
@@ -506,22 +506,29 @@ Crossings and exceptions
      - the tile's reset synchronizer
      - not timed
      - It may rise at any time, and ``lny_rst_sync`` retimes its release.
+   * - ``rst_ni`` of a unit laid out alone
+     - ``rx_clk_p``
+     - not timed
+     - It clears only the write side's reset synchronizer, which retimes
+       its release.
    * - ``tile_xy_i``, ``mesh_max_i``
      - anywhere
      - not timed
      - straps, constant for a tile
 
 These are the only exceptions. Inside a unit laid out alone, ``rst_ni``
-is the synchronized reset and stays timed. The SDC sets no clock
-uncertainty, input transition, driving cell or output load. A chip flow
-adds its own.
+is the synchronized reset and stays timed to the core clock. The SDC
+sets no clock uncertainty, input transition, driving cell or output
+load. A chip flow adds its own.
 
 The crossing bound ignores clock latency, so the difference between the
 insertion delays of the forwarded clock's tree and the core clock's tree
-counts against the 15 ps that the bound leaves below 1,465 ps. A core
-tree that is later than the forwarded clock's tree adds room. The whole
-tile has not been laid out to the end, so the budgets have not been
-checked on a finished tile.
+counts against the 405 ps that the bound leaves below 1,505 ps. A core
+tree that is later than the forwarded clock's tree adds room. The small
+router has been routed whole, and with both trees propagated its worst
+crossing path ends 350.4 ps before its read at the slow corner (see
+:doc:`timing`, Layouts after release 1.0). The large router has been
+laid out only unit by unit.
 
 Open points
 -----------
