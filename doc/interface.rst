@@ -237,7 +237,10 @@ fixed as follows, or stated to be free.
        later write ordered behind the earlier one, or holds it until the
        earlier one has completed (see Ordering in :doc:`ni`). A write
        whose earlier one timed out is performed after it or the earlier
-       one is never performed.
+       one is never performed. An atomic keeps this order with the
+       earlier writes of its pair. Later writes of the pair to other
+       beats may be performed before it, and later requests to its beat
+       wait for it.
    * - two AXI writes from one core with different IDs, or from two cores,
        or one AWID's writes to different tiles, to one address
      - order is free. The last one performed at the destination wins.

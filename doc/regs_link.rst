@@ -4,10 +4,12 @@ Link registers
 Each mesh port's link decodes 64 word addresses starting at
 0x0100 + 64 x port (N = 0, E = 1, S = 2, W = 3). The table gives the
 offset within that block. Every register is 32 bits wide. Bits not
-listed read as zero and ignore writes. A write to a read-only register,
-a write of an unsupported value, and any access to an offset that is
-not listed end with an error and have no effect. The link answers one
-cycle after ``valid``.
+listed read as zero and ignore writes, except in LATENCY, which judges
+the whole written word. A write of 0xEB892365 to LATENCY is therefore
+refused although bits 4:0 hold 5. CRC_WINDOW judges bits 15:0 alone. A
+write to a read-only register, a write of an unsupported value, and any
+access to an offset that is not listed end with an error and have no
+effect. The link answers one cycle after ``valid``.
 
 .. list-table::
    :header-rows: 1

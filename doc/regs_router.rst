@@ -8,7 +8,8 @@ The switch decodes two blocks of word addresses: its control registers at
 answers with ``error``, as does a write to a read-only register, a write to a
 table entry or turn mask of a live bank, and a reservation write that would make the
 reservations add up to more than the buffer. A refused write changes
-nothing. Bits not listed read as zero and ignore writes.
+nothing. Bits not listed read as zero and ignore writes, and a
+reservation write is judged on its listed bits alone.
 
 Control registers
 -----------------

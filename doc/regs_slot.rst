@@ -3,10 +3,11 @@ Slot registers
 
 The slot logic decodes the control block 0x0600 to 0x07FF and the slot
 tables 0x2000 to 0x3FFF (see :doc:`slots`). Every register is 32 bits
-wide. Bits not listed read as zero and ignore writes. A write to a
-read-only register, a write of an unsupported value, a write to a live
-bank (``bank_live_i``), and any access to an address that is not listed
-end with an error and have no effect. The slot logic answers one cycle
+wide. Bits not listed read as zero and ignore writes, and a value is
+judged on its listed fields alone. A write to a read-only register, a
+write of an unsupported value, a write to a live bank (``bank_live_i``),
+and any access to an address that is not listed end with an error and
+have no effect. The slot logic answers one cycle
 after ``valid``, and a write takes effect in the cycle of the answer.
 
 In the tables below ``b`` is the bank (0 or 1) and ``o`` the output (N 0,

@@ -3,9 +3,11 @@ Time registers
 
 The time base decodes the word addresses 0x0400 to 0x05FF. Every
 register is 32 bits wide. Bits not listed read as zero and ignore
-writes. A write to a read-only register, a write that the table says is
-refused, and any access to an address that is not listed end with an
-error and have no effect. The unit samples a request in the cycle in
+writes, except in CUT, which judges the whole written word and so
+refuses a write with any bit above bit 8 set. Every other register
+judges its listed bits alone. A write to a read-only register, a write
+that the table says is refused, and any access to an address that is
+not listed end with an error and have no effect. The unit samples a request in the cycle in
 which ``valid`` rises and answers in the next cycle. A write takes
 effect in the cycle of the answer, and a read returns the state of the
 sampling cycle.
