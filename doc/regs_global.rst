@@ -133,7 +133,7 @@ block answers one cycle after ``valid``.
      - 3:0
      - read-only
      - 0
-     - reason (``event_reason_e``)
+     - reason, coded as in the table below
    * -
      -
      - 6:4
@@ -152,7 +152,7 @@ block answers one cycle after ``valid``.
      - read-only
      - 0
      - sequence number, the low 8 bits of the count of entries made
-       since reset
+       since reset before this one, so the first entry has 0
    * -
      -
      - 30:24
@@ -182,3 +182,70 @@ block answers one cycle after ``valid``.
 
 The words of an empty slot read as zero. A set of an IRQ_STATUS bit in the
 same cycle as a write that clears it wins, so the bit stays set.
+
+LOG_INFO.reason takes these codes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - reason
+     - raised by
+     - event
+   * - 1
+     - LINK_DOWN
+     - link
+     - the link went down (see :doc:`link`)
+   * - 2
+     - RETRAIN
+     - link
+     - a training started from an up link or after a link-down
+   * - 3
+     - CRC_ERROR
+     - link
+     - a received word failed its CRC
+   * - 4
+     - REWIND
+     - link
+     - the transmitter rewound to replay words
+   * - 5
+     - TURN_DENIED
+     - guard
+     - a packet was dropped for a U-turn or a forbidden escape turn
+   * - 6
+     - DEAD_OUTPUT
+     - guard
+     - a packet that uses only its primary port was dropped because
+       that port is dead
+   * - 7
+     - EMPTY_SET
+     - guard
+     - a packet was dropped because its masked port set is empty
+   * - 8
+     - RELEASED_BANK
+     - guard
+     - a packet of a released table bank was dropped
+   * - 9
+     - POISONED_REQ
+     - network interface
+     - a poisoned request was dropped and answered with an error
+   * - 10
+     - TIMEOUT
+     - network interface
+     - a request of the core timed out
+   * - 11
+     - DEMOTION
+     - slot logic
+     - a scheduled flit missed its slot and was demoted
+   * - 12
+     - TRAIN_FAIL
+     - link
+     - a training failed (STATUS shows the reason)
+   * - 13
+     - STALE_REQUEST
+     - network interface
+     - a request from the network was too old and was dropped
+   * - 14
+     - STALE_RESPONSE
+     - network interface
+     - a response was dropped for its stamp or its age

@@ -214,7 +214,8 @@ was in flight completes normally, and the TAP answers WAIT until it has.
 Both ends of the handshake, the read data and FAULT are cleared only by
 the core reset. It reaches the TCK side through ``lny_rst_sync`` on TCK,
 so the TCK side leaves reset at the second rising edge of TCK after the
-core reset is released, and the core side's ready follows two rising
+core's internal reset is released, at the second rising edge of
+``clk_i`` after ``rst_ni`` rises, and the core side's ready follows two rising
 edges later. At 384 MHz and 50 MHz the TAP takes Update-DR from the
 fourth rising edge of TCK after the release on, and a Capture-DR at the
 fifth or later stops answering WAIT for the reset. Until then the TAP

@@ -40,6 +40,21 @@
 #define LNY_LOG_INFO_SEQUENCE(info) (((info) >> 16) & 0xFFu)
 #define LNY_LOG_INFO_REPEATS(info)  (((info) >> 24) & 0x7Fu)
 #define LNY_LOG_INFO_VALID          (1u << 31)
+/* LOG_INFO reason codes */
+#define LNY_LOG_REASON_LINK_DOWN      1u
+#define LNY_LOG_REASON_RETRAIN        2u
+#define LNY_LOG_REASON_CRC_ERROR      3u
+#define LNY_LOG_REASON_REWIND         4u
+#define LNY_LOG_REASON_TURN_DENIED    5u
+#define LNY_LOG_REASON_DEAD_OUTPUT    6u
+#define LNY_LOG_REASON_EMPTY_SET      7u
+#define LNY_LOG_REASON_RELEASED_BANK  8u
+#define LNY_LOG_REASON_POISONED_REQ   9u
+#define LNY_LOG_REASON_TIMEOUT        10u
+#define LNY_LOG_REASON_DEMOTION       11u
+#define LNY_LOG_REASON_TRAIN_FAIL     12u
+#define LNY_LOG_REASON_STALE_REQUEST  13u
+#define LNY_LOG_REASON_STALE_RESPONSE 14u
 
 /* Link block, 64 words per mesh port */
 #define LNY_LINK(port, word) LNY_REG(0x0100 + 64u * (port) + (word))
