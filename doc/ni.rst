@@ -203,10 +203,12 @@ gets its read tag first.
 
 A read tag comes back once the last beat of its burst has left the ROB
 for the NI's four-beat R output queue, and a write tag once its B is in
-the two-entry B queue. With every response held, a core can therefore
-have 64 reads taken plus one for each burst whose last beat is in the R
-queue (68 with one-beat reads), and 66 writes and atomics. The last
-atomic among the AWs may still be waiting for its read tag.
+the two-entry B queue. While no response has reached the NI, a core
+can therefore have exactly 64 ARs and 64 AWs taken. With RREADY and
+BREADY held low it can have 64 reads taken plus one for each burst whose
+last beat is in the R queue (68 with one-beat reads), and 66 writes and
+atomics. In either case the last atomic among the AWs may still be
+waiting for its read tag.
 
 Read tag t owns ROB beats 16t to 16t + 15, so a response always has
 room. The ROB is a 1,024-beat 1R1W RAM.

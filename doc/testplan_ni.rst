@@ -122,9 +122,9 @@ the failure, and the cases are kept with the known issues.
      - Ordering
      - passes
    * - ``tags``
-     - 72 reads and 72 writes with every response held: exactly 64 ARs
-       and 64 AWs taken, 64 distinct tags of each kind, TAGS register,
-       then responses in reverse order
+     - 72 reads and 72 writes with every response held in the network:
+       exactly 64 ARs and 64 AWs taken, 64 distinct tags of each kind,
+       TAGS register, then responses in reverse order
      - Tags and reorder buffer
      - passes
    * - ``rob_full``
