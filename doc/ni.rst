@@ -741,8 +741,9 @@ At most four reads and four writes are in flight on the manager port,
 each from its AR or AW until its last R beat or its B, and an atomic's
 read and write count among them. A read response packet takes a cycle
 for its head and one per beat, so 16-beat reads keep the full rate of
-16 beats in 17 cycles as long as the SRAM returns the first R beat at
-most 50 cycles after the AR handshake.
+16 beats in 17 cycles as long as the SRAM returns the first R beat of a
+burst at most 50 cycles after its AR handshake and the other beats back
+to back.
 
 Write bursts, once buffered, are written to SRAM without waiting for
 earlier B responses. An atomic is taken out of the request order into
