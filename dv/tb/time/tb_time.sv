@@ -154,7 +154,7 @@ module tb_time;
 
   always @(posedge clk) if (rst_n && table_write) table_writes_seen++;
 
-  // Grid of units joined by ideal links on one clock
+  // Grid of units on one clock, each tile with its own clock phase
   logic      [GridCount-1:0][ TimeBits-1:0]      grid_time;
   logic      [GridCount-1:0]                     grid_valid;
   logic      [GridCount-1:0]                     grid_commit;
@@ -169,6 +169,14 @@ module tb_time;
   reg_req_t  [GridCount-1:0]                     grid_req;
   reg_rsp_t  [GridCount-1:0]                     grid_rsp;
   int                                            grid_latency;
+  clock_offset_t [GridCount-1:0][MeshPorts-1:0]  grid_offset;
+  pad_step_t [GridCount-1:0][MeshPorts-1:0]      grid_pad;
+  logic      [GridCount-1:0][MeshPorts-1:0]      grid_training;
+  logic      [GridCount-1:0][MeshPorts-1:0]      grid_ready;
+  int                                            grid_clock      [GridCount];
+  bit                                            grid_exact;
+
+  assign grid_ready = grid_up & ~grid_training;
 
   for (genvar node = 0; node < GridCount; node++) begin : g_grid
     lny_time u_node (
@@ -184,12 +192,12 @@ module tb_time;
         .old_bank_released_o(),
         .link_up_i          (grid_up[node]),
         .link_trained_i     (grid_trained[node]),
-        .clock_offset_i     ('0),
-        .pad_step_i         ('0),
+        .clock_offset_i     (grid_offset[node]),
+        .pad_step_i         (grid_pad[node]),
         .latency_i          ({MeshPorts{5'(grid_latency)}}),
         .sync_tx_valid_o    (grid_tx_valid[node]),
         .sync_tx_msg_o      (grid_tx_msg[node]),
-        .sync_tx_ready_i    (grid_up[node]),
+        .sync_tx_ready_i    (grid_ready[node]),
         .sync_rx_valid_i    (grid_rx_valid[node]),
         .sync_rx_msg_i      (grid_rx_msg[node]),
         .pad_adjust_o       (grid_adjust[node]),
@@ -206,7 +214,10 @@ module tb_time;
     );
   end
 
-  // Ideal links: a sync taken in cycle k is presented in cycle k + L
+  // Links: a sync taken in cycle k reaches the receiver's first edge at or
+  // after the sender's edge k + L, which is one cycle later when the sender's
+  // clock phase is the larger. The receiver's pad moves that by its steps, as
+  // they stand when the word leaves the pad.
   function automatic int neighbour(int node, int port);
     int x, y;
     x = node % GridSide;
@@ -219,15 +230,28 @@ module tb_time;
     endcase
   endfunction
 
+  function automatic int edge_wait(int sender, int receiver);
+    return (grid_clock[sender] > grid_clock[receiver]) ? 1 : 0;
+  endfunction
+
+  // Trained clock offset of a receiver against a sender, -128 to 127
+  function automatic int trained_offset(int receiver, int sender);
+    return ((grid_clock[receiver] - grid_clock[sender] + 384) % 256) - 128;
+  endfunction
+
   sync_msg_t flight_msg[GridCount][MeshPorts][$];
   int        flight_due[GridCount][MeshPorts][$];
+  int        grid_syncs_sent;
 
   always @(negedge clk) begin
     for (int node = 0; node < GridCount; node++) begin
       for (int port = 0; port < MeshPorts; port++) begin
+        if (rst_n && grid_adjust[node][port] == 2'b10) grid_pad[node][port] -= 1'b1;
+        if (rst_n && grid_adjust[node][port] == 2'b01) grid_pad[node][port] += 1'b1;
         grid_rx_valid[node][port] = 1'b0;
         grid_rx_msg[node][port]   = '0;
-        if (flight_due[node][port].size() > 0 && flight_due[node][port][0] == cycle) begin
+        if (flight_due[node][port].size() > 0 &&
+            flight_due[node][port][0] + int'(grid_pad[node][port]) <= cycle) begin
           grid_rx_valid[node][port] = 1'b1;
           grid_rx_msg[node][port]   = flight_msg[node][port].pop_front();
           void'(flight_due[node][port].pop_front());
@@ -241,11 +265,12 @@ module tb_time;
       for (int port = 0; port < MeshPorts; port++) begin
         int far;
         far = neighbour(node, port);
-        if (rst_n && grid_tx_valid[node][port] && grid_up[node][port] && far >= 0) begin
+        if (rst_n && grid_tx_valid[node][port] && grid_ready[node][port] && far >= 0) begin
           flight_msg[far][(port+2)%4].push_back(grid_tx_msg[node][port]);
-          flight_due[far][(port+2)%4].push_back(cycle + grid_latency);
+          flight_due[far][(port+2)%4].push_back(cycle + grid_latency + edge_wait(node, far));
+          grid_syncs_sent++;
         end
-        if (rst_n && grid_adjust[node][port] != 2'b00) begin
+        if (rst_n && grid_exact && grid_adjust[node][port] != 2'b00) begin
           $error("grid node %0d port %0d: pad step %b on an exact link", node, port,
                  grid_adjust[node][port]);
           errors++;
@@ -335,6 +360,11 @@ module tb_time;
     table_req     = '0;
     grid_up       = '0;
     grid_trained  = '0;
+    grid_training = '0;
+    grid_offset   = '0;
+    grid_pad      = '0;
+    grid_clock    = '{default: 0};
+    grid_exact    = 1'b1;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
@@ -939,6 +969,239 @@ module tb_time;
     end
   endtask
 
+  // Drift: tiles with their own clock phases, one of which moves, and the
+  // retrains of its links in a chosen order
+  task automatic grid_read(int node, reg_addr_t addr, output logic [31:0] rdata);
+    @(negedge clk);
+    grid_req[node] = '{valid: 1'b1, write: 1'b0, addr: addr, wdata: '0};
+    do @(negedge clk); while (!grid_rsp[node].ready);
+    if (grid_rsp[node].error) fail($sformatf("grid node %0d: read of %h refused", node, addr));
+    rdata = grid_rsp[node].rdata;
+    grid_req[node] = '0;
+  endtask
+
+  // φ of a node relative to the root, in the window [cut - 256, cut)
+  function automatic int true_phase(int node, int root, int cut);
+    int ahead;
+    ahead = (grid_clock[node] - grid_clock[root] + 256) % 256;
+    return (ahead >= cut) ? ahead - 256 : ahead;
+  endfunction
+
+  // Whole cycles by which a node's counter leads the root's
+  function automatic int counter_lead(int node, int root, int cut);
+    return (grid_clock[node] - grid_clock[root] - true_phase(node, root, cut)) / 256;
+  endfunction
+
+  task automatic grid_offsets();
+    for (int node = 0; node < GridCount; node++) begin
+      for (int port = 0; port < MeshPorts; port++) begin
+        if (neighbour(node, port) >= 0) begin
+          grid_offset[node][port] = 16'(trained_offset(node, neighbour(node, port)));
+        end
+      end
+    end
+  endtask
+
+  // A keep retrain of one link: the syncs in it are lost, and both ends
+  // resume with the new clock offset and the trained pad
+  task automatic grid_retrain(int node, int port, int length);
+    int far;
+    int back;
+    far  = neighbour(node, port);
+    back = (port + 2) % 4;
+    grid_training[node][port] = 1'b1;
+    grid_training[far][back] = 1'b1;
+    flight_msg[node][port].delete();
+    flight_due[node][port].delete();
+    flight_msg[far][back].delete();
+    flight_due[far][back].delete();
+    wait_cycles(length);
+    grid_offset[node][port]   = 16'(trained_offset(node, far));
+    grid_offset[far][back]    = 16'(trained_offset(far, node));
+    grid_pad[node][port]      = '0;
+    grid_pad[far][back]       = '0;
+    grid_training[node][port] = 1'b0;
+    grid_training[far][back]  = 1'b0;
+    grid_trained[node][port]  = 1'b1;
+    grid_trained[far][back]   = 1'b1;
+    @(negedge clk);
+    grid_trained[node][port] = 1'b0;
+    grid_trained[far][back]  = 1'b0;
+  endtask
+
+  // Wait until no sync is waiting or in flight for 50 cycles
+  task automatic grid_settle(string label);
+    int quiet;
+    int waited;
+    quiet  = 0;
+    waited = 0;
+    while (quiet < 50 && waited < 5000) begin
+      bit busy;
+      @(negedge clk);
+      waited++;
+      busy = (grid_tx_valid & grid_up) != '0;
+      for (int node = 0; node < GridCount; node++) begin
+        for (int port = 0; port < MeshPorts; port++) begin
+          if (flight_due[node][port].size() > 0) busy = 1'b1;
+        end
+      end
+      quiet = busy ? 0 : quiet + 1;
+    end
+    if (quiet < 50) fail($sformatf("%s: syncs still flowing after %0d cycles", label, waited));
+  endtask
+
+  // Every time, PHASE and pad against the tile clocks
+  task automatic grid_check(int root, int cut, string label);
+    time_t       times[GridCount];
+    logic [31:0] rdata;
+    @(negedge clk);
+    for (int node = 0; node < GridCount; node++) times[node] = grid_time[node];
+    for (int node = 0; node < GridCount; node++) begin
+      longint lead;
+      lead = longint'(times[node] - times[root]);
+      if (!grid_valid[node]) fail($sformatf("%s: node %0d time not valid", label, node));
+      if (lead != longint'(counter_lead(node, root, cut))) begin
+        fail($sformatf("%s: node %0d counter leads the root's by %0d, expected %0d", label, node,
+                       lead, counter_lead(node, root, cut)));
+      end
+      for (int port = 0; port < MeshPorts; port++) begin
+        int far;
+        longint late;
+        far = neighbour(node, port);
+        if (far < 0) continue;
+        // A sync from far would show this much late
+        late = longint'(times[node] - times[far]) + longint'(edge_wait(far, node)) +
+            longint'(grid_pad[node][port]);
+        if (late != 0) begin
+          fail($sformatf("%s: node %0d port %0d: a sync would arrive %0d cycles late", label, node,
+                         port, late));
+        end
+      end
+    end
+    for (int node = 0; node < GridCount; node++) begin
+      grid_read(node, AddrPhase, rdata);
+      if (int'(signed'(rdata)) != true_phase(node, root, cut)) begin
+        fail($sformatf("%s: node %0d PHASE %0d, expected %0d", label, node, int'(signed'(rdata)),
+                       true_phase(node, root, cut)));
+      end
+    end
+  endtask
+
+  // One drift of a tile's clock. The parent link of the tile retrains first
+  // or last, and the retrains of its links overlap at random.
+  task automatic grid_drift(int root, int cut, int node, bit parent_last, int shift_class,
+                            string label);
+    int          old_lead;
+    int          old_clock;
+    int          shift;
+    int          tries;
+    int          parent;
+    int          order    [$];
+    int          start    [MeshPorts];
+    int          length   [MeshPorts];
+    logic [31:0] rdata;
+
+    // shift_class 0: the tile's counter keeps its value, 1: it moves, 2: any
+    old_clock = grid_clock[node];
+    old_lead  = counter_lead(node, root, cut);
+    tries     = 0;
+    do begin
+      shift = $urandom_range(64, 192) * ($urandom_range(0, 1) ? 1 : -1);
+      grid_clock[node] = (old_clock + shift + 256) % 256;
+      tries++;
+    end while (shift_class != 2 && tries < 200 &&
+               (counter_lead(node, root, cut) != old_lead) != (shift_class == 1));
+
+    grid_read(node, AddrStatus, rdata);
+    parent = int'(rdata[10:8]);
+    for (int port = 0; port < MeshPorts; port++) begin
+      if (neighbour(node, port) >= 0 && port != parent) order.push_back(port);
+    end
+    order.shuffle();
+    if (parent < MeshPorts) begin
+      if (parent_last) order.push_back(parent);
+      else order.push_front(parent);
+    end
+    $display("%s: node %0d clock %0d -> %0d, lead %0d -> %0d, retrains on %p (parent %0d)", label,
+             node, old_clock, grid_clock[node], old_lead, counter_lead(node, root, cut), order,
+             parent);
+
+    start[0] = $urandom_range(0, 20);
+    for (int index = 1; index < MeshPorts; index++) begin
+      start[index] = start[index-1] + $urandom_range(0, 80);
+    end
+    foreach (length[index]) length[index] = $urandom_range(8, 40);
+    fork
+      if (order.size() > 0) begin
+        wait_cycles(start[0]);
+        grid_retrain(node, order[0], length[0]);
+      end
+      if (order.size() > 1) begin
+        wait_cycles(start[1]);
+        grid_retrain(node, order[1], length[1]);
+      end
+      if (order.size() > 2) begin
+        wait_cycles(start[2]);
+        grid_retrain(node, order[2], length[2]);
+      end
+      if (order.size() > 3) begin
+        wait_cycles(start[3]);
+        grid_retrain(node, order[3], length[3]);
+      end
+    join
+    grid_settle(label);
+    grid_check(root, cut, label);
+  endtask
+
+  // Test: a flood over tiles with their own clock phases, then drifts of
+  // single tiles with their links retraining in either order
+  task automatic test_drift();
+    int          root;
+    int          cut;
+    int          drifter;
+    int          children [GridCount];
+    logic [31:0] rdata;
+
+    grid_exact   = 1'b0;
+    grid_latency = $urandom_range(LatencyMin, LatencyMax);
+    grid_up      = '1;
+    for (int node = 0; node < GridCount; node++) begin
+      grid_clock[node] = $urandom_range(0, 255);
+      for (int port = 0; port < MeshPorts; port++) begin
+        if (neighbour(node, port) < 0) grid_up[node][port] = 1'b0;
+      end
+    end
+    grid_offsets();
+    wait_cycles($urandom_range(10, 100));
+    root = $urandom_range(0, GridCount - 1);
+    cut  = $urandom_range(1, 256);
+    grid_write(root, AddrCut, 32'(cut));
+    grid_write(root, AddrRoot, 32'h1);
+    grid_settle("flood");
+    grid_check(root, cut, "flood");
+
+    for (int episode = 0; episode < 8; episode++) begin
+      // Prefer a tile with children, so that the order of its retrains matters
+      children = '{default: 0};
+      for (int node = 0; node < GridCount; node++) begin
+        grid_read(node, AddrStatus, rdata);
+        if (rdata[10:8] < 3'(MeshPorts)) children[neighbour(node, int'(rdata[10:8]))]++;
+      end
+      if (episode == 6) begin
+        drifter = root;
+      end else begin
+        int tries;
+        tries = 0;
+        do begin
+          drifter = $urandom_range(0, GridCount - 1);
+          tries++;
+        end while ((drifter == root || (children[drifter] == 0 && tries < 50)) && tries < 100);
+      end
+      grid_drift(root, cut, drifter, episode % 2 == 1, (episode < 4) ? episode / 2 : 2,
+                 $sformatf("drift %0d", episode));
+    end
+  endtask
+
   // A table write whose request is sampled k cycles after time T - 1, so
   // that k = 0 lands in the cycle of the commit
   task automatic table_write_at(time_t at, bit bank, output bit error, output int landed);
@@ -1273,6 +1536,7 @@ module tb_time;
       "grid": test_grid();
       "race": test_race();
       "wrap": test_wrap();
+      "drift": test_drift();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
