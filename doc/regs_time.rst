@@ -126,6 +126,7 @@ sampling cycle.
      -
      - 7
      - parent link (0 to 3), or 7 when the time was not set by a sync
+       or the parent link has gone down since
    * -
      -
      - 23:16

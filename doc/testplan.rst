@@ -870,7 +870,11 @@ Time base testbench
 
 ``dv/tb/time`` drives one ``lny_time`` with its four links played by the
 testbench, a switch register block on its bank outputs, and a grid of
-nine more units joined by ideal links on one clock.
+nine more units on one clock. Each grid tile has its own clock phase, so
+a sync reaches the receiver one cycle later when the sender's phase is
+the larger, and the grid's links report the trained clock offset, apply
+the pad steps, follow each sync with eight idle words and can be
+retrained.
 The expected values come from ``tb_time_model``, written from the time
 base specification: window placement, arrival time, generation order,
 pad requests, and a commit model that steps each cycle through arm,
@@ -888,13 +892,29 @@ commit, drain and release with the head events of that cycle.
        cycles after the arrival with t + L + x + s + 3, PHASE and STATUS
        follow, the pad request is the sign of x + s, syncs are forwarded
        on every up link with the time of the cycle the link takes them.
-       Same-generation and stale syncs move only the pad.
+       Same-generation syncs on other links and stale syncs move only the
+       pad, and one of our generation one or two cycles off is answered
+       on its link.
      - DR-11, R2-3
    * - ``rederive``
-     - a retrain of the parent link sends a fresh sync; the first sync
-       from the parent after it reloads a time that moved and floods the
-       next generation; a later one moves only the pad
+     - syncs from the parent of our generation: a moved time reloads, a
+       moved phase alone changes PHASE and the forwarded syncs without a
+       load, an unchanged one moves only the pad, all without a new
+       generation; a retrain of the parent link sends a fresh sync and a
+       new clock offset is taken; after the parent link goes down STATUS
+       shows no parent and its syncs move only the pad
      - retrain rule
+   * - ``drift``
+     - a flood over the grid from a random root with a random cut, then
+       eight drifts of one tile's clock by 64 to 192/256 cycle (the root
+       in one), each retraining every link of the tile, the parent link
+       first or last and the others overlapping at random, with the
+       tile's whole-cycle value kept in two drifts and moved in two.
+       After the flood and after each drift the syncs stop, every counter
+       leads the root's by the whole cycles its clock gives, every PHASE
+       equals the tile's phase placed in the window, and every link
+       direction is exact against the counters.
+     - retrain rule, time base target
    * - ``root``
      - CUT limits, flood refused off the root, ROOT and COMMAND floods
        with phase 0 and the root's cut, no load at the root, a newer
@@ -917,8 +937,9 @@ commit, drain and release with the head events of that cycle.
        first sync of any generation
      - reset of one tile
    * - ``grid``
-     - a flood from the centre of a 3x3 grid: every time equal, and a
-       commit on the same cycle and time value at every unit
+     - a flood from the centre of a 3x3 grid of tiles on one phase: every
+       time equal, no pad step, and a commit on the same cycle and time
+       value at every unit
      - commit target
    * - ``race``
      - ``lny_switch_regs`` on the unit's bank outputs: a table write

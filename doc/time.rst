@@ -236,12 +236,23 @@ The request is made when the sync leaves the pipeline, which is
 normally within the sender's eight idle words, so the step takes effect
 before the next flit.
 
+A change of one counter makes its links off in both directions, but R
+can only measure the direction into it. So when R neither takes a sync
+of its own generation nor finds it exact, and m is 1 or 2 either way, R
+answers with a sync on that link, which lets the sender measure the
+other direction. Each measurement moves its direction one step nearer,
+so a link carries a few syncs at most before both directions read
+m = 0, and an exact sync is not answered. Larger errors are only
+stepped, not answered, because a pad that has reached its end could not
+settle them and the two routers would trade syncs for ever.
+
 Flood
 -----
 
 The root starts a flood when software writes ROOT with 1, or COMMAND
-with the flood bit. It takes the next generation number, and sends a
-sync on every link that is up. A sync is new for a router when its
+with the flood bit. It takes the next generation number, latches CUT,
+and sends a sync on every link that is up. Every sync that the root
+sends until its next flood carries the latched cut. A sync is new for a router when its
 generation g differs from the router's own generation G by 1 to 127
 (modulo 256), or when the router's time is not valid.
 
@@ -255,8 +266,8 @@ On a new sync a router that is not the root
 * sends a sync with its own time and φ on every link that is up, the
   parent link included, so both directions of every link see a sync.
 
-A sync that is not new only moves the pad. The root never loads from a
-sync, but it adopts a newer generation, so that its next flood is newer
+A sync that is not new only moves the pad, unless it comes from the
+parent (see `Retrain`_). The root never loads from a sync, but it adopts a newer generation, so that its next flood is newer
 than any generation seen.
 
 Syncs from the four links are held one per link and taken round robin
@@ -278,13 +289,51 @@ Retrain
 After a link finishes any training (``link_trained_i``), a router whose
 time is valid sends a fresh sync on it. Software can force this on one
 link by writing 0x3 to CONTROL of that link on either side (see
-:doc:`regs_link`), which starts a keep retrain of both ends. If that
-sync reaches the other side on its parent link, and is of its current
-generation, the receiver recomputes its time from it as if it were new. When the result differs
-from its time it loads it, takes the next generation and floods every
-link again. The new generation reaches every router, and a router whose
-time does not change keeps it. A sync that the retrain cut off is lost
-whole, so every router still converges once the link is up.
+:doc:`regs_link`), which starts a keep retrain of both ends. A retrain
+after drift gives the link a new clock offset, and a tile whose clock
+has drifted has a new φ, so the routers below it on the flood tree may
+need a new φ and a new whole cycle too.
+
+A router therefore recomputes every sync that arrives from its parent
+with its own generation, as if it were new, whether or not the link has
+just trained. When the time or the φ it computes differs from its own,
+it loads the time if that differs, takes the new φ, keeps its
+generation and parent, and sends a sync on every link that is up. Its
+children recompute from that sync in turn, so the change moves down the
+tree and nowhere else. Syncs of the same generation from other links
+only move the pad, and the root recomputes nothing.
+
+Every router converges, whatever order its links finish training in.
+Parents change only on a new sync, so within a generation they form a
+tree rooted at the root. What a router computes depends only on its
+parent's time and φ, which the parent's sync carries, and on the
+offset, pad step and L of the parent link at the sync's arrival. Once
+the parent and that link stop changing, the parent's last sync, sent
+after its own last change or after the link's last training, whichever
+came later, gives the router its final value, and every later sync from
+the parent agrees with it. By induction from the root every router
+settles. The syncs then stop, because a router sends only when its time
+or φ changes, when a link trains, or to answer a pad error.
+
+For example, let tile D drift by half a cycle, and let the link to its
+child C finish training before D's parent link. C recomputes from D's
+old φ and the link's new offset, and takes a φ, and possibly a time,
+that are off by the drift. When D's parent link has trained, D takes
+its new φ (and a new time if φ has left the window), sends it, and C
+recomputes its old time and φ from it. With the other order D changes
+first, and C takes the right values from the fresh sync of its own link.
+
+A router whose time changes leaves its links off by that change in
+both directions. Its neighbours measure its syncs and answer them (see
+`Per-hop arithmetic`_), so each direction is exact once both ends keep
+their times.
+
+A router whose parent link goes down forgets its parent and keeps its
+time. The parent may have been reset, and a reset router can take its
+time from this one, so keeping the parent would let the two recompute
+from each other for ever. Such a router follows no retrain until the
+next flood. A sync that a retrain cut off is lost whole, and the fresh
+sync after the training takes its place.
 
 Error bound
 -----------
@@ -464,7 +513,9 @@ cycle after the reset ends.
 A reset of one tile's core domain takes its links down. When they have
 trained again, the neighbours send fresh syncs, and the reset router
 takes its time from the first of them whatever its generation, then
-sends syncs on its own links, which its neighbours see as not new. Its
+sends syncs on its own links, which its neighbours see as not new.
+Neighbours whose parent was the reset router dropped it when the link
+went down, so none of them recomputes from it. Its
 epoch is 0 and its tables are empty. Software must load both banks and
 set EPOCH to the mesh's epoch before the core sends traffic.
 

@@ -7,7 +7,9 @@
 // sections of 16 bits with their borrows left open; stage two joins the
 // borrows, decides whether the sync starts a new flood, loads the time, and
 // which way the link's pad should move. Syncs are forwarded on every link
-// that is up.
+// that is up. A sync from the parent of our own generation is worked out
+// again whenever it arrives, and taken when it moves our time or phase, so
+// a retrain anywhere above us reaches us down the flood tree.
 
 module lny_time_sync
   import lny_pkg::*;
@@ -53,6 +55,10 @@ module lny_time_sync
   localparam logic [2:0] ParentNone = 3'd7;
   localparam logic [1:0] AdjustLonger = 2'b01;
   localparam logic [1:0] AdjustShorter = 2'b10;
+  localparam logic [DistanceLowBits-1:0] OneLate = DistanceLowBits'(1);
+  localparam logic [DistanceLowBits-1:0] TwoLate = DistanceLowBits'(2);
+  localparam logic [DistanceLowBits-1:0] OneEarly = '1;
+  localparam logic [DistanceLowBits-1:0] TwoEarly = {{(DistanceLowBits - 1) {1'b1}}, 1'b0};
   localparam logic signed [PhaseFineBits:0] CycleFine = (PhaseFineBits + 1)'(256);
 
   typedef struct packed {
@@ -64,7 +70,6 @@ module lny_time_sync
     logic signed [ExpectBits-1:0]    delay;
     logic [AgeBits-1:0]              age;
     logic [4:0]                      latency;
-    logic                            fresh;
   } held_t;
 
   // A section of the distance, with the borrow out of its own difference on
@@ -83,62 +88,64 @@ module lny_time_sync
     logic signed [PhaseFineBits-1:0] phase;
     logic [PhaseFineBits-1:0]        cut;
     logic [GenerationBits-1:0]       generation;
-    logic                            fresh;
   } stage_t;
 
   // Holding registers
-  logic signed [   PhaseFineBits:0]      reach             [MeshPorts];
-  logic        [     MeshPorts-1:0]      wrap;
-  logic signed [    ExpectBits-1:0]      settled           [MeshPorts];
-  logic        [     MeshPorts-1:0]      held_valid_q;
-  held_t       [     MeshPorts-1:0]      held_q;
-  logic        [     MeshPorts-1:0]      choice;
-  logic                                  waiting;
-  logic                                  stall;
-  logic        [     MeshPorts-1:0]      grant;
-  logic                                  granted;
-  logic        [     MeshPorts-1:0]      fresh_q;
-  held_t                                 pick;
-  logic        [      PortBits-1:0]      pick_port;
+  logic signed [    PhaseFineBits:0]      reach             [MeshPorts];
+  logic        [      MeshPorts-1:0]      wrap;
+  logic signed [     ExpectBits-1:0]      settled           [MeshPorts];
+  logic        [      MeshPorts-1:0]      held_valid_q;
+  held_t       [      MeshPorts-1:0]      held_q;
+  logic        [      MeshPorts-1:0]      choice;
+  logic                                   waiting;
+  logic                                   stall;
+  logic        [      MeshPorts-1:0]      grant;
+  logic                                   granted;
+  held_t                                  pick;
+  logic        [       PortBits-1:0]      pick_port;
 
   // Stage one
-  logic signed [    ExpectBits-1:0]      expected;
-  logic                                  stage_valid_q;
-  stage_t                                stage_q;
+  logic signed [     ExpectBits-1:0]      expected;
+  logic                                   stage_valid_q;
+  stage_t                                 stage_q;
 
   // Stage two
-  logic        [      Sections-1:0]      section_zero;
-  logic        [      Sections-1:1]      section_one;
-  logic        [      Sections-1:1]      section_ones;
-  logic        [      Sections-1:0]      borrow_in;
-  logic        [      Sections-1:1]      joined_zero;
-  logic        [      Sections-1:1]      joined_ones;
-  logic        [   SectionBits-1:0]      top;
-  logic                                  upper_zero;
-  logic                                  upper_ones;
-  logic                                  distance_negative;
-  logic                                  distance_small;
-  logic        [      TimeBits-1:0]      joined_distance;
-  logic        [      TimeBits-1:0]      measured_distance;
-  logic                                  measured_late;
-  logic                                  measured_early;
-  logic signed [       LowBits+1:0]      load_low;
-  logic        [      HighBits-1:0]      load_high;
-  logic                                  newer;
-  logic                                  is_new;
-  logic                                  rederive;
-  logic                                  agrees;
-  logic                                  load;
-  logic                                  adopt;
-  logic signed [    ExpectBits-1:0]      step_sign;
+  logic        [       Sections-1:0]      section_zero;
+  logic        [       Sections-1:1]      section_one;
+  logic        [       Sections-1:1]      section_ones;
+  logic        [       Sections-1:0]      borrow_in;
+  logic        [       Sections-1:1]      joined_zero;
+  logic        [       Sections-1:1]      joined_ones;
+  logic        [    SectionBits-1:0]      top;
+  logic                                   upper_zero;
+  logic                                   upper_ones;
+  logic                                   distance_negative;
+  logic                                   distance_small;
+  logic        [       TimeBits-1:0]      joined_distance;
+  logic        [       TimeBits-1:0]      measured_distance;
+  logic                                   measured_late;
+  logic                                   measured_early;
+  logic        [DistanceLowBits-1:0]      lateness;
+  logic                                   slightly_off;
+  logic signed [        LowBits+1:0]      load_low;
+  logic        [       HighBits-1:0]      load_high;
+  logic                                   newer;
+  logic                                   is_new;
+  logic                                   rederive;
+  logic                                   agrees;
+  logic                                   changed;
+  logic                                   answer;
+  logic                                   load;
+  logic                                   adopt;
+  logic signed [     ExpectBits-1:0]      step_sign;
 
   // Flood state
-  logic        [GenerationBits-1:0]      generation_q;
-  logic        [               2:0]      parent_q;
-  logic signed [ PhaseFineBits-1:0]      phase_q;
-  logic        [ PhaseFineBits-1:0]      cut_q;
-  logic        [     MeshPorts-1:0]      send_q;
-  logic        [     MeshPorts-1:0][1:0] adjust_q;
+  logic        [ GenerationBits-1:0]      generation_q;
+  logic        [                2:0]      parent_q;
+  logic signed [  PhaseFineBits-1:0]      phase_q;
+  logic        [  PhaseFineBits-1:0]      cut_q;
+  logic        [      MeshPorts-1:0]      send_q;
+  logic        [      MeshPorts-1:0][1:0] adjust_q;
 
   function automatic logic is_newer(logic [GenerationBits-1:0] candidate,
                                     logic [GenerationBits-1:0] current);
@@ -151,16 +158,13 @@ module lny_time_sync
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_valid_q <= '0;
-      fresh_q      <= '0;
     end else begin
       for (int port = 0; port < MeshPorts; port++) begin
         if (sync_rx_valid_i[port] && (!held_valid_q[port] || grant[port])) begin
           held_valid_q[port] <= 1'b1;
-          fresh_q[port]      <= 1'b0;
         end else if (grant[port]) begin
           held_valid_q[port] <= 1'b0;
         end
-        if (link_trained_i[port]) fresh_q[port] <= 1'b1;
       end
     end
   end
@@ -187,7 +191,6 @@ module lny_time_sync
         held_q[port].delay <= settled[port] + signed'(ExpectBits'(latency_i[port]));
         held_q[port].age <= AgeBits'(1);
         held_q[port].latency <= latency_i[port];
-        held_q[port].fresh <= fresh_q[port];
       end else if (held_q[port].age != '1) begin
         held_q[port].age <= held_q[port].age + 1'b1;
       end
@@ -259,7 +262,6 @@ module lny_time_sync
       stage_q.phase <= pick.phase;
       stage_q.cut <= pick.cut;
       stage_q.generation <= pick.generation;
-      stage_q.fresh <= pick.fresh;
     end
   end
 
@@ -299,14 +301,27 @@ module lny_time_sync
   assign measured_early = distance_small ?
       (stage_q.distance[0][DistanceLowBits-1:0] < DistanceLowBits'(stage_q.arrival)) :
       distance_negative;
+  assign lateness = stage_q.distance[0][DistanceLowBits-1:0] - DistanceLowBits'(stage_q.arrival);
+  assign slightly_off = distance_small && (lateness == OneLate || lateness == TwoLate ||
+      lateness == OneEarly || lateness == TwoEarly);
   assign agrees = (stage_q.expected[ExpectBits-1] ? upper_ones : upper_zero) &&
       stage_q.distance[0][ExpectBits-1:0] == unsigned'(stage_q.expected);
   assign newer = is_newer(stage_q.generation, generation_q);
   assign is_new = !root_i && (!time_valid_i || newer);
-  assign rederive = !root_i && time_valid_i && !newer && (stage_q.generation == generation_q) &&
-      ({1'b0, stage_q.port} == parent_q) && stage_q.fresh;
+
+  // Our parent's sync of our generation, worked out again
+  assign rederive = !root_i && time_valid_i && (stage_q.generation == generation_q) &&
+      ({1'b0, stage_q.port} == parent_q);
+  assign changed = !agrees || stage_q.phase != phase_q || stage_q.cut != cut_q;
   assign load = stage_valid_q && ((is_new && !(time_valid_i && agrees)) || (rederive && !agrees));
-  assign adopt = stage_valid_q && (is_new || (rederive && !agrees));
+  assign adopt = stage_valid_q && (is_new || (rederive && changed));
+
+  // A sync of our generation that shows one or two cycles off has stepped
+  // our pad, and the sender's pad is most likely off the other way, so we
+  // send one back for it to measure. Larger errors are left alone, because
+  // a pad that has reached its end would keep two routers trading syncs.
+  assign answer = stage_valid_q && time_valid_i && !adopt &&
+      (stage_q.generation == generation_q) && slightly_off && link_up_i[stage_q.port];
 
   // After a load the arrival sits wrap + step cycles late
   always_comb begin
@@ -351,13 +366,21 @@ module lny_time_sync
         if (link_trained_i[port] && (time_valid_i || root_i)) send_q[port] <= 1'b1;
       end
 
+      // A parent whose link went down may have been reset, and a reset
+      // router can take its time from us. Keeping it would let the two
+      // re-derive from each other for ever.
+      if (parent_q != ParentNone && !link_up_i[parent_q[PortBits-1:0]]) parent_q <= ParentNone;
+
+      // The root sends the cut of its own flood, so a CUT write waits for
+      // the next flood
       if (flood_i) begin
         generation_q <= generation_q + 1'b1;
         parent_q     <= ParentNone;
         phase_q      <= '0;
+        cut_q        <= cut_i;
         send_q       <= link_up_i;
       end else if (adopt) begin
-        generation_q <= is_new ? stage_q.generation : generation_q + 1'b1;
+        generation_q <= stage_q.generation;
         parent_q     <= {1'b0, stage_q.port};
         phase_q      <= stage_q.phase;
         cut_q        <= stage_q.cut;
@@ -365,6 +388,7 @@ module lny_time_sync
       end else if (stage_valid_q && root_i && newer) begin
         generation_q <= stage_q.generation;
       end
+      if (answer) send_q[stage_q.port] <= 1'b1;
 
       if (stage_valid_q && step_sign > 0) adjust_q[stage_q.port] <= AdjustShorter;
       if (stage_valid_q && step_sign < 0) adjust_q[stage_q.port] <= AdjustLonger;
@@ -379,7 +403,7 @@ module lny_time_sync
     assign sync_tx_msg_o[port] = '{
             time_value: time_i,
             phase: root_i ? PhaseFineBits'(0) : phase_q,
-            cut: root_i ? cut_i : cut_q,
+            cut: cut_q,
             generation: generation_q,
             reserved: '0,
             kind: CTRL_SYNC
@@ -436,5 +460,15 @@ module lny_time_sync
       stage_valid_q |-> stage_q.phase >= signed'(stage_q.cut) - signed'(PhaseFineBits'(256)) &&
       stage_q.phase < signed'(stage_q.cut))
   else $error("lny_time_sync: phase outside the window");
+
+  // Only a flood, a new sync or the root's catching up moves the generation
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !flood_i && !(stage_valid_q && (is_new || (root_i && newer))) |=> $stable(
+      generation_q
+  ))
+  else $error("lny_time_sync: generation moved by a re-derivation");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) answer |-> !load_o && !is_new)
+  else $error("lny_time_sync: answer to a sync that was taken");
 
 endmodule

@@ -174,9 +174,20 @@ module tb_time;
   logic      [GridCount-1:0][MeshPorts-1:0]      grid_training;
   logic      [GridCount-1:0][MeshPorts-1:0]      grid_ready;
   int                                            grid_clock      [GridCount];
+  int                                            grid_idle       [GridCount][MeshPorts];
+  int                                            grid_pad_cycles [GridCount][MeshPorts];
   bit                                            grid_exact;
 
-  assign grid_ready = grid_up & ~grid_training;
+  // A link follows each sync with eight idle words
+  always_comb begin
+    for (int node = 0; node < GridCount; node++) begin
+      for (int port = 0; port < MeshPorts; port++) begin
+        grid_pad[node][port] = pad_step_t'(grid_pad_cycles[node][port]);
+        grid_ready[node][port] = grid_up[node][port] && !grid_training[node][port] &&
+            grid_idle[node][port] == 0;
+      end
+    end
+  end
 
   for (genvar node = 0; node < GridCount; node++) begin : g_grid
     lny_time u_node (
@@ -241,17 +252,16 @@ module tb_time;
 
   sync_msg_t flight_msg[GridCount][MeshPorts][$];
   int        flight_due[GridCount][MeshPorts][$];
-  int        grid_syncs_sent;
 
   always @(negedge clk) begin
     for (int node = 0; node < GridCount; node++) begin
       for (int port = 0; port < MeshPorts; port++) begin
-        if (rst_n && grid_adjust[node][port] == 2'b10) grid_pad[node][port] -= 1'b1;
-        if (rst_n && grid_adjust[node][port] == 2'b01) grid_pad[node][port] += 1'b1;
+        if (rst_n && grid_adjust[node][port] == 2'b10) grid_pad_cycles[node][port]--;
+        if (rst_n && grid_adjust[node][port] == 2'b01) grid_pad_cycles[node][port]++;
         grid_rx_valid[node][port] = 1'b0;
         grid_rx_msg[node][port]   = '0;
         if (flight_due[node][port].size() > 0 &&
-            flight_due[node][port][0] + int'(grid_pad[node][port]) <= cycle) begin
+            flight_due[node][port][0] + grid_pad_cycles[node][port] <= cycle) begin
           grid_rx_valid[node][port] = 1'b1;
           grid_rx_msg[node][port]   = flight_msg[node][port].pop_front();
           void'(flight_due[node][port].pop_front());
@@ -268,7 +278,11 @@ module tb_time;
         if (rst_n && grid_tx_valid[node][port] && grid_ready[node][port] && far >= 0) begin
           flight_msg[far][(port+2)%4].push_back(grid_tx_msg[node][port]);
           flight_due[far][(port+2)%4].push_back(cycle + grid_latency + edge_wait(node, far));
-          grid_syncs_sent++;
+          grid_idle[node][port] <= 8;
+        end else if (!rst_n) begin
+          grid_idle[node][port] <= 0;
+        end else if (grid_idle[node][port] > 0) begin
+          grid_idle[node][port] <= grid_idle[node][port] - 1;
         end
         if (rst_n && grid_exact && grid_adjust[node][port] != 2'b00) begin
           $error("grid node %0d port %0d: pad step %b on an exact link", node, port,
@@ -362,7 +376,7 @@ module tb_time;
     grid_trained  = '0;
     grid_training = '0;
     grid_offset   = '0;
-    grid_pad      = '0;
+    grid_pad_cycles = '{default: 0};
     grid_clock    = '{default: 0};
     grid_exact    = 1'b1;
     repeat (3) @(negedge clk);
@@ -399,7 +413,15 @@ module tb_time;
       end
       adjust = pad_request(placed.wrap + step);
     end else begin
+      bit answer;
       adjust = pad_request(measured);
+      // A sync of our generation one or two cycles off is answered on its link
+      answer = link_up[port] && int'(message.generation) == expect_generation &&
+          measured != 0 && measured >= -2 && measured <= 2;
+      if (sync_tx_valid !== (MeshPorts'(answer) << port)) begin
+        fail($sformatf("port %0d: syncs %b sent after one %0d cycles off, expected an answer %b",
+                       port, sync_tx_valid, measured, answer));
+      end
     end
     if (pad_adjust[port] !== adjust) begin
       fail($sformatf(
@@ -516,6 +538,7 @@ module tb_time;
       cut = $urandom_range(1, 256);
       sender_phase = cut - $urandom_range(1, 256);
       port = $urandom_range(0, MeshPorts - 1);
+      link_up[port] = 1'b1;
       generation = (generation + $urandom_range(1, 127)) % 256;
       launch = {$urandom, $urandom};
       if (round % 7 == 3) launch = 64'hFFFF_FFFF_FFFF_FFF0 + time_t'($urandom_range(0, 15));
@@ -554,11 +577,13 @@ module tb_time;
     link_up = '1;
   endtask
 
-  // Test: after a retrain of the parent link a sync that gives another time
-  // reloads it and floods again with the next generation
+  // Test: a sync from the parent of our own generation is worked out again on
+  // every arrival, and taken when it moves our time or phase, without a new
+  // generation. After the parent link has gone down it is not.
   task automatic test_rederive();
     sync_msg_t message;
     int generation;
+    int measured;
     time_t launch;
     logic [31:0] rdata;
     placement_t placed;
@@ -572,14 +597,42 @@ module tb_time;
                        0, generation);
     wait_cycles(10);
 
-    // Same generation on the parent without a retrain: pad only
+    // The parent's time moved by two cycles
     @(negedge clk);
     placed  = place(20, int'(clock_offset[1]), 128);
-    launch  = time_value - time_t'(latency[1]) - 2;
+    launch  = time_value - time_t'(int'(latency[1]) + placed.wrap + int'(pad_step[1])) + 2;
     message = make_sync(launch, 20, 128, generation);
     send_sync(1, message);
+    expect_sync_result(1, message, int'(clock_offset[1]), int'(pad_step[1]), int'(latency[1]), 1'b1,
+                       0, generation);
+    wait_cycles(10);
+
+    // Only the parent's phase moved: no load, but PHASE and the syncs follow
+    @(negedge clk);
+    placed  = place(-90, int'(clock_offset[1]), 128);
+    launch  = time_value - time_t'(int'(latency[1]) + placed.wrap + int'(pad_step[1]));
+    message = make_sync(launch, -90, 128, generation);
+    send_sync(1, message);
+    @(negedge clk);
+    sync_rx_valid[1] = 1'b0;
+    wait_cycles(2);
+    if (time_load) fail("load on a sync that moves only the phase");
+    check_forward(placed.phase, 128, generation);
+    read(AddrPhase, rdata);
+    if (int'(signed'(rdata)) != placed.phase) begin
+      fail($sformatf("PHASE %0d after a phase change of the parent, expected %0d",
+                     int'(signed'(rdata)), placed.phase));
+    end
+    wait_cycles(10);
+
+    // The same sync again changes nothing and moves only the pad
+    @(negedge clk);
+    measured = placed.wrap + int'(pad_step[1]);
+    launch   = time_value - time_t'(int'(latency[1]) + measured);
+    message  = make_sync(launch, -90, 128, generation);
+    send_sync(1, message);
     expect_sync_result(1, message, int'(clock_offset[1]), int'(pad_step[1]), int'(latency[1]), 1'b0,
-                       2, generation);
+                       measured, generation);
     wait_cycles(10);
 
     // Retrain of the parent link: a fresh sync goes out on it
@@ -599,7 +652,7 @@ module tb_time;
     end
     wait_cycles(10);
 
-    // The parent's time moved by 5 cycles: reload and next generation
+    // A new clock offset and a parent time five cycles on: reload
     clock_offset[1] = 16'($urandom_range(0, 255) - 128);
     pad_step[1] = '0;
     @(negedge clk);
@@ -607,19 +660,23 @@ module tb_time;
     launch  = time_value - time_t'(latency[1]) - time_t'(placed.wrap) + 5;
     message = make_sync(launch, 20, 128, generation);
     send_sync(1, message);
-    expect_sync_result(1, message, int'(clock_offset[1]), 0, int'(latency[1]), 1'b1, 0,
-                       (generation + 1) % 256);
+    expect_sync_result(1, message, int'(clock_offset[1]), 0, int'(latency[1]), 1'b1, 0, generation);
     wait_cycles(10);
 
-    // A second sync from the retrained parent is not fresh any more
+    // The parent link goes down: no parent, and its syncs move only the pad
+    link_up[1] = 1'b0;
+    wait_cycles(2);
+    read(AddrStatus, rdata);
+    if (rdata[10:8] != 3'd7 || !rdata[0]) fail($sformatf("STATUS %h after the parent link went down",
+                                                          rdata));
     @(negedge clk);
     launch  = time_value - time_t'(latency[1]) + 9;
-    message = make_sync(launch, 20, 128, (generation + 1) % 256);
+    message = make_sync(launch, 20, 128, generation);
     send_sync(1, message);
-    expect_sync_result(1, message, int'(clock_offset[1]), 0, int'(latency[1]), 1'b0, -9,
-                       (generation + 1) % 256);
+    expect_sync_result(1, message, int'(clock_offset[1]), 0, int'(latency[1]), 1'b0, -9, generation);
+    link_up[1] = 1'b1;
     read(AddrSyncs, rdata);
-    if (rdata[15:0] != 16'd4) fail($sformatf("SYNCS received %0d, expected 4", rdata[15:0]));
+    if (rdata[15:0] != 16'd6) fail($sformatf("SYNCS received %0d, expected 6", rdata[15:0]));
   endtask
 
   // Test: the root floods, never loads, and adopts a newer generation
@@ -1018,8 +1075,8 @@ module tb_time;
     wait_cycles(length);
     grid_offset[node][port]   = 16'(trained_offset(node, far));
     grid_offset[far][back]    = 16'(trained_offset(far, node));
-    grid_pad[node][port]      = '0;
-    grid_pad[far][back]       = '0;
+    grid_pad_cycles[node][port] = 0;
+    grid_pad_cycles[far][back] = 0;
     grid_training[node][port] = 1'b0;
     grid_training[far][back]  = 1'b0;
     grid_trained[node][port]  = 1'b1;
@@ -1071,7 +1128,7 @@ module tb_time;
         if (far < 0) continue;
         // A sync from far would show this much late
         late = longint'(times[node] - times[far]) + longint'(edge_wait(far, node)) +
-            longint'(grid_pad[node][port]);
+            longint'(grid_pad_cycles[node][port]);
         if (late != 0) begin
           fail($sformatf("%s: node %0d port %0d: a sync would arrive %0d cycles late", label, node,
                          port, late));
