@@ -236,15 +236,16 @@ The request is made when the sync leaves the pipeline, which is
 normally within the sender's eight idle words, so the step takes effect
 before the next flit.
 
-A change of one counter makes its links off in both directions, but R
-can only measure the direction into it. So when R neither takes a sync
-of its own generation nor finds it exact, and m is 1 or 2 either way, R
-answers with a sync on that link, which lets the sender measure the
-other direction. Each measurement moves its direction one step nearer,
-so a link carries a few syncs at most before both directions read
-m = 0, and an exact sync is not answered. Larger errors are only
-stepped, not answered, because a pad that has reached its end could not
-settle them and the two routers would trade syncs for ever.
+When a load moves a router's counter, each of its links becomes off in
+both directions, and a router can only measure the direction into it.
+So when R does not take a sync of its own generation and measures m of
+1 or 2 either way, it answers with a sync on that link, which lets the
+sender measure the other direction. Each measurement moves its
+direction one step nearer, so a link carries a few syncs at most before
+both directions read m = 0, and an exact sync is not answered. Larger
+errors are stepped but not answered, because a pad that has reached its
+end could not settle them and the two routers would trade syncs for
+ever.
 
 Flood
 -----
@@ -252,9 +253,9 @@ Flood
 The root starts a flood when software writes ROOT with 1, or COMMAND
 with the flood bit. It takes the next generation number, latches CUT,
 and sends a sync on every link that is up. Every sync that the root
-sends until its next flood carries the latched cut. A sync is new for a router when its
-generation g differs from the router's own generation G by 1 to 127
-(modulo 256), or when the router's time is not valid.
+sends until its next flood carries the latched cut. A sync is new for a
+router when its generation g differs from the router's own generation G
+by 1 to 127 (modulo 256), or when the router's time is not valid.
 
 On a new sync a router that is not the root
 
@@ -267,8 +268,9 @@ On a new sync a router that is not the root
   parent link included, so both directions of every link see a sync.
 
 A sync that is not new only moves the pad, unless it comes from the
-parent (see `Retrain`_). The root never loads from a sync, but it adopts a newer generation, so that its next flood is newer
-than any generation seen.
+parent (see `Retrain`_). The root never loads from a sync, but it
+adopts a newer generation, so that its next flood is newer than any
+generation seen.
 
 Syncs from the four links are held one per link and taken round robin
 into two compute stages, at most one every two cycles. No sync is taken
@@ -301,7 +303,8 @@ it loads the time if that differs, takes the new φ, keeps its
 generation and parent, and sends a sync on every link that is up. Its
 children recompute from that sync in turn, so the change moves down the
 tree and nowhere else. Syncs of the same generation from other links
-only move the pad, and the root recomputes nothing.
+only move the pad (and may be answered), and the root recomputes
+nothing.
 
 Every router converges, whatever order its links finish training in.
 Parents change only on a new sync, so within a generation they form a
@@ -515,7 +518,7 @@ trained again, the neighbours send fresh syncs, and the reset router
 takes its time from the first of them whatever its generation, then
 sends syncs on its own links, which its neighbours see as not new.
 Neighbours whose parent was the reset router dropped it when the link
-went down, so none of them recomputes from it. Its
+went down, so none of them recomputes from it. The reset router's
 epoch is 0 and its tables are empty. Software must load both banks and
 set EPOCH to the mesh's epoch before the core sends traffic.
 
