@@ -918,7 +918,8 @@ commit, drain and release with the head events of that cycle.
    * - ``root``
      - CUT limits, flood refused off the root, ROOT and COMMAND floods
        with phase 0 and the root's cut, no load at the root, a newer
-       generation adopted
+       generation adopted, and a retrain sync between a CUT write and
+       the next flood carrying the cut of the last flood
      - flood rules
    * - ``load``
      - COMMAND.load, ``time_load_o``, and a 64-bit read across a carry

@@ -178,7 +178,8 @@ module tb_time;
   int                                            grid_pad_cycles [GridCount][MeshPorts];
   bit                                            grid_exact;
 
-  // A link follows each sync with eight idle words
+  // Pad steps in cycles, and links that follow each sync with eight idle
+  // words
   always_comb begin
     for (int node = 0; node < GridCount; node++) begin
       for (int port = 0; port < MeshPorts; port++) begin
@@ -376,9 +377,9 @@ module tb_time;
     grid_trained  = '0;
     grid_training = '0;
     grid_offset   = '0;
-    grid_pad_cycles = '{default: 0};
     grid_clock    = '{default: 0};
     grid_exact    = 1'b1;
+    grid_pad_cycles = '{default: 0};
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
@@ -419,7 +420,7 @@ module tb_time;
       answer = link_up[port] && int'(message.generation) == expect_generation &&
           measured != 0 && measured >= -2 && measured <= 2;
       if (sync_tx_valid !== (MeshPorts'(answer) << port)) begin
-        fail($sformatf("port %0d: syncs %b sent after one %0d cycles off, expected an answer %b",
+        fail($sformatf("port %0d: syncs sent %b after a sync %0d cycles off, answer expected %b",
                        port, sync_tx_valid, measured, answer));
       end
     end
@@ -711,8 +712,20 @@ module tb_time;
     if (time_load) fail("root loaded from a sync");
     read(AddrStatus, rdata);
     if (rdata[23:16] != 8'd9) fail($sformatf("root generation %0d, expected 9", rdata[23:16]));
+
+    // A CUT write waits for the next flood: a retrain sync still carries
+    // the cut of the last one
+    write_ok(AddrCut, 32'd100);
+    @(negedge clk);
+    link_trained[3] = 1'b1;
+    @(negedge clk);
+    link_trained[3] = 1'b0;
+    if (!sync_tx_valid[3] || int'(sync_tx_msg[3].cut) != 200 || int'(sync_tx_msg[3].phase) != 0) begin
+      fail($sformatf("root sync after a retrain: valid %b cut %0d phase %0d", sync_tx_valid[3],
+                     sync_tx_msg[3].cut, sync_tx_msg[3].phase));
+    end
     write_ok(AddrCommand, 32'h1);
-    check_forward(0, 200, 10);
+    check_forward(0, 100, 10);
     write_ok(AddrRoot, 32'h0);
   endtask
 
