@@ -27,6 +27,7 @@ module tb_link;
   localparam int StatusUp       = 0;
   localparam int StatusDown     = 2;
   localparam int StatusMask     = 3;
+  localparam int StatusKeep     = 11;
   localparam int LatencyReset   = 8;
 
   // Shortest keep retrain: 64 pattern messages, 8 cycles of DONE and 32 idle words
@@ -34,6 +35,19 @@ module tb_link;
 
   // Longest stay in one training step
   localparam int StepTimeout = 1024;
+
+  // A training from PATTERN on healthy wires: 64 pattern messages, the map,
+  // up to three probes of at most 29 cycles, the phase codes, eight cycles of
+  // DONE, 32 idle words and the reload, with a one-way path of up to 14
+  // cycles before each step's ready is seen. That is under 300 cycles, and
+  // we allow 500.
+  localparam int TrainingBound = 500;
+
+  // After a repair a side may still sit in a step it began on bad wires and
+  // restart only at the step time-out. Then at most two trainings follow:
+  // one that a late restart of the neighbour cuts short, and one that
+  // completes.
+  localparam int RepairBound = StepTimeout + 2 * TrainingBound;
 
   localparam port_e PortOf[2] = '{PORT_E, PORT_W};
 

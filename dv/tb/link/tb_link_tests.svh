@@ -721,6 +721,119 @@
     board.need("credit reload");
   endtask
 
+  // Healthy wires bring the link up without software, whatever the moment
+  // of the repair. The down mode kills the wires into one side, which takes
+  // the link down, and repairs them a swept number of cycles after that
+  // side's LINK_DOWN event. The limit mode sets CRC_LIMIT to 4, so the dead
+  // direction starts a keep retrain instead, and the repair counts from its
+  // RETRAIN event. The failed mode sticks three wires of one group into a
+  // side and asks the other side for a keep retrain, which fails on the
+  // first side and takes it down (LINK_DOWN hides its TRAIN_FAIL). The
+  // wires are then repaired and CONTROL.retrain is written on the failed
+  // side a swept number of cycles after its LINK_DOWN, while the other side
+  // still sits in its keep retrain. The
+  // side whose wires fail alternates from one repair to the next.
+  task automatic test_repair();
+    string mode;
+    int    first;
+    int    last;
+    int    stride;
+    int    stuck;
+    int    repairs;
+    bit    came_up;
+    if (!$value$plusargs("mode=%s", mode)) mode = "down";
+    if (!$value$plusargs("first=%d", first)) first = 940;
+    if (!$value$plusargs("last=%d", last)) last = 1020;
+    if (!$value$plusargs("stride=%d", stride)) stride = 1;
+    random_clocks(0.3);
+    bring_up("after reset");
+    if (mode == "limit") begin
+      reg_write(0, RegCrcLimit, 32'd4);
+      reg_write(1, RegCrcLimit, 32'd4);
+    end
+    stuck   = 0;
+    repairs = 0;
+    for (int delay = first; delay <= last; delay += stride) begin
+      repair_once(mode, repairs % 2, delay, came_up);
+      repairs++;
+      if (!came_up) stuck++;
+    end
+    $display("tb_link: %s mode, %0d of %0d repairs left the link down", mode, stuck, repairs);
+    drain_and_check(20000);
+    board.need("link up after a repair");
+  endtask
+
+  // One fault on the wires into side r and its repair. A link that stays
+  // down is reported and then brought back by clearing and setting
+  // CONTROL.enable, so that the sweep goes on.
+  task automatic repair_once(string mode, int r, int delay, output bit came_up);
+    event_reason_e reason;
+    int            marks_before;
+    longint        marked;
+    int            waited;
+    logic [31:0]   status[2];
+    reason = mode == "limit" ? EVENT_RETRAIN : EVENT_LINK_DOWN;
+    marks_before = event_count[r][reason];
+    if (mode == "failed") begin
+      int group;
+      int chosen[$];
+      group = $urandom_range(WireGroups - 2);
+      while (chosen.size() < 3) begin
+        int position;
+        position = $urandom_range(SpareGroup - 1);
+        if (!(position inside {chosen})) chosen.push_back(position);
+      end
+      foreach (chosen[i]) wire_into[r].stick(tb_link_wire::group_base(group) + chosen[i], 1'b0);
+      reg_write(1 - r, RegControl, (32'(1) << ControlEnable) | (32'(1) << ControlRetrain));
+    end else begin
+      wire_into[r].kill();
+    end
+    waited = 0;
+    while (event_count[r][reason] == marks_before && waited < 3000) begin
+      @(negedge clk[r]);
+      waited++;
+    end
+    marked = rises[r];
+    if (event_count[r][reason] == marks_before) begin
+      board.fail($sformatf("side %0d: no %s event within 3000 cycles of the wire fault", r, reason.name()));
+    end
+    if (mode == "failed") begin
+      reg_read(r, RegStatus, status[r]);
+      reg_read(1 - r, RegStatus, status[1-r]);
+      if (status[r][5:4] != 2'd1 || status[r][StatusUp] || !status[1-r][StatusUp] || !status[1-r][StatusKeep]) begin
+        board.fail($sformatf("side %0d: STATUS %08h after its keep retrain met three bad wires, side %0d STATUS %08h",
+                             r, status[r], 1 - r, status[1-r]));
+      end
+    end
+    while (rises[r] < marked + delay) @(negedge clk[r]);
+    wire_into[r].clear();
+    if (mode == "failed") reg_write(r, RegControl, (32'(1) << ControlEnable) | (32'(1) << ControlRetrain));
+
+    waited  = 0;
+    came_up = 1'b0;
+    while (waited < RepairBound && !came_up) begin
+      cycles(1);
+      waited++;
+      came_up = port_a.link_up && port_b.link_up && port_a.tx_ready && port_b.tx_ready;
+    end
+    if (came_up) begin
+      $display("tb_link: wires into side %0d repaired %0d cycles after its %s, link up %0d cycles later", r, delay,
+               reason.name(), waited);
+      board.saw("link up after a repair");
+      wait_settled(400, "after the repair");
+      return;
+    end
+    reg_read(0, RegStatus, status[0]);
+    reg_read(1, RegStatus, status[1]);
+    board.fail($sformatf("wires into side %0d repaired %0d cycles after its %s: link not up %0d cycles later, STATUS A %08h B %08h",
+                         r, delay, reason.name(), RepairBound, status[0], status[1]));
+    for (int s = 0; s < 2; s++) reg_write(s, RegControl, 32'd0);
+    cycles(20);
+    for (int s = 0; s < 2; s++) reg_write(s, RegControl, 32'(1) << ControlEnable);
+    wait_both_up(8000, "after CONTROL.enable was cleared and set");
+    wait_settled(4000, "after CONTROL.enable was cleared and set");
+  endtask
+
   // Pad changes under traffic, in the idle gap after a sync and at other
   // times. The pad is read from ROUND_TRIP, so a link trained at P = 1 also
   // runs at P = 0.
@@ -973,6 +1086,7 @@
       "spares":       test_spares();
       "crc_limit":    test_crc_limit();
       "train_fail":   test_train_fail();
+      "repair":       test_repair();
       "pad":          test_pad();
       "reset":        test_reset();
       "throughput":   test_throughput();
