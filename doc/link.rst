@@ -563,8 +563,12 @@ and its ``kind`` is one of ``CTRL_TRAIN_PATTERN`` to
 valid and counts as the inverted polarity.
 
 Bit 7 of ``value`` is the ready flag. Each side advances from a step
-to the next when its own work for the step is done and it has received
-a message of that step with ready set, or any message of a later step.
+to the next when its own work for the step is done and the last valid
+message it has received is of that step with ready set, or of a later
+step. Only the last message counts, because a neighbour that restarts
+withdraws its ready. It sends PATTERN messages without ready, so the
+other end either loses the ready it held or, in a later step, restarts
+as well, and the two ends meet again in PATTERN.
 A side that receives a message two or more steps behind its own, or
 one step behind without the ready flag, restarts training. A side that
 spends 1,024 cycles in one step restarts training from the first step.

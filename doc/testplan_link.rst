@@ -142,7 +142,7 @@ Each line of ``dv/tb/link/runs`` runs one test (``+test=``) at one build,
 seed and latency (``+latency=``). A latency other than the reset value 8 is
 written to LATENCY on both sides after the first training, followed by
 CONTROL.retrain on A. The status column gives the result of the last
-``make test TEST=link``, in which all 64 runs of both builds passed.
+``make test TEST=link``, in which all 82 runs of both builds passed.
 
 .. list-table::
    :header-rows: 1
@@ -257,6 +257,27 @@ CONTROL.retrain on A. The status column gives the result of the last
      - training failure rules
      - passes (room at L = 16 in both builds, flight and round trip at
        L = 8 large)
+   * - ``repair``
+     - the wires into one side fail and are repaired a swept number of
+       cycles later, on an idle link with the side alternating at each
+       repair. ``+mode=down`` kills them, so the link goes down and both
+       sides sit in PATTERN, and repairs them ``+first=`` to ``+last=``
+       cycles after that side's LINK_DOWN in steps of ``+stride=`` (940 to
+       1,020 by 2, and 1,990 to 2,060 by 3, just before its first and
+       second step time-out).
+       ``+mode=limit`` sets CRC_LIMIT to 4, so the dead direction starts a
+       keep retrain, and counts from its RETRAIN (930 to 1,020 by 3).
+       ``+mode=failed`` sticks three data wires of one group and writes
+       CONTROL.retrain on the other side, so the first side's keep retrain
+       fails with reason 1 while the other's goes on. It then repairs the
+       wires and writes CONTROL.retrain on the failed side 20 to 980
+       cycles after its LINK_DOWN, by 40. Both sides must be up with
+       ``tx_ready_o`` high within 2,024 cycles of the repair (one step
+       time-out and two trainings of at most 500 cycles), without any
+       other register write. ``+flight=`` sets the longest flight.
+     - step time-out, restart rule, ready flag
+     - passes (down at L = 8 and 12 large, L = 4 and 16 small, limit at
+       L = 8 large and 12 small, failed at L = 8 in both builds)
    * - ``pad``
      - 16 pad changes under traffic, most of them requested within six
        cycles of a received sync, alternating sides and directions. Each

@@ -279,7 +279,8 @@ module lny_link_train
     endcase
   end
 
-  assign advance = (state_q == STATE_TRAIN) && local_ready && (partner_ready_q || partner_ready_now);
+  assign advance = (state_q == STATE_TRAIN) && local_ready &&
+      (partner_ready_now || (partner_ready_q && !rx_train_valid_i));
   assign finish = advance && (step_q == CTRL_TRAIN_DONE);
 
   // Failures found in this cycle
@@ -409,7 +410,9 @@ module lny_link_train
         partner_ready_q <= 1'b0;
       end else begin
         if (timer_q != TimerLimit) timer_q <= timer_q + 1'b1;
-        if (partner_ready_now) partner_ready_q <= 1'b1;
+        // The last valid message counts. One without ready means that the
+        // neighbour has restarted since its earlier ones.
+        if (rx_train_valid_i) partner_ready_q <= partner_ready_now;
         if (state_q == STATE_SETTLE) begin
           settle_q <= settle_q + 1'b1;
           if (settle_q == SettleLast) begin
@@ -699,6 +702,10 @@ module lny_link_train
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q == STATE_TRAIN && keep_q && timer_q == TimerLimit && !go_off |-> event_down_o)
   else $error("lny_link_train: keep retrain stalled without going down");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rx_train_valid_i && !partner_ready_now |-> !advance)
+  else $error("lny_link_train: advance on a withdrawn ready");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) rx_reload_valid_i |-> state_q != STATE_UP)
   else $error("lny_link_train: reload accepted on an up link");

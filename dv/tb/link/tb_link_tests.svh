@@ -731,8 +731,9 @@
   // first side and takes it down (LINK_DOWN hides its TRAIN_FAIL). The
   // wires are then repaired and CONTROL.retrain is written on the failed
   // side a swept number of cycles after its LINK_DOWN, while the other side
-  // still sits in its keep retrain. The
-  // side whose wires fail alternates from one repair to the next.
+  // still sits in its keep retrain. The side whose wires fail alternates
+  // from one repair to the next, and +flight= sets the longest wire flight
+  // in cycles (0.3 by default).
   task automatic test_repair();
     string mode;
     int    first;
@@ -741,11 +742,13 @@
     int    stuck;
     int    repairs;
     bit    came_up;
+    real   flight;
     if (!$value$plusargs("mode=%s", mode)) mode = "down";
+    if (!$value$plusargs("flight=%f", flight)) flight = 0.3;
     if (!$value$plusargs("first=%d", first)) first = 940;
     if (!$value$plusargs("last=%d", last)) last = 1020;
     if (!$value$plusargs("stride=%d", stride)) stride = 1;
-    random_clocks(0.3);
+    random_clocks(flight);
     bring_up("after reset");
     if (mode == "limit") begin
       reg_write(0, RegCrcLimit, 32'd4);
