@@ -270,8 +270,9 @@ CONTROL.retrain on A. The status column gives the result of the last
        ``+mode=failed`` sticks three data wires of one group and writes
        CONTROL.retrain on the other side, so the first side's keep retrain
        fails with reason 1 while the other's goes on. It then repairs the
-       wires and writes CONTROL.retrain on the failed side 20 to 980
-       cycles after its LINK_DOWN, by 40. Both sides must be up with
+       wires 20 to 980 cycles after that side's LINK_DOWN, by 40, and
+       writes CONTROL.retrain on it 16 cycles later, once the words that
+       crossed the stuck wires have left the crossing. Both sides must be up with
        ``tx_ready_o`` high within 2,024 cycles of the repair (one step
        time-out and two trainings of at most 500 cycles), without any
        other register write. ``+flight=`` sets the longest flight.

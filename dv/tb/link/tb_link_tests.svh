@@ -729,9 +729,9 @@
   // RETRAIN event. The failed mode sticks three wires of one group into a
   // side and asks the other side for a keep retrain, which fails on the
   // first side and takes it down (LINK_DOWN hides its TRAIN_FAIL). The
-  // wires are then repaired and CONTROL.retrain is written on the failed
-  // side a swept number of cycles after its LINK_DOWN, while the other side
-  // still sits in its keep retrain. The side whose wires fail alternates
+  // wires are then repaired a swept number of cycles after its LINK_DOWN,
+  // while the other side still sits in its keep retrain, and CONTROL.retrain
+  // is written on the failed side 16 cycles later. The side whose wires fail alternates
   // from one repair to the next, and +flight= sets the longest wire flight
   // in cycles (0.3 by default).
   task automatic test_repair();
@@ -810,7 +810,14 @@
     end
     while (rises[r] < marked + delay) @(negedge clk[r]);
     wire_into[r].clear();
-    if (mode == "failed") reg_write(r, RegControl, (32'(1) << ControlEnable) | (32'(1) << ControlRetrain));
+
+    // Words that crossed the stuck wires before the repair stay in the
+    // crossing and the receive pipeline for a few cycles, and a training that
+    // saw them would rightly find the wires bad. The write waits them out.
+    if (mode == "failed") begin
+      cycles(16);
+      reg_write(r, RegControl, (32'(1) << ControlEnable) | (32'(1) << ControlRetrain));
+    end
 
     waited  = 0;
     came_up = 1'b0;
