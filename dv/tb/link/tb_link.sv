@@ -794,6 +794,7 @@ module tb_link;
     end
   endtask
 
+  `include "tb_link_crc_window.svh"
   `include "tb_link_tests.svh"
 
   // Watchdog

@@ -977,6 +977,7 @@
       "reset":        test_reset();
       "throughput":   test_throughput();
       "backpressure": test_backpressure();
+      "crc_window":   test_crc_window();
       default: board.fail($sformatf("unknown test %s", test_name));
     endcase
     if (rst_n[0] && rst_n[1]) check_counters();
