@@ -1025,7 +1025,7 @@ instances hold it, and it is reached when any instance reached it in any
 run. ``build/coverage/uncovered.txt`` lists every point never reached, and
 ``build/coverage/annotated`` holds the sources with their counts.
 
-Every unit must reach 90 % of its line points and 85 % of its branch
+Every unit must reach 90 % of its line points and 90 % of its branch
 points. A point that no test can reach is listed below under Coverage
 exclusions with its reason (unreachable in this build, reset-only or
 assertion-only) and is then left out of its unit's count. A point that is
@@ -1075,13 +1075,12 @@ Builds in the merge
 
 The coverage builds compile all their C++ at ``-O0``, whatever the
 testbench's ``optimize`` file says, because with coverage the C++ compile
-takes longer than the runs. The flat 2x2 mesh built in 813 s (724 s of
-processor time) at ``-O0`` on two shared cores, where an earlier attempt at
-the ``make test`` levels took 98 minutes for the same build. Note that the
-compiler cache held 46 of its 347 objects from a build stopped a few
-minutes before. Its 31 runs then took 16 to 211 s of processor time each.
-One build is compiled at a time, the largest first, and the runs of a
-finished build go on the other job while the next one compiles.
+takes longer than the runs. One build is compiled at a time, the largest
+first, and the runs of finished builds go on the other jobs while the next
+one compiles, so ``NPROC=3`` gives two jobs to the runs. In the run below
+the flat 2x2 mesh built in 232 s (587 s of processor time) and every other
+build in under 100 s. The mesh's 31 runs (2,070 s of wall time in all)
+and the link's 74 (1,198 s) took most of the time.
 
 Three builds of ``make test`` are left out of the merge unless
 ``COVERAGE_ALL=1`` is given, because each compiles the router as a
@@ -1093,8 +1092,8 @@ hierarchical block and was not measured at ``-O0``:
    * - build
      - runs left out
    * - ``dv/tb/mesh``, 4x4 large, tile block
-     - 7: ``smoke``, ``random``, ``ordering``, ``link_kill``, ``flips``,
-       ``stuck``, ``drift``
+     - 9: ``smoke``, ``random``, ``ordering``, ``link_kill``, ``flips``,
+       ``stuck``, ``drift`` (two seeds), ``reset_rewrite``
    * - ``dv/tb/mesh``, 8x8 small, tile block
      - 1: ``random`` on ``dead3_link2``
    * - ``dv/tb/tap_mesh``, 4x4 small
@@ -1112,16 +1111,15 @@ module, and the data of the one of its runs that finished held no point in
 Results
 ~~~~~~~
 
-Measured by ``make coverage`` (both builds merged, 266 runs) with the
-exclusions below. The data were taken on one tree in three invocations,
-and a single uninterrupted run of the target has not been timed. The
-first, ``make coverage NPROC=2``, ran the flat mesh and the link
-testbench and was stopped after 62 minutes while it ran the table
-builder, which was then found to add no point. The second,
-``make coverage NPROC=2 TEST=`` with the other testbenches, took 20
-minutes. The third ran ``TEST=link`` again once the link testbench had
-its covergroup and took 15 minutes. All ran on two cores shared with other
-jobs.
+Measured on the current RTL by one uninterrupted ``make coverage
+NPROC=3``, which built every testbench except the hierarchical builds
+above and the table builder, ran 310 runs, all passing, and took 37 min
+37 s of wall time on three cores shared with other jobs. Once the link
+testbench had its ``crc_window`` test, ``make coverage TEST=link
+NPROC=2`` measured that testbench again and kept the data of the others.
+It took 19 min 32 s, because ``NPROC=2`` leaves one job for the runs.
+The figures below merge both builds and 312 runs, with the exclusions
+below.
 
 .. list-table::
    :header-rows: 1
@@ -1133,14 +1131,14 @@ jobs.
      - 14 of 14 (100 %), 21 excluded
      - 34 of 34 (100 %), 4 excluded
    * - link
-     - 184 of 185 (99.5 %)
-     - 197 of 202 (97.5 %)
+     - 186 of 187 (99.5 %)
+     - 196 of 198 (99.0 %)
    * - meso
-     - 24 of 24 (100 %)
+     - 26 of 26 (100 %)
      - 27 of 28 (96.4 %)
    * - in
-     - 66 of 66 (100 %)
-     - 121 of 122 (99.2 %)
+     - 78 of 78 (100 %)
+     - 127 of 128 (99.2 %)
    * - route
      - 20 of 20 (100 %)
      - 24 of 24 (100 %)
@@ -1151,31 +1149,36 @@ jobs.
      - 62 of 62 (100 %)
      - 53 of 54 (98.1 %)
    * - switch
-     - 37 of 37 (100 %)
-     - 63 of 64 (98.4 %)
+     - 41 of 41 (100 %)
+     - 67 of 67 (100 %), 1 excluded
    * - ni
-     - 185 of 189 (97.9 %)
-     - 388 of 392 (99.0 %)
+     - 205 of 206 (99.5 %)
+     - 442 of 446 (99.1 %)
    * - cfg
-     - 102 of 103 (99.0 %)
+     - 103 of 103 (100 %), 1 excluded
      - 81 of 82 (98.8 %)
    * - tap
-     - 52 of 53 (98.1 %)
+     - 52 of 52 (100 %), 1 excluded
      - 70 of 70 (100 %)
    * - tdm
-     - 52 of 52 (100 %)
-     - 71 of 72 (98.6 %)
+     - 56 of 56 (100 %)
+     - 73 of 74 (98.6 %)
    * - time
      - 59 of 59 (100 %)
      - 107 of 108 (99.1 %)
    * - router
      - 1 of 1 (100 %)
      - none
+   * - all units
+     - 913 of 915 (99.8 %)
+     - 1,311 of 1,323 (99.1 %)
 
 The router unit is wiring: ``lny_router`` holds one line point and no
 branch, and ``lny_mesh`` and ``lny_pkg`` hold no point at all, so its
 branch figure is given as a dash. Without the exclusions, lib reaches 14
-of 35 line points (40.0 %) and 34 of 38 branch points (89.5 %).
+of 35 line points (40.0 %) and 34 of 38 branch points (89.5 %), cfg 103
+of 104 line points, tap 52 of 53 line points and switch 67 of 68 branch
+points.
 
 Coverage exclusions
 ~~~~~~~~~~~~~~~~~~~
@@ -1218,56 +1221,42 @@ of point, and the reason starts with one of the three accepted ones.
 Points not reached
 ~~~~~~~~~~~~~~~~~~
 
-These points are not reached by any test. Each lies in a unit above its
-figures, so no test was added for it, and every one still counts.
+These points are not reached by any test. Every unit meets both figures
+with them, and every one still counts.
 
 .. list-table::
    :header-rows: 1
 
    * - point
      - condition never met
-   * - ``rtl/lny_link_regs.sv:233 branch``
-     - a write to ``CRC_WINDOW``
-   * - ``rtl/lny_link_regs.sv:248,249 branch``
-     - the ``if`` arms of the counter function ``count``: a write that
-       clears the CRC-error, rewind or retrain counter, and a step of one
-       of them. Their ``else`` arms are reached. Why no step is counted
-       was not looked into
    * - ``rtl/lny_link_train.sv:351 line``
-     - a keep retrain that fails. The link runs reached it before the
-       covergroup was added to their testbench and no longer do, so the
-       point depends on the random initial state of those runs
+     - a step that fails during a keep retrain. The ``keep`` and
+       ``limit`` modes of ``link_down`` end their keep retrain by the
+       step time-out instead
    * - ``rtl/lny_link_train.sv:544 branch``
      - the probe count reaching ``ProbeLimit``
    * - ``rtl/lny_link_train.sv:572 branch``
      - a negative pad length
-   * - ``rtl/lny_meso.sv:161 branch``
+   * - ``rtl/lny_meso.sv:172 branch``
      - the drift sum held while ``drift_q`` is set
-   * - ``rtl/lny_in.sv:805 branch``
-     - a VC age already at ``AgeMax``
+   * - ``rtl/lny_in.sv:840 branch``
+     - a waiting VC whose age is already at ``AgeMax``
    * - ``rtl/lny_alloc.sv:456 branch``
      - negative space in the credit level
-   * - ``rtl/lny_switch_regs.sv:151 branch``
-     - a reservation read at an offset past the VCs
    * - ``rtl/lny_ni_mgr.sv:567 branch``
      - an atomic whose read part fails
-   * - ``rtl/lny_ni_mgr_rsp.sv:172,181 branch``
-     - a bad beat, and a memory B response other than OKAY
+   * - ``rtl/lny_ni_mgr_rsp.sv:176,185 branch``
+     - a bad beat of an atomic, and a memory B response other than OKAY
    * - ``rtl/lny_ni_regs.sv:137 line``
-     - the default arm of the register write
-   * - ``rtl/lny_ni_rx.sv:100-102 line``
-     - none of the arms of ``read_space``, although it is called from a
-       continuous assignment and a register update; this was not looked
-       into further
-   * - ``rtl/lny_ni_rx.sv:232 branch``
-     - a read response tail matching its head in that state
-   * - ``rtl/lny_cfg_bus.sv:143 line``
-     - a picked access to an unmapped target in that arm
+     - a write to INJECT_SHARED, the ``default`` arm of the register
+       write
+   * - ``rtl/lny_ni_rx.sv:236 branch``
+     - a read response whose head flit is also its tail
    * - ``rtl/lny_cfg_count.sv:73 branch``
-     - a scheduled VC in the class function
-   * - ``rtl/lny_cfg_tap.sv:119 line``
-     - the ``default`` arm of the TAP controller, which all 16 states
-       leave unused
+     - none, the arm runs. The counters testbench drives the scheduled
+       VC and its model's class counts match. Verilator 5.052 counts no
+       ``if`` arm that is a ``return``, as a four-line function run
+       through both arms showed, and ``flit_class`` has such an arm
    * - ``rtl/lny_tdm_check.sv:82 branch``
      - the drop count wrapping at the slot length
    * - ``rtl/lny_time_regs.sv:291 branch``

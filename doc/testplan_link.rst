@@ -241,6 +241,18 @@ CONTROL.retrain on A. The status column gives the result of the last
        first (see :doc:`regs_link`, CRC_LIMIT). While the limit waited
        for a word that passed, idle mode went down by the 64-in-a-row
        rule and lost three flits.
+   * - ``crc_window``
+     - after training, CRC_WINDOW must read 1024 on both sides, refuse a
+       write of 0 with an error and keep 1024, and read 64 after a write
+       of 0xFFFF0040, because bits 31:16 are ignored. With CRC_WINDOW at
+       64 and CRC_LIMIT at 4, the ``crc_limit`` case follows (a CRC wire
+       of the sideband group into B sticks under traffic) and B must
+       retrain by the limit within 4,000 cycles with no link-down and no
+       reload, REMAP must show the wire, and traffic drains to a clean
+       end. It does not check that a window shorter than the limit stops
+       the retrain.
+     - CRC_WINDOW
+     - passes (L = 8 large, seed 90, L = 12 small, seed 91)
    * - ``train_fail``
      - training that cannot succeed. ``+mode=room`` trains at the reset L
        of 8 over a wire flight of six cycles, which leaves no pad, and
