@@ -251,6 +251,15 @@ gives the state of the last run of both builds.
      - Allocation (non-speculative requests first, removal of dropped
        flits)
      - passes, both builds
+   * - ``reserve_writes``
+     - Reservation writes with the links up and nothing in flight: RESERVE[1]
+       to 0, then RESERVE[0] to ``BufferFlits - 2 * (VcCount - 2)`` so that
+       SHARED_SIZE reads 0, then RESERVE[0] back to 2, and RESERVE[1] to 0
+       while SHARED_SIZE is already 0. After each case, packets on every mesh
+       output on the VCs that still have a credit must pass the sinks' credit
+       check, and no allocator assertion may fire.
+     - Buffer and credits, Switch registers (RESERVE), Pipeline
+     - passes, both builds
    * - ``reset``
      - Reset at a random point in random traffic, three times. No output
        may be active in the first two cycles, flits presented on all five

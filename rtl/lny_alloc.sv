@@ -506,9 +506,16 @@ module lny_alloc
         send[port] |-> ((granted[port] & ~exact_credit[port]) == '0))
     else $error("lny_alloc: flit sent to output %0d without a credit", port);
 
-    // The registered flags may only understate what the exact state allows
-    assert property (@(posedge clk_i) disable iff (!rst_ni || reload_q != '0)
-        (credit_q[port] & ~exact_credit[port]) == '0)
+    // The registered flags may only understate what the exact state allows.
+    // They take the reservations and the pool size a cycle late, so they may
+    // overstate it in a cycle in which either has just changed, which is the
+    // two cycles after a reservation write. No flit is in flight then, and
+    // the send check above holds in every cycle.
+    assert property (@(posedge clk_i) disable iff (!rst_ni || reload_q != '0) $stable(
+        reservation_i
+    ) && $stable(
+        shared_size_i
+    ) |-> (credit_q[port] & ~exact_credit[port]) == '0)
     else $error("lny_alloc: credit flag of output %0d set without a credit", port);
 
     assert property (@(posedge clk_i) disable iff (!rst_ni) (ready_q[port] & busy[port]) == '0)

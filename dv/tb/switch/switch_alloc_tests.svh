@@ -103,3 +103,44 @@ task automatic spec_order_drop();
                   head.describe(), head.out_cycle[0], dropped.describe(), removed_cycle));
   set_dead_mask(4'b0000);
 endtask
+
+// Reservation writes with the links up and no traffic in flight. The credit
+// flags follow a write up to two cycles late. After each write, traffic on
+// the VCs that still have a credit must pass the sinks' credit check.
+task automatic reserve_traffic(bit with_vc1);
+  set_sinks(80, 4);
+  for (int output_port = 0; output_port < MeshPorts; output_port++) begin
+    int input_port;
+    input_port = (output_port + 2) % MeshPorts;
+    void'(packet_to(input_port, 0, output_port, 4));
+    if (with_vc1) void'(packet_to(input_port, 1, output_port, 4));
+    void'(packet_to(PORT_L, vc_adaptive(CLASS_RSP, 0), output_port, 4));
+  end
+  wait_quiet(4000);
+endtask
+
+task automatic test_reserve_writes();
+  set_turn_masks('0, '0);
+
+  // RESERVE[1] to 0, then RESERVE[0] takes every slot the others leave, so
+  // VC 1 has no credit at all
+  set_reserve(1, 0);
+  set_reserve(0, BufferFlits - 2 * (VcCount - 2));
+  reg_expect(RegSharedSize, 0);
+  reserve_traffic(1'b0);
+  set_reserve(0, 2);
+  reg_expect(RegSharedSize, BufferFlits - 2 * (VcCount - 1));
+  reserve_traffic(1'b1);
+  set_reserve(1, 2);
+
+  // RESERVE[1] to 0 while the pool is empty
+  set_reserve(0, BufferFlits - 2 * (VcCount - 1));
+  reg_expect(RegSharedSize, 0);
+  set_reserve(1, 0);
+  reg_expect(RegSharedSize, 2);
+  reserve_traffic(1'b1);
+  set_reserve(0, 2);
+  set_reserve(1, 2);
+  reg_expect(RegSharedSize, BufferFlits - 2 * VcCount);
+  reserve_traffic(1'b1);
+endtask

@@ -1341,6 +1341,7 @@ initial begin
     "dead_wait":    test_dead_wait();
     "dead_busy":    test_dead_busy();
     "spec_order":   test_spec_order();
+    "reserve_writes": test_reserve_writes();
     default:        fail($sformatf("unknown test %s", test_name));
   endcase
   finish_test();
