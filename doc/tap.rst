@@ -213,17 +213,33 @@ held fields alone, so it can never create a request edge. An access that
 was in flight completes normally, and the TAP answers WAIT until it has.
 Both ends of the handshake, the read data and FAULT are cleared only by
 the core reset. It reaches the TCK side through ``lny_rst_sync`` on TCK,
-so the TCK side leaves reset at the second rising edge of TCK after the
-core reset is released, and the core side's ready follows two rising
-edges later. At 384 MHz and 50 MHz the TAP takes Update-DR from the
-fourth rising edge of TCK after the release on, and a Capture-DR at the
-fifth or later stops answering WAIT for the reset. Until then the TAP
-answers WAIT and drops Update-DR.
+which clears the request toggle and the ready sent to the core side at
+once, even with TCK stopped, and releases them at the second rising edge
+of TCK after the core reset is released. The rest of the TAP sees the
+reset only through a second synchronizer (``lny_sync``) behind it,
+because the reset falls at any time against TCK and every flop must take
+the same view of it at an edge. That view follows two rising edges later,
+both when the reset starts and when it is released, and the core side's
+ready follows the release by the same two edges. At 384 MHz and 50 MHz
+the TAP takes Update-DR from the fourth rising edge of TCK after the
+release on, and a Capture-DR at the fifth or later stops answering WAIT
+for the reset. Until then the TAP answers WAIT and drops Update-DR.
+
+Until the TAP sees a reset that has started, which is at the second or
+third rising edge of TCK, it answers and takes Update-DR as before. An
+Update-DR taken then never reaches the core side, because the request
+toggle is held, and a capture then may read the read data and FAULT while
+the reset clears them. The TAP therefore counts an answer as owed until
+the rising edge after the capture that gives it, and sets LOST for a
+reset that starts before that edge.
 
 A core reset therefore never loses an access unseen. For example, a
 debugger reads a register and, before its next scan, the core is reset.
 The next capture answers WAIT while the reset lasts and then FAULT with
-zero data, not OK, so the debugger knows that its read was lost. It
+zero data, not OK, so the debugger knows that its read was lost. If that
+capture comes within two rising edges of the start of the reset instead,
+it may still answer OK with data that the reset has cleared, and the
+capture after it answers FAULT. It
 clears the flag with a write of 1 to TAP_STATUS and reads again. A scan
 whose capture answered OK before the reset and whose Update-DR falls
 before the fourth rising edge after the release is dropped the same way

@@ -68,10 +68,16 @@ specification), and must answer OK or FAULT after that. For the global
 block and for a parity error the answer cannot be seen at a port, so WAIT
 is allowed for 120 core cycles plus four TCK cycles after the update,
 which covers an APB access that holds the bus for its full 64-cycle
-time-out. OK or FAULT and the read data then follow from the model. After
-a core reset the TAP side is taken to leave reset at the second rising
-edge of TCK after the release, as specified. A capture before that must
-answer WAIT with zero data, and an Update-DR before it must be ignored.
+time-out. OK or FAULT and the read data then follow from the model. The TAP logic
+is taken to see a core reset at the second rising edge of TCK after it
+starts, and to take Update-DR again from the fourth after the release, as
+specified. A capture at one of the first two rising edges of a reset may
+answer anything but an invalid acknowledgment, and one that gives an
+owed answer leaves LOST set. A later capture must answer WAIT with zero
+data until the release, and an Update-DR after the start and before the
+fourth rising edge after the release must not be performed and must set
+LOST. A reset that starts within one TCK cycle after the capture that
+gave an owed answer also sets LOST.
 
 Background APB traffic goes to the link block (0x0100 to 0x01FF), which
 the TAP tests leave alone, and every APB answer is checked against the
@@ -89,6 +95,32 @@ and to SCRATCH, and reads each register back over APB and over the TAP.
 The expected order and value come from the specification (APB first on a
 tie), and the measured arrival difference is checked against the arrival
 rules of the TAP specification.
+
+Core reset at every TCK phase
+-----------------------------
+
+The test ``reset_edges`` starts a core reset at every half TCK cycle from
+three cycles before to two cycles after an Update-DR falling edge, and
+the same around a Capture-DR rising edge, and one picosecond either side
+of every edge in that span, with TCK running. The access under test is a
+write or a read of a unit's register whose target answers within three
+cycles, and the reset lasts up to four core cycles or, in a quarter of
+the rounds, up to 60. The test bypasses the CFGACC checker and judges at
+the pins, with the target log as the record of what was performed. An
+access answered OK must have been performed exactly once, and a read
+answered OK must return the data the target gave, unless the next capture
+answers FAULT. No access may be performed twice, and every answer must be
+OK, WAIT or FAULT. The run prints how many answers were OK, how many
+FAULT and how many OK answers were followed by FAULT, and fails if the
+Capture-DR sweep never saw both OK and FAULT.
+
+The TAP reads the core reset through one synchronized copy because flops
+that read it through separate paths could take different values at the
+same TCK edge. That race lies inside one edge. A zero-delay simulation
+evaluates every flop at an edge with the same values, so it cannot show
+the race, and ``reset_edges`` also passes with a TAP whose flops read the
+reset synchronizer directly. The structure is checked by reading the RTL
+only.
 
 Plusargs
 --------

@@ -4,10 +4,12 @@
 // request flop and loads the held fields, and the core side answers by
 // toggling its acknowledge, which we read back through a synchronizer.
 // TAP resets never touch the request side, so they cannot make an edge;
-// only the core reset, synchronized to TCK, clears it. A core reset that
-// falls while an answer is owed to the debugger, or an Update-DR that finds
-// the core side not ready after a capture that said it was, sets a sticky
-// flag of our own, which the capture answers as FAULT.
+// only the core reset, synchronized to TCK, clears it. The rest of our logic
+// sees the core reset through one more synchronizer, so that every flop
+// takes the same view of it at an edge. A core reset that falls while an
+// answer is owed to the debugger, or an Update-DR that finds the core side
+// not ready after a capture that said it was, sets a sticky flag of our
+// own, which the capture answers as FAULT.
 
 module lny_cfg_tap #(
     parameter lny_pkg::reg_data_t IdCode = 32'h2000_1001
@@ -38,6 +40,7 @@ module lny_cfg_tap #(
   localparam int AddrLsb = RegDataBits;
   localparam int ReadBit = AddrLsb + RegAddrBits;
   localparam int AckBits = 3;
+  localparam int SettleEdges = 3;
   localparam reg_addr_t AddrTapStatus = RegGlobalBase + 14'h000A;
 
   localparam logic [IrBits-1:0] IrIdCode = 5'b00001;
@@ -67,34 +70,38 @@ module lny_cfg_tap #(
     StateUpdateIr
   } state_e;
 
-  state_e              state_q;
-  state_e              state_next;
-  logic   [IrBits-1:0] ir_shift_q;
-  logic   [IrBits-1:0] ir_q;
-  logic   [DrBits-1:0] dr_q;
-  logic   [DrBits-1:0] dr_shifted;
-  logic   [DrBits-1:0] dr_capture;
-  logic                select_idcode;
-  logic                select_cfgacc;
-  logic                capture_wait_q;
-  logic                tdo_q;
-  logic                handshake_rst_n;
-  logic                acknowledge_sync;
-  logic                core_ready_sync;
-  logic                handshake_ready;
-  logic                request_q;
-  logic                busy;
-  logic                busy_q;
-  logic                wait_answer;
-  logic                update;
-  logic                accept;
-  logic                dropped;
-  logic                accepted_q;
-  logic                delivered_q;
-  logic                answer_owed;
-  logic                cut_off;
-  logic                cleared;
-  logic                lost_q;
+  state_e                   state_q;
+  state_e                   state_next;
+  logic   [     IrBits-1:0] ir_shift_q;
+  logic   [     IrBits-1:0] ir_q;
+  logic   [     DrBits-1:0] dr_q;
+  logic   [     DrBits-1:0] dr_shifted;
+  logic   [     DrBits-1:0] dr_capture;
+  logic                     select_idcode;
+  logic                     select_cfgacc;
+  logic                     capture_wait_q;
+  logic                     tdo_q;
+  logic                     handshake_rst_n;
+  logic                     handshake_live;
+  logic                     acknowledge_sync;
+  logic                     core_ready_sync;
+  logic                     handshake_ready;
+  logic                     request_q;
+  logic                     issued_q;
+  logic                     busy;
+  logic                     busy_q;
+  logic                     wait_answer;
+  logic                     update;
+  logic                     accept;
+  logic                     dropped;
+  logic                     accepted_q;
+  logic                     delivered_q;
+  logic                     answer_owed;
+  logic                     deliver;
+  logic   [SettleEdges-1:0] settling_q;
+  logic                     cut_off;
+  logic                     cleared;
+  logic                     lost_q;
 
   // Controller
   always_comb begin
@@ -152,23 +159,38 @@ module lny_cfg_tap #(
   assign select_idcode = (ir_q == IrIdCode);
   assign select_cfgacc = (ir_q == IrCfgAcc);
 
-  // Handshake, TCK side
+  // Handshake, TCK side. The reset synchronizer clears the request flop
+  // and the core side's ready input at once, even with TCK stopped. Every
+  // other flop reads the core reset only as handshake_live, a synchronized
+  // copy, because the reset falls at any time against TCK and flops fed by
+  // it through separate paths could take different views at one edge.
   lny_rst_sync u_handshake_rst (
       .clk_i (tck_i),
       .rst_ni(core_rst_ni),
       .rst_no(handshake_rst_n)
   );
 
+  // TRST_N gives the live value, because the request toggle below follows
+  // the live copy and TRST_N must not move it
+  lny_sync #(
+      .ResetValue(1'b1)
+  ) u_handshake_live (
+      .clk_i (tck_i),
+      .rst_ni(trst_ni),
+      .data_i(handshake_rst_n),
+      .data_o(handshake_live)
+  );
+
   lny_sync u_acknowledge_sync (
       .clk_i (tck_i),
-      .rst_ni(handshake_rst_n),
+      .rst_ni(trst_ni),
       .data_i(acknowledge_i),
       .data_o(acknowledge_sync)
   );
 
   lny_sync u_core_ready_sync (
       .clk_i (tck_i),
-      .rst_ni(handshake_rst_n),
+      .rst_ni(trst_ni),
       .data_i(core_ready_i),
       .data_o(core_ready_sync)
   );
@@ -176,8 +198,8 @@ module lny_cfg_tap #(
   // The core side follows our request for a few cycles after its reset, so
   // an edge made then would be taken as no access at all. We answer WAIT
   // until it reports that it is ready.
-  assign handshake_ready = handshake_rst_n && core_ready_sync;
-  assign busy            = (request_q != acknowledge_sync);
+  assign handshake_ready = handshake_live && core_ready_sync;
+  assign busy            = (issued_q != acknowledge_sync);
   assign wait_answer     = busy || !handshake_ready;
 
   // Data registers share one shift register. TDI enters at the top bit of
@@ -244,6 +266,17 @@ module lny_cfg_tap #(
     end
   end
 
+  // Our own copy of the request toggle, which the reset reaches only
+  // through handshake_live. It takes the request flop again while the copy
+  // is low, by when that flop has been still for at least a cycle.
+  always_ff @(negedge tck_i) begin
+    if (!handshake_live) begin
+      issued_q <= request_q;
+    end else if (accept) begin
+      issued_q <= !issued_q;
+    end
+  end
+
   always_ff @(negedge tck_i) begin
     if (accept) begin
       wdata_o     <= dr_q[RegDataBits-1:0];
@@ -259,17 +292,30 @@ module lny_cfg_tap #(
   // kept as two toggles so that each changes on its own TCK edge and the
   // core reset touches neither. The flag clears when a CFGACC write of 1
   // to TAP_STATUS completes, as FAULT does, and on TRST_N.
+  assign deliver = (state_q == StateCaptureDr) && select_cfgacc && !wait_answer;
+
   always_ff @(posedge tck_i or negedge trst_ni) begin
     if (!trst_ni) begin
       delivered_q <= 1'b0;
-    end else if (state_q == StateCaptureDr && select_cfgacc && !wait_answer) begin
+    end else if (deliver) begin
       delivered_q <= accepted_q;
     end
   end
 
+  // A capture may read the core side's data while a reset that we see two
+  // edges late is clearing it. Such an answer still counts as owed until
+  // handshake_live has shown the reset state of the edge after the capture.
+  always_ff @(posedge tck_i or negedge trst_ni) begin
+    if (!trst_ni) begin
+      settling_q <= '0;
+    end else begin
+      settling_q <= {settling_q[SettleEdges-2:0], deliver && answer_owed};
+    end
+  end
+
   assign answer_owed = accepted_q != delivered_q;
-  assign cut_off = !handshake_rst_n && answer_owed;
-  assign cleared = handshake_rst_n && busy_q && !busy && write_o && parity_ok_o &&
+  assign cut_off = !handshake_live && (answer_owed || (settling_q != '0));
+  assign cleared = handshake_live && busy_q && !busy && write_o && parity_ok_o &&
       (addr_o == AddrTapStatus) && wdata_o[0];
 
   always_ff @(negedge tck_i or negedge trst_ni) begin
@@ -279,7 +325,7 @@ module lny_cfg_tap #(
       lost_q     <= 1'b0;
     end else begin
       if (accept) accepted_q <= !accepted_q;
-      busy_q <= handshake_rst_n && (busy || accept);
+      busy_q <= handshake_live && (busy || accept);
       if (dropped || cut_off) begin
         lost_q <= 1'b1;
       end else if (cleared) begin
@@ -292,7 +338,7 @@ module lny_cfg_tap #(
   assign ready_o   = handshake_rst_n;
 
   // Assertions
-  assert property (@(negedge tck_i) disable iff (!handshake_rst_n) accept |-> !busy)
+  assert property (@(negedge tck_i) disable iff (!handshake_live) accept |-> !busy)
   else $error("lny_cfg_tap: access accepted while the previous one is in flight");
 
   assert property (@(negedge tck_i) disable iff (!trst_ni) dropped |=> lost_q)

@@ -17,6 +17,13 @@ package tap_env_pkg;
   // after the release on, at 384 MHz and 50 MHz
   localparam int ReadyRises = 4;
 
+  // The TAP logic sees a core reset at the second TCK rising edge after it
+  // starts. A capture at one of the first two may still answer as if there
+  // were no reset, and an answer counts as owed until the rising edge after
+  // its capture.
+  localparam int SeenRises = 2;
+  localparam realtime SettlePs = 2 * TckHalfPs;
+
   localparam int ScanBits = 256;
 
   localparam int AddrIdcode = 'h0000;
@@ -245,6 +252,8 @@ package tap_env_pkg;
     logic        lost       [Taps];
     logic        lost_before[Taps];
     bit          owed_at_reset[Taps];
+    realtime     delivered_time[Taps];
+    int          stale_captures;
     logic [31:0] read_data  [Taps];
     logic [31:0] scratch    [Taps];
     logic [31:0] idcode     [Taps];
@@ -271,6 +280,7 @@ package tap_env_pkg;
       log_index = 0;
       tap_accesses = 0;
       ignored_in_reset = 0;
+      stale_captures = 0;
       strict_log = 1'b1;
       foreach (acks[i]) acks[i] = 0;
       ack_points = new();
@@ -280,6 +290,7 @@ package tap_env_pkg;
         lost[t] = 1'b0;
         lost_before[t] = 1'b0;
         owed_at_reset[t] = 1'b0;
+        delivered_time[t] = -1.0e18;
         read_data[t] = '0;
         scratch[t] = '0;
         apb_active[t] = 1'b0;
@@ -300,7 +311,8 @@ package tap_env_pkg;
 
     // A core reset loses the access in flight and clears FAULT, the read
     // data and the global registers. An answer still owed to the debugger
-    // is lost with it, which the TAP keeps as its own FAULT.
+    // is lost with it, which the TAP keeps as its own FAULT, and so is one
+    // given by a capture less than a TCK cycle before.
     function void core_reset(int tile);
       process_log();
       reset_start[tile] = $realtime;
@@ -308,7 +320,7 @@ package tap_env_pkg;
       scratch[tile] = '0;
       lost_before[tile] = lost[tile];
       owed_at_reset[tile] = flight[tile].active;
-      if (flight[tile].active) lost[tile] = 1'b1;
+      if (flight[tile].active || $realtime <= delivered_time[tile] + SettlePs) lost[tile] = 1'b1;
       flight[tile].active = 1'b0;
       fault[tile] = 1'b0;
       read_data[tile] = '0;
@@ -342,10 +354,21 @@ package tap_env_pkg;
       return rises_after_release(tile, update_time, 1'b0) < ReadyRises;
     endfunction
 
-    // 0: ready, 1: in reset or not ready, 2: may still answer WAIT
+    // TCK rising edges after the start of the last core reset, up to a time
+    function int rises_after_start(int tile, realtime upto);
+      int count = 0;
+      for (int i = tck_rises.size() - 1; i >= 0 && tck_rises[i] > reset_start[tile]; i--) begin
+        if (tck_rises[i] <= upto) count++;
+      end
+      return count;
+    endfunction
+
+    // 0: ready, 1: in reset or not ready, 2: may still answer WAIT, 3: the
+    // TAP logic has not yet seen the reset
     function int capture_in_reset(int tile, realtime capture_time);
       int rises;
       if (reset_start[tile] < 0 || capture_time < reset_start[tile]) return 0;
+      if (rises_after_start(tile, capture_time) <= SeenRises) return 3;
       if (capture_time < reset_end[tile]) return 1;
       rises = rises_after_release(tile, capture_time, 1'b1);
       return rises <= ReadyRises ? 1 : rises == ReadyRises + 1 ? 2 : 0;
@@ -490,13 +513,26 @@ package tap_env_pkg;
       // gave the answer owed, the reset lost nothing.
       if (capture_time < reset_start[tile] && !flight[tile].active && $realtime > reset_start[tile]) begin
         if (owed_at_reset[tile] && ack != AckWait) begin
-          lost[tile] = lost_before[tile];
+          if (reset_start[tile] > capture_time + SettlePs) lost[tile] = lost_before[tile];
           owed_at_reset[tile] = 1'b0;
         end
         return ack;
       end
 
+      // A capture before the TAP logic has seen the reset may answer with
+      // data that the reset has already cleared. One that gives an owed
+      // answer leaves LOST set.
       in_reset = capture_in_reset(tile, capture_time);
+      if (in_reset == 3) begin
+        stale_captures++;
+        if (ack == AckWait) begin
+          if (data !== '0) fail($sformatf("tile %0d: WAIT with data %h", tile, data));
+        end else begin
+          if (ack != AckOk && ack != AckFault) fail($sformatf("tile %0d: ack %b", tile, ack));
+          flight[tile].active = 1'b0;
+        end
+        return ack;
+      end
       if (in_reset == 1 || (in_reset == 2 && ack == AckWait)) begin
         if (ack != AckWait || data !== '0) begin
           fail($sformatf("tile %0d: ack %b data %h while the TAP side is in reset", tile, ack, data));
@@ -544,6 +580,7 @@ package tap_env_pkg;
       if (data !== result_data) begin
         fail($sformatf("tile %0d: read data %h, expected %h", tile, data, result_data));
       end
+      if (flight[tile].active) delivered_time[tile] = capture_time;
       flight[tile].active = 1'b0;
       fault[tile] = result_fault;
       lost[tile] = result_lost;

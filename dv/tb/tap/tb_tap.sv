@@ -193,6 +193,7 @@ module tb_tap;
       "core_reset":         test_core_reset();
       "reset_capture":      test_reset_capture();
       "reset_phases":       test_reset_phases();
+      "reset_edges":        test_reset_edges();
       "tap_trst_handshake": test_trst_handshake();
       "tap_apb_same_cycle": test_same_cycle();
       default:              fail($sformatf("unknown test %s", test_name));

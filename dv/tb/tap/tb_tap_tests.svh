@@ -811,3 +811,216 @@ task automatic test_same_cycle();
   end
   if (same_cycle_seen == 0) fail("no same-cycle case was run");
 endtask
+
+// Core reset at every TCK phase around an Update-DR and around a Capture-DR,
+// with TCK running, judged at the pins only: an access answered OK must have
+// been performed exactly once, with its read data, unless the next capture
+// answers FAULT, and no access is performed twice. The scans here bypass
+// the scoreboard, whose timing model covers the other tests.
+
+int edge_answers[2][3];
+
+task automatic edge_reset_at(int tile, realtime start, int length_ps);
+  #(start - $realtime);
+  rst_n[tile] = 1'b0;
+  apb_req[tile] = '0;
+  #(length_ps);
+  rst_n[tile] = 1'b1;
+endtask
+
+// One scan that stops in Run-Test/Idle. Returns the capture, its time and
+// the time of the Update-DR falling edge.
+task automatic edge_scan(int tile, logic [CfgaccBits-1:0] word, output logic [CfgaccBits-1:0] captured,
+                         output realtime capture_time, output realtime update_time);
+  driver.cfgacc_scan(tile, word, captured, 1'b0);
+  capture_time = driver.capture_time;
+  driver.step(1'b1);
+  update_time = $realtime;
+  driver.step(1'b0);
+endtask
+
+// Accesses performed for a word between an Update-DR and a capture
+function automatic int edge_performed(int tile, logic [CfgaccBits-1:0] word, realtime from,
+                                      realtime upto, output logic [31:0] rdata);
+  int count = 0;
+  rdata = '0;
+  foreach (bus_log[i]) begin
+    if (bus_log[i].tile == tile && bus_log[i].answered && !bus_log[i].error &&
+        bus_log[i].addr == word[45:32] && bus_log[i].write == !word[46] &&
+        (word[46] || bus_log[i].wdata == word[31:0]) && bus_log[i].start_time > from &&
+        bus_log[i].start_time < upto) begin
+      count++;
+      rdata = bus_log[i].rdata;
+    end
+  end
+  return count;
+endfunction
+
+// Repeats a scan until its capture is not WAIT, as a debugger does
+task automatic edge_transfer(int tile, logic [CfgaccBits-1:0] word, output logic [2:0] ack,
+                             output logic [31:0] data, output realtime capture_time,
+                             output realtime update_time);
+  logic [CfgaccBits-1:0] captured;
+  int tries = 0;
+  do begin
+    edge_scan(tile, word, captured, capture_time, update_time);
+    ack = captured[2:0];
+    data = captured[34:3];
+    if (++tries > 60) begin
+      fail($sformatf("tile %0d: WAIT on 60 scans in a row", tile));
+      break;
+    end
+  end while (ack == AckWait);
+  if (ack != AckOk && ack != AckFault) fail($sformatf("tile %0d: acknowledgment %b", tile, ack));
+endtask
+
+// FAULT and LOST cleared, and the last answer collected
+task automatic edge_clean(int tile);
+  logic [2:0] ack;
+  logic [31:0] data;
+  realtime capture_time;
+  realtime update_time;
+  for (int tries = 0; tries < 4; tries++) begin
+    edge_transfer(tile, cfgacc_word(1'b0, 14'(AddrTapStatus), 32'h1), ack, data, capture_time,
+                  update_time);
+    driver.idle(12);
+    edge_transfer(tile, cfgacc_word(1'b1, 14'(AddrIdcode), '0), ack, data, capture_time,
+                  update_time);
+    driver.idle(12);
+    edge_transfer(tile, cfgacc_word(1'b1, 14'(AddrIdcode), '0), ack, data, capture_time,
+                  update_time);
+    if (ack == AckOk) return;
+  end
+  fail($sformatf("tile %0d: FAULT not cleared", tile));
+endtask
+
+// The answer of one access and the one after it
+function automatic void edge_judge(int tile, int kind, logic [CfgaccBits-1:0] word, realtime update_time,
+                                   logic [2:0] ack, logic [31:0] data, realtime capture_time,
+                                   logic [2:0] next_ack, int offset_ps);
+  int performed;
+  logic [31:0] rdata;
+  string what;
+  performed = edge_performed(tile, word, update_time, capture_time, rdata);
+  what = $sformatf("tile %0d, reset %0d ps from the %s, %s of word %h", tile, offset_ps,
+                   kind == 0 ? "Update-DR" : "Capture-DR", word[46] ? "read" : "write", word[45:32]);
+  if (performed > 1) fail($sformatf("%s: performed %0d times", what, performed));
+  if (ack == AckOk) edge_answers[kind][0]++;
+  else edge_answers[kind][1]++;
+  if (ack == AckOk && (performed != 1 || (word[46] && data !== rdata))) begin
+    edge_answers[kind][2]++;
+    if (next_ack != AckFault) begin
+      fail($sformatf("%s: answered OK (data %h), performed %0d times (data %h), next answer %b",
+                     what, data, performed, rdata, next_ack));
+    end
+  end
+endfunction
+
+task automatic edge_round(int tile, int kind, int offset_ps, logic read);
+  int addr;
+  int other;
+  int length_ps;
+  realtime start;
+  realtime edge_time;
+  realtime capture_time;
+  realtime update_time;
+  realtime next_capture;
+  realtime next_update;
+  realtime last_capture;
+  realtime last_update;
+  logic [2:0] ack;
+  logic [2:0] next_ack;
+  logic [2:0] last_ack;
+  logic [31:0] data;
+  logic [31:0] next_data;
+  logic [31:0] last_data;
+  logic [CfgaccBits-1:0] word;
+  logic [CfgaccBits-1:0] next_word;
+  logic [CfgaccBits-1:0] captured;
+
+  addr = quiet_address('h1000);
+  do other = quiet_address('h1000); while (other == addr);
+  word = cfgacc_word(read, 14'(addr), $urandom());
+  next_word = cfgacc_word(1'b1, 14'(other), '0);
+  forced_latency[tile] = $urandom_range(3);
+  length_ps = ($urandom_range(3) == 0) ? $urandom_range(1, 60 * CorePeriodPs) :
+      $urandom_range(1, 4 * CorePeriodPs);
+  ensure_selected(tile);
+  edge_clean(tile);
+  driver.idle(12);
+
+  // The access under test. Update-DR falls at the end of the fifth TCK
+  // cycle after the start, through Pause-DR.
+  if (kind == 0) begin
+    driver.cfgacc_scan(tile, word, captured, 1'b0);
+    if (captured[2:0] == AckWait) fail($sformatf("tile %0d: WAIT before the access", tile));
+    start = $realtime;
+    edge_time = start + 5 * 2 * TckHalfPs;
+    fork
+      edge_reset_at(tile, edge_time + offset_ps, length_ps);
+    join_none
+    repeat (3) driver.step(1'b0);
+    driver.step(1'b1);
+    driver.step(1'b1);
+    update_time = $realtime;
+    if (update_time != edge_time) fail("Update-DR off its planned time");
+    driver.step(1'b0);
+  end else begin
+    edge_transfer(tile, word, ack, data, capture_time, update_time);
+    driver.idle(12);
+  end
+
+  // The scan whose capture answers it. In the second kind the capture acts
+  // at the rising edge of the sixth TCK cycle after the start.
+  if (kind == 1) begin
+    start = $realtime;
+    edge_time = start + 5 * 2 * TckHalfPs + TckHalfPs;
+    fork
+      edge_reset_at(tile, edge_time + offset_ps, length_ps);
+    join_none
+    repeat (3) driver.step(1'b0);
+    edge_scan(tile, next_word, captured, capture_time, next_update);
+    if (capture_time != edge_time) fail("Capture-DR off its planned time");
+    ack  = captured[2:0];
+    data = captured[34:3];
+  end
+  if (kind == 0 || ack == AckWait) begin
+    edge_transfer(tile, next_word, ack, data, capture_time, next_update);
+  end
+  driver.idle(12);
+  edge_transfer(tile, cfgacc_word(1'b1, 14'(AddrIdcode), '0), next_ack, next_data, next_capture,
+                last_update);
+  driver.idle(12);
+  edge_transfer(tile, cfgacc_word(1'b1, 14'(AddrIdcode), '0), last_ack, last_data, last_capture,
+                last_update);
+  edge_judge(tile, kind, word, update_time, ack, data, capture_time, next_ack, offset_ps);
+  edge_judge(tile, kind, next_word, next_update, next_ack, next_data, next_capture, last_ack,
+             offset_ps);
+  forced_latency[tile] = -1;
+  wait (rst_n[tile] === 1'b1);
+endtask
+
+task automatic test_reset_edges();
+  int offsets[$];
+  scoreboard.strict_log = 1'b0;
+
+  // Every half TCK cycle from three cycles before the edge to two after,
+  // and one picosecond either side of every edge in that span
+  for (int half = -6; half <= 4; half++) begin
+    offsets.push_back(half * TckHalfPs);
+    offsets.push_back(half * TckHalfPs - 1);
+    offsets.push_back(half * TckHalfPs + 1);
+    if (half < 4) offsets.push_back(half * TckHalfPs + TckHalfPs / 2);
+  end
+  for (int kind = 0; kind < 2; kind++) begin
+    foreach (offsets[i]) edge_round(i % Taps, kind, offsets[i], 1'((i / Taps) % 2));
+  end
+  for (int kind = 0; kind < 2; kind++) begin
+    $display("reset edges, %s: %0d OK, %0d FAULT, %0d OK whose loss the next FAULT reported",
+             kind == 0 ? "Update-DR" : "Capture-DR", edge_answers[kind][0], edge_answers[kind][1],
+             edge_answers[kind][2]);
+  end
+  if (edge_answers[1][0] == 0 || edge_answers[1][1] == 0 || edge_answers[0][1] == 0) begin
+    fail("reset edges: an outcome was never seen");
+  end
+endtask
