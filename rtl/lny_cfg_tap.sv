@@ -6,10 +6,11 @@
 // TAP resets never touch the request side, so they cannot make an edge;
 // only the core reset, synchronized to TCK, clears it. The rest of our logic
 // sees the core reset through one more synchronizer, so that every flop
-// takes the same view of it at an edge. A core reset that falls while an
-// answer is owed to the debugger, or an Update-DR that finds the core side
-// not ready after a capture that said it was, sets a sticky flag of our
-// own, which the capture answers as FAULT.
+// takes the same view of it at an edge, and captures answer from our own
+// copy of the core side's result, which that reset cannot reach. A core
+// reset that we see while an answer is owed to the debugger, or an Update-DR
+// that finds the core side not ready after a capture that said it was, sets
+// a sticky flag of our own, which the capture answers as FAULT.
 
 module lny_cfg_tap #(
     parameter lny_pkg::reg_data_t IdCode = 32'h2000_1001
@@ -40,7 +41,7 @@ module lny_cfg_tap #(
   localparam int AddrLsb = RegDataBits;
   localparam int ReadBit = AddrLsb + RegAddrBits;
   localparam int AckBits = 3;
-  localparam int SettleEdges = 3;
+  localparam int SettleEdges = 2;
   localparam reg_addr_t AddrTapStatus = RegGlobalBase + 14'h000A;
 
   localparam logic [IrBits-1:0] IrIdCode = 5'b00001;
@@ -70,38 +71,43 @@ module lny_cfg_tap #(
     StateUpdateIr
   } state_e;
 
-  state_e                   state_q;
-  state_e                   state_next;
-  logic   [     IrBits-1:0] ir_shift_q;
-  logic   [     IrBits-1:0] ir_q;
-  logic   [     DrBits-1:0] dr_q;
-  logic   [     DrBits-1:0] dr_shifted;
-  logic   [     DrBits-1:0] dr_capture;
-  logic                     select_idcode;
-  logic                     select_cfgacc;
-  logic                     capture_wait_q;
-  logic                     tdo_q;
-  logic                     handshake_rst_n;
-  logic                     handshake_live;
-  logic                     acknowledge_sync;
-  logic                     core_ready_sync;
-  logic                     handshake_ready;
-  logic                     request_q;
-  logic                     issued_q;
-  logic                     busy;
-  logic                     busy_q;
-  logic                     wait_answer;
-  logic                     update;
-  logic                     accept;
-  logic                     dropped;
-  logic                     accepted_q;
-  logic                     delivered_q;
-  logic                     answer_owed;
-  logic                     deliver;
-  logic   [SettleEdges-1:0] settling_q;
-  logic                     cut_off;
-  logic                     cleared;
-  logic                     lost_q;
+  state_e                      state_q;
+  state_e                      state_next;
+  logic      [     IrBits-1:0] ir_shift_q;
+  logic      [     IrBits-1:0] ir_q;
+  logic      [     DrBits-1:0] dr_q;
+  logic      [     DrBits-1:0] dr_shifted;
+  logic      [     DrBits-1:0] dr_capture;
+  logic                        select_idcode;
+  logic                        select_cfgacc;
+  logic                        capture_wait_q;
+  logic                        tdo_q;
+  logic                        handshake_rst_n;
+  logic                        handshake_live;
+  logic                        acknowledge_sync;
+  logic                        core_ready_sync;
+  logic                        handshake_ready;
+  logic                        request_q;
+  logic                        issued_q;
+  logic                        reload_q;
+  logic                        busy;
+  logic                        busy_q;
+  logic                        answer_load;
+  reg_data_t                   answer_data_q;
+  logic                        answer_fault_q;
+  logic      [SettleEdges-1:0] answer_age_q;
+  logic                        answer_settled;
+  logic                        wait_answer;
+  logic                        update;
+  logic                        accept;
+  logic                        dropped;
+  logic                        accepted_q;
+  logic                        delivered_q;
+  logic                        answer_owed;
+  logic                        deliver;
+  logic                        cut_off;
+  logic                        cleared;
+  logic                        lost_q;
 
   // Controller
   always_comb begin
@@ -200,7 +206,38 @@ module lny_cfg_tap #(
   // until it reports that it is ready.
   assign handshake_ready = handshake_live && core_ready_sync;
   assign busy            = (issued_q != acknowledge_sync);
-  assign wait_answer     = busy || !handshake_ready;
+  assign wait_answer     = busy || !handshake_ready || !answer_settled;
+
+  // Our copy of the core side's read data and FAULT. It is loaded at every
+  // rising edge while an access is in flight, the last time at the edge
+  // that sees the acknowledge toggle, when the core side has held both
+  // still for a TCK cycle. A core reset clears them at any time, so a
+  // reset at that edge can corrupt the copy. It shows in handshake_live
+  // after at most two more rising edges, one of them for a metastable
+  // first stage, so a capture answers from the copy only from the third
+  // rising edge after the load. While the reset is seen the copy is
+  // cleared, which matches the core side.
+  assign answer_load     = busy || busy_q;
+
+  always_ff @(posedge tck_i or negedge trst_ni) begin
+    if (!trst_ni) begin
+      answer_data_q  <= '0;
+      answer_fault_q <= 1'b0;
+      answer_age_q   <= '0;
+    end else if (!handshake_live) begin
+      answer_data_q  <= '0;
+      answer_fault_q <= 1'b0;
+      answer_age_q   <= '1;
+    end else if (answer_load) begin
+      answer_data_q  <= read_data_i;
+      answer_fault_q <= fault_i;
+      answer_age_q   <= '0;
+    end else begin
+      answer_age_q <= {answer_age_q[SettleEdges-2:0], 1'b1};
+    end
+  end
+
+  assign answer_settled = answer_age_q[SettleEdges-1];
 
   // Data registers share one shift register. TDI enters at the top bit of
   // the selected register.
@@ -209,8 +246,9 @@ module lny_cfg_tap #(
     if (select_idcode) begin
       dr_capture[IdCodeBits-1:0] = IdCode;
     end else if (select_cfgacc) begin
-      dr_capture[AckBits-1:0] = wait_answer ? AckWait : ((fault_i || lost_q) ? AckFault : AckOk);
-      dr_capture[AckBits+:RegDataBits] = wait_answer ? '0 : read_data_i;
+      dr_capture[AckBits-1:0] = wait_answer ? AckWait :
+          ((answer_fault_q || lost_q) ? AckFault : AckOk);
+      dr_capture[AckBits+:RegDataBits] = wait_answer ? '0 : answer_data_q;
     end
   end
 
@@ -267,13 +305,21 @@ module lny_cfg_tap #(
   end
 
   // Our own copy of the request toggle, which the reset reaches only
-  // through handshake_live. It takes the request flop again while the copy
-  // is low, by when that flop has been still for at least a cycle.
-  always_ff @(negedge tck_i) begin
-    if (!handshake_live) begin
-      issued_q <= request_q;
-    end else if (accept) begin
-      issued_q <= !issued_q;
+  // through handshake_live. It takes the request flop at the first falling
+  // edge after TRST_N and again while the live copy is low, both times
+  // when that flop is still. The controller is then still in
+  // Test-Logic-Reset or Run-Test/Idle, so no scan uses the reset value.
+  always_ff @(negedge tck_i or negedge trst_ni) begin
+    if (!trst_ni) begin
+      issued_q <= 1'b0;
+      reload_q <= 1'b1;
+    end else begin
+      reload_q <= 1'b0;
+      if (reload_q || !handshake_live) begin
+        issued_q <= request_q;
+      end else if (accept) begin
+        issued_q <= !issued_q;
+      end
     end
   end
 
@@ -289,10 +335,14 @@ module lny_cfg_tap #(
   // Lost accesses. The flag is ours alone, because the core reset that
   // loses an access also clears the core side's FAULT and read data. An
   // answer is owed from an accepted Update-DR until a Capture-DR gives it,
-  // kept as two toggles so that each changes on its own TCK edge and the
-  // core reset touches neither. The flag clears when a CFGACC write of 1
-  // to TAP_STATUS completes, as FAULT does, and on TRST_N.
+  // kept as two toggles so that each changes on its own TCK edge. The flag
+  // clears when a CFGACC write of 1 to TAP_STATUS completes, as FAULT
+  // does, and on TRST_N.
   assign deliver = (state_q == StateCaptureDr) && select_cfgacc && !wait_answer;
+  assign answer_owed = accepted_q != delivered_q;
+  assign cut_off = !handshake_live && answer_owed;
+  assign cleared     = handshake_live && busy_q && !busy && write_o && parity_ok_o &&
+      (addr_o == AddrTapStatus) && wdata_o[0];
 
   always_ff @(posedge tck_i or negedge trst_ni) begin
     if (!trst_ni) begin
@@ -302,22 +352,9 @@ module lny_cfg_tap #(
     end
   end
 
-  // A capture may read the core side's data while a reset that we see two
-  // edges late is clearing it. Such an answer still counts as owed until
-  // handshake_live has shown the reset state of the edge after the capture.
-  always_ff @(posedge tck_i or negedge trst_ni) begin
-    if (!trst_ni) begin
-      settling_q <= '0;
-    end else begin
-      settling_q <= {settling_q[SettleEdges-2:0], deliver && answer_owed};
-    end
-  end
-
-  assign answer_owed = accepted_q != delivered_q;
-  assign cut_off = !handshake_live && (answer_owed || (settling_q != '0));
-  assign cleared = handshake_live && busy_q && !busy && write_o && parity_ok_o &&
-      (addr_o == AddrTapStatus) && wdata_o[0];
-
+  // busy_q also rises at the first falling edge after TRST_N, so that the
+  // copy of the answer, which TRST_N cleared, is loaded again from a core
+  // side that may be idle with a result and FAULT set
   always_ff @(negedge tck_i or negedge trst_ni) begin
     if (!trst_ni) begin
       accepted_q <= 1'b0;
@@ -325,7 +362,7 @@ module lny_cfg_tap #(
       lost_q     <= 1'b0;
     end else begin
       if (accept) accepted_q <= !accepted_q;
-      busy_q <= handshake_live && (busy || accept);
+      busy_q <= handshake_live && (busy || accept || reload_q);
       if (dropped || cut_off) begin
         lost_q <= 1'b1;
       end else if (cleared) begin
@@ -343,5 +380,24 @@ module lny_cfg_tap #(
 
   assert property (@(negedge tck_i) disable iff (!trst_ni) dropped |=> lost_q)
   else $error("lny_cfg_tap: dropped Update-DR not recorded");
+
+  assert property (@(posedge tck_i) disable iff (!trst_ni) reload_q |-> state_q == StateReset)
+  else $error("lny_cfg_tap: controller left Test-Logic-Reset before the request copy was loaded");
+
+  // TRST_N between the two edges clears the copy and its age
+  assert property (@(posedge tck_i) disable iff (!trst_ni)
+      handshake_live && !answer_load |=> $stable(
+      {answer_data_q, answer_fault_q}
+  ) || (answer_age_q == '0))
+  else $error("lny_cfg_tap: answer copy changed with no acknowledge toggle seen");
+
+  assert property (@(posedge tck_i) disable iff (!trst_ni)
+      deliver |-> answer_settled && handshake_live && !busy)
+  else $error("lny_cfg_tap: capture answered from a copy younger than the reset takes to show");
+
+  assert property (@(posedge tck_i) disable iff (!trst_ni)
+      deliver |-> (dr_capture[AckBits+:RegDataBits] == answer_data_q) &&
+      (dr_capture[AckBits-1:0] == ((answer_fault_q || lost_q) ? AckFault : AckOk)))
+  else $error("lny_cfg_tap: capture answer not taken from the TCK copy");
 
 endmodule
