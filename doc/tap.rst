@@ -163,10 +163,10 @@ TAP_STATUS.
 
 The TAP keeps a second sticky flag of its own, LOST, because the core
 reset that loses an access also clears FAULT and the read data. LOST is
-set when a core reset starts while an answer is owed to the debugger,
-that is from an accepted Update-DR until the Capture-DR that gives its
-answer, whether the access was still in flight, already performed or
-not yet seen by the core side. It is also set by an Update-DR that the
+set when the TAP sees a core reset (see below) while an answer is owed to
+the debugger, that is from an accepted Update-DR until the Capture-DR that
+gives its answer, whether the access was still in flight, already
+performed or not yet seen by the core side. It is also set by an Update-DR that the
 TAP drops because the core side is in reset or not yet ready, after a
 capture of the same scan that answered OK or FAULT. A capture answers
 FAULT while LOST is set (WAIT still comes first). The same CFGACC write
@@ -192,11 +192,17 @@ to TCK through ``lny_sync``. The TAP answers WAIT until the synchronized
 acknowledge equals the request, and the held fields do not change in that
 time, so the core reads them without a synchronizer.
 
-The acknowledge toggles at the end of the cycle after the owning unit
-answers on the register bus. The synchronizer output follows at the second
-rising edge of TCK that samples the new acknowledge, and a Capture-DR that
-acts at any later rising edge answers OK or FAULT. At 384 MHz and 50 MHz
-this is at most four TCK cycles after the unit's answer.
+The TAP answers from its own copy of the result (the read data and FAULT)
+in TCK flops. It loads the copy at every rising edge of TCK while an
+access is in flight, the last time at the edge at which the synchronized
+acknowledge changes, when the core side has held the result still for at
+least one TCK cycle. A capture answers from the copy from the third rising
+edge after that last load, and WAIT before, for the reason given with the
+core reset below. The acknowledge toggles at the end of the cycle after
+the owning unit answers on the register bus, and the synchronizer output
+follows at the second rising edge of TCK that samples the new
+acknowledge. At 384 MHz and 50 MHz a capture answers OK or FAULT at most
+six TCK cycles after the unit's answer.
 
 Until the TCK side has left reset, and for the first three cycles after
 the core reset, the core side's acknowledge follows the synchronized
@@ -211,6 +217,10 @@ through ``lny_sync`` on TCK.
 A TAP reset (TRST_N or Test-Logic-Reset) leaves the request toggle and the
 held fields alone, so it can never create a request edge. An access that
 was in flight completes normally, and the TAP answers WAIT until it has.
+TRST_N clears the TAP's copy of the result, and the TAP loads it again
+from the core side in the first TCK cycles after TRST_N is released, long
+before the controller can reach a CFGACC capture.
+
 Both ends of the handshake, the read data and FAULT are cleared only by
 the core reset. It reaches the TCK side through ``lny_rst_sync`` on TCK,
 which clears the request toggle and the ready sent to the core side at
@@ -218,34 +228,38 @@ once, even with TCK stopped, and releases them at the second rising edge
 of TCK after the core reset is released. The rest of the TAP sees the
 reset only through a second synchronizer (``lny_sync``) behind it,
 because the reset falls at any time against TCK and every flop must take
-the same view of it at an edge. That view follows two rising edges later,
-both when the reset starts and when it is released, and the core side's
-ready follows the release by the same two edges. At 384 MHz and 50 MHz
-the TAP takes Update-DR from the fourth rising edge of TCK after the
-release on, and a Capture-DR at the fifth or later stops answering WAIT
-for the reset. Until then the TAP answers WAIT and drops Update-DR.
+the same view of it at an edge. The TAP sees the reset at the second
+rising edge of TCK after it starts, or at the third if the first stage of
+the synchronizer goes metastable, and sees the release two rising edges
+after ``lny_rst_sync`` releases. The core side's ready follows the
+release by the same two edges. While the TAP sees the reset it clears its
+copy of the result, answers WAIT and drops Update-DR. At 384 MHz and
+50 MHz the TAP takes Update-DR from the fourth rising edge of TCK after
+the release on, and a Capture-DR at the fifth or later stops answering
+WAIT for the reset and answers with zero read data.
 
-Until the TAP sees a reset that has started, which is at the second or
-third rising edge of TCK, it answers and takes Update-DR as before. An
-Update-DR taken then never reaches the core side, because the request
-toggle is held, and a capture then may read the read data and FAULT while
-the reset clears them. The TAP therefore counts an answer as owed until
-the rising edge after the capture that gives it, and sets LOST for a
-reset that starts before that edge.
+Until the TAP sees a reset that has started, it answers and takes
+Update-DR as before. A capture then answers from the copy, which the
+reset cannot reach, so an OK answer belongs to an access that the core
+side has completed. An Update-DR taken then never reaches the core side,
+because the request toggle is held, and the answer it owes sets LOST when
+the TAP sees the reset. The
+one copy that the reset can corrupt is one loaded at an edge at which the
+reset clears the result. The TAP sees such a reset by the third rising
+edge after that load, which is why a capture waits that long.
 
 A core reset therefore never loses an access unseen. For example, a
 debugger reads a register and, before its next scan, the core is reset.
 The next capture answers WAIT while the reset lasts and then FAULT with
-zero data, not OK, so the debugger knows that its read was lost. If that
-capture comes within two rising edges of the start of the reset instead,
-it may still answer OK with data that the reset has cleared, and the
-capture after it answers FAULT. It
-clears the flag with a write of 1 to TAP_STATUS and reads again. A scan
-whose capture answered OK before the reset and whose Update-DR falls
-before the fourth rising edge after the release is dropped the same way
-and answered with FAULT. The TAP forgets an answer owed when TRST_N is
-asserted, so a core reset after TRST_N and before the next CFGACC
-capture loses an access in flight without setting LOST.
+zero data, not OK, so the debugger knows that its read was lost. It
+clears the flag with a write of 1 to TAP_STATUS and reads again. If that
+capture comes before the TAP sees the reset, it answers OK with the read
+data, and the read is not lost. A scan whose capture answered OK before
+the reset and whose Update-DR falls before the fourth rising edge after
+the release is dropped the same way and answered with FAULT. The TAP
+forgets an answer owed when TRST_N is asserted, so a core reset after
+TRST_N and before the next CFGACC capture loses an access in flight
+without setting LOST.
 
 For example, with request and acknowledge both 0, Update-DR sets the
 request to 1 and TCK stops. The core performs the write and sets its

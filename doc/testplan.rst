@@ -986,16 +986,28 @@ with a bit-level model of the controllers and a CFGACC checker (see
      - Handshake (:doc:`tap`)
    * - ``core_reset``
      - a core reset in the middle of TAP scans under APB traffic, then a
-       scan held across a core reset with its Update-DR after the first
-       (ignored), second or third TCK rising edge after the release, and
-       an APB write in the first core cycle after it
+       scan held across a core reset with its Update-DR at the first to the
+       sixth TCK rising edge after the release (dropped with FAULT before
+       the fourth), and an APB write in the first core cycle after it
      - Handshake (:doc:`tap`), Reset (:doc:`cfg`)
    * - ``reset_capture``
      - a core reset with TCK stopped in Run-Test/Idle, then a CFGACC
-       write whose Capture-DR acts at the third, fourth or fifth TCK
-       rising edge after the release: each answers OK with zero data and
-       its write is performed once. A handshake that leaves reset with its
-       request and acknowledge apart answers WAIT here.
+       write whose Capture-DR acts at the fifth, sixth or seventh TCK
+       rising edge after the release: none answers WAIT, and the write is
+       performed once. A handshake that leaves reset with its request and
+       acknowledge apart answers WAIT here.
+     - Handshake (:doc:`tap`)
+   * - ``reset_phases``
+     - a core reset at each of six phases of one access's handshake, from
+       between its capture and Update-DR to after the capture that
+       answers it, with TCK stopped: FAULT follows in every phase but the
+       last, which answers OK
+     - Handshake (:doc:`tap`)
+   * - ``reset_edges``
+     - a core reset at every half TCK cycle and one picosecond either side
+       of every edge around an Update-DR and a Capture-DR, with TCK
+       running: an access answered OK was performed exactly once with its
+       read data (see :doc:`testplan_tap`)
      - Handshake (:doc:`tap`)
    * - ``tap_trst_handshake``
      - TRST_N at each whole and half TCK cycle up to eight after a
@@ -1252,7 +1264,7 @@ figures, so no test was added for it, and every one still counts.
      - a picked access to an unmapped target in that arm
    * - ``rtl/lny_cfg_count.sv:73 branch``
      - a scheduled VC in the class function
-   * - ``rtl/lny_cfg_tap.sv:119 line``
+   * - ``rtl/lny_cfg_tap.sv:132 line``
      - the ``default`` arm of the TAP controller, which all 16 states
        leave unused
    * - ``rtl/lny_tdm_check.sv:82 branch``

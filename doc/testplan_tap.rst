@@ -63,21 +63,21 @@ bus access to the TAP access or the APB transfer it belongs to. An access
 that nobody started, or one started once and seen twice, fails the test.
 
 A capture must answer WAIT while the unit has not answered, may answer
-WAIT for four TCK cycles after the answer (the bound of the TAP
+WAIT for six TCK cycles after the answer (the bound of the TAP
 specification), and must answer OK or FAULT after that. For the global
 block and for a parity error the answer cannot be seen at a port, so WAIT
-is allowed for 120 core cycles plus four TCK cycles after the update,
+is allowed for 120 core cycles plus six TCK cycles after the update,
 which covers an APB access that holds the bus for its full 64-cycle
 time-out. OK or FAULT and the read data then follow from the model. The TAP logic
 is taken to see a core reset at the second rising edge of TCK after it
 starts, and to take Update-DR again from the fourth after the release, as
-specified. A capture at one of the first two rising edges of a reset may
-answer anything but an invalid acknowledgment, and one that gives an
-owed answer leaves LOST set. A later capture must answer WAIT with zero
-data until the release, and an Update-DR after the start and before the
-fourth rising edge after the release must not be performed and must set
-LOST. A reset that starts within one TCK cycle after the capture that
-gave an owed answer also sets LOST.
+specified. The checker keeps its state from just before each core reset.
+A capture at one of the first two rising edges of a reset, and one taken
+before the reset but checked after it, is judged against that state, and
+one that gives the owed answer leaves LOST as it was before the reset. A
+later capture must answer WAIT with zero data until the release, and an
+Update-DR after the start and before the fourth rising edge after the
+release must not be performed and must set LOST.
 
 Background APB traffic goes to the link block (0x0100 to 0x01FF), which
 the TAP tests leave alone, and every APB answer is checked against the
@@ -108,19 +108,59 @@ cycles, and the reset lasts up to four core cycles or, in a quarter of
 the rounds, up to 60. The test bypasses the CFGACC checker and judges at
 the pins, with the target log as the record of what was performed. An
 access answered OK must have been performed exactly once, and a read
-answered OK must return the data the target gave, unless the next capture
-answers FAULT. No access may be performed twice, and every answer must be
-OK, WAIT or FAULT. The run prints how many answers were OK, how many
-FAULT and how many OK answers were followed by FAULT, and fails if the
-Capture-DR sweep never saw both OK and FAULT.
+answered OK must return the data the target gave. No access may be
+performed twice, and every answer must be OK, WAIT or FAULT. The run
+prints how many answers were OK and how many FAULT, and fails if the
+Capture-DR sweep never saw both OK and FAULT or the Update-DR sweep never
+saw FAULT.
 
 The TAP reads the core reset through one synchronized copy because flops
 that read it through separate paths could take different values at the
-same TCK edge. That race lies inside one edge. A zero-delay simulation
-evaluates every flop at an edge with the same values, so it cannot show
-the race, and ``reset_edges`` also passes with a TAP whose flops read the
-reset synchronizer directly. The structure is checked by reading the RTL
-only.
+same TCK edge, and it answers from its own copy of the result because
+the core reset clears the core side's result at any time. These races lie
+inside one edge. A zero-delay simulation evaluates every flop at an edge
+with the same values, so it does not show them. What ``reset_edges`` can
+show is a wrong answer that needs no race, such as a capture that answers
+OK with read data that the reset has already cleared.
+
+The structure is checked by reading the RTL and by assertions in
+``lny_cfg_tap``, which run in every simulation of the TAP. The TCK flops
+of ``lny_cfg_tap`` take the core reset as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - flops
+     - view of the core reset
+   * - ``u_handshake_rst``
+     - the core reset itself, as an asynchronous reset
+   * - ``request_q``
+     - cleared at once by ``handshake_rst_n``, the output of
+       ``u_handshake_rst``
+   * - ``u_handshake_live``
+     - ``handshake_rst_n`` as data, through two stages
+   * - ``u_acknowledge_sync``, ``u_core_ready_sync``
+     - the core side's acknowledge and ready as data, which the core
+       reset clears
+   * - ``answer_data_q``, ``answer_fault_q``
+     - the core side's read data and FAULT as data, loaded while an access
+       is in flight, and ``handshake_live``
+   * - ``issued_q``, ``busy_q``, ``accepted_q``, ``lost_q``,
+       ``answer_age_q``
+     - ``handshake_live`` only
+   * - ``dr_q``, ``capture_wait_q``, ``delivered_q``
+     - ``handshake_live`` only, through the capture's answer
+   * - ``state_q``, ``ir_shift_q``, ``ir_q``, ``tdo_q``, ``reload_q``,
+       held fields
+     - none
+
+The assertions check that the copy of the result does not change at an
+edge at which the live copy is high and no access is in flight, that a
+capture answers OK or FAULT only from the copy, only with the live copy
+high and only from the third rising edge after the copy's last load, and
+that ``issued_q`` is loaded after TRST_N while the controller is still in
+Test-Logic-Reset. They do not show that the live copy is the only path
+from the reset, which is checked by reading the RTL.
 
 Plusargs
 --------

@@ -8,21 +8,19 @@ package tap_env_pkg;
 
   // The global block answers a few cycles after it gets the bus, which an
   // APB access to a slow unit can hold for up to 64 cycles. We give it 120
-  // core cycles, and the acknowledge four TCK cycles to return, before a
-  // capture must stop answering WAIT.
+  // core cycles, and the answer six TCK cycles to return, before a capture
+  // must stop answering WAIT.
   localparam realtime GlobalAnswerPs = 120 * CorePeriodPs;
-  localparam realtime HandshakePs = 4 * 2 * TckHalfPs;
+  localparam realtime HandshakePs = 6 * 2 * TckHalfPs;
 
   // After a core reset the TAP takes Update-DR from this TCK rising edge
   // after the release on, at 384 MHz and 50 MHz
   localparam int ReadyRises = 4;
 
   // The TAP logic sees a core reset at the second TCK rising edge after it
-  // starts. A capture at one of the first two may still answer as if there
-  // were no reset, and an answer counts as owed until the rising edge after
-  // its capture.
+  // starts. A capture at one of the first two answers as if there were no
+  // reset.
   localparam int SeenRises = 2;
-  localparam realtime SettlePs = 2 * TckHalfPs;
 
   localparam int ScanBits = 256;
 
@@ -250,9 +248,10 @@ package tap_env_pkg;
     tap_access_t flight     [Taps];
     logic        fault      [Taps];
     logic        lost       [Taps];
-    logic        lost_before[Taps];
-    bit          owed_at_reset[Taps];
-    realtime     delivered_time[Taps];
+    tap_access_t before_flight[Taps];
+    logic        before_fault[Taps];
+    logic        before_lost[Taps];
+    logic [31:0] before_read_data[Taps];
     int          stale_captures;
     logic [31:0] read_data  [Taps];
     logic [31:0] scratch    [Taps];
@@ -288,9 +287,10 @@ package tap_env_pkg;
         flight[t] = '{default: 0};
         fault[t] = 1'b0;
         lost[t] = 1'b0;
-        lost_before[t] = 1'b0;
-        owed_at_reset[t] = 1'b0;
-        delivered_time[t] = -1.0e18;
+        before_flight[t] = '{default: 0};
+        before_fault[t] = 1'b0;
+        before_lost[t] = 1'b0;
+        before_read_data[t] = '0;
         read_data[t] = '0;
         scratch[t] = '0;
         apb_active[t] = 1'b0;
@@ -311,16 +311,18 @@ package tap_env_pkg;
 
     // A core reset loses the access in flight and clears FAULT, the read
     // data and the global registers. An answer still owed to the debugger
-    // is lost with it, which the TAP keeps as its own FAULT, and so is one
-    // given by a capture less than a TCK cycle before.
+    // is lost with it, which the TAP keeps as its own FAULT. The state before
+    // the reset is kept for captures that come before the TAP sees it.
     function void core_reset(int tile);
       process_log();
       reset_start[tile] = $realtime;
       reset_end[tile] = 1.0e18;
       scratch[tile] = '0;
-      lost_before[tile] = lost[tile];
-      owed_at_reset[tile] = flight[tile].active;
-      if (flight[tile].active || $realtime <= delivered_time[tile] + SettlePs) lost[tile] = 1'b1;
+      before_flight[tile] = flight[tile];
+      before_fault[tile] = fault[tile];
+      before_lost[tile] = lost[tile];
+      before_read_data[tile] = read_data[tile];
+      if (flight[tile].active) lost[tile] = 1'b1;
       flight[tile].active = 1'b0;
       fault[tile] = 1'b0;
       read_data[tile] = '0;
@@ -492,11 +494,6 @@ package tap_env_pkg;
     function logic [2:0] capture(int tile, logic [CfgaccBits-1:0] captured, realtime capture_time);
       logic [2:0] ack;
       logic [31:0] data;
-      logic result_fault;
-      logic result_lost;
-      logic [31:0] result_data;
-      bit may_wait;
-      bit must_wait;
       int in_reset;
       process_log();
       ack = captured[2:0];
@@ -509,28 +506,33 @@ package tap_env_pkg;
         fail($sformatf("tile %0d: capture bits 47:35 %h", tile, captured[47:35]));
       end
 
-      // A capture taken before a core reset but checked after it. If it
-      // gave the answer owed, the reset lost nothing.
-      if (capture_time < reset_start[tile] && !flight[tile].active && $realtime > reset_start[tile]) begin
-        if (owed_at_reset[tile] && ack != AckWait) begin
-          if (reset_start[tile] > capture_time + SettlePs) lost[tile] = lost_before[tile];
-          owed_at_reset[tile] = 1'b0;
-        end
-        return ack;
-      end
-
-      // A capture before the TAP logic has seen the reset may answer with
-      // data that the reset has already cleared. One that gives an owed
-      // answer leaves LOST set.
+      // A capture that the TAP logic took before it saw the last core reset,
+      // checked against the state before that reset. One that gives the owed
+      // answer leaves nothing for the reset to lose.
       in_reset = capture_in_reset(tile, capture_time);
-      if (in_reset == 3) begin
-        stale_captures++;
-        if (ack == AckWait) begin
-          if (data !== '0) fail($sformatf("tile %0d: WAIT with data %h", tile, data));
-        end else begin
-          if (ack != AckOk && ack != AckFault) fail($sformatf("tile %0d: ack %b", tile, ack));
-          flight[tile].active = 1'b0;
-        end
+      if (in_reset == 3 || (capture_time < reset_start[tile] && $realtime > reset_start[tile])) begin
+        tap_access_t after_flight;
+        logic after_fault;
+        logic after_lost;
+        logic [31:0] after_read_data;
+        if (in_reset == 3) stale_captures++;
+        after_flight = flight[tile];
+        after_fault = fault[tile];
+        after_lost = lost[tile];
+        after_read_data = read_data[tile];
+        flight[tile] = before_flight[tile];
+        fault[tile] = before_fault[tile];
+        lost[tile] = before_lost[tile];
+        read_data[tile] = before_read_data[tile];
+        judge(tile, ack, data, capture_time);
+        before_flight[tile] = flight[tile];
+        before_fault[tile] = fault[tile];
+        before_lost[tile] = lost[tile];
+        before_read_data[tile] = read_data[tile];
+        lost[tile] = before_flight[tile].active ? after_lost : before_lost[tile];
+        flight[tile] = after_flight;
+        fault[tile] = after_fault;
+        read_data[tile] = after_read_data;
         return ack;
       end
       if (in_reset == 1 || (in_reset == 2 && ack == AckWait)) begin
@@ -539,7 +541,17 @@ package tap_env_pkg;
         end
         return ack;
       end
+      judge(tile, ack, data, capture_time);
+      return ack;
+    endfunction
 
+    // The answer of a capture against the model's state, which it updates
+    function void judge(int tile, logic [2:0] ack, logic [31:0] data, realtime capture_time);
+      logic result_fault;
+      logic result_lost;
+      logic [31:0] result_data;
+      bit may_wait;
+      bit must_wait;
       may_wait = 1'b0;
       must_wait = 1'b0;
       result_fault = fault[tile];
@@ -566,12 +578,12 @@ package tap_env_pkg;
 
       if (ack == AckWait && (must_wait || may_wait)) begin
         if (data !== '0) fail($sformatf("tile %0d: WAIT with data %h", tile, data));
-        return ack;
+        return;
       end
       if (must_wait) begin
         fail($sformatf("tile %0d: ack %b before the access to word %h completed", tile, ack,
                        flight[tile].word[45:32]));
-        return ack;
+        return;
       end
       if (ack != ((result_fault || result_lost) ? AckFault : AckOk)) begin
         fail($sformatf("tile %0d: ack %b, expected %b (FAULT %b, lost access %b)", tile, ack,
@@ -580,12 +592,10 @@ package tap_env_pkg;
       if (data !== result_data) begin
         fail($sformatf("tile %0d: read data %h, expected %h", tile, data, result_data));
       end
-      if (flight[tile].active) delivered_time[tile] = capture_time;
       flight[tile].active = 1'b0;
       fault[tile] = result_fault;
       lost[tile] = result_lost;
       read_data[tile] = result_data;
-      return ack;
     endfunction
 
     // Update-DR of the same scan. It is ignored after a WAIT capture. One

@@ -713,6 +713,7 @@ task automatic meet_once(int tile, int addr, int start, int offset_ps, logic [31
   logic [CfgaccBits-1:0] captured;
   realtime reference;
   ensure_selected(tile);
+  driver.idle(8);
   driver.cfgacc_scan(tile, cfgacc_word(1'b0, 14'(addr), tap_value), captured, 1'b0);
   ack = scoreboard.capture(tile, captured, driver.capture_time);
   if (ack == AckWait) fail("WAIT before the same-cycle write");
@@ -753,6 +754,7 @@ task automatic test_same_cycle();
       logic [CfgaccBits-1:0] captured;
       value = $urandom();
       ensure_selected(tile);
+      driver.idle(8);
       driver.cfgacc_scan(tile, cfgacc_word(1'b0, 14'(addr), value), captured, 1'b0);
       ack = scoreboard.capture(tile, captured, driver.capture_time);
       scoreboard.update(tile, ack, cfgacc_word(1'b0, 14'(addr), value), $realtime);
@@ -814,9 +816,9 @@ endtask
 
 // Core reset at every TCK phase around an Update-DR and around a Capture-DR,
 // with TCK running, judged at the pins only: an access answered OK must have
-// been performed exactly once, with its read data, unless the next capture
-// answers FAULT, and no access is performed twice. The scans here bypass
-// the scoreboard, whose timing model covers the other tests.
+// been performed exactly once, with its read data, and no access is
+// performed twice. The scans here bypass the scoreboard, whose timing model
+// covers the other tests.
 
 int edge_answers[2][3];
 
@@ -894,10 +896,10 @@ task automatic edge_clean(int tile);
   fail($sformatf("tile %0d: FAULT not cleared", tile));
 endtask
 
-// The answer of one access and the one after it
+// The answer of one access
 function automatic void edge_judge(int tile, int kind, logic [CfgaccBits-1:0] word, realtime update_time,
                                    logic [2:0] ack, logic [31:0] data, realtime capture_time,
-                                   logic [2:0] next_ack, int offset_ps);
+                                   int offset_ps);
   int performed;
   logic [31:0] rdata;
   string what;
@@ -909,10 +911,8 @@ function automatic void edge_judge(int tile, int kind, logic [CfgaccBits-1:0] wo
   else edge_answers[kind][1]++;
   if (ack == AckOk && (performed != 1 || (word[46] && data !== rdata))) begin
     edge_answers[kind][2]++;
-    if (next_ack != AckFault) begin
-      fail($sformatf("%s: answered OK (data %h), performed %0d times (data %h), next answer %b",
-                     what, data, performed, rdata, next_ack));
-    end
+    fail($sformatf("%s: answered OK (data %h), performed %0d times (data %h)", what, data,
+                   performed, rdata));
   end
 endfunction
 
@@ -926,14 +926,11 @@ task automatic edge_round(int tile, int kind, int offset_ps, logic read);
   realtime update_time;
   realtime next_capture;
   realtime next_update;
-  realtime last_capture;
   realtime last_update;
   logic [2:0] ack;
   logic [2:0] next_ack;
-  logic [2:0] last_ack;
   logic [31:0] data;
   logic [31:0] next_data;
-  logic [31:0] last_data;
   logic [CfgaccBits-1:0] word;
   logic [CfgaccBits-1:0] next_word;
   logic [CfgaccBits-1:0] captured;
@@ -990,12 +987,8 @@ task automatic edge_round(int tile, int kind, int offset_ps, logic read);
   driver.idle(12);
   edge_transfer(tile, cfgacc_word(1'b1, 14'(AddrIdcode), '0), next_ack, next_data, next_capture,
                 last_update);
-  driver.idle(12);
-  edge_transfer(tile, cfgacc_word(1'b1, 14'(AddrIdcode), '0), last_ack, last_data, last_capture,
-                last_update);
-  edge_judge(tile, kind, word, update_time, ack, data, capture_time, next_ack, offset_ps);
-  edge_judge(tile, kind, next_word, next_update, next_ack, next_data, next_capture, last_ack,
-             offset_ps);
+  edge_judge(tile, kind, word, update_time, ack, data, capture_time, offset_ps);
+  edge_judge(tile, kind, next_word, next_update, next_ack, next_data, next_capture, offset_ps);
   forced_latency[tile] = -1;
   wait (rst_n[tile] === 1'b1);
 endtask
@@ -1016,7 +1009,7 @@ task automatic test_reset_edges();
     foreach (offsets[i]) edge_round(i % Taps, kind, offsets[i], 1'((i / Taps) % 2));
   end
   for (int kind = 0; kind < 2; kind++) begin
-    $display("reset edges, %s: %0d OK, %0d FAULT, %0d OK whose loss the next FAULT reported",
+    $display("reset edges, %s: %0d OK, %0d FAULT, %0d OK for an access lost or with wrong data",
              kind == 0 ? "Update-DR" : "Capture-DR", edge_answers[kind][0], edge_answers[kind][1],
              edge_answers[kind][2]);
   end
