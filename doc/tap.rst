@@ -166,9 +166,9 @@ reset that loses an access also clears FAULT and the read data. LOST is
 set when the TAP sees a core reset (see below) while an answer is owed to
 the debugger, that is from an accepted Update-DR until the Capture-DR that
 gives its answer, whether the access was still in flight, already
-performed or not yet seen by the core side. It is also set by an Update-DR that the
-TAP drops because the core side is in reset or not yet ready, after a
-capture of the same scan that answered OK or FAULT. A capture answers
+performed or not yet seen by the core side. It is also set by an
+Update-DR that the TAP drops because the core side is in reset or not yet
+ready, after a capture of the same scan that answered OK or FAULT. A capture answers
 FAULT while LOST is set (WAIT still comes first). The same CFGACC write
 of 1 to bit 0 of TAP_STATUS that clears FAULT clears LOST when it
 completes, and TRST_N clears it. APB cannot see LOST.
@@ -243,18 +243,18 @@ Update-DR as before. A capture then answers from the copy, which the
 reset cannot reach, so an OK answer belongs to an access that the core
 side has completed. An Update-DR taken then never reaches the core side,
 because the request toggle is held, and the answer it owes sets LOST when
-the TAP sees the reset. The
-one copy that the reset can corrupt is one loaded at an edge at which the
-reset clears the result. The TAP sees such a reset by the third rising
-edge after that load, which is why a capture waits that long.
+the TAP sees the reset. The only copy that a reset can corrupt is one
+loaded at an edge at which the reset clears the result. The TAP sees such
+a reset by the second rising edge after that load, so a capture at the
+third answers WAIT for it.
 
 A core reset therefore never loses an access unseen. For example, a
 debugger reads a register and, before its next scan, the core is reset.
 The next capture answers WAIT while the reset lasts and then FAULT with
 zero data, not OK, so the debugger knows that its read was lost. It
 clears the flag with a write of 1 to TAP_STATUS and reads again. If that
-capture comes before the TAP sees the reset, it answers OK with the read
-data, and the read is not lost. A scan whose capture answered OK before
+capture comes before the TAP sees the reset and the read had completed,
+it answers OK with the read data, and the read is not lost. A scan whose capture answered OK before
 the reset and whose Update-DR falls before the fourth rising edge after
 the release is dropped the same way and answered with FAULT. The TAP
 forgets an answer owed when TRST_N is asserted, so a core reset after

@@ -145,13 +145,14 @@ of ``lny_cfg_tap`` take the core reset as follows.
    * - ``answer_data_q``, ``answer_fault_q``
      - the core side's read data and FAULT as data, loaded while an access
        is in flight, and ``handshake_live``
-   * - ``issued_q``, ``busy_q``, ``accepted_q``, ``lost_q``,
-       ``answer_age_q``
+   * - ``issued_q``
+     - ``handshake_live``, and ``request_q`` as data while it reloads
+   * - ``busy_q``, ``accepted_q``, ``lost_q``, ``answer_age_q``, held
+       fields
      - ``handshake_live`` only
    * - ``dr_q``, ``capture_wait_q``, ``delivered_q``
      - ``handshake_live`` only, through the capture's answer
-   * - ``state_q``, ``ir_shift_q``, ``ir_q``, ``tdo_q``, ``reload_q``,
-       held fields
+   * - ``state_q``, ``ir_shift_q``, ``ir_q``, ``tdo_q``, ``reload_q``
      - none
 
 The assertions check that the copy of the result does not change at an
