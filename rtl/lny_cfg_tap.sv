@@ -4,10 +4,13 @@
 // request flop and loads the held fields, and the core side answers by
 // toggling its acknowledge, which we read back through a synchronizer.
 // TAP resets never touch the request side, so they cannot make an edge;
-// only the core reset, synchronized to TCK, clears it. A core reset that
-// falls while an answer is owed to the debugger, or an Update-DR that finds
-// the core side not ready after a capture that said it was, sets a sticky
-// flag of our own, which the capture answers as FAULT.
+// only the core reset, synchronized to TCK, clears it. The rest of our logic
+// sees the core reset through one more synchronizer, so that every flop
+// takes the same view of it at an edge, and captures answer from our own
+// copy of the core side's result, which that reset cannot reach. A core
+// reset that we see while an answer is owed to the debugger, or an Update-DR
+// that finds the core side not ready after a capture that said it was, sets
+// a sticky flag of our own, which the capture answers as FAULT.
 
 module lny_cfg_tap #(
     parameter lny_pkg::reg_data_t IdCode = 32'h2000_1001
@@ -38,6 +41,7 @@ module lny_cfg_tap #(
   localparam int AddrLsb = RegDataBits;
   localparam int ReadBit = AddrLsb + RegAddrBits;
   localparam int AckBits = 3;
+  localparam int SettleEdges = 2;
   localparam reg_addr_t AddrTapStatus = RegGlobalBase + 14'h000A;
 
   localparam logic [IrBits-1:0] IrIdCode = 5'b00001;
@@ -67,34 +71,43 @@ module lny_cfg_tap #(
     StateUpdateIr
   } state_e;
 
-  state_e              state_q;
-  state_e              state_next;
-  logic   [IrBits-1:0] ir_shift_q;
-  logic   [IrBits-1:0] ir_q;
-  logic   [DrBits-1:0] dr_q;
-  logic   [DrBits-1:0] dr_shifted;
-  logic   [DrBits-1:0] dr_capture;
-  logic                select_idcode;
-  logic                select_cfgacc;
-  logic                capture_wait_q;
-  logic                tdo_q;
-  logic                handshake_rst_n;
-  logic                acknowledge_sync;
-  logic                core_ready_sync;
-  logic                handshake_ready;
-  logic                request_q;
-  logic                busy;
-  logic                busy_q;
-  logic                wait_answer;
-  logic                update;
-  logic                accept;
-  logic                dropped;
-  logic                accepted_q;
-  logic                delivered_q;
-  logic                answer_owed;
-  logic                cut_off;
-  logic                cleared;
-  logic                lost_q;
+  state_e                      state_q;
+  state_e                      state_next;
+  logic      [     IrBits-1:0] ir_shift_q;
+  logic      [     IrBits-1:0] ir_q;
+  logic      [     DrBits-1:0] dr_q;
+  logic      [     DrBits-1:0] dr_shifted;
+  logic      [     DrBits-1:0] dr_capture;
+  logic                        select_idcode;
+  logic                        select_cfgacc;
+  logic                        capture_wait_q;
+  logic                        tdo_q;
+  logic                        handshake_rst_n;
+  logic                        handshake_live;
+  logic                        acknowledge_sync;
+  logic                        core_ready_sync;
+  logic                        handshake_ready;
+  logic                        request_q;
+  logic                        issued_q;
+  logic                        reload_q;
+  logic                        busy;
+  logic                        busy_q;
+  logic                        answer_load;
+  reg_data_t                   answer_data_q;
+  logic                        answer_fault_q;
+  logic      [SettleEdges-1:0] answer_age_q;
+  logic                        answer_settled;
+  logic                        wait_answer;
+  logic                        update;
+  logic                        accept;
+  logic                        dropped;
+  logic                        accepted_q;
+  logic                        delivered_q;
+  logic                        answer_owed;
+  logic                        deliver;
+  logic                        cut_off;
+  logic                        cleared;
+  logic                        lost_q;
 
   // Controller
   always_comb begin
@@ -152,23 +165,38 @@ module lny_cfg_tap #(
   assign select_idcode = (ir_q == IrIdCode);
   assign select_cfgacc = (ir_q == IrCfgAcc);
 
-  // Handshake, TCK side
+  // Handshake, TCK side. The reset synchronizer clears the request flop
+  // and the core side's ready input at once, even with TCK stopped. Every
+  // other flop reads the core reset only as handshake_live, a synchronized
+  // copy, because the reset falls at any time against TCK and flops fed by
+  // it through separate paths could take different views at one edge.
   lny_rst_sync u_handshake_rst (
       .clk_i (tck_i),
       .rst_ni(core_rst_ni),
       .rst_no(handshake_rst_n)
   );
 
+  // TRST_N gives the live value, because the request toggle below follows
+  // the live copy and TRST_N must not move it
+  lny_sync #(
+      .ResetValue(1'b1)
+  ) u_handshake_live (
+      .clk_i (tck_i),
+      .rst_ni(trst_ni),
+      .data_i(handshake_rst_n),
+      .data_o(handshake_live)
+  );
+
   lny_sync u_acknowledge_sync (
       .clk_i (tck_i),
-      .rst_ni(handshake_rst_n),
+      .rst_ni(trst_ni),
       .data_i(acknowledge_i),
       .data_o(acknowledge_sync)
   );
 
   lny_sync u_core_ready_sync (
       .clk_i (tck_i),
-      .rst_ni(handshake_rst_n),
+      .rst_ni(trst_ni),
       .data_i(core_ready_i),
       .data_o(core_ready_sync)
   );
@@ -176,9 +204,40 @@ module lny_cfg_tap #(
   // The core side follows our request for a few cycles after its reset, so
   // an edge made then would be taken as no access at all. We answer WAIT
   // until it reports that it is ready.
-  assign handshake_ready = handshake_rst_n && core_ready_sync;
-  assign busy            = (request_q != acknowledge_sync);
-  assign wait_answer     = busy || !handshake_ready;
+  assign handshake_ready = handshake_live && core_ready_sync;
+  assign busy            = (issued_q != acknowledge_sync);
+  assign wait_answer     = busy || !handshake_ready || !answer_settled;
+
+  // Our copy of the core side's read data and FAULT. It is loaded at every
+  // rising edge while an access is in flight, the last time at the edge
+  // that sees the acknowledge toggle, when the core side has held both
+  // still for a TCK cycle. A core reset clears them at any time, so a
+  // reset at that edge can corrupt the copy. It shows in handshake_live
+  // after at most two more rising edges, one of them for a metastable
+  // first stage, so a capture answers from the copy only from the third
+  // rising edge after the load. While the reset is seen the copy is
+  // cleared, which matches the core side.
+  assign answer_load     = busy || busy_q;
+
+  always_ff @(posedge tck_i or negedge trst_ni) begin
+    if (!trst_ni) begin
+      answer_data_q  <= '0;
+      answer_fault_q <= 1'b0;
+      answer_age_q   <= '0;
+    end else if (!handshake_live) begin
+      answer_data_q  <= '0;
+      answer_fault_q <= 1'b0;
+      answer_age_q   <= '1;
+    end else if (answer_load) begin
+      answer_data_q  <= read_data_i;
+      answer_fault_q <= fault_i;
+      answer_age_q   <= '0;
+    end else begin
+      answer_age_q <= {answer_age_q[SettleEdges-2:0], 1'b1};
+    end
+  end
+
+  assign answer_settled = answer_age_q[SettleEdges-1];
 
   // Data registers share one shift register. TDI enters at the top bit of
   // the selected register.
@@ -187,8 +246,9 @@ module lny_cfg_tap #(
     if (select_idcode) begin
       dr_capture[IdCodeBits-1:0] = IdCode;
     end else if (select_cfgacc) begin
-      dr_capture[AckBits-1:0] = wait_answer ? AckWait : ((fault_i || lost_q) ? AckFault : AckOk);
-      dr_capture[AckBits+:RegDataBits] = wait_answer ? '0 : read_data_i;
+      dr_capture[AckBits-1:0] = wait_answer ? AckWait :
+          ((answer_fault_q || lost_q) ? AckFault : AckOk);
+      dr_capture[AckBits+:RegDataBits] = wait_answer ? '0 : answer_data_q;
     end
   end
 
@@ -244,6 +304,25 @@ module lny_cfg_tap #(
     end
   end
 
+  // Our own copy of the request toggle, which the reset reaches only
+  // through handshake_live. It takes the request flop at the first falling
+  // edge after TRST_N and again while the live copy is low, both times
+  // when that flop is still. The controller is then still in
+  // Test-Logic-Reset or Run-Test/Idle, so no scan uses the reset value.
+  always_ff @(negedge tck_i or negedge trst_ni) begin
+    if (!trst_ni) begin
+      issued_q <= 1'b0;
+      reload_q <= 1'b1;
+    end else begin
+      reload_q <= 1'b0;
+      if (reload_q || !handshake_live) begin
+        issued_q <= request_q;
+      end else if (accept) begin
+        issued_q <= !issued_q;
+      end
+    end
+  end
+
   always_ff @(negedge tck_i) begin
     if (accept) begin
       wdata_o     <= dr_q[RegDataBits-1:0];
@@ -256,22 +335,26 @@ module lny_cfg_tap #(
   // Lost accesses. The flag is ours alone, because the core reset that
   // loses an access also clears the core side's FAULT and read data. An
   // answer is owed from an accepted Update-DR until a Capture-DR gives it,
-  // kept as two toggles so that each changes on its own TCK edge and the
-  // core reset touches neither. The flag clears when a CFGACC write of 1
-  // to TAP_STATUS completes, as FAULT does, and on TRST_N.
+  // kept as two toggles so that each changes on its own TCK edge. The flag
+  // clears when a CFGACC write of 1 to TAP_STATUS completes, as FAULT
+  // does, and on TRST_N.
+  assign deliver = (state_q == StateCaptureDr) && select_cfgacc && !wait_answer;
+  assign answer_owed = accepted_q != delivered_q;
+  assign cut_off = !handshake_live && answer_owed;
+  assign cleared     = handshake_live && busy_q && !busy && write_o && parity_ok_o &&
+      (addr_o == AddrTapStatus) && wdata_o[0];
+
   always_ff @(posedge tck_i or negedge trst_ni) begin
     if (!trst_ni) begin
       delivered_q <= 1'b0;
-    end else if (state_q == StateCaptureDr && select_cfgacc && !wait_answer) begin
+    end else if (deliver) begin
       delivered_q <= accepted_q;
     end
   end
 
-  assign answer_owed = accepted_q != delivered_q;
-  assign cut_off = !handshake_rst_n && answer_owed;
-  assign cleared = handshake_rst_n && busy_q && !busy && write_o && parity_ok_o &&
-      (addr_o == AddrTapStatus) && wdata_o[0];
-
+  // busy_q also rises at the first falling edge after TRST_N, so that the
+  // copy of the answer, which TRST_N cleared, is loaded again from a core
+  // side that may be idle with a result and FAULT set
   always_ff @(negedge tck_i or negedge trst_ni) begin
     if (!trst_ni) begin
       accepted_q <= 1'b0;
@@ -279,7 +362,7 @@ module lny_cfg_tap #(
       lost_q     <= 1'b0;
     end else begin
       if (accept) accepted_q <= !accepted_q;
-      busy_q <= handshake_rst_n && (busy || accept);
+      busy_q <= handshake_live && (busy || accept || reload_q);
       if (dropped || cut_off) begin
         lost_q <= 1'b1;
       end else if (cleared) begin
@@ -292,10 +375,29 @@ module lny_cfg_tap #(
   assign ready_o   = handshake_rst_n;
 
   // Assertions
-  assert property (@(negedge tck_i) disable iff (!handshake_rst_n) accept |-> !busy)
+  assert property (@(negedge tck_i) disable iff (!handshake_live) accept |-> !busy)
   else $error("lny_cfg_tap: access accepted while the previous one is in flight");
 
   assert property (@(negedge tck_i) disable iff (!trst_ni) dropped |=> lost_q)
   else $error("lny_cfg_tap: dropped Update-DR not recorded");
+
+  assert property (@(posedge tck_i) disable iff (!trst_ni) reload_q |-> state_q == StateReset)
+  else $error("lny_cfg_tap: controller left Test-Logic-Reset before the request copy was loaded");
+
+  // TRST_N between the two edges clears the copy and its age
+  assert property (@(posedge tck_i) disable iff (!trst_ni)
+      handshake_live && !answer_load |=> $stable(
+      {answer_data_q, answer_fault_q}
+  ) || (answer_age_q == '0))
+  else $error("lny_cfg_tap: answer copy changed with no acknowledge toggle seen");
+
+  assert property (@(posedge tck_i) disable iff (!trst_ni)
+      deliver |-> answer_settled && handshake_live && !busy)
+  else $error("lny_cfg_tap: capture answered from a copy younger than the reset takes to show");
+
+  assert property (@(posedge tck_i) disable iff (!trst_ni)
+      deliver |-> (dr_capture[AckBits+:RegDataBits] == answer_data_q) &&
+      (dr_capture[AckBits-1:0] == ((answer_fault_q || lost_q) ? AckFault : AckOk)))
+  else $error("lny_cfg_tap: capture answer not taken from the TCK copy");
 
 endmodule

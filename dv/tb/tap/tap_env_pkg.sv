@@ -8,14 +8,19 @@ package tap_env_pkg;
 
   // The global block answers a few cycles after it gets the bus, which an
   // APB access to a slow unit can hold for up to 64 cycles. We give it 120
-  // core cycles, and the acknowledge four TCK cycles to return, before a
-  // capture must stop answering WAIT.
+  // core cycles, and the answer six TCK cycles to return, before a capture
+  // must stop answering WAIT.
   localparam realtime GlobalAnswerPs = 120 * CorePeriodPs;
-  localparam realtime HandshakePs = 4 * 2 * TckHalfPs;
+  localparam realtime HandshakePs = 6 * 2 * TckHalfPs;
 
   // After a core reset the TAP takes Update-DR from this TCK rising edge
   // after the release on, at 384 MHz and 50 MHz
   localparam int ReadyRises = 4;
+
+  // The TAP logic sees a core reset at the second TCK rising edge after it
+  // starts. A capture at one of the first two answers as if there were no
+  // reset.
+  localparam int SeenRises = 2;
 
   localparam int ScanBits = 256;
 
@@ -243,8 +248,11 @@ package tap_env_pkg;
     tap_access_t flight     [Taps];
     logic        fault      [Taps];
     logic        lost       [Taps];
-    logic        lost_before[Taps];
-    bit          owed_at_reset[Taps];
+    tap_access_t before_flight[Taps];
+    logic        before_fault[Taps];
+    logic        before_lost[Taps];
+    logic [31:0] before_read_data[Taps];
+    int          stale_captures;
     logic [31:0] read_data  [Taps];
     logic [31:0] scratch    [Taps];
     logic [31:0] idcode     [Taps];
@@ -271,6 +279,7 @@ package tap_env_pkg;
       log_index = 0;
       tap_accesses = 0;
       ignored_in_reset = 0;
+      stale_captures = 0;
       strict_log = 1'b1;
       foreach (acks[i]) acks[i] = 0;
       ack_points = new();
@@ -278,8 +287,10 @@ package tap_env_pkg;
         flight[t] = '{default: 0};
         fault[t] = 1'b0;
         lost[t] = 1'b0;
-        lost_before[t] = 1'b0;
-        owed_at_reset[t] = 1'b0;
+        before_flight[t] = '{default: 0};
+        before_fault[t] = 1'b0;
+        before_lost[t] = 1'b0;
+        before_read_data[t] = '0;
         read_data[t] = '0;
         scratch[t] = '0;
         apb_active[t] = 1'b0;
@@ -300,14 +311,17 @@ package tap_env_pkg;
 
     // A core reset loses the access in flight and clears FAULT, the read
     // data and the global registers. An answer still owed to the debugger
-    // is lost with it, which the TAP keeps as its own FAULT.
+    // is lost with it, which the TAP keeps as its own FAULT. The state before
+    // the reset is kept for captures that come before the TAP sees it.
     function void core_reset(int tile);
       process_log();
       reset_start[tile] = $realtime;
       reset_end[tile] = 1.0e18;
       scratch[tile] = '0;
-      lost_before[tile] = lost[tile];
-      owed_at_reset[tile] = flight[tile].active;
+      before_flight[tile] = flight[tile];
+      before_fault[tile] = fault[tile];
+      before_lost[tile] = lost[tile];
+      before_read_data[tile] = read_data[tile];
       if (flight[tile].active) lost[tile] = 1'b1;
       flight[tile].active = 1'b0;
       fault[tile] = 1'b0;
@@ -342,10 +356,21 @@ package tap_env_pkg;
       return rises_after_release(tile, update_time, 1'b0) < ReadyRises;
     endfunction
 
-    // 0: ready, 1: in reset or not ready, 2: may still answer WAIT
+    // TCK rising edges after the start of the last core reset, up to a time
+    function int rises_after_start(int tile, realtime upto);
+      int count = 0;
+      for (int i = tck_rises.size() - 1; i >= 0 && tck_rises[i] > reset_start[tile]; i--) begin
+        if (tck_rises[i] <= upto) count++;
+      end
+      return count;
+    endfunction
+
+    // 0: ready, 1: in reset or not ready, 2: may still answer WAIT, 3: the
+    // TAP logic has not yet seen the reset
     function int capture_in_reset(int tile, realtime capture_time);
       int rises;
       if (reset_start[tile] < 0 || capture_time < reset_start[tile]) return 0;
+      if (rises_after_start(tile, capture_time) <= SeenRises) return 3;
       if (capture_time < reset_end[tile]) return 1;
       rises = rises_after_release(tile, capture_time, 1'b1);
       return rises <= ReadyRises ? 1 : rises == ReadyRises + 1 ? 2 : 0;
@@ -469,11 +494,6 @@ package tap_env_pkg;
     function logic [2:0] capture(int tile, logic [CfgaccBits-1:0] captured, realtime capture_time);
       logic [2:0] ack;
       logic [31:0] data;
-      logic result_fault;
-      logic result_lost;
-      logic [31:0] result_data;
-      bit may_wait;
-      bit must_wait;
       int in_reset;
       process_log();
       ack = captured[2:0];
@@ -486,24 +506,52 @@ package tap_env_pkg;
         fail($sformatf("tile %0d: capture bits 47:35 %h", tile, captured[47:35]));
       end
 
-      // A capture taken before a core reset but checked after it. If it
-      // gave the answer owed, the reset lost nothing.
-      if (capture_time < reset_start[tile] && !flight[tile].active && $realtime > reset_start[tile]) begin
-        if (owed_at_reset[tile] && ack != AckWait) begin
-          lost[tile] = lost_before[tile];
-          owed_at_reset[tile] = 1'b0;
-        end
+      // A capture that the TAP logic took before it saw the last core reset,
+      // checked against the state before that reset. One that gives the owed
+      // answer leaves nothing for the reset to lose.
+      in_reset = capture_in_reset(tile, capture_time);
+      if (in_reset == 3 || (capture_time < reset_start[tile] && $realtime > reset_start[tile])) begin
+        tap_access_t after_flight;
+        logic after_fault;
+        logic after_lost;
+        logic [31:0] after_read_data;
+        if (in_reset == 3) stale_captures++;
+        after_flight = flight[tile];
+        after_fault = fault[tile];
+        after_lost = lost[tile];
+        after_read_data = read_data[tile];
+        flight[tile] = before_flight[tile];
+        fault[tile] = before_fault[tile];
+        lost[tile] = before_lost[tile];
+        read_data[tile] = before_read_data[tile];
+        judge(tile, ack, data, capture_time);
+        before_flight[tile] = flight[tile];
+        before_fault[tile] = fault[tile];
+        before_lost[tile] = lost[tile];
+        before_read_data[tile] = read_data[tile];
+        lost[tile] = before_flight[tile].active ? after_lost : before_lost[tile];
+        flight[tile] = after_flight;
+        fault[tile] = after_fault;
+        read_data[tile] = after_read_data;
         return ack;
       end
-
-      in_reset = capture_in_reset(tile, capture_time);
       if (in_reset == 1 || (in_reset == 2 && ack == AckWait)) begin
         if (ack != AckWait || data !== '0) begin
           fail($sformatf("tile %0d: ack %b data %h while the TAP side is in reset", tile, ack, data));
         end
         return ack;
       end
+      judge(tile, ack, data, capture_time);
+      return ack;
+    endfunction
 
+    // The answer of a capture against the model's state, which it updates
+    function void judge(int tile, logic [2:0] ack, logic [31:0] data, realtime capture_time);
+      logic result_fault;
+      logic result_lost;
+      logic [31:0] result_data;
+      bit may_wait;
+      bit must_wait;
       may_wait = 1'b0;
       must_wait = 1'b0;
       result_fault = fault[tile];
@@ -530,12 +578,12 @@ package tap_env_pkg;
 
       if (ack == AckWait && (must_wait || may_wait)) begin
         if (data !== '0) fail($sformatf("tile %0d: WAIT with data %h", tile, data));
-        return ack;
+        return;
       end
       if (must_wait) begin
         fail($sformatf("tile %0d: ack %b before the access to word %h completed", tile, ack,
                        flight[tile].word[45:32]));
-        return ack;
+        return;
       end
       if (ack != ((result_fault || result_lost) ? AckFault : AckOk)) begin
         fail($sformatf("tile %0d: ack %b, expected %b (FAULT %b, lost access %b)", tile, ack,
@@ -548,7 +596,6 @@ package tap_env_pkg;
       fault[tile] = result_fault;
       lost[tile] = result_lost;
       read_data[tile] = result_data;
-      return ack;
     endfunction
 
     // Update-DR of the same scan. It is ignored after a WAIT capture. One
