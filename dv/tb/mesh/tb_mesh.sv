@@ -372,6 +372,14 @@ module tb_mesh
         .rst_no (rst_n[t]),
         .phase_o()
     );
+
+    // PHY codes that follow a moved clock, a little after the tile's edge
+    always @(posedge clk[t]) begin
+      if (clock_moved) begin
+        #1;
+        for (int p = 0; p < MeshPorts; p++) link_phase[t][p] = phase_code(t, p);
+      end
+    end
 `else
     tb_mesh_clock u_clock (
         .tile_i (t),
@@ -509,6 +517,22 @@ module tb_mesh
               force u_mesh.link_wires[t][p] = word;
               #(Period / 2);
               release u_mesh.link_wires[t][p];
+            end
+          end
+        end
+
+        // Every wire held low while a test asks for it. The forwarded
+        // clock runs on.
+        initial begin
+          bit low;
+          low = 0;
+          wait (map_ready);
+          forever begin
+            @(posedge clk[t]);
+            if (low_link.exists(4 * t + p) != low) begin
+              low = !low;
+              if (low) force u_mesh.link_wires[t][p] = '0;
+              else release u_mesh.link_wires[t][p];
             end
           end
         end

@@ -12,13 +12,19 @@ module tb_mesh_clock
     output logic [MeshPorts-1:0][PhaseBits-1:0] phase_o
 );
 
+  // A move that a test asks for stretches or shrinks the low half
   initial begin
+    int low_ps;
     clk_o = 1'b0;
     phase_o = '0;
     wait (clocks_ready);
     for (int p = 0; p < MeshPorts; p++) phase_o[p] = phase_code(tile_i, p);
     #(clock_phase[tile_i] + 1);
-    forever #(HalfPeriod) clk_o = ~clk_o;
+    forever begin
+      low_ps = HalfPeriod + clock_step(tile_i);
+      #(low_ps) clk_o = 1'b1;
+      #(HalfPeriod) clk_o = 1'b0;
+    end
   end
 
   // Dead tiles stay in reset. A live tile may be reset once under traffic.
@@ -68,12 +74,12 @@ module tb_mesh_clock
     end
   end
 
-  // PHY codes that follow a drifting flight, and the test's per-edge hook,
-  // a little after the clock edge
+  // PHY codes that follow a drifting flight or a moved clock, and the
+  // test's per-edge hook, a little after the clock edge
   always @(posedge clk_o) begin
     bit drifting;
     bit hook;
-    drifting = drift_ps.num() > 0;
+    drifting = drift_ps.num() > 0 || clock_moved;
     hook = test != null && test.tile_edges && rst_no;
     if (drifting || hook) begin
       #1;

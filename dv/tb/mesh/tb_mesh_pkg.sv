@@ -99,7 +99,8 @@ package tb_mesh_pkg;
 
   // Test hooks: directed requests, SRAM ports held not ready, tiles that
   // random traffic avoids, corrupted and stuck links, a hold on new
-  // requests, a reset started by the test and the flight asymmetry
+  // requests, link directions with every wire held low, a reset started
+  // by the test and the flight asymmetry
   bit          sram_hold     [int];
   bit          sram_hold_reads[int];
   int          sram_reads_taken[int];
@@ -108,6 +109,7 @@ package tb_mesh_pkg;
   bit          corrupt_link  [int];
   bit          stuck_link    [int];
   bit          stop_traffic;
+  bit          low_link      [int];
   bit          reset_by_test;
   bit          reset_now;
   int          flight_skew = -1;
@@ -767,6 +769,25 @@ package tb_mesh_pkg;
   // Extra flight of an inbound link under drift, in ps
   function automatic int drift_of(int tile, int port);
     return drift_ps.exists(4 * tile + port) ? drift_ps[4*tile+port] : 0;
+  endfunction
+
+  // Tile clocks that a test moves: each rising edge comes clock_rate ps
+  // later than a period after the last one, until clock_left ps are done.
+  // The tile's links move with it, and the PHY codes follow from then on.
+  int clock_rate [int];
+  int clock_left [int];
+  bit clock_moved;
+
+  function automatic int clock_step(int tile);
+    int step;
+    if (!clock_left.exists(tile) || clock_left[tile] == 0) return 0;
+    step = clock_rate[tile];
+    if ((clock_left[tile] > 0) != (step > 0) || step == 0) step = (clock_left[tile] > 0) ? 1 : -1;
+    if ((step > 0) ? step > clock_left[tile] : step < clock_left[tile]) step = clock_left[tile];
+    clock_left[tile] -= step;
+    clock_phase[tile] = (clock_phase[tile] + step + Period) % Period;
+    clock_moved = 1;
+    return step;
   endfunction
 
   function automatic int mix(int a, int b);

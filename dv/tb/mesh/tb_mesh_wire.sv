@@ -1,4 +1,4 @@
-// One direction of a link: flight, dead link, stuck wire and bit flips
+// One direction of a link: flight, dead link, wires held low, stuck wire and bit flips
 
 `timescale 1ps / 1ps
 
@@ -37,9 +37,9 @@ module tb_mesh_wire
   // Every change of the fault state toggles modified, so that the data line
   // waits on two signals rather than on five wide ones
   function automatic void take_state();
-    if (dead == agent.dead && stuck_set == agent.stuck_set && stuck_clear == agent.stuck_clear)
-      return;
-    dead = agent.dead;
+    bit low = agent.dead || low_link.exists(4 * tile_i + port_i);
+    if (dead == low && stuck_set == agent.stuck_set && stuck_clear == agent.stuck_clear) return;
+    dead = low;
     stuck_set = agent.stuck_set;
     stuck_clear = agent.stuck_clear;
     modified = ~modified;
