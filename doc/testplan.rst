@@ -320,6 +320,22 @@ Plusargs
        test sets it).
    * - ``+drift=N``
      - total drift of the drift test in ps
+   * - ``+root=N``, ``+drift_tile=N``, ``+episodes=N``,
+       ``+drift_rate=N``, ``+drift_steps=N``, ``+settle=N``, ``+busy``
+     - root and drifting tile of ``time_drift``, its episodes, the move in
+       ps a cycle (signed, below one code step, drawn as 1 or 2 either way
+       when not given), the code steps of each move (34), the cycles from
+       the end of a move to the checks (800), and best-effort traffic
+       throughout
+   * - ``+repair=N``, ``+repairs=N``, ``+repair_from=N``,
+       ``+repair_to=N``, ``+repair_step=N``, ``+repair_late=N``,
+       ``+repair_tile=N``, ``+repair_port=N``, ``+crc_limit``,
+       ``+watch=N``
+     - repair times of ``link_repair`` in cycles after the link-down:
+       one alone, or N - 1 drawn in [from, to] (or every step from them)
+       and one late one (0 for none). The receiving end and port, the
+       keep retrain by CRC_LIMIT, and how long a stuck link is watched
+       before it is relinked (6,000).
    * - ``+saturation_map=PATH``, ``+loads=A,B,...``, ``+warm=N``,
        ``+window=N``
      - second map, offered loads, settling and measurement cycles of each
@@ -459,6 +475,21 @@ Mesh tests
        both ends must show traffic on the link again.
      - Link-down (:doc:`link`)
      - see the runs table
+   * - ``link_repair``
+     - every data wire into one end of an idle link held low, the
+       forwarded clock running, until both ends are down (with
+       ``+crc_limit``, CRC_LIMIT 4 starts a keep retrain first). The wires
+       are healthy again a set number of cycles after the receiver's
+       logged LINK_DOWN (or RETRAIN), by default three times between 940
+       and 1,020 cycles and once between 2,020 and 2,044, near its step
+       time-outs. Both ends must be up within 2,048 cycles of each repair,
+       one step time-out plus a training on healthy wires, with no
+       register write. A stuck link is brought back by clearing and setting
+       CONTROL.enable before the next repair. Software then clears both
+       masks one drain interval after the last link-down, and AXI traffic
+       must cross the link both ways intact.
+     - Training and Link-down (:doc:`link`)
+     - see the runs table
    * - ``retrain_reset``
      - a keep retrain started on one link of a tile under traffic, and the
        tile's core reset while a STATUS read shows it running. The
@@ -492,6 +523,20 @@ Mesh tests
        keep retrain of an inner link. Prints the largest difference and
        fails above one.
      - Time base (:doc:`time`), DR-11, R2-4, time-base target
+     - see the runs table
+   * - ``time_drift``
+     - flood from a random root with CUT 128, then one other tile's
+       clock moves 1 or 2 ps a cycle, either way, until it has moved 34
+       code steps (1,384 ps), with its links' data and forwarded clocks
+       and every PHY code following. Each end of every link at that tile
+       must make one keep retrain and be up again. 800 cycles after the
+       move every router's PHASE must lie within its phase error of its
+       true phase and every counter is sampled at every tile edge over a
+       window, where the largest difference must be one and each counter
+       must match the window rule. The same is checked after sync and
+       after each of several episodes. Clock phases that would come
+       within a tile's phase error of the cut are drawn again.
+     - Retrain (:doc:`time`), Drift (:doc:`link`), time-base target
      - see the runs table
    * - ``time_reset``
      - core reset of a tile two hops from the root as a flood starts,

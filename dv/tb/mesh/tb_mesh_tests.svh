@@ -1,5 +1,8 @@
 // Test selection by +test=NAME
 
+`include "tb_mesh_test_time_drift.svh"
+`include "tb_mesh_test_link_repair.svh"
+
 function automatic mesh_test make_test(string name);
   case (name)
     "smoke": begin
@@ -140,6 +143,14 @@ function automatic mesh_test make_test(string name);
     end
     "write_rate": begin
       write_rate_test test = new();
+      return test;
+    end
+    "time_drift": begin
+      time_drift_test test = new();
+      return test;
+    end
+    "link_repair": begin
+      link_repair_test test = new();
       return test;
     end
     default: return null;

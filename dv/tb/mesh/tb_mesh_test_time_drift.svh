@@ -1,0 +1,262 @@
+// Time base after a tile clock drifts past half a cycle and its links retrain
+
+class time_drift_test extends time_base_test;
+  localparam int DriftLimit = 32;
+  localparam int StepPs = (Period + 63) / 64;
+
+  int drift_tile = -1;
+  int episodes = 1;
+  int steps = 34;
+  int settle = 800;
+  bit busy;
+  int rates[$];
+  int amounts[$];
+  int redraws;
+
+  // Link ends at the drifting tile, as the model's codes move
+  int end_tile[$];
+  int end_port[$];
+  int end_link[$];
+  int last_code[$];
+  int model_moved[$];
+  int flagged_at[int];
+
+  virtual function void configure();
+    txns_per_tile = 0;
+    load_permille = 100;
+    busy = $test$plusargs("busy");
+    if (busy) txns_per_tile = 1 << 30;
+  endfunction
+
+  virtual function void prepare();
+    int value;
+    int fixed_rate = 0;
+    void'($value$plusargs("window=%d", window));
+    void'($value$plusargs("episodes=%d", episodes));
+    void'($value$plusargs("drift_steps=%d", steps));
+    void'($value$plusargs("settle=%d", settle));
+    void'($value$plusargs("drift_rate=%d", fixed_rate));
+    if (fixed_rate <= -StepPs || fixed_rate >= StepPs)
+      $fatal(1, "+drift_rate=%0d must stay below one code step (%0d ps) a cycle", fixed_rate,
+             StepPs);
+    if (steps <= DriftLimit || steps >= 2 * DriftLimit)
+      $fatal(1, "+drift_steps=%0d must pass half a cycle once, 33 to 63", steps);
+
+    setup_model();
+    root = $urandom % tiles;
+    if ($value$plusargs("root=%d", value)) root = value;
+    do drift_tile = $urandom % tiles; while (drift_tile == root);
+    if ($value$plusargs("drift_tile=%d", value)) drift_tile = value;
+    if (!map.tile_alive(root) || !map.tile_alive(drift_tile) || root == drift_tile)
+      $fatal(1, "root %0d and drifting tile %0d must be two live tiles", root, drift_tile);
+    time_model.root = root;
+    measure_distances();
+
+    // Rate and direction of every episode, 1 or 2 ps a cycle unless +drift_rate says
+    for (int e = 0; e < episodes; e++) begin
+      int rate = (fixed_rate != 0) ? fixed_rate : ((($urandom % 2) ? 1 : -1) * (1 + $urandom % 2));
+      rates.push_back(rate);
+      amounts.push_back(((rate > 0) ? 1 : -1) * ((steps * Period + 63) / 64));
+    end
+
+    // The cut stays at 128, so tile phases that come near it before or after
+    // a drift are drawn again. The bound on counters holds only for phases
+    // farther from the cut than the phase error.
+    while (!phases_clear()) begin
+      redraws++;
+      if (redraws > 200) $fatal(1, "no clock phases keep clear of the cut");
+      for (int t = 0; t < tiles; t++) clock_phase[t] = mix(seed + 100 + redraws, t) % Period;
+      for (int t = 0; t < tiles; t++)
+        time_model.clock_edge[t] = (clock_phase[t] + 1 + Period / 2) % Period;
+    end
+    $display("time_drift: root %0d, tile %0d drifts in %0d episodes of %0d code steps, clock phases drawn %0d more times",
+             root, drift_tile, episodes, steps, redraws);
+  endfunction
+
+  // Every tile more than its phase error and two code steps from the cut,
+  // before the drift and after each episode
+  function bit phases_clear();
+    int offset = 0;
+    for (int stage = 0; stage <= episodes; stage++) begin
+      if (stage > 0) offset += amounts[stage-1];
+      for (int t = 0; t < tiles; t++) begin
+        int edge_time = time_model.clock_edge[t] + ((t == drift_tile) ? offset : 0);
+        int gap = ((edge_time - time_model.clock_edge[root]) % Period + 2 * Period) % Period -
+            time_model.cut_time();
+        if (t == root || !map.tile_alive(t)) continue;
+        if (gap < 0) gap = -gap;
+        if (Period - gap < gap) gap = Period - gap;
+        if (gap <= time_model.hop_error * time_model.distance[t] + 2 * StepPs) return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  virtual task setup();
+    bit none[int];
+    // Bring-up flooded from the centre tile, which gives up the root here
+    if (centre_tile() != root) write_register(centre_tile(), RegTimeRoot, 32'h0);
+    write_register(root, RegTimeRoot, 32'h1);
+    wait_generation("after the flood");
+    check_phases_within(0, none);
+  endtask
+
+  virtual task stimulus();
+    longint seen;
+    sample_window(window, "after sync", seen);
+    for (int e = 0; e < episodes; e++) drift_episode(e);
+    done = 1;
+    stop_traffic = 1;
+  endtask
+
+  task drift_episode(int episode);
+    int        links = 0;
+    int        parent;
+    int        residual = 0;
+    int        moved;
+    int        retrains_before[$];
+    bit        extra[int];
+    reg_data_t value;
+    longint    start = cycle;
+    longint    seen;
+
+    // Trained codes and retrain counts of both ends of every link at the tile
+    end_tile.delete();
+    end_port.delete();
+    end_link.delete();
+    last_code.delete();
+    model_moved.delete();
+    flagged_at.delete();
+    for (int port = 0; port < MeshPorts; port++) begin
+      int next = map.neighbour(drift_tile, port);
+      if (next < 0 || !map.link_alive(drift_tile, port)) continue;
+      for (int side = 0; side < 2; side++) begin
+        end_tile.push_back(side ? next : drift_tile);
+        end_port.push_back(side ? (port ^ 2) : port);
+        end_link.push_back(port);
+        read_register(end_tile[$], link_register(end_port[$], 'h05), value);
+        last_code.push_back(int'(value[5:0]));
+        model_moved.push_back(0);
+        read_register(end_tile[$], link_register(end_port[$], 'h12), value);
+        retrains_before.push_back(int'(value));
+      end
+      links++;
+    end
+    read_register(drift_tile, RegTimeStatus, value);
+    parent = int'(value[10:8]);
+
+    // The clock moves, and we note how far it had moved when the model's
+    // code first passed half a cycle on each link, where its retrain starts
+    $display("cycle %0d: episode %0d, tile %0d clock moves %0d ps at %0d ps a cycle", cycle,
+             episode, drift_tile, amounts[episode], rates[episode]);
+    clock_rate[drift_tile] = rates[episode];
+    clock_left[drift_tile] = amounts[episode];
+    while (clock_left[drift_tile] != 0) begin
+      wait_cycles(1);
+      follow_codes(amounts[episode] - clock_left[drift_tile]);
+    end
+    time_model.clock_edge[drift_tile] = (clock_phase[drift_tile] + 1 + Period / 2) % Period;
+    $display("cycle %0d: clock of tile %0d moved by %0d ps in %0d cycles", cycle, drift_tile,
+             amounts[episode], cycle - start);
+
+    // A link's offset and the fresh sync carry the phase from the start of
+    // its retrain, a few cycles after the flag, so later moves widen the bound
+    for (int port = 0; port < MeshPorts; port++) begin
+      if (map.neighbour(drift_tile, port) < 0 || !map.link_alive(drift_tile, port)) continue;
+      if (!flagged_at.exists(port)) begin
+        fail($sformatf("episode %0d: no code of link %0d %s passed half a cycle", episode,
+                       drift_tile, port_name(port)));
+        continue;
+      end
+      moved = amounts[episode] - flagged_at[port];
+      if (moved < 0) moved = -moved;
+      moved += 8 * ((rates[episode] < 0) ? -rates[episode] : rates[episode]);
+      if (moved > residual) residual = moved;
+    end
+    if (parent < MeshPorts && !flagged_at.exists(parent))
+      fail($sformatf("episode %0d: the parent link %s of tile %0d never passed half a cycle",
+                     episode, port_name(parent), drift_tile));
+
+    wait_cycles(settle);
+    check_retrains(episode, retrains_before);
+    wait_generation($sformatf("after drift episode %0d", episode));
+
+    // The drifting tile and the routers below it on the flood tree
+    for (int t = 0; t < tiles; t++) begin
+      int here = t;
+      for (int hop = 0; hop < tiles && here != root && here >= 0; hop++) begin
+        reg_data_t status;
+        if (here == drift_tile) begin
+          extra[t] = 1;
+          break;
+        end
+        read_register(here, RegTimeStatus, status);
+        if (status[10:8] >= MeshPorts) break;
+        here = map.neighbour(here, int'(status[10:8]));
+      end
+    end
+    check_phases_within((residual * 256 + Period - 1) / Period, extra);
+    sample_window(window, $sformatf("after drift episode %0d", episode), seen);
+  endtask
+
+  // Model codes of every end since its training, unwrapped
+  function void follow_codes(int moved_ps);
+    foreach (end_tile[i]) begin
+      int code = int'(phase_code(end_tile[i], end_port[i]));
+      int difference = (code - last_code[i] + 64) % 64;
+      if (difference >= 32) difference -= 64;
+      model_moved[i] += difference;
+      last_code[i] = code;
+      if ((model_moved[i] > DriftLimit || model_moved[i] < -DriftLimit) &&
+          !flagged_at.exists(end_link[i]))
+        flagged_at[end_link[i]] = moved_ps;
+    end
+  endfunction
+
+  // One keep retrain at each end, no link-down, and every link up again
+  task check_retrains(int episode, int counts[$]);
+    foreach (end_tile[i]) begin
+      reg_data_t retrains;
+      reg_data_t status;
+      read_register(end_tile[i], link_register(end_port[i], 'h12), retrains);
+      read_register(end_tile[i], link_register(end_port[i], 'h03), status);
+      $display("episode %0d: tile %0d %s RETRAINS %0d (%0d before), STATUS %h", episode,
+               end_tile[i], port_name(end_port[i]), retrains, counts[i], status);
+      if (int'(retrains) != counts[i] + 1)
+        fail($sformatf("tile %0d %s: %0d retrains in drift episode %0d, expected 1", end_tile[i],
+                       port_name(end_port[i]), int'(retrains) - counts[i], episode));
+      if (status[3])
+        fail($sformatf("tile %0d %s: the link went down in drift episode %0d, STATUS %h",
+                       end_tile[i], port_name(end_port[i]), episode, status));
+      if (!status[0] || status[1] || !status[11])
+        fail($sformatf("tile %0d %s: not up after its keep retrain, STATUS %h", end_tile[i],
+                       port_name(end_port[i]), status));
+    end
+  endtask
+
+  // PHASE of every router against its true phase, with the bound of the
+  // flood tree and, for the tiles marked, a wider one. All are printed
+  // before any is judged.
+  task check_phases_within(int widen, bit marked[int]);
+    int seen[int];
+    int wanted[int];
+    int tolerance[int];
+    for (int t = 0; t < tiles; t++) begin
+      reg_data_t value;
+      if (!map.tile_alive(t)) continue;
+      read_register(t, RegTimePhase, value);
+      seen[t] = int'(signed'(value));
+      wanted[t] = (time_model.phase(t) * 256) / Period;
+      tolerance[t] = 2 + (time_model.hop_error * time_model.distance[t] * 256) / Period;
+      if (marked.exists(t)) tolerance[t] += widen;
+      $display("tile %0d: PHASE %0d/256, true phase %0d ps (%0d/256), %0d hops, bound %0d/256", t,
+               seen[t], time_model.phase(t), wanted[t], time_model.distance[t], tolerance[t]);
+    end
+    foreach (seen[t]) begin
+      if (time_model.near_cut(t)) continue;
+      if (seen[t] - wanted[t] > tolerance[t] || wanted[t] - seen[t] > tolerance[t])
+        fail($sformatf("tile %0d: PHASE %0d/256, its true phase is %0d/256 (%0d hops from the root)",
+                       t, seen[t], wanted[t], time_model.distance[t]));
+    end
+  endtask
+endclass
