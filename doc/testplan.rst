@@ -531,11 +531,14 @@ Mesh tests
        and every PHY code following. Each end of every link at that tile
        must make one keep retrain and be up again. 800 cycles after the
        move every router's PHASE must lie within its phase error of its
-       true phase and every counter is sampled at every tile edge over a
-       window, where the largest difference must be one and each counter
-       must match the window rule. The same is checked after sync and
-       after each of several episodes. Clock phases that would come
-       within a tile's phase error of the cut are drawn again.
+       true phase, widened at the moved tile and below it on the flood
+       tree by the move made after its links' retrains began. Every
+       counter is sampled at every tile edge over a window, where the
+       largest difference must be one and each counter must match the
+       window rule. The same is checked after sync and after each of
+       several episodes. Clock phases that would come within a tile's
+       phase error, two code steps and eight cycles of the move of the
+       cut are drawn again.
      - Retrain (:doc:`time`), Drift (:doc:`link`), time-base target
      - see the runs table
    * - ``time_reset``

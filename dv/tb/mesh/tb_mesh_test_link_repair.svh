@@ -2,6 +2,7 @@
 
 class link_repair_test extends timed_test;
   localparam int StepLimit = 1024;
+  // Below RETRY_LIMIT (8), or the rewinds take the link down first
   localparam int CrcLimit = 4;
   localparam int DownLimit = 400;
   localparam int RelinkLimit = 6000;
@@ -11,9 +12,10 @@ class link_repair_test extends timed_test;
   // Healthy wires bring the link up within this many cycles of the repair.
   // The step that runs at the repair ends within one step time-out, by the
   // time-out at the latest. A training on healthy wires then takes a few
-  // hundred cycles (32 PATTERN messages of each polarity, ten MAP indices,
-  // two RTT round trips of at most 28 cycles, eight DONE cycles, 32 idle
-  // words and the reload), which a second step time-out covers.
+  // hundred cycles (32 PATTERN messages of each polarity, ten MAP indices
+  // or six in the small build, two RTT round trips of at most 28 cycles,
+  // eight DONE cycles, 32 idle words and the reload), which a second step
+  // time-out covers.
   localparam int UpBound = 2 * StepLimit;
 
   int     receiver = -1;

@@ -73,10 +73,15 @@ class time_drift_test extends time_base_test;
              root, drift_tile, episodes, steps, redraws);
   endfunction
 
-  // Every tile more than its phase error and two code steps from the cut,
-  // before the drift and after each episode
+  // Every tile farther from the cut than its phase error, two code steps
+  // and eight cycles of the move, before the drift and after each episode
   function bit phases_clear();
     int offset = 0;
+    int fastest = 0;
+    foreach (rates[e]) begin
+      if (rates[e] > fastest) fastest = rates[e];
+      if (-rates[e] > fastest) fastest = -rates[e];
+    end
     for (int stage = 0; stage <= episodes; stage++) begin
       if (stage > 0) offset += amounts[stage-1];
       for (int t = 0; t < tiles; t++) begin
@@ -86,7 +91,8 @@ class time_drift_test extends time_base_test;
         if (t == root || !map.tile_alive(t)) continue;
         if (gap < 0) gap = -gap;
         if (Period - gap < gap) gap = Period - gap;
-        if (gap <= time_model.hop_error * time_model.distance[t] + 2 * StepPs) return 0;
+        if (gap <= time_model.hop_error * time_model.distance[t] + 2 * StepPs + 8 * fastest)
+          return 0;
       end
     end
     return 1;
@@ -110,7 +116,6 @@ class time_drift_test extends time_base_test;
   endtask
 
   task drift_episode(int episode);
-    int        links = 0;
     int        parent;
     int        residual = 0;
     int        moved;
@@ -140,7 +145,6 @@ class time_drift_test extends time_base_test;
         read_register(end_tile[$], link_register(end_port[$], 'h12), value);
         retrains_before.push_back(int'(value));
       end
-      links++;
     end
     read_register(drift_tile, RegTimeStatus, value);
     parent = int'(value[10:8]);
