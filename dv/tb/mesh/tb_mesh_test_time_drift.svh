@@ -118,6 +118,7 @@ class time_drift_test extends time_base_test;
   task drift_episode(int episode);
     int        parent;
     int        residual = 0;
+    int        lag = 0;
     int        moved;
     int        retrains_before[$];
     bit        extra[int];
@@ -148,6 +149,17 @@ class time_drift_test extends time_base_test;
     end
     read_register(drift_tile, RegTimeStatus, value);
     parent = int'(value[10:8]);
+
+    // The last episode's retrains measured their codes while the clock was
+    // still moving, so the codes may already sit a step or two off. The move
+    // is made longer by that much, so that it still passes half a cycle when
+    // it goes back the other way.
+    follow_codes(0);
+    foreach (model_moved[i]) begin
+      int behind = (model_moved[i] < 0) ? -model_moved[i] : model_moved[i];
+      if (behind > lag) lag = behind;
+    end
+    amounts[episode] += ((amounts[episode] > 0) ? 1 : -1) * lag * StepPs;
 
     // The clock moves, and we note how far it had moved when the model's
     // code first passed half a cycle on each link, where its retrain starts
