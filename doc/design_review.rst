@@ -6,9 +6,11 @@ it, working concrete cases through it step by step. A second reading of
 the plan added the cases R2-1 to R2-6, the table-commit model added
 M-6, and an 8x8 mesh run added T-1. A review of the fix of T-1, from
 the documents alone, added T-2 to T-6. A review of the revised write
-ordering, crossing margin and layout plan added DR-21 to DR-25. Every
-row names the test or run that covers it. A row whose test is not yet
-written says so, and the README's known-issues list carries it.
+ordering, crossing margin and layout plan added DR-21 to DR-25.
+Directed tests at the ports of the router and of a 2x2 mesh after
+release 1.0 added P-1 to P-5. Every row names the test or run that
+covers it. A row whose test is not yet written says so, and the
+README's known-issues list carries it.
 
 .. list-table::
    :header-rows: 1
@@ -471,3 +473,69 @@ written says so, and the README's known-issues list carries it.
      - The link-down wins, and only a change of enable from 0 to 1 starts
        a training (:doc:`regs_link`).
      - not covered by a test
+   * - P-1
+     - Wires into one end of an idle link fail and are repaired about 950
+       cycles after the link-down, just before that end's step time-out.
+       It restarts PATTERN but keeps a ready flag from the neighbour's
+       messages sent before the neighbour's own restart, advances on it,
+       meets the neighbour's PATTERN message without ready and is sent
+       back. The two ends throw each other back every 69 cycles and the
+       link never comes up. A keep retrain started by CRC_LIMIT and a
+       CONTROL retrain after a failed keep retrain do the same.
+     - high
+     - A side advances only on the ready flag of the neighbour's last
+       valid training message, so a restart of either end withdraws the
+       ready at once (:doc:`link`, Training).
+     - link test ``repair`` (down, limit and failed modes, both builds);
+       mesh test ``link_repair`` (2x2)
+   * - P-2
+     - A tile's clock drifts by 34 code steps and its links make their
+       drift retrains. The tile recomputes its parent's fresh sync but
+       keeps its old φ because its whole-cycle time is unchanged, and a
+       child whose link trained first takes a time from that stale φ and
+       a new generation, so a later correction is not new to it. Counters
+       end up two cycles apart.
+     - high
+     - A router recomputes every sync of its own generation from its
+       parent and takes it when the time or φ changes, keeps its
+       generation and forwards the change down the flood tree. Only a
+       flood starts a generation (:doc:`time`, Retrain).
+     - time test ``drift`` (3x3 grid, both orders of training); mesh test
+       ``time_drift`` (2x2, one and three episodes)
+   * - P-3
+     - RESERVE is 0 for the three request VCs and 1 for the others, and
+       INJECT_SHARED is the buffer less their sum (60). The NI still
+       counts two reserved flits per VC and can send 66 request flits
+       into the 64-flit local input, so a buffer slot is handed out twice.
+     - high
+     - The switch gives its reservations to the NI, which counts each
+       VC's own reservation ahead of INJECT_SHARED (:doc:`ni`, Flow
+       control).
+     - NI test ``inject_share`` (both builds); mesh test ``inject_share``
+       (2x2)
+   * - P-4
+     - A core reset falls a few picoseconds before the TCK edge of an
+       Update-DR or a Capture-DR. TCK flops read the asynchronously
+       asserted reset through separate paths, so one can take the access
+       as accepted while another takes no answer as owed, and a capture
+       can answer OK with read data that the reset is clearing. The
+       debugger takes a lost write as done or a cleared read as good.
+     - high
+     - Every TCK flop but the request flop and the ready to the core side
+       sees the core reset through one synchronized copy, and a capture
+       answers only from a TCK copy of the result that has settled past
+       the edges in which a reset at its load would show (:doc:`tap`,
+       Handshake with the core clock).
+     - tap test ``reset_edges`` (both builds) and the TAP's structure
+       assertions. A zero-delay simulation cannot show the race itself
+       (:doc:`testplan_tap`)
+   * - P-5
+     - RESERVE[0] is written so that SHARED_SIZE becomes 0, then written
+       back. The allocator's registered credit flags follow a cycle late
+       and the flag assertion stops the simulation, although no flit is
+       in flight.
+     - low
+     - The flag assertion skips the cycles in which a reservation or the
+       pool size has just changed. The check that no flit leaves without
+       a credit holds in every cycle.
+     - switch test ``reserve_writes`` (both builds)
