@@ -858,6 +858,7 @@ package tb_mesh_pkg;
   `include "tb_mesh_test_drift.svh"
   `include "tb_mesh_test_dr1.svh"
   `include "tb_mesh_test_aged_request.svh"
+  `include "tb_mesh_test_inject_share.svh"
   `include "tests/timed_test.svh"
   `include "tests/time_base.svh"
   `include "tests/time_sync.svh"

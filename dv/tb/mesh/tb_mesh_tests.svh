@@ -118,6 +118,7 @@ function automatic mesh_test make_test(string name);
       mesh_test_aged_request test = new();
       return test;
     end
+    "inject_share": begin mesh_test_inject_share test = new(); return test; end
     "commit_aged_write": begin
       commit_aged_write_test test = new();
       return test;

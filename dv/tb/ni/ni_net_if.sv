@@ -17,6 +17,7 @@ interface ni_net_if #(
   logic             guard_error_valid;
   head_t            guard_error_head;
   logic             guard_error_ready;
+  lny_pkg::vc_occupancy_t reservation;
   logic             epoch;
   logic [lny_pkg::TimeBits-1:0] time_value;
   bit               responses_keep_epoch;

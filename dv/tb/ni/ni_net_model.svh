@@ -78,10 +78,13 @@ class ni_endpoint;
   virtual ni_net_if vif;
   tile_xy_t         tile;
 
-  // Local input buffer as the NI sees it through its credits
-  int               reserve;
-  int               shared_size;
+  // Local input buffer as the NI sees it through its credits. The
+  // reservations stand for the router's RESERVE registers, and a test may
+  // hold back the credits of some VCs as a stalled network would.
+  int               reserve[VcCount];
   int               occupancy[VcCount];
+  bit               credit_hold[VcCount];
+  int               request_peak;
   longint           credit_due[$];
   vc_t              credit_vc[$];
   ni_packet         assembling[VcCount];
@@ -117,9 +120,9 @@ class ni_endpoint;
   endfunction
 
   function void reset_state();
-    reserve     = CFG.reserved_flits;
-    shared_size = BufferFlits - VcCount * CFG.reserved_flits;
+    foreach (reserve[vc]) reserve[vc] = CFG.reserved_flits;
     foreach (occupancy[vc]) occupancy[vc] = 0;
+    foreach (credit_hold[vc]) credit_hold[vc] = 1'b0;
     foreach (eject_credits[vc]) eject_credits[vc] = NiEjectDepth;
     eject_credit_due.delete();
     eject_credit_vc.delete();
@@ -131,10 +134,23 @@ class ni_endpoint;
     guard_queue.delete();
   endfunction
 
+  // Shared pool of the local input, as doc/router.rst gives it
+  function int shared_size();
+    int size = BufferFlits;
+    foreach (reserve[vc]) size -= reserve[vc];
+    return size;
+  endfunction
+
   function int shared_used();
     int used = 0;
-    foreach (occupancy[vc]) if (occupancy[vc] > reserve) used += occupancy[vc] - reserve;
+    foreach (occupancy[vc]) if (occupancy[vc] > reserve[vc]) used += occupancy[vc] - reserve[vc];
     return used;
+  endfunction
+
+  function int held(bit requests_only);
+    int count = 0;
+    foreach (occupancy[vc]) if (!requests_only || vc < int'(VcRspBase)) count += occupancy[vc];
+    return count;
   endfunction
 endclass
 
@@ -266,6 +282,7 @@ class ni_net_model;
       endpoints[i].vif.inject_credit     = '0;
       endpoints[i].vif.guard_error_valid = 1'b0;
       endpoints[i].vif.guard_error_head  = '0;
+      drive_reservations(endpoints[i]);
     end
     forever begin
       @(posedge endpoints[0].vif.clk_i);
@@ -290,9 +307,14 @@ class ni_net_model;
         endpoints[i].vif.inject_credit     = endpoints[i].next_inject_credit;
         endpoints[i].vif.guard_error_valid = endpoints[i].next_guard_valid;
         endpoints[i].vif.guard_error_head  = endpoints[i].next_guard_head;
+        drive_reservations(endpoints[i]);
       end
     end
   endtask
+
+  function void drive_reservations(ni_endpoint endpoint);
+    foreach (endpoint.reserve[vc]) endpoint.vif.reservation[vc] = occupancy_t'(endpoint.reserve[vc]);
+  endfunction
 
   function void sample(ni_endpoint endpoint);
     virtual ni_net_if vif = endpoint.vif;
@@ -307,10 +329,12 @@ class ni_net_model;
       endpoint.last_inject_cycle = cycle;
       endpoint.inject_seen = 1'b1;
       endpoint.occupancy[vc]++;
-      if (endpoint.shared_used() > endpoint.shared_size)
-        fail($sformatf("%s overran the local input buffer on VC %0d (occupancy %0d, shared %0d of %0d)",
-                       endpoint.name, vc, endpoint.occupancy[vc], endpoint.shared_used(),
-                       endpoint.shared_size));
+      if (endpoint.shared_used() > endpoint.shared_size() || endpoint.held(1'b0) > BufferFlits)
+        fail($sformatf("%s overran the local input buffer on VC %0d (occupancy %0d, reserved %0d, shared %0d of %0d, %0d of %0d flits held)",
+                       endpoint.name, vc, endpoint.occupancy[vc], endpoint.reserve[vc],
+                       endpoint.shared_used(), endpoint.shared_size(), endpoint.held(1'b0),
+                       BufferFlits));
+      if (endpoint.held(1'b1) > endpoint.request_peak) endpoint.request_peak = endpoint.held(1'b1);
       endpoint.credit_due.push_back(cycle + ((credit_delay_max > credit_delay_min) ?
                                     $urandom_range(credit_delay_min, credit_delay_max) :
                                     credit_delay_min));
@@ -673,15 +697,20 @@ class ni_net_model;
     virtual ni_net_if vif = endpoint.vif;
     int candidates[$];
 
-    // Credits for the local input buffer, at most one per cycle
-    if (endpoint.credit_due.size() > 0 && endpoint.credit_due[0] <= cycle) begin
+    // Credits for the local input buffer, at most one per cycle, in order
+    // of injection among the VCs not held
+    for (int i = 0; i < endpoint.credit_due.size(); i++) begin
       credit_t credit;
+      if (endpoint.credit_hold[endpoint.credit_vc[i]]) continue;
+      if (endpoint.credit_due[i] > cycle) break;
       credit.valid = 1'b1;
-      credit.vc = endpoint.credit_vc.pop_front();
-      void'(endpoint.credit_due.pop_front());
+      credit.vc = endpoint.credit_vc[i];
+      endpoint.credit_due.delete(i);
+      endpoint.credit_vc.delete(i);
       endpoint.occupancy[credit.vc]--;
       endpoint.next_inject_credit = credit;
       if (trace) $display("%0d %s credit vc %0d", cycle, endpoint.name, credit.vc);
+      break;
     end
 
     // Guard error requests

@@ -1266,6 +1266,80 @@ task automatic test_throughput();
            covered);
 endtask
 
+// Reservations of the local input, written to the model as the router's
+// RESERVE and to INJECT_SHARED as doc/regs_ni.rst asks
+task automatic program_reservations(int tile, int values[VcCount]);
+  int total = 0;
+  foreach (values[vc]) total += values[vc];
+  endpoint[tile].reserve = values;
+  reg_write(tile, RegInjectShared, reg_data_t'(BufferFlits - total));
+endtask
+
+// The router's local input keeps every request flit of NI A, as when the
+// target's SRAM stalls the network, while core A writes 16-beat bursts to
+// tile B. The network model checks each injected flit against the
+// reservations and the shared pool. In the first round the request VCs
+// reserve nothing and the others one flit, and every other write is of one
+// AWID (ordered) and the rest of fresh AWIDs. In the second the request
+// escape VC reserves ten flits and one AWID writes. Either way the NI must
+// fill the request VCs' reservations and the whole shared pool, and stop
+// there.
+task automatic test_inject_share();
+  localparam int Writes = 40;
+  localparam int Beats = 16;
+  localparam int QuietCycles = 300;
+  int reset_values[VcCount];
+
+  foreach (reset_values[vc]) reset_values[vc] = CFG.reserved_flits;
+  net.keep_log = 1'b0;
+  for (int round = 0; round < 2; round++) begin
+    int     values[VcCount];
+    int     total = 0;
+    int     limit;
+    int     base = 65536 * (round + 1);
+    ni_txn  sent[$];
+    longint start;
+
+    foreach (values[vc]) begin
+      if (round == 0) values[vc] = (vc < int'(VcRspBase)) ? 0 : 1;
+      else if (vc == int'(VcReqEscape)) values[vc] = 10;
+      else values[vc] = (vc < int'(VcRspBase)) ? 0 : 2;
+      total += values[vc];
+    end
+    limit = BufferFlits - total;
+    for (int vc = 0; vc < int'(VcRspBase); vc++) limit += values[vc];
+    program_reservations(0, values);
+    endpoint[0].request_peak = 0;
+    for (int vc = 0; vc < int'(VcRspBase); vc++) endpoint[0].credit_hold[vc] = 1'b1;
+
+    for (int i = 0; i < Writes; i++) begin
+      axi_id_t id = (round == 1 || i % 2 == 0) ? axi_id_t'(1) : axi_id_t'(2 + i / 2);
+      ni_txn   txn = make_write(id, TileB, base + i * Beats * StrbBits, Beats - 1, 1'b1);
+      sent.push_back(txn);
+      core[0].push(txn);
+    end
+
+    // Until NI A has sent nothing for a while
+    start = cycle;
+    do wait_cycles(10);
+    while ((endpoint[0].request_peak == 0 || cycle - endpoint[0].last_inject_cycle < QuietCycles) &&
+           cycle - start < 20000);
+    $display("inject_share round %0d: reservations %p, INJECT_SHARED %0d, %0d request flits held at most, %0d allowed",
+             round, values, BufferFlits - total, endpoint[0].request_peak, limit);
+    check(endpoint[0].request_peak == limit,
+          $sformatf("inject_share round %0d: NI A held %0d request flits in the local input, the reservations and the shared pool allow %0d",
+                    round, endpoint[0].request_peak, limit));
+
+    foreach (endpoint[0].credit_hold[vc]) endpoint[0].credit_hold[vc] = 1'b0;
+    drain(20000);
+    foreach (sent[i])
+      check(sent[i].complete, $sformatf("inject_share round %0d: %s not complete", round,
+                                        sent[i].describe()));
+    local_failures += model.compare_sram(sram[1], OffsetBits'(base), Writes * Beats * StrbBits);
+  end
+  program_reservations(0, reset_values);
+endtask
+
 // Test selection
 
 initial begin
@@ -1320,6 +1394,7 @@ initial begin
     "atomic_hold":  test_atomic_hold();
     "epoch_handshake": test_epoch_handshake();
     "quiet_drain":  test_quiet_drain();
+    "inject_share": test_inject_share();
     default:        fail($sformatf("unknown test %s", test_name));
   endcase
   finish_test();
