@@ -63,6 +63,11 @@ widths.
      - in
      - ``credit_t``
      - a slot freed in the router's local input buffer
+   * - ``inject_reserve_i``
+     - in
+     - ``vc_occupancy_t``
+     - the switch's RESERVE of every VC, which the local input buffer
+       keeps for that VC
    * - ``eject_valid_i``, ``eject_flit_i``
      - in
      - ``logic``, ``flit_t``
@@ -884,10 +889,15 @@ Flow control
 ------------
 
 The NI keeps credit counters for the router's local input buffer as an
-upstream router does: each VC may hold two flits of its own, and beyond
-that flits are counted against a shared pool of INJECT_SHARED flits
-(see :doc:`regs_ni`). Each credit on ``inject_credit_i`` frees one flit
-of its VC.
+upstream router does. Each VC may hold the flits that RESERVE reserves
+for it (``inject_reserve_i``), and beyond that flits are counted
+against a shared pool of INJECT_SHARED flits (see :doc:`regs_ni`). Each
+credit on ``inject_credit_i`` frees one flit of its VC. For example,
+with RESERVE at 0 for the three request VCs and 1 for the other four,
+INJECT_SHARED is 60, and the NI holds at most 60 request flits and 64
+flits in all. The NI registers the reservations, so it follows a write
+to RESERVE one cycle later. That is harmless because RESERVE and
+INJECT_SHARED may only change while the NI has no flit in the buffer.
 
 The router may have ``NiEjectDepth`` (4) flits of each VC in the NI that
 are not yet credited back. The NI returns one credit on

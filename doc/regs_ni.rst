@@ -41,9 +41,10 @@ events first and advance two cycles after the event.
      - read-write
      - 50 (small build 22)
      - shared flits of the router's local input buffer that the NI may
-       use beyond the two reserved per VC. Must equal the buffer size
-       minus every VC's reservation at the local input, and may only be
-       changed while the NI has no flit in that buffer.
+       use beyond each VC's reservation (RESERVE, see
+       :doc:`regs_router`). Must equal the buffer size minus the sum of
+       RESERVE, and may only be changed while the NI has no flit in that
+       buffer.
    * - 0x0303
      - TAGS
      - 6:0

@@ -35,8 +35,10 @@ Components
        lands when its B is first offered, and a read samples memory when
        its AR is taken, so a read that overtakes a write sees old data.
    * - ``ni_net_model.svh``
-     - router stand-in: credit-checked local input buffer (two flits per
-       VC plus the shared pool), ejection honouring the NI's four credits
+     - router stand-in: credit-checked local input buffer (each VC's
+       reservation, which a test may set, plus the shared pool, and never
+       more than the buffer), credits a test may hold back per VC,
+       ejection honouring the NI's four credits
        per VC, one-way delay per tile pair with jitter, flit-level
        interleaving of VCs at ejection, packet layout checks, and the
        faults below
@@ -201,6 +203,18 @@ the failure, and the cases are kept with the known issues.
      - DR-24, Write rate, Flow control
      - passes; 0.944, 0.944 and 0.936 beats a cycle with a 100-cycle
        one-way delay, with and without the credit wait
+   * - ``inject_share``
+     - RESERVE 0 for the request VCs and 1 for the others, then 10 for
+       the request escape VC, 0 for the other request VCs and 2 for the
+       rest, with INJECT_SHARED as the buffer less their sum. NI A's
+       request credits are held while core A writes forty 16-beat bursts
+       to tile B (one AWID, or one AWID every other write and fresh
+       AWIDs between): every injected flit fits its VC's reservation or
+       the shared pool, the request flits held reach exactly the request
+       reservations plus INJECT_SHARED, and the writes complete with
+       memory as the model gives
+     - Flow control
+     - passes
    * - ``start_wait``
      - after reset no AR or AW is taken until TIMEOUT cycles after the
        time became valid, with TIMEOUT written before the time is valid,
@@ -433,7 +447,7 @@ Not covered
 
 The exact timeout window (TIMEOUT to TIMEOUT + 130 cycles) is not
 checked, only that timeouts happen and are counted. Gaps inside a write
-packet, the fields of ``event_o`` other than the reason, INJECT_SHARED
-and register reset values are not checked. A reset of one NI alone, an
+packet, the fields of ``event_o`` other than the reason and register
+reset values are not checked. A reset of one NI alone, an
 SRAM error on an atomic, the local core's own SRAM accesses and scheduled
 traffic are not exercised. No coverage has been collected.

@@ -5,52 +5,52 @@
 // one open packet each, so a request packet waiting for credits never
 // holds up a response. Heads take an adaptive VC with a credit, and
 // ordered requests always take the request escape VC. The credit counters
-// follow the router's local input buffer as an upstream router would.
+// follow the router's local input buffer as an upstream router would, with
+// the switch's own reservations per VC and INJECT_SHARED as the pool.
 
 module lny_ni_inject
   import lny_pkg::*;
 #(
     parameter int SharedBits = 7
 ) (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
-    input  logic                     epoch_i,
-    input  logic    [           1:0] ordered_hold_i,
-    input  logic                     quiet_hold_i,
-    input  logic    [SharedBits-1:0] inject_shared_i,
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           epoch_i,
+    input  logic          [           1:0] ordered_hold_i,
+    input  logic                           quiet_hold_i,
+    input  logic          [SharedBits-1:0] inject_shared_i,
     // Packet sources
-    input  logic                     rsp_valid_i,
-    input  flit_t                    rsp_flit_i,
-    output logic                     rsp_pop_o,
-    input  logic                     write_valid_i,
-    input  flit_t                    write_flit_i,
-    output logic                     write_pop_o,
-    input  logic                     read_valid_i,
-    input  head_t                    read_head_i,
-    output logic                     read_pop_o,
+    input  logic                           rsp_valid_i,
+    input  flit_t                          rsp_flit_i,
+    output logic                           rsp_pop_o,
+    input  logic                           write_valid_i,
+    input  flit_t                          write_flit_i,
+    output logic                           write_pop_o,
+    input  logic                           read_valid_i,
+    input  head_t                          read_head_i,
+    output logic                           read_pop_o,
     // Scheduled flits, due now, ahead of every other source
-    input  logic                     sched_valid_i,
-    input  flit_t                    sched_flit_i,
-    output logic                     sched_pop_o,
+    input  logic                           sched_valid_i,
+    input  flit_t                          sched_flit_i,
+    output logic                           sched_pop_o,
     // Router local input
-    output logic                     inject_valid_o,
-    output flit_t                    inject_flit_o,
-    input  credit_t                  inject_credit_i,
+    output logic                           inject_valid_o,
+    output flit_t                          inject_flit_o,
+    input  credit_t                        inject_credit_i,
+    input  vc_occupancy_t                  reservation_i,
     // Request heads sent
-    output logic                     read_inject_o,
-    output logic                     write_inject_o,
-    output logic    [   TagBits-1:0] inject_tag_o,
-    output logic                     inject_ordered_o,
-    output logic                     inject_epoch_o,
-    output logic                     write_open_o,
-    output logic                     write_held_o,
-    output logic                     write_sent_o
+    output logic                           read_inject_o,
+    output logic                           write_inject_o,
+    output logic          [   TagBits-1:0] inject_tag_o,
+    output logic                           inject_ordered_o,
+    output logic                           inject_epoch_o,
+    output logic                           write_open_o,
+    output logic                           write_held_o,
+    output logic                           write_sent_o
 );
 
-  localparam logic [OccBits-1:0] ReservedFlits = OccBits'(CFG.reserved_flits);
-
-
   logic [VcCount-1:0][OccBits-1:0] occupancy_q;
+  vc_occupancy_t reservation_q;
   logic [OccBits-1:0] shared_used_q;
   logic [VcCount-1:0] can_send;
   logic [2**VcBits-1:0] can_send_slots;
@@ -60,8 +60,18 @@ module lny_ni_inject
   vc_t req_vc_q;
   logic [AdaptiveVcs-1:0] adaptive_pointer_q;
 
+  // RESERVE from the switch, registered. It changes only while the NI has
+  // no flit in the local input, so the cycle of delay does no harm.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int vc = 0; vc < VcCount; vc++) reservation_q[vc] <= occupancy_t'(CFG.reserved_flits);
+    end else begin
+      reservation_q <= reservation_i;
+    end
+  end
+
   for (genvar vc = 0; vc < VcCount; vc++) begin : g_can_send
-    assign can_send[vc] = (occupancy_q[vc] < ReservedFlits) ||
+    assign can_send[vc] = (occupancy_q[vc] < reservation_q[vc]) ||
         (int'(shared_used_q) < int'(inject_shared_i));
   end
 
@@ -232,6 +242,7 @@ module lny_ni_inject
   // flit takes a shared slot is worked out for every source beside the
   // arbiter, which then only picks one of the answers.
   logic [VcCount-1:0] beyond_reserve;
+  logic [VcCount-1:0] above_reserve;
   logic [2**VcBits-1:0] grows_slots;
   logic rsp_grows;
   logic write_grows;
@@ -240,8 +251,9 @@ module lny_ni_inject
   logic shared_shrink;
 
   for (genvar vc = 0; vc < VcCount; vc++) begin : g_beyond
-    assign beyond_reserve[vc] = (occupancy_q[vc] >= ReservedFlits) &&
+    assign beyond_reserve[vc] = (occupancy_q[vc] >= reservation_q[vc]) &&
         !(inject_credit_i.valid && inject_credit_i.vc == vc_t'(vc));
+    assign above_reserve[vc] = occupancy_q[vc] > reservation_q[vc];
   end
 
   assign grows_slots = (2 ** VcBits)'(beyond_reserve);
@@ -253,8 +265,9 @@ module lny_ni_inject
       ((source_grant[SourceRsp] && rsp_grows) || (source_grant[SourceWrite] && write_grows) ||
        (source_grant[SourceRead] && read_grows));
   // A credit never names a VC past the last one (asserted below), and the
-  // padded copy keeps the index inside the array for every input value
+  // padded copies keep the index inside the array for every input value
   logic [2**VcBits-1:0][OccBits-1:0] occupancy_slots;
+  logic [2**VcBits-1:0] above_slots;
 
   for (genvar vc = 0; vc < 2 ** VcBits; vc++) begin : g_occupancy_slots
     if (vc < VcCount) begin : g_vc
@@ -263,8 +276,8 @@ module lny_ni_inject
       assign occupancy_slots[vc] = '0;
     end
   end
-  assign shared_shrink = inject_credit_i.valid &&
-      (occupancy_slots[inject_credit_i.vc] > ReservedFlits) &&
+  assign above_slots = (2 ** VcBits)'(above_reserve);
+  assign shared_shrink = inject_credit_i.valid && above_slots[inject_credit_i.vc] &&
       !(send && inject_credit_i.vc == chosen.vc);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -303,6 +316,16 @@ module lny_ni_inject
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       inject_credit_i.valid |-> occupancy_slots[inject_credit_i.vc] != '0)
   else $error("lny_ni_inject: credit returned for an empty VC");
+
+  // Holds while INJECT_SHARED is the buffer less every reservation
+  function automatic int flits_held(logic [VcCount-1:0][OccBits-1:0] occupancy);
+    int total = 0;
+    for (int vc = 0; vc < VcCount; vc++) total += int'(occupancy[vc]);
+    return total;
+  endfunction
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flits_held(occupancy_q) <= BufferFlits)
+  else $error("lny_ni_inject: more flits in the local input than it holds");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       source_grant[SourceWrite] && !req_open_q |-> chosen.head)

@@ -76,6 +76,7 @@ module lny_router
   logic                           inject_valid;
   flit_t                          inject_flit;
   credit_t                        inject_credit;
+  vc_occupancy_t                  inject_reserve;
   logic                           eject_valid;
   flit_t                          eject_flit;
   credit_t                        eject_credit;
@@ -221,6 +222,7 @@ module lny_router
       .reg_req_i          (target_req[RegTargetSwitch]),
       .reg_rsp_o          (target_rsp[RegTargetSwitch]),
       .event_o            (switch_event),
+      .reservation_o      (inject_reserve),
       .slot_reg_req_i     (target_req[RegTargetSlot]),
       .slot_reg_rsp_o     (target_rsp[RegTargetSlot]),
       .sched_injected_i   (sched_injected),
@@ -250,6 +252,7 @@ module lny_router
       .inject_valid_o     (inject_valid),
       .inject_flit_o      (inject_flit),
       .inject_credit_i    (inject_credit),
+      .inject_reserve_i   (inject_reserve),
       .eject_valid_i      (eject_valid),
       .eject_flit_i       (eject_flit),
       .eject_credit_o     (eject_credit),

@@ -61,6 +61,7 @@ module lny_switch
     input  reg_req_t                   reg_req_i,
     output reg_rsp_t                   reg_rsp_o,
     output log_event_t [PortCount-1:0] event_o,
+    output vc_occupancy_t              reservation_o,
 
     // Slot unit
     input  reg_req_t                   slot_reg_req_i,
@@ -470,6 +471,7 @@ module lny_switch
     end
   end
 
+  assign reservation_o            = reservation;
   assign credit_out_o             = merged_credit[MeshPorts-1:0];
   assign inject_credit_o          = merged_credit[PORT_L];
 
