@@ -986,13 +986,10 @@ been measured.
 
 The write reset and the running flag cross with the same bound. Only the
 FIFO read, the un-remap, the CRC tree, the sequence check and the training
-vote sit in the read cycle (see `Path budget`_). In
-``make synth SYNTH_TOP=lny_link BUILD=large`` the slowest registers behind
-the crossing are the pad's ``adjust_q`` (+216.7 ps against the bound),
-which waits for an idle word to lengthen the pad, and the CRC syndrome
-(``u_rx.syndrome_q``, +295.7 ps). In
-``make synth SYNTH_TOP=lny_meso BUILD=large`` the one-hot read reaches
-``read_wires_o`` after 159 ps.
+vote sit in the read cycle (see `Path budget`_). Behind the crossing the
+slowest registers are the pad's ``adjust_q``, which waits for an idle
+word to lengthen the pad, and the CRC syndrome (``u_rx.syndrome_q``).
+The figures of every crossing path are in :doc:`timing`.
 
 With P = 0 the early flit comes combinationally from the crossing read,
 so its path into the slot unit takes the crossing's bound. The unit's
@@ -1006,13 +1003,10 @@ flit on the scheduled VC, so the extra announcements of idle and control
 words cost nothing, and a flit word that fails its CRC or sequence check
 costs best effort at most one cycle on one output, as a failed CRC did
 before. The early flit still comes from the read. It reaches its port
-after the FIFO read, the un-remap and the pad's tap select, 296.6 ps in
-``make synth SYNTH_TOP=lny_link BUILD=large``, and 321.8 ps in the unit's
-layout, which misses the 318.8 ps by 3.0 ps (see :doc:`timing`, Layout).
-The path is timed whole in the tile, where it is the tightest crossing
-path. It ends in the slot unit's claim registers with +58.3 ps in
-``make synth SYNTH_TOP=lny_router BUILD=small`` and +123.4 ps in
-``make synth SYNTH_TOP=lny_router BUILD=large``.
+after the FIFO read, the un-remap and the pad's tap select, which leaves
+it the least slack of the unit's layout (see :doc:`timing`). The path is
+timed whole in the tile, where it ends in the slot unit's claim
+registers.
 
 The write-pointer samples are used only when the code puts the write at
 least 16 steps (651 ps) from the sampling edge. The falling-edge sample
