@@ -1069,14 +1069,16 @@ router, one per reset flop.
 Layouts after release 1.0
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The rows are from one call of ``make pnr NPROC=4`` as typed, on the
-final RTL with the constraints and settings of this tree, read by
-``syn/layout_summary.py``. The call took 32.7 minutes on six cores of a
-machine that was running other jobs, and it fails because ``lny_link``
-misses setup by 3.0 ps. Every top has every net routed and no DRC
-violation. Setup is the worst slack of any clock at WC and hold the
-worst at BC, in picoseconds. Hold buffers are the cells that hold repair
-inserted, counted by name in the routed layout.
+The rows are from two calls of ``make pnr`` on the final RTL with the
+constraints and settings of this tree, one with
+``PNR_TOPS=small/lny_router`` (8.3 minutes) and one with the six units
+(15.5 minutes), both with ``NPROC=4`` and at the same time, on an 8-core
+machine that was also running a coverage build. ``make pnr NPROC=4`` as
+typed then found every layout up to date, printed the figures below from
+``syn/layout_summary.py`` and passed. Every top has every net routed and
+no DRC violation. Setup is the worst slack of any clock at WC and hold
+the worst at BC, in picoseconds. Hold buffers are the cells that hold
+repair inserted, counted by name in the routed layout.
 
 .. list-table::
    :header-rows: 1
@@ -1089,113 +1091,101 @@ inserted, counted by name in the routed layout.
      - hold buffers
      - tie cells
    * - ``lny_router`` (small, whole)
-     - +121.5
-     - +15.4
-     - 392,596
+     - +161.4
+     - +17.1
+     - 391,950
      - 37.2 %
-     - 5,025
-     - 8,077
+     - 5,361
+     - 8,104
    * - ``lny_link`` (large)
-     - -3.0
-     - +16.3
-     - 40,049
-     - 47.7 %
-     - 1
-     - 497
+     - +1.2
+     - +12.6
+     - 39,640
+     - 47.4 %
+     - 6
+     - 499
    * - ``lny_meso`` (large)
-     - +122.6
-     - +16.1
-     - 16,828
+     - +121.2
+     - +21.6
+     - 16,775
      - 27.0 %
      - 0
-     - 12
+     - 11
    * - ``lny_switch`` (large)
-     - +123.9
-     - +12.4
-     - 276,048
-     - 37.7 %
-     - 7,484
-     - 8,192
+     - +422.8
+     - +14.2
+     - 274,766
+     - 37.5 %
+     - 5,678
+     - 8,185
    * - ``lny_ni`` (large)
-     - +694.8
-     - +15.3
-     - 194,259
-     - 36.9 %
-     - 3,109
-     - 5,513
+     - +728.9
+     - +14.7
+     - 192,974
+     - 37.0 %
+     - 2,811
+     - 5,525
    * - ``lny_time`` (large)
-     - +523.2
-     - +22.4
-     - 7,677
+     - +506.5
+     - +29.8
+     - 7,795
      - 38.3 %
      - 0
-     - 78
+     - 76
    * - ``lny_cfg`` (large)
-     - +916.5
-     - +24.0
-     - 39,136
+     - +937.4
+     - +15.8
+     - 38,760
      - 49.4 %
-     - 42
-     - 190
+     - 269
+     - 194
 
-The small router whole now routes clean with its 45 register files in
-rows, every one unmirrored, so the faults of the earlier layouts at the
-bottom row of ``fakeregfile_128x64`` are gone. Its worst setup path is a
-crossing path, from a FIFO entry of link 2 (``u_meso.entry_q``) into the
-slot unit's claim (``u_switch.u_tdm.claim_single_q``), with +121.5 ps
-against the 1,100 ps bound. TCK has +2,217.6 ps of setup at WC and
-+34.1 ps of hold at BC. The routed skew of the core clock at WC is
-199.8 ps, and 2.9 to 13.2 ps on the forwarded clocks.
+The small router routes clean with its 45 register files in rows, every
+one unmirrored. Its worst setup path is a crossing path, from a FIFO entry
+of link 0 (``u_meso.entry_q``) into the slot unit's claim
+(``u_switch.u_tdm.claim_empty_q``), with +161.4 ps against the 1,100 ps
+bound. TCK has +1,480.3 ps of setup at WC and +33.9 ps of hold at BC. The
+routed skew of the core clock at WC is 192.7 ps, and 5.0 to 13.8 ps on the
+forwarded clocks.
 
 The NI's worst setup path runs from port to port (``mem_rsp_i`` to
-``mem_req_o``), and paths captured by the core clock have +798.7 ps. The
-switch's worst path also runs from port to port (``out_ready_i[1]`` to
-``occupancy_o[195]``), and paths captured by the core clock have
-+258.5 ps. The release miss, ``in_valid_i[0]`` to ``bypass_flit_q``, no
-longer sets the worst slack. The routed skew of the core clock at WC is
-42.4 ps in the NI, 147.6 ps in the switch and 13.7 ps in the time unit.
-TCK in ``lny_cfg`` has +1,827.0 ps of setup at WC and +31.2 ps of hold at
-BC.
+``mem_req_o``), and paths captured by the core clock have +737.0 ps. The
+switch's worst path also runs from port to port (``in_valid_i[0]`` to
+``occupancy_o[146]``), and paths captured by the core clock have
++437.2 ps. The routed skew of the core clock at WC is 92.2 ps in the NI,
+159.7 ps in the switch and 12.2 ps in the time unit. TCK in ``lny_cfg`` has
++1,804.9 ps of setup at WC and +29.2 ps of hold at BC.
 
-``lny_link`` misses by 3.0 ps at WC on one endpoint, from
-``u_meso.entry_q[1][211]`` to the early flit port ``rx_early_flit_o[204]``.
-That path is the FIFO read, the un-remap and the pad's tap select (241 ps
-after the clock), then two buffers that layout placed before the port,
-and it arrives after 321.8 ps, where the crossing bound of 1,100 ps less
-the port's output delay of 781.2 ps leaves 318.8 ps. Synthesis gives it
-+22.2 ps. Before the early valid at P = 0 came from RX state
-(:doc:`link`, Timing notes), the same unit missed by 81.8 to 85.1 ps on
-``rx_early_valid_o``, which hid this path. A layout with a setup repair
-margin of 20 ps ended at -4.8 ps, so that setting was not kept. Inside
+``lny_link`` meets setup by 1.2 ps at WC on its tightest endpoint, from
+``u_meso.entry_q[1][271]`` to the early flit port ``rx_early_flit_o[256]``.
+That path is the FIFO read, the un-remap and the pad's tap select, and
+the crossing bound of 1,100 ps less the port's output delay of 781.2 ps
+leaves it 318.8 ps. Synthesis now builds such paths for 90 % of their
+bound (``syn/margin.sdc``) and gives it +42.8 ps at the full bound. Inside
 the tile the early flit is timed whole into the slot unit's claim, which
-the routed small router meets. Paths captured by the core clock have
-+218.5 ps.
+the routed small router meets. Paths of ``lny_link`` captured by the core
+clock have +163.5 ps.
 
 The crossing, timed in the final report against its least distance of
-37/64 cycle (1,505 ps) with both clock trees propagated, has +350.4 ps at
-WC and +461.2 ps at BC in the routed small router, +355.3 ps and
-+462.1 ps in ``lny_link`` and +398.9 ps and +482.9 ps in ``lny_meso``.
+37/64 cycle (1,505 ps) with both clock trees propagated, has +320.4 ps at
+WC and +447.4 ps at BC in the routed small router, +382.8 ps and
++477.2 ps in ``lny_link`` and +402.8 ps and +484.5 ps in ``lny_meso``.
 The crossing must keep at least 400 ps at the worst drift, or the routed
 skew plus two code steps if that is larger. In the small router that is
-199.8 ps plus 81.4 ps, or 281.2 ps, so 400 ps applies. The bound leaves
+192.7 ps plus 81.4 ps, or 274.1 ps, so 400 ps applies. The bound leaves
 405 ps for the clock trees, which meets it. With both trees counted,
-however, the worst crossing path of the routed small router ends 350.4 ps
-before its read at WC, 49.6 ps short of 400 ps if the requirement is
-read as the margin left in the layout.
-
-``make equivalence`` proved every routed netlist of that call equal to
-its RTL: the small router alone (``make equivalence
-PNR_TOPS=small/lny_router NPROC=2``) in 230 s with its 45 register files
-compared at their pins, and the six units in one further call of
-``make equivalence NPROC=4`` in 243 s. An earlier call stopped before any
-proof, because the job named the forwarded clock vector
-``link_rx_clk_i`` as one clock and the checker takes a clock by its bit.
-The Makefile now lists the four bits.
+however, the worst crossing path of the routed small router ends 320.4 ps
+before its read at WC, 79.6 ps short of 400 ps if the requirement is read
+as the margin left in the layout.
 
 At the fast corner the Liberty of the simple cells lacks the A-to-Y arc
 group of ``XOR2x1``, ``XOR2x2``, ``XNOR2x1`` and ``XNOR2x2`` that the slow
 corner's cells have, and the timer passes those arcs by with a warning.
 Hold paths through the A pin of these cells are therefore not timed at BC.
+
+``make -j2 pnr`` stopped every layout right after the flow's first step
+with no error message, so the two calls above ran as separate ``make``
+processes. Why the parallel call stops was not looked into.
 
 Equivalence
 -----------
@@ -1208,8 +1198,9 @@ unwritten memory word, a read past the end of an array) may take any
 value in the netlist. On tops with more than one clock the check does not
 look for glitches on clocks and resets, and it does not check the clock
 crossings themselves. Only a proof passes. A failed or undecided proof
-fails the target. Every row below is a run on the final RTL, from the
-layouts of `Layouts after release 1.0`_.
+fails the target. Every row below is from one call of
+``make equivalence NPROC=6`` on the final RTL (5.7 minutes for the seven),
+on the layouts of `Layouts after release 1.0`_.
 
 .. list-table::
    :header-rows: 1
@@ -1283,27 +1274,20 @@ now reads the start-wait bit of the NI's STATUS until it clears. Both
 links trained by cycle 223, requests taken from cycle 65,924, traffic
 through all five ports up to cycle 66,586 and no X on an output. Idle
 data fields carry X in 66,561 cycles, which the test allows. The run
-with delays took about 7 minutes. On the final RTL ``make gls`` passed
-again on the routed netlist of the ``make pnr`` call above, with the
-same events, in 5.0 minutes.
+with delays took about 7 minutes. On the final RTL both passed again with
+the same events, ``make gls`` on the routed netlist of the layouts above
+in 4.1 minutes and ``make gls GLS_STAGE=synth`` in 1.5 minutes.
 
 Synthesis of every unit
 -----------------------
 
 Every unit and both tiles were synthesized with
-``make synth SYNTH_TOP=<top> BUILD=<build>`` on the current RTL with the
-constraints of this tree and the 260 ps synthesis margin, reported at the
-full period. The figures are the synthesis tool's own, with ideal clocks
-and before placement. Every top meets the clock. The ``lny_link``,
-``lny_meso``, ``lny_ni``, ``lny_cfg`` and tile rows were run on the final
-RTL, after the early valid at P = 0 was taken from RX state (:doc:`link`,
-Timing notes), the NI's escape credits and AW stop and the IDCODE
-version. ``lny_tdm``, ``lny_switch`` and ``lny_time`` hold none of those
-changes. Before the link change ``lny_link`` missed by
-77.3 ps, from the crossing FIFO entries to ``rx_early_valid_o``, whose
-output budget leaves 318.8 ps of the 1,100 ps crossing bound, and the
-tiles gave +94.6 ps (large, 579,358 cells) and +24.0 ps (small, 346,345
-cells) on the crossing into the slot unit's claim.
+``make synth SYNTH_TOP=<top> BUILD=<build>`` on the final RTL with the
+constraints of this tree. Synthesis builds for 90 % of the period on every
+clock and for 90 % of every path bound (``syn/margin.sdc``), and the
+figures are reported against the constraints alone. They are the
+synthesis tool's own, with ideal clocks and before placement. Every top
+meets the clock.
 
 .. list-table::
    :header-rows: 1
@@ -1313,42 +1297,49 @@ cells) on the crossing into the slot unit's claim.
      - worst slack (ps)
      - worst path
    * - ``lny_link``
-     - 36,013
-     - +22.2
-     - crossing FIFO entry to the ``rx_early_flit_o`` port (296.6 ps of
-       the 318.8 ps its output budget leaves). ``rx_early_valid_o`` now
-       starts at a register and has +398.1 ps
+     - 36,018
+     - +42.8
+     - crossing FIFO entry to the ``rx_early_flit_o`` port (276.0 ps of
+       the 318.8 ps its output budget leaves)
    * - ``lny_meso``
      - 14,713
-     - +159.5
+     - +161.4
      - crossing FIFO entry to the ``read_wires_o`` port
    * - ``lny_tdm``
-     - 30,690
-     - +475.8
-     - register request port to ``u_regs.rdata_q``
+     - 30,706
+     - +596.4
+     - ``sched_delivered_i`` into ``u_regs.delivered_q``
    * - ``lny_switch``
-     - 235,775
-     - +283.9
-     - ``in_valid_i`` to the ``occupancy_o`` port
+     - 236,567
+     - +0.3
+     - ``free_read_q`` of an input buffer into its head records, through
+       a net of 41 loads left unbuffered (see below)
    * - ``lny_ni``
-     - 170,075
-     - +475.7
-     - the manager's command queue into its write records
+     - 168,897
+     - +492.9
+     - ``u_regs.shared_q`` (INJECT_SHARED) into the write tags
    * - ``lny_time``
-     - 6,616
-     - +397.7
-     - ``sync_rx_msg_i`` into the sync stage
+     - 6,728
+     - +298.8
+     - ``held_valid_q`` into the sync stage
    * - ``lny_cfg``
-     - 34,094
-     - +260.2
+     - 33,924
+     - +261.0
      - the error log's ``capture_valid_q`` to ``place_sequence_q``
    * - ``lny_router`` (large)
-     - 581,965
-     - +63.9
-     - crossing FIFO entry to ``u_tdm.claim_empty_q``, through the early
+     - 581,356
+     - +77.6
+     - crossing FIFO entry to ``u_tdm.claim_single_q``, through the early
        flit
    * - ``lny_router`` (small)
-     - 346,750
-     - +36.4
-     - crossing FIFO entry to ``u_tdm.claim_empty_q``, through the early
-       flit
+     - 345,689
+     - +74.5
+     - crossing FIFO entry to a pad's ``adjust_q``
+
+The switch's figure depends on one net. Synthesis left the output of an
+AO21 in the input buffer's free-list logic driving 41 loads with 1,259 ps
+of slew, so the report gives that path only +0.3 ps. The same command gave
++243.5 ps on the RTL before the switch brought its reservations out to the
+NI, which adds one output port and changes no path, and the routed switch,
+where layout buffers the net, meets setup by +422.8 ps.
+

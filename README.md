@@ -113,9 +113,14 @@ more room for the clock trees, the link transmitter's resume no longer
 replays an acknowledged word, a scheduled flit toward a dead port is
 dropped as `doc/slots.rst` now says, the reads past an array's end are
 guarded, the link's early valid at a pad of 0 comes from registers, the
-NI returns the request escape VC's credits as its flits arrive, and the
+NI returns the request escape VC's credits as its flits arrive, the
 NI takes no AW while its ordering decision is stopped on a full park
-buffer. The misses against the requirements' figures are in the known
+buffer, a training side advances only on the neighbour's last ready, a
+router takes every changed sync of its generation from its parent after
+a retrain, the NI counts the local input's reservations from RESERVE,
+the TAP sees the core reset through one synchronized copy and answers
+from its own copy of each result, and synthesis keeps its margin on every
+clock and path bound. The misses against the requirements' figures are in the known
 issues below.
 
 The requirements' commands were run as typed on a fresh clone of the
@@ -129,7 +134,7 @@ Of these, `make pnr` was run again in this tree on the final RTL, and the
 | `make test BUILD=small MESH=8x8 FAULTS=tests/maps/dead3_link2.map SEED=11` | 1 passed | 1,986 s (782 s build, 1,203 s run) |
 | `make sim MESH=8x8 TRAFFIC=uniform LOAD=0.9 SCHED=tests/sched/ring64.slt` | passes | 469 s, the 8x8 build taken from the compiler cache |
 | `make tap`, then the OpenOCD command below | four IDCODEs, the table written, all four routers armed | 1,003 s for `make tap` (251 s build), 747 s for the OpenOCD session |
-| `make pnr` | fails on `lny_link` alone, by 3.0 ps of setup at WC on one early-flit port (see known issues). The small router whole, `lny_meso`, `lny_switch`, `lny_ni`, `lny_time` and `lny_cfg` pass: every net routed, no DRC violation, setup and hold met at both corners. Run on the final RTL in this tree, not on a fresh clone | 1,961 s (32.7 min) with NPROC=4, on six cores of a loaded machine |
+| `make pnr` | passes: the small router whole, `lny_link`, `lny_meso`, `lny_switch`, `lny_ni`, `lny_time` and `lny_cfg` have every net routed, no DRC violation, and setup and hold met at both corners (`doc/timing.rst`, Layouts after release 1.0). Run on the final RTL in this tree, not on a fresh clone, as two calls at once (the router, then the six units) before `make pnr` as typed found them up to date | 8.3 min for the router and 15.5 min for the units, NPROC=4 each, on an 8-core machine also running a coverage build |
 | `make test BUILD=small MESH=8x8 FAULTS=tests/maps/dead3_link2.map SEED=11`, again | 1 passed: 3,050 transactions, memory and order checks clean, 26,700 cycles. Run with the adaptive writes and the escape wait, before the NI took its epoch at the handshake and before the link and slot-unit changes | 1,968 s (425 s build, 1,543 s run), with NPROC=2 |
 
 All units are built and joined in `lny_router` and `lny_mesh`. `make test`
@@ -180,9 +185,10 @@ MUTANT_UNITS=sched`) and the recorded proofs of the equivalent mutants
 Only figures measured by a make target are listed. Synthesis figures are
 from the synthesis tool's own timing at the ASAP7 slow corner with ideal
 clocks, before placement (see `doc/timing.rst`). Synthesis constrains every
-unit with 260 ps of extra setup margin (`syn/margin.sdc`) and reports slack
-at the full 2,604 ps period, because the tool spends any spare slack on
-area. In the scheduled runs the
+clock of a unit with 260 ps of extra setup margin, and every path bound of
+the crossings and the TAP handshake with 10 % of its length
+(`syn/margin.sdc`), and reports slack against the constraints alone,
+because the tool spends any spare slack on area. In the scheduled runs the
 testbench also checks that every flow's flits reach each router and the
 destination in launch order, and counts the best-effort requests that the
 cores present and the NIs take while the scheduled flits run. Every figure
@@ -212,6 +218,7 @@ NI and IDCODE changes, none of which they contain).
 | core reset of one tile in mid-schedule, 8x8 small mesh, a phase per tile | passes: flows that avoid the tile exact, scoreboard clean, an access in the first cycle after reset | fails with 4,000 and with 12,000 flits (570 and 1,305 s): the testbench's scheduled input-order check fires behind a flit that the guard dropped at a dead primary port (see known issues). Both counts passed on the RTL before the link's link-down-cycle fix, before the order check was added | `make test TEST=mesh RUNS=long` (`sched_reset`, seed 44, `known` entries) |
 | the requirements' 8x8 command, three dead tiles and two dead links | passes | 3,050 transactions on 61 tiles with the scoreboard and memory check clean (9,695 beats), 7,487 cycles; 1,986 s as typed on a fresh clone (782 s build, 1,203 s run) on five cores of a loaded machine | `make test BUILD=small MESH=8x8 FAULTS=tests/maps/dead3_link2.map SEED=11` |
 | largest counter difference, 2x2 mesh, after sync and after a retrain | at most one cycle | one cycle | `make test TEST=mesh` (test `time_sync`) |
+| counters and PHASE after one tile's clock drifts 34 code steps and its links make their drift retrains, 2x2 large mesh, a phase per tile | at most one cycle apart, PHASE within its bound | one cycle and PHASE within its bound after sync and after every episode, on seeds 2 and 4 (one episode) and 12 (three episodes, the third moving back), and on seeds 13 to 15 and 101 to 106 (two with AXI traffic) run once each | `make test TEST=mesh` (test `time_drift`) |
 | largest counter difference, 8x8 small mesh with a random clock phase per tile, after sync and after a forced retrain of inner link 9 E | at most one cycle | one cycle over 64,000 samples in 1,000 cycles, both times, on seeds 31 and 32, and over 61,000 samples on seed 33 with `dead3.map` | `make test TEST=mesh RUNS=long` (`time_sync`, seeds 31 to 33) |
 | largest counter difference, 8x8 small mesh, a random clock phase per tile on seeds 71 to 75 and tile clocks 1/64 cycle apart on seed 76, after sync and after a forced retrain of inner link 9 E | at most one cycle | one cycle after sync and after the retrain on all six runs (513 to 630 s each) | `make test TEST=mesh RUNS=long` (`time_sync`, seeds 71 to 76) |
 | largest counter difference, 8x8 small mesh, after one tile's reset in mid-flood | at most one cycle | one cycle on seed 34 (tile 20 reset); seeds 64 and 65 gave one cycle on earlier RTL and were not run again | `make test TEST=mesh RUNS=long` (`time_reset`, seed 34) |
@@ -223,22 +230,21 @@ NI and IDCODE changes, none of which they contain).
 | one AWID's writes to one tile, and rotating over two and four tiles, 4x4 large mesh | full injection rate (16/17 beat a cycle) after the first round trip | 0.956 beats a cycle to one tile, 0.941 over two and 0.933 over four; every request head checked against the decision rules of `doc/ni.rst`. Before the NI returned the request escape VC's credits as its flits arrive, one tile took 0.770 (the target's six-cycle credit loop on that VC gave four flits in six cycles). Run before the NI stopped taking AW on a full park buffer | `make test TEST=mesh RUNS=long` (`write_rate`, seed 82) |
 | saturation throughput with three dead tiles against the fault-free mesh from the same run, 8x8 small, uniform random | 70 % or more | met on `edge3` only. Best figure each on the current RTL (seed 21): `edge3` 74.7 % (1.378 against 1.845 transactions per cycle, ESCAPE_WAIT 15), `dead3` 69.0 % (1.274 against 1.845, ESCAPE_WAIT 15), `pair3` 54.9 % (1.025 against 1.869, ESCAPE_WAIT 15, RESERVE=2,2,8,6,2; 48.6 % at the reset reservations) and `random3_seed1` 67.6 % (1.287 against 1.905, ESCAPE_WAIT 0). With RESERVE=2,2,8,6,2 the others gave 56.9, 67.1 and 66.4 %. Narrowest-cut bounds 79.8, 79.8, 75.0 and 81.3 %. On the RTL before the NI's escape credits and AW stop the same settings gave between 48.7 and 71.1 %, so each figure moves by several points with timing. Release 1.0 reached 50.7, 59.2, 40.9 and 58.5 %. Past the knee delivery falls (see known issues) | `make saturation MAP=tests/maps/<map>.map ESCAPE_WAIT=<n> RESERVE=<r>`; here the eight runs of a temporary runs file with the same plusargs through `make test TEST=mesh BUILD=small`, three at a time |
 | busiest escape link of the builder's tables, 8x8 small | | dead3 284, dead3_link2 284, random3_seed1 288, edge3 286, pair3 386 routes, against 128 for XY on the fault-free mesh | `make test TEST=tables` |
-| OpenOCD bring-up command on a four-router chain | works as typed | `tap_mesh` (TCK at half the core clock): four IDCODEs read, router 2's shadow bank holds the file's table, all four routers commit at 0x9C40, the session taking 8,903 TCK cycles (12,935 before redundant scans left the Tcl procedures). At a 50 MHz TCK against 384 MHz tiles (small build) the session takes 5,151 TCK cycles (7,167 before) and ends at core cycle 40,265, and the fixed 0x9C40 commit is armed on all four routers, the last at time 39,810 against the last arm time of 39,936. The timed long entry follows `doc/tap.rst` (flood, read TIME, commit at a later T) and all four routers flip at T in the same cycle (547 s). The large timed entry and `make tap` as typed were not run on the current code | `make test TEST=tap_mesh`, `make test TEST=tap_mesh RUNS=long BUILD=small` |
+| OpenOCD bring-up command on a four-router chain | works as typed | `tap_mesh` (TCK at half the core clock): four IDCODEs read, router 2's shadow bank holds the file's table, all four routers commit at 0x9C40, the session taking 8,903 TCK cycles (12,935 before redundant scans left the Tcl procedures). At a 50 MHz TCK against 384 MHz tiles (small build) the fixed 0x9C40 commit is now refused by all four routers, because the TAP answers WAIT until its copy of a result has settled (see known issues). The timed long entry follows `doc/tap.rst` (flood, read TIME, commit at a later T): on the final RTL its session took 9,403 TCK cycles with 70 WAIT answers and all four routers flipped at T in the same cycle (704 s). The large timed entry and `make tap` as typed were not run on the current code | `make test TEST=tap_mesh`, `make test TEST=tap_mesh RUNS=long BUILD=small` |
 | link retry model | no error | no error, 901,705 states, 266 s on four threads of a loaded machine | `make model` |
 | table-commit model | no error | no error, 1,356,786 states, 30 s on four threads (loaded) | `make model` |
-| worst slack, `lny_link` large | 0 or better at 384 MHz | +22.2 ps (36,013 cells), from a crossing FIFO entry to the `rx_early_flit_o` port, whose output budget leaves 318.8 ps of the 1,100 ps crossing bound. `rx_early_valid_o` now starts at a register (+398.1 ps); before that change it missed by 77.3 ps | `make synth SYNTH_TOP=lny_link BUILD=large` |
-| worst slack, `lny_meso` large | 0 or better at 384 MHz | +159.5 ps (14,713 cells), from the FIFO's entries to the `read_wires_o` port under the 1,100 ps crossing bound | `make synth SYNTH_TOP=lny_meso BUILD=large` |
-| worst slack, `lny_switch` large, with the slot unit | 0 or better at 384 MHz, about 10 % spare | +283.9 ps, 10.9 % of the period (235,775 cells), from `in_valid_i` to the `occupancy_o` port | `make synth SYNTH_TOP=lny_switch BUILD=large` |
-| worst slack, `lny_ni` large | 0 or better at 384 MHz | +475.7 ps (170,075 cells), from the manager's command queue into its write records | `make synth SYNTH_TOP=lny_ni BUILD=large` |
-| worst slack, `lny_time` large | 0 or better at 384 MHz | +397.7 ps (6,616 cells), from `sync_rx_msg_i` into the sync stage | `make synth SYNTH_TOP=lny_time BUILD=large` |
-| worst slack, `lny_tdm` large | 0 or better at 384 MHz | +475.8 ps (30,690 cells), from the register request port into the read data | `make synth SYNTH_TOP=lny_tdm BUILD=large` |
-| worst slack, `lny_cfg` large | 0 or better at 384 MHz | +260.2 ps (34,094 cells), in the error log's sequence | `make synth SYNTH_TOP=lny_cfg BUILD=large` |
-| worst slack, `lny_router` large, whole tile | 0 or better at 384 MHz | +63.9 ps (581,965 cells), from a crossing FIFO entry into the slot unit's claim | `make synth SYNTH_TOP=lny_router BUILD=large` |
-| worst slack, `lny_router` small, whole tile | 0 or better at 384 MHz | +36.4 ps (346,750 cells), from a crossing FIFO entry into the slot unit's claim | `make synth SYNTH_TOP=lny_router BUILD=small` |
-| layout of the small router whole and of `lny_meso`, `lny_switch` (with the slot unit), `lny_ni`, `lny_time` and `lny_cfg` (large) on ASAP7 | setup 0 or better at 384 MHz at the slow corner, hold clean at the fast corner, TCK at 50 MHz, DRC clean | all six pass on the final RTL. Setup +121.5, +122.6, +123.9, +694.8, +523.2 and +916.5 ps at WC; hold +15.4, +16.1, +12.4, +15.3, +22.4 and +24.0 ps at BC; TCK +2,217.6 ps (small router) and +1,827.0 ps (`lny_cfg`) of setup; 0 DRC violations and 0 unrouted nets each. The small router has 392,596 cells, 45 register files in rows, 37.2 % utilization, 5,025 hold buffers and 8,077 tie cells, and 199.8 ps of routed core-clock skew at WC. The crossing, timed with propagated clocks against 37/64 cycle, keeps +350.4 ps at WC in the small router and +398.9 ps in `lny_meso` (`doc/timing.rst`, Layouts after release 1.0) | `make pnr` |
-| layout of `lny_link` (large) | as above | missed by 3.0 ps: setup -3.0 ps at WC on one endpoint, from the crossing FIFO entry `u_meso.entry_q` to the output `rx_early_flit_o[204]`, which the 1,100 ps crossing bound and the 781.2 ps output delay leave 318.8 ps; the rest meets (core clock +218.5 ps), hold +16.3 ps at BC, 0 DRC, 47.7 % utilization; crossing +355.3 ps at WC with propagated clocks. Before the early valid came from registers the unit missed by 85.1 ps | `make pnr` |
-| routed netlists against the RTL | equivalent | `lny_ni`, `lny_switch` (60 register files compared at their pins), `lny_link`, `lny_meso`, `lny_time` and `lny_cfg` equivalent on c3fe902 (67 s for the NI, 4.5 min for the other five in one call); no netlist of the small router | `make equivalence PNR_TOPS=...` |
-| gate-level run of the routed small router, every flop starting at X | no X on an output after reset | passes with the slow corner's delays from the final layout: IDCODE (0x20002001) and TILE_XY read, all four links trained by cycle 223, requests taken from cycle 65,924 once the NI's start wait ends, traffic through all five ports up to cycle 66,586, no X on an output; idle data fields carry X, which the bench allows (302 s). The synthesized netlist passed with the same events on the RTL before the last NI and link changes | `make gls`, `make gls GLS_STAGE=synth` |
+| worst slack, `lny_link` large | 0 or better at 384 MHz | +42.8 ps (36,018 cells), from a crossing FIFO entry to the `rx_early_flit_o` port, whose output budget leaves 318.8 ps of the 1,100 ps crossing bound | `make synth SYNTH_TOP=lny_link BUILD=large` |
+| worst slack, `lny_meso` large | 0 or better at 384 MHz | +161.4 ps (14,713 cells), from the FIFO's entries to the `read_wires_o` port under the 1,100 ps crossing bound | `make synth SYNTH_TOP=lny_meso BUILD=large` |
+| worst slack, `lny_switch` large, with the slot unit | 0 or better at 384 MHz | +0.3 ps (236,567 cells), from the input buffer's free list into its head records, through a net of 41 loads that synthesis left unbuffered (1,259 ps of slew); the routed switch meets setup by +422.8 ps. On the RTL before the switch brought its reservations out it gave +243.5 ps with the same constraints | `make synth SYNTH_TOP=lny_switch BUILD=large` |
+| worst slack, `lny_ni` large | 0 or better at 384 MHz | +492.9 ps (168,897 cells), from the INJECT_SHARED register into the write tags | `make synth SYNTH_TOP=lny_ni BUILD=large` |
+| worst slack, `lny_time` large | 0 or better at 384 MHz | +298.8 ps (6,728 cells), inside the sync stage | `make synth SYNTH_TOP=lny_time BUILD=large` |
+| worst slack, `lny_tdm` large | 0 or better at 384 MHz | +596.4 ps (30,706 cells), from the `sched_delivered_i` port into a counter register | `make synth SYNTH_TOP=lny_tdm BUILD=large` |
+| worst slack, `lny_cfg` large | 0 or better at 384 MHz | +261.0 ps (33,924 cells), in the error log's sequence | `make synth SYNTH_TOP=lny_cfg BUILD=large` |
+| worst slack, `lny_router` large, whole tile | 0 or better at 384 MHz | +77.6 ps (581,356 cells), from a crossing FIFO entry into the slot unit's claim | `make synth SYNTH_TOP=lny_router BUILD=large` |
+| worst slack, `lny_router` small, whole tile | 0 or better at 384 MHz | +74.5 ps (345,689 cells), from a crossing FIFO entry into a pad's `adjust_q` | `make synth SYNTH_TOP=lny_router BUILD=small` |
+| layout of the small router whole and of `lny_link`, `lny_meso`, `lny_switch` (with the slot unit), `lny_ni`, `lny_time` and `lny_cfg` (large) on ASAP7 | setup 0 or better at 384 MHz at the slow corner, hold clean at the fast corner, TCK at 50 MHz, DRC clean | all seven pass on the final RTL. Setup +161.4, +1.2, +121.2, +422.8, +728.9, +506.5 and +937.4 ps at WC; hold +17.1, +12.6, +21.6, +14.2, +14.7, +29.8 and +15.8 ps at BC; TCK +1,480.3 ps (small router) and +1,804.9 ps (`lny_cfg`) of setup; 0 DRC violations and 0 unrouted nets each. The small router has 391,950 cells, 45 register files in rows, 37.2 % utilization, 5,361 hold buffers and 8,104 tie cells, and 192.7 ps of routed core-clock skew at WC. The crossing, timed with propagated clocks against 37/64 cycle, keeps +320.4 ps at WC in the small router, +382.8 ps in `lny_link` and +402.8 ps in `lny_meso` (`doc/timing.rst`, Layouts after release 1.0) | `make pnr` |
+| routed netlists against the RTL | equivalent | all seven routed netlists of the final layouts equivalent (the small router with 45 register files, the switch with 60 and the NI with 42 compared at their pins), 5.7 min for the seven in one call with NPROC=6 | `make equivalence` |
+| gate-level run of the routed small router, every flop starting at X | no X on an output after reset | passes on the final RTL with the slow corner's delays from the final layout: IDCODE (0x20002001) and TILE_XY read, all four links trained by cycle 223, requests taken from cycle 65,924 once the NI's start wait ends, traffic through all five ports up to cycle 66,586, no X on an output; idle data fields carry X, which the bench allows (4.1 min). `make gls GLS_STAGE=synth` passed on the final synthesized netlist with the same events (1.5 min). | `make gls`, `make gls GLS_STAGE=synth` |
 | proofs | undecided fails | `lny_fifo`, `lny_rr_arb`, the TAP controller against the 16-state table, the switch allocator's grants, the NI receiver's generation check and the two banks with the commit at T, by induction (seconds each); the link's replay window bounded at 12 cycles, the NI's tags at 11, the input buffer's free list and the allocator's credits, pool and VC ownership at 5; 15 runs with 5 cover runs, 188 s with two jobs, and 33 s in the release CI run on six cores | `make formal` |
 | second slot model in the switch runs | no disagreement | 1,536 scheduled flits judged against `doc/slots.rst` over the 50 switch runs of the bench before `spec_order` and `dead_busy` were added, none failed, 9 cases left open where the specification allows either outcome | `make test TEST=switch` |
 | mutants | every drawn row killed or proved equivalent, at most two waived | on the current RTL in CI: 37 killed, 0 survived, 10 equivalent by their recorded proofs (not run again), 0 waived; m27 left the table because its line (the NI's ordered completion count) is gone. Release 1.0: 38 killed, 0 survived, 10 proved equivalent with every recorded proof run again, 0 waived; 54 min 41 s on two loaded cores (07a6a22, the release RTL) | `make mutants MUTANT_PROOFS=1 MUTANT_UNITS="lib route guard cfg time ni tdm link meso tap alloc in"` |
@@ -264,10 +270,10 @@ NI and IDCODE changes, none of which they contain).
 | the table builder falls back to up*/down* where its search does not settle | on the seed-1 16x16 maps with 1 % and 3 % of tiles and links dead the builder says so and falls back (self-check passes, largest table 13 and 18 rectangles, 59 and 168 routers over 8). The 128x128 maps were not run. A 16x16 seed-2 map at 1 % settled |
 | the faulty-table mesh runs show little of a commit to new tables | `commit_turns` passes as a quiet commit with no packet straddling it, so it does not show old-epoch packets crossing it. `dr1` saw 131 fall-backs, 3 of them at a masked turn. No mesh run holds the adaptive VCs full at a router where review row DR-18 applies. The 128x128 maps were not run. `tests/maps/dead3.tbl` is generated by `make tables` from `tests/maps/dead3_4x4.map`, and the TAP mesh bench checks its turn masks in the shadow bank, a check not shown failing on a wrong mask |
 | `make saturation` and `make sim` use four tile phases and one wire flight | with a phase per tile the 8x8 mesh ran too slowly to finish. A phase per tile needs the `sim` test's `+tile_phases` plusarg, which the make target does not pass |
-| the switch's spare slack before placement moves with the constraints | `make synth SYNTH_TOP=lny_switch BUILD=large` gives +283.9 ps (10.9 % of the period) with this tree's constraints and gave +222.4 ps (8.5 %) on the same RTL before the core ports were timed from a clock with the tile's insertion delay, because synthesis spends spare slack on area. The port path from `in_valid_i` to `bypass_flit_q` that missed in the release layout was fixed in the RTL (the bypass register now loads on the output's claim), and the routed switch meets setup by +123.9 ps |
-| layout misses on one top | `lny_link` misses setup by 3.0 ps at WC after two attempts on its port paths (85.1 ps on `rx_early_valid_o`, then 3.0 ps once that port started at a register). The path runs from the crossing FIFO's entries through the read, the un-remap and the pad's tap select to `rx_early_flit_o`, and the unit's output budget leaves it 318.8 ps of the 1,100 ps crossing bound. Synthesis meets it (+22.2 ps) and the routed small router times the same path whole into the slot unit and meets it. A setup repair margin of 20 ps gave -4.8 ps. So `make pnr` as typed fails on this top alone. At the fast corner the library lacks the A-to-Y arcs of XOR2 and XNOR2, so hold through those pins is not timed. The equivalence runs match registers freely and, with several clocks, leave the crossings unchecked |
+| the switch's slack before placement moves with small changes | `make synth SYNTH_TOP=lny_switch BUILD=large` gives +0.3 ps on the final RTL, because synthesis left one net of the input buffer's free list with 41 loads unbuffered (1,259 ps of slew). The same command gave +243.5 ps on the RTL before the switch brought its reservations out to the NI, a change of one output port, and +283.9 ps before the margin covered every clock. So the switch keeps the clock at synthesis but not the 10 % of spare slack that the margin asks for. The routed switch buffers the net and meets setup by +422.8 ps. No second attempt was made |
+| `lny_link`'s layout meets setup by 1.2 ps | its tightest path runs from the crossing FIFO's entries through the read, the un-remap and the pad's tap select to `rx_early_flit_o`, and the unit's output budget leaves it 318.8 ps of the 1,100 ps crossing bound. Synthesis now aims at 90 % of that bound. At the fast corner the library lacks the A-to-Y arcs of XOR2 and XNOR2, so hold through those pins is not timed. The equivalence runs match registers freely and, with several clocks, leave the crossings unchecked. `make -j2 pnr` stops every layout after the flow's first step without a message, so the layouts were made by two separate `make pnr` calls; the cause was not looked into |
 | a dead link direction under a CRC-error limit goes down about 1,000 cycles late | every window of CRC errors now counts toward the limit (so that a wire stuck at 1 on a quiet link retrains), so a direction that has really died first starts a keep retrain, which stalls until the 1,024-cycle step time-out (`doc/link.rst`) |
-| the flat 2x2 build does not delay the data wires and does not move the phase codes | the drift test therefore runs on the 4x4 build only |
+| the flat 2x2 build does not delay the data wires, and moves phase codes only when a test moves a tile's clock | the 2x2 `time_drift` test moves one tile's clock and with it that tile's codes. Drift of one link's wires alone, and wire delays, run on the 4x4 build only (`drift`) |
 | mesh test `dr1` (4x4) is outside CI | it takes 5 to 7 minutes. The release run saw 131 fall-backs, 3 at a masked turn, so other seeds may see none at a masked turn |
 | flows that share a source NI with a flow through a reset tile may arrive late | `doc/slots.rst` allows it (marked late, never lost). The `sched_reset` test pauses such senders, so the late path through a source NI is not exercised |
 | the NI's release of the old bank is local to its router | a timed-out old-epoch write can still land after a newer write if a router on its path has not released yet (`doc/time.rst`), unless the target's age check has already discarded it |
@@ -278,14 +284,14 @@ NI and IDCODE changes, none of which they contain).
 | several proofs are bounded | the input buffer's free list and the allocator's credits, pool and VC ownership are proved to 5 cycles, which never wraps the free ring or runs out of credits, because k-induction did not close (35 minutes on the buffer, 15 on the allocator). The link replay window (12 cycles) and the NI tags (11 cycles) stay bounded. The allocator proof leaves out link failures, credit reloads and reservation writes, and the bank proof stops at the switch registers' write port. Every proof reads the small build. The proof frontend ignores `anyconst`, which the proofs avoid. The new checkers' concurrent assertions are linted but not compiled into a testbench |
 | `make coverage` leaves out the hierarchical mesh builds | the 4x4 large and 8x8 small mesh builds and the TAP mesh bench (11 runs of `make test`) were not timed at `-O0` and are taken in only with `COVERAGE_ALL=1`, so the figures hold no mesh run of the small build, no mesh-level drift and no TAP chain. One uninterrupted `make coverage NPROC=3` took 37 min 37 s on three shared cores, and the link bench was measured again with `TEST=link` once its `crc_window` test was added. 15 points in units above target are listed in `doc/testplan.rst` as not reached by any test. One of them, in the counters' `flit_class`, does run: Verilator 5.052 counts no case or if arm that ends in `return`, and `lny_cfg_count`, `lny_pkg` and `lny_ram` still have such functions. The mesh covergroup's kind point has six explicit bins |
 | the 2x2 mesh runs are the only simulation of `lny_mesh` itself | the 4x4 and 8x8 builds wire parameter-free tile wrappers around the router in the testbench, because a hierarchical block cannot take `lny_router`'s type parameters. The TAP mesh bench keeps a wrapper of its own |
-| the fixed 0x9C40 commit of the requirements' OpenOCD command has little margin at 50 MHz and none for the large build | after redundant scans left the Tcl procedures the session takes 5,151 TCK cycles at 50 MHz in the small build, and router 3 is armed at time 39,810 against the last arm time of 39,936. At 48 MHz router 3 is refused (41,465). The large build's table needs 358 scans (22,343 TCK cycles), so 0x9C40 cannot be met at any TCK the bench runs. `doc/tap.rst` therefore brings up by a flood, a TIME read and a commit at a later T, which the timed `tap_mesh` long entry judges at 50 MHz (small build passed; the large entry, about 2,600 s, was not run) |
+| the fixed 0x9C40 commit of the requirements' OpenOCD command is refused at 50 MHz, and cannot be met for the large build | the TAP answers a capture only from its own copy of a result, two TCK edges after the copy settles, so a scan that follows an access closely answers WAIT. At 50 MHz against 384 MHz tiles (small build) the session then ends after time 0x9C40 and all four routers refuse the commit (`runs.long` entry marked `known`); before that change router 3 was armed 126 cycles before the last time T allowed. The command works as typed with TCK at half the core clock (`tap_mesh` in CI). The large build's table needs 358 scans (22,343 TCK cycles), so 0x9C40 cannot be met at any TCK the bench runs. `doc/tap.rst` therefore brings up by a flood, a TIME read and a commit at a later T, which the timed `tap_mesh` long entry judges at 50 MHz (small build passed on the final RTL; the large entry, about 2,600 s, was not run) |
 | TRST_N forgets an answer owed, and LOST is not readable over APB | a core reset after TRST_N and before the next capture loses an access without FAULT (`doc/tap.rst`) |
 | the error log merges a repeat only with the entry just before it | a flood that alternates between two ports still fills the 16 entries; the lost count says how many events were lost |
 | the counters test's wire counts assume no remapped wire | CRC_ERRORS is checked only as a bound, because a link reports one event per cycle |
 | scheduled densities of the small build at L = 16 | the bypass credit loop is L + 9, so the small build holds a full-rate schedule only up to L = 13 and 88 % at L = 16. Derived in `doc/slots.rst`, not measured |
 | the hierarchical mesh build can race on a block's precompiled header or archive | `dv/scripts/run_tests` builds once more on exactly those failures |
 | register-file macro behaviour is assumed | `lny_ram` relies on the macro holding its read data between reads, an active-high write mask and old data on a read-write collision, which the Liberty files do not state |
-| the crossing keeps 405 ps for the clock trees, and its pointer samples about 40 ps | the read point moved one step later and the CRC and sequence results are applied after the read edge, so every read stays more than 37/64 cycle (1,505 ps) after its write up to the drift retrain, and `syn/constraints.sdc` bounds the crossing at 1,100 ps (`doc/link.rst`). The write pointer's samples keep their 550 ps bound, which leaves about 40 ps for the same clock-tree difference, left as it is because a tighter bound pushes on layout. With both clock trees propagated the routed small router keeps +350.4 ps at WC against 37/64 cycle (`lny_meso` +398.9 ps), 49.6 ps short of 400 ps if the requirement is read as the margin left in the layout rather than the 405 ps the bound leaves for the trees. A link that is settling or waiting for its reload acts on the drift flag only when it is up |
+| the crossing keeps 405 ps for the clock trees, and its pointer samples about 40 ps | the read point moved one step later and the CRC and sequence results are applied after the read edge, so every read stays more than 37/64 cycle (1,505 ps) after its write up to the drift retrain, and `syn/constraints.sdc` bounds the crossing at 1,100 ps (`doc/link.rst`). The write pointer's samples keep their 550 ps bound, which leaves about 40 ps for the same clock-tree difference, left as it is because a tighter bound pushes on layout. With both clock trees propagated the routed small router keeps +320.4 ps at WC against 37/64 cycle (`lny_meso` +402.8 ps), 79.6 ps short of 400 ps if the requirement is read as the margin left in the layout rather than the 405 ps the bound leaves for the trees. A link that is settling or waiting for its reload acts on the drift flag only when it is up |
 | a rejoining root's CUT write is reasoned, not run | `doc/time.rst` (Reset) has a reset root write CUT with the mesh's value before ROOT, from the RTL (CUT resets to 128 and the root sends its own CUT in its floods). No mesh test resets the root |
 | port timing assumes one insertion delay for the far end | the core ports are timed against `core_clk_io`, a virtual clock with a 300 ps source latency at both corners, which cut the switch's hold buffers from 72,932 to 7,484 and the NI's from 31,326 to 2,015. The trees themselves differ (the routed small router has 199.8 ps of core-clock skew at WC, the units 14 to 148 ps), so a tile whose tree is much faster or slower than 300 ps at the far end of a port shifts that port's hold or setup margin by the difference |
 | reads past an array's end | of the ten places the equivalence reference reported in release 1.0, eight are now guarded in the RTL (`lny_tdm_regs` two, `lny_tdm` two, `lny_in`, `lny_switch`, `lny_ni_inject`, `lny_cfg_count`), `lny_ram`'s row read is guarded for a one-row RAM and held by an assertion otherwise, and `lny_fifo`'s pointers are held below the depth by an assertion that runs in every simulation (the reference still reports it for a depth-3 FIFO in `lny_ni_sched`). The reference was run on each unit as it was changed, not on the merged tile |
@@ -293,5 +299,8 @@ NI and IDCODE changes, none of which they contain).
 | weaknesses of the write ordering found by reasoning | with both park entries taken, a third write that must park stops the decision stage, so unrelated writes wait again (the DR-22 stall returns in that case). The mesh run `link_retry` (2x2, seed 71) showed it once the NI's escape credits had changed the timing: three writes and an atomic of one AWID toward a tile behind the dead link, the first lost, stopped the stage for about 1,200 cycles, and an atomic to the tile itself, taken during the stop, ended with SLVERR. The NI now takes no AW while the stage is stopped, so a request offered then starts its deadline only when taken, and that run passes, but a request taken just before the stop can still time out (`doc/ni.rst`, Park buffer). The NI bench's `park_full` test fills the park buffer behind a lost write and checks that AW stays low until the timeout and that a request offered meanwhile ends OKAY (both builds, one timing phase only, since its seeds do not move the timing); no test takes a request just before the stop. A request whose head is still in the NI when the old bank is released (waiting for W beats, or parked) leaves with the old epoch and is dropped and logged by a router, after its source has timed it out. During a quiet commit the core can issue no AR or AW for the whole drain. With TIMEOUT at 0 a request taken before an epoch change whose head leaves after the release is dropped and never answered. `lny_ni_order` has no formal proof and no mutant rows, and the NI bench's network model delivers packets of a released bank instead of dropping them |
 | the mesh drift test only lengthens the flight | the wire model takes no negative delay, so the mesh never drives the drift monitor's negative direction. The link bench's `drift` test moves the two ends' codes in opposite directions |
 | only the request escape VC returns its ejection credits early | the NI's other best-effort VCs keep the six-cycle credit loop with four flits each, so one VC carries at most four flits in six cycles into the NI. The small build has one adaptive VC per class, so unordered requests of many AWIDs to one tile may be held below the full rate that `doc/ni.rst` (Write rate) gives. Reasoned, not measured |
-| the NI's local input keeps two reserved flits per VC whatever RESERVE says | `lny_ni_inject` counts a fixed two flits per VC, and the benches write INJECT_SHARED as the buffer less the sum of RESERVE (`doc/integration.rst`), so with larger reservations the NI's shared share shrinks. `doc/regs_ni.rst` can be read either way, and this was not tested |
 | at a pad of 0 the link announces more early flits than arrive | the early valid now comes from RX state, so idle and control words (VC 7, which the slot unit ignores) and flit words that then fail their sequence check are announced too. An announced flit that does not arrive costs best effort at most one cycle on one output, as a CRC failure already did. |
+| a router whose parent link goes down follows no retrain until the next flood | it forgets its parent, because a reset parent could take its time from this router and the two would recompute from each other for ever (`doc/time.rst`, Retrain). Software floods again after a link-down if the tiles may have drifted |
+| answer syncs between two pads at their limits | a router answers a sync of its generation that is one or two cycles off, so that the other direction of the link is measured. Two pads both at their ends with counters one or two cycles apart could trade syncs for ever. Reasoned from the RTL, not run, and it needs an already inconsistent state |
+| a retrain started just after a repair can fail again | a CONTROL retrain written within about four cycles of wires being repaired can count a word that crossed the stuck wires and fail with reason 1, as `doc/link.rst` allows. The link bench waits 16 cycles before its write |
+| the TAP's reset structure is not proved | a zero-delay simulation cannot show the race between the core reset and TCK. The structure (every TCK flop but the request flop sees the core reset through one synchronized copy, captures answer from a settled copy) is held by concurrent assertions and a reading of the RTL (`doc/testplan_tap.rst`); the TAP proof covers the controller only |
