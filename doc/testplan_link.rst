@@ -142,7 +142,7 @@ Each line of ``dv/tb/link/runs`` runs one test (``+test=``) at one build,
 seed and latency (``+latency=``). A latency other than the reset value 8 is
 written to LATENCY on both sides after the first training, followed by
 CONTROL.retrain on A. The status column gives the result of the last
-``make test TEST=link``, in which all 82 runs of both builds passed.
+``make test TEST=link``, in which all 84 runs of both builds passed.
 
 .. list-table::
    :header-rows: 1
