@@ -423,15 +423,16 @@ wrap while the time is still below it counts as late and is injected at
 once, ahead of its launch time.
 
 Flits of the core that wait at the local input keep their credits. The NI
-can send on the scheduled VC while fewer than two of its flits are in that
-VC or the shared pool has room (see Flow control in :doc:`ni`), so under
-best-effort load two waiting flits leave the next flit without a credit in
-its due cycle, and that flit is late too.
+can send on the scheduled VC while fewer of its flits are in that VC than
+the VC's RESERVE, or the shared pool has room (see Flow control in
+:doc:`ni`), so under best-effort load RESERVE waiting flits leave the next
+flit without a credit in its due cycle, and that flit is late too.
 
 Example: a late flit of the core enters the local input in cycle 2085 and
 waits there for its grant until cycle 2123. The flit due in cycle 2113
 arrives on its slot and is demoted behind it (see `Order`_). The flit due
-in cycle 2114 finds both credits taken and the pool full, so it enters in
+in cycle 2114 finds both credits of a reservation of two taken and the
+pool full, so it enters in
 cycle 2117 with the late mark and is counted in SCHED_LATE, not in
 DEMOTIONS.
 

@@ -88,9 +88,7 @@ virtual class sched_base_test extends time_base_test;
   localparam int ClassRequest = 1;
   localparam int ClassResponse = 2;
 
-  // The NI's own flits of each VC at the local input, and the cycles a
-  // credit of a departed flit may still take to reach it
-  localparam int InjectReserved = 2;
+  // The cycles a credit of a departed flit may still take to reach the NI
   localparam int CreditReturn = 2;
 
   bit          trace_sched;
@@ -272,7 +270,7 @@ virtual class sched_base_test extends time_base_test;
       // Nested, because the simulator may call a function of an && before
       // testing the operands ahead of it
       if (late_mark && !flit.handed_late) begin
-        if (late_injection(serial, tile, local_credits(tile, flit.launch) >= InjectReserved)) begin
+        if (late_injection(serial, tile, local_credits(tile, flit.launch) >= reservation)) begin
           flit.marked = 1;
           flits[serial].marked = 1;
         end
