@@ -475,6 +475,17 @@ Mesh tests
        both ends must show traffic on the link again.
      - Link-down (:doc:`link`)
      - see the runs table
+   * - ``inject_share``
+     - RESERVE 0 for the three request VCs and 1 for the others, with
+       INJECT_SHARED the buffer less their sum, on every router. The SRAM
+       of the target tile holds AR, AW and W ready low while the source
+       core issues 40 sixteen-beat writes to it, the first two and then
+       every other one of one AWID, and the other tiles read from the
+       source so that responses queue in its local input. No input
+       buffer may be overfilled (its assertions), and every write must
+       complete once the SRAM is released.
+     - INJECT_SHARED (:doc:`regs_ni`), Flow control (:doc:`ni`)
+     - passes (seed 64)
    * - ``link_repair``
      - every data wire into one end of an idle link held low, the
        forwarded clock running, until both ends are down (with
@@ -1193,14 +1204,11 @@ module, and the data of the one of its runs that finished held no point in
 Results
 ~~~~~~~
 
-Measured on the current RTL by one uninterrupted ``make coverage
+Measured on the final RTL by one uninterrupted ``make coverage
 NPROC=3``, which built every testbench except the hierarchical builds
-above and the table builder, ran 310 runs, all passing, and took 37 min
-37 s of wall time on three cores shared with other jobs. Once the link
-testbench had its ``crc_window`` test, ``make coverage TEST=link
-NPROC=2`` measured that testbench again and kept the data of the others.
-It took 19 min 32 s, because ``NPROC=2`` leaves one job for the runs.
-The figures below merge both builds and 312 runs, with the exclusions
+above and the table builder, ran 336 runs, all passing, and took 48 min
+12 s of wall time on three cores shared with layout and test jobs. The
+figures below merge both builds and the 336 runs, with the exclusions
 below.
 
 .. list-table::
@@ -1213,7 +1221,7 @@ below.
      - 14 of 14 (100 %), 21 excluded
      - 34 of 34 (100 %), 4 excluded
    * - link
-     - 186 of 187 (99.5 %)
+     - 187 of 187 (100 %)
      - 196 of 198 (99.0 %)
    * - meso
      - 26 of 26 (100 %)
@@ -1234,14 +1242,14 @@ below.
      - 41 of 41 (100 %)
      - 67 of 67 (100 %), 1 excluded
    * - ni
-     - 205 of 206 (99.5 %)
-     - 442 of 446 (99.1 %)
+     - 210 of 210 (100 %)
+     - 444 of 448 (99.1 %)
    * - cfg
      - 103 of 103 (100 %), 1 excluded
      - 81 of 82 (98.8 %)
    * - tap
-     - 52 of 52 (100 %), 1 excluded
-     - 70 of 70 (100 %)
+     - 59 of 59 (100 %), 1 excluded
+     - 74 of 74 (100 %)
    * - tdm
      - 56 of 56 (100 %)
      - 73 of 74 (98.6 %)
@@ -1252,14 +1260,14 @@ below.
      - 1 of 1 (100 %)
      - none
    * - all units
-     - 913 of 915 (99.8 %)
-     - 1,311 of 1,323 (99.1 %)
+     - 926 of 926 (100 %)
+     - 1,317 of 1,329 (99.1 %)
 
 The router unit is wiring: ``lny_router`` holds one line point and no
 branch, and ``lny_mesh`` and ``lny_pkg`` hold no point at all, so its
 branch figure is given as a dash. Without the exclusions, lib reaches 14
 of 35 line points (40.0 %) and 34 of 38 branch points (89.5 %), cfg 103
-of 104 line points, tap 52 of 53 line points and switch 67 of 68 branch
+of 104 line points, tap 59 of 60 line points and switch 67 of 68 branch
 points.
 
 Coverage exclusions
@@ -1311,13 +1319,9 @@ with them, and every one still counts.
 
    * - point
      - condition never met
-   * - ``rtl/lny_link_train.sv:351 line``
-     - a step that fails during a keep retrain. The ``keep`` and
-       ``limit`` modes of ``link_down`` end their keep retrain by the
-       step time-out instead
-   * - ``rtl/lny_link_train.sv:544 branch``
+   * - ``rtl/lny_link_train.sv:547 branch``
      - the probe count reaching ``ProbeLimit``
-   * - ``rtl/lny_link_train.sv:572 branch``
+   * - ``rtl/lny_link_train.sv:575 branch``
      - a negative pad length
    * - ``rtl/lny_meso.sv:172 branch``
      - the drift sum held while ``drift_q`` is set
@@ -1329,9 +1333,6 @@ with them, and every one still counts.
      - an atomic whose read part fails
    * - ``rtl/lny_ni_mgr_rsp.sv:176,185 branch``
      - a bad beat of an atomic, and a memory B response other than OKAY
-   * - ``rtl/lny_ni_regs.sv:137 line``
-     - a write to INJECT_SHARED, the ``default`` arm of the register
-       write
    * - ``rtl/lny_ni_rx.sv:236 branch``
      - a read response whose head flit is also its tail
    * - ``rtl/lny_cfg_count.sv:73 branch``

@@ -161,8 +161,13 @@ builds. At the mesh level it runs:
   (a withheld slot and late handovers) against the counters, scheduled
   flits across a commit, a core reset in mid-schedule, a wire stuck in
   mid-traffic that the CRC-error limit retrains, answers arriving after
-  the NI's timeout, and the flit, CRC-error, rewind and retrain counters
-  against counts taken from the wires;
+  the NI's timeout, the flit, CRC-error, rewind and retrain counters
+  against counts taken from the wires, wires into one link end repaired
+  near the training step time-outs (`link_repair`), one tile's clock
+  drifting 34 code steps in one or three episodes with every counter and
+  PHASE checked after its retrains (`time_drift`), and reservations below
+  two with INJECT_SHARED to match while the target SRAM stalls
+  (`inject_share`);
 - a 4x4 large mesh built with a testbench tile as a hierarchical block:
   AXI traffic, ordering per source, AWID and tile, bit flips, stuck
   wires, a killed link, phase drift past half a cycle with a keep retrain
@@ -247,9 +252,9 @@ NI and IDCODE changes, none of which they contain).
 | gate-level run of the routed small router, every flop starting at X | no X on an output after reset | passes on the final RTL with the slow corner's delays from the final layout: IDCODE (0x20002001) and TILE_XY read, all four links trained by cycle 223, requests taken from cycle 65,924 once the NI's start wait ends, traffic through all five ports up to cycle 66,586, no X on an output; idle data fields carry X, which the bench allows (4.1 min). `make gls GLS_STAGE=synth` passed on the final synthesized netlist with the same events (1.5 min). | `make gls`, `make gls GLS_STAGE=synth` |
 | proofs | undecided fails | `lny_fifo`, `lny_rr_arb`, the TAP controller against the 16-state table, the switch allocator's grants, the NI receiver's generation check and the two banks with the commit at T, by induction (seconds each); the link's replay window bounded at 12 cycles, the NI's tags at 11, the input buffer's free list and the allocator's credits, pool and VC ownership at 5; 15 runs with 5 cover runs, 188 s with two jobs, and 33 s in the release CI run on six cores | `make formal` |
 | second slot model in the switch runs | no disagreement | 1,536 scheduled flits judged against `doc/slots.rst` over the 50 switch runs of the bench before `spec_order` and `dead_busy` were added, none failed, 9 cases left open where the specification allows either outcome | `make test TEST=switch` |
-| mutants | every drawn row killed or proved equivalent, at most two waived | on the current RTL in CI: 37 killed, 0 survived, 10 equivalent by their recorded proofs (not run again), 0 waived; m27 left the table because its line (the NI's ordered completion count) is gone. Release 1.0: 38 killed, 0 survived, 10 proved equivalent with every recorded proof run again, 0 waived; 54 min 41 s on two loaded cores (07a6a22, the release RTL) | `make mutants MUTANT_PROOFS=1 MUTANT_UNITS="lib route guard cfg time ni tdm link meso tap alloc in"` |
-| line and branch coverage per unit, both builds merged | 90 % of lines and 90 % of branches in every unit | every unit meets both, 913 of 915 lines (99.8 %) and 1,311 of 1,323 branches (99.1 %) in all, the lowest being the link and the NI at 99.5 % of lines and the crossing (meso) at 96.4 % of branches, with 25 elaboration-only points of the library and three points that cannot run excluded (lib 40.0 % of lines without). From 312 runs of the unit benches and the flat 2x2 mesh on the current RTL; the hierarchical 4x4, 8x8 and TAP mesh builds are left out (see known issues) | `make coverage NPROC=3` |
-| CI time | under 90 minutes on two cores, under 30 on eight | two cores: 3,709 s (61.8 min) on f326e59, the current code but for documents and the NI bench's two `park_full` runs added since, while other jobs ran on the other six cores; eight cores: 1,008 s (16.8 min) on a6cb84e, the same code, on a quiet machine. Both: 324 passed, 0 failed, no known failures; mutants 37 killed, 0 survived, 10 equivalent (proofs not run again), 0 waived; 15 proofs | `.ci/run` on a fresh clone with an empty HOME, pinned with `taskset -c 0-1` and `taskset -c 0-7` |
+| mutants | every drawn row killed or proved equivalent, at most two waived | on the final RTL in CI: 37 killed, 0 survived, 10 equivalent by their recorded proofs, 0 waived; of the proofs, m15 (link training) and m32 (TAP) were run again on the final RTL and hold, the others were not run again; m27 left the table because its line (the NI's ordered completion count) is gone. Release 1.0: 38 killed, 0 survived, 10 proved equivalent with every recorded proof run again, 0 waived; 54 min 41 s on two loaded cores (07a6a22, the release RTL) | `make mutants MUTANT_PROOFS=1 MUTANT_UNITS="lib route guard cfg time ni tdm link meso tap alloc in"` |
+| line and branch coverage per unit, both builds merged | 90 % of lines and 90 % of branches in every unit | every unit meets both on the final RTL, 926 of 926 lines (100 %) and 1,317 of 1,329 branches (99.1 %) in all, the lowest being the crossing (meso) at 96.4 % of branches, with 25 elaboration-only points of the library and three points that cannot run excluded (lib 40.0 % of lines without). From 336 runs of the unit benches and the flat 2x2 mesh, 48 min 12 s on three shared cores; the hierarchical 4x4, 8x8 and TAP mesh builds are left out (see known issues) | `make coverage NPROC=3` |
+| CI time | under 90 minutes on two cores, under 30 on eight | on the final code (0179737), a fresh clone with an empty HOME: 1,088 s (18.1 min) unpinned on eight cores that a coverage build and equivalence runs were also using; 352 passed, 0 failed, no known failures; mutants 37 killed, 0 survived, 10 equivalent (proofs not run again), 0 waived; 15 proofs. Not measured pinned to two cores on this code; on f326e59, before the tests added since, two cores took 3,709 s (61.8 min) | `.ci/run` on a fresh clone with an empty HOME |
 
 ## Known issues
 
@@ -282,7 +287,7 @@ NI and IDCODE changes, none of which they contain).
 | the planted faults against the scheduled checks run outside CI | `make mutants MUTANT_UNITS=sched` killed s01 to s04 (88 minutes on a loaded machine, 48 minutes of processor time, each row a fresh 2x2 mesh build). The runner keeps no log of a killed row, so which check fired is not recorded. The lines for them were found by searching the RTL, and more of it was read than the table's comment first said |
 | the two slot models meet only through the switch | each compares the switch with its own prediction, so they agree only in that neither fails a run. The second model does not check the bypass credit timing, the occupancy output or SLOT_CHECK and SLOT_PEAK |
 | several proofs are bounded | the input buffer's free list and the allocator's credits, pool and VC ownership are proved to 5 cycles, which never wraps the free ring or runs out of credits, because k-induction did not close (35 minutes on the buffer, 15 on the allocator). The link replay window (12 cycles) and the NI tags (11 cycles) stay bounded. The allocator proof leaves out link failures, credit reloads and reservation writes, and the bank proof stops at the switch registers' write port. Every proof reads the small build. The proof frontend ignores `anyconst`, which the proofs avoid. The new checkers' concurrent assertions are linted but not compiled into a testbench |
-| `make coverage` leaves out the hierarchical mesh builds | the 4x4 large and 8x8 small mesh builds and the TAP mesh bench (11 runs of `make test`) were not timed at `-O0` and are taken in only with `COVERAGE_ALL=1`, so the figures hold no mesh run of the small build, no mesh-level drift and no TAP chain. One uninterrupted `make coverage NPROC=3` took 37 min 37 s on three shared cores, and the link bench was measured again with `TEST=link` once its `crc_window` test was added. 15 points in units above target are listed in `doc/testplan.rst` as not reached by any test. One of them, in the counters' `flit_class`, does run: Verilator 5.052 counts no case or if arm that ends in `return`, and `lny_cfg_count`, `lny_pkg` and `lny_ram` still have such functions. The mesh covergroup's kind point has six explicit bins |
+| `make coverage` leaves out the hierarchical mesh builds | the 4x4 large and 8x8 small mesh builds and the TAP mesh bench (11 runs of `make test`) were not timed at `-O0` and are taken in only with `COVERAGE_ALL=1`, so the figures hold no mesh run of the small build, no mesh-level drift and no TAP chain. One uninterrupted `make coverage NPROC=3` on the final RTL took 48 min 12 s on three shared cores. 12 points in units above target are listed in `doc/testplan.rst` as not reached by any test. One of them, in the counters' `flit_class`, does run: Verilator 5.052 counts no case or if arm that ends in `return`, and `lny_cfg_count`, `lny_pkg` and `lny_ram` still have such functions. The mesh covergroup's kind point has six explicit bins |
 | the 2x2 mesh runs are the only simulation of `lny_mesh` itself | the 4x4 and 8x8 builds wire parameter-free tile wrappers around the router in the testbench, because a hierarchical block cannot take `lny_router`'s type parameters. The TAP mesh bench keeps a wrapper of its own |
 | the fixed 0x9C40 commit of the requirements' OpenOCD command is refused at 50 MHz, and cannot be met for the large build | the TAP answers a capture only from its own copy of a result, two TCK edges after the copy settles, so a scan that follows an access closely answers WAIT. At 50 MHz against 384 MHz tiles (small build) the session then ends after time 0x9C40 and all four routers refuse the commit (`runs.long` entry marked `known`); before that change router 3 was armed 126 cycles before the last time T allowed. The command works as typed with TCK at half the core clock (`tap_mesh` in CI). The large build's table needs 358 scans (22,343 TCK cycles), so 0x9C40 cannot be met at any TCK the bench runs. `doc/tap.rst` therefore brings up by a flood, a TIME read and a commit at a later T, which the timed `tap_mesh` long entry judges at 50 MHz (small build passed on the final RTL; the large entry, about 2,600 s, was not run) |
 | TRST_N forgets an answer owed, and LOST is not readable over APB | a core reset after TRST_N and before the next capture loses an access without FAULT (`doc/tap.rst`) |
@@ -304,3 +309,4 @@ NI and IDCODE changes, none of which they contain).
 | answer syncs between two pads at their limits | a router answers a sync of its generation that is one or two cycles off, so that the other direction of the link is measured. Two pads both at their ends with counters one or two cycles apart could trade syncs for ever. Reasoned from the RTL, not run, and it needs an already inconsistent state |
 | a retrain started just after a repair can fail again | a CONTROL retrain written within about four cycles of wires being repaired can count a word that crossed the stuck wires and fail with reason 1, as `doc/link.rst` allows. The link bench waits 16 cycles before its write |
 | the TAP's reset structure is not proved | a zero-delay simulation cannot show the race between the core reset and TCK. The structure (every TCK flop but the request flop sees the core reset through one synchronized copy, captures answer from a settled copy) is held by concurrent assertions and a reading of the RTL (`doc/testplan_tap.rst`); the TAP proof covers the controller only |
+| the scheduled mesh tests break the bring-up rule on INJECT_SHARED | `sched_base` writes RESERVE of the scheduled VC (4 to 15) and leaves INJECT_SHARED at its reset value, so the NI, which now counts every VC's RESERVE, may hold up to 12 + RESERVE + 50 flits in a 64-flit local input. The input buffer's and the NI's assertions would stop such a run, and none has. Writing INJECT_SHARED to match changed the traffic's timing so that `sched_commit` (seed 43) had no scheduled flit in flight at the commit, and that change was taken back. The tests still have to follow the rule |
