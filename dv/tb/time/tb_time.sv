@@ -1201,22 +1201,19 @@ module tb_time;
       start[index] = start[index-1] + $urandom_range(0, 80);
     end
     foreach (length[index]) length[index] = $urandom_range(8, 40);
+    // One retrain per link, each from its own start, all waited for here
     fork
-      if (order.size() > 0) begin
-        wait_cycles(start[0]);
-        grid_retrain(node, order[0], length[0]);
-      end
-      if (order.size() > 1) begin
-        wait_cycles(start[1]);
-        grid_retrain(node, order[1], length[1]);
-      end
-      if (order.size() > 2) begin
-        wait_cycles(start[2]);
-        grid_retrain(node, order[2], length[2]);
-      end
-      if (order.size() > 3) begin
-        wait_cycles(start[3]);
-        grid_retrain(node, order[3], length[3]);
+      begin
+        foreach (order[index]) begin
+          automatic int link = index;
+          fork
+            begin
+              wait_cycles(start[link]);
+              grid_retrain(node, order[link], length[link]);
+            end
+          join_none
+        end
+        wait fork;
       end
     join
     grid_settle(label);
