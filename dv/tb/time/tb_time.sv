@@ -177,6 +177,9 @@ module tb_time;
   int                                            grid_idle       [GridCount][MeshPorts];
   int                                            grid_pad_cycles [GridCount][MeshPorts];
   bit                                            grid_exact;
+  logic      [GridCount-1:0]                     grid_reset;
+  logic      [GridCount-1:0]                     grid_load;
+  int                                            grid_loads;
 
   // Pad steps in cycles, and links that follow each sync with eight idle
   // words
@@ -193,10 +196,10 @@ module tb_time;
   for (genvar node = 0; node < GridCount; node++) begin : g_grid
     lny_time u_node (
         .clk_i              (clk),
-        .rst_ni             (rst_n),
+        .rst_ni             (rst_n && !grid_reset[node]),
         .time_o             (grid_time[node]),
         .time_valid_o       (grid_valid[node]),
-        .time_load_o        (),
+        .time_load_o        (grid_load[node]),
         .epoch_o            (grid_epoch[node]),
         .commit_o           (grid_commit[node]),
         .bank_live_o        (),
@@ -253,6 +256,8 @@ module tb_time;
 
   sync_msg_t flight_msg[GridCount][MeshPorts][$];
   int        flight_due[GridCount][MeshPorts][$];
+
+  always @(posedge clk) if (rst_n) grid_loads <= grid_loads + $countones(grid_load);
 
   always @(negedge clk) begin
     for (int node = 0; node < GridCount; node++) begin
@@ -379,6 +384,7 @@ module tb_time;
     grid_offset   = '0;
     grid_clock    = '{default: 0};
     grid_exact    = 1'b1;
+    grid_reset    = '0;
     grid_pad_cycles = '{default: 0};
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -1155,6 +1161,36 @@ module tb_time;
                        true_phase(node, root, cut)));
       end
     end
+    grid_tree_check(root, label);
+  endtask
+
+  // Parent of every node as a node number, -1 for none
+  task automatic grid_parents(output int parents[GridCount]);
+    logic [31:0] rdata;
+    for (int node = 0; node < GridCount; node++) begin
+      grid_read(node, AddrStatus, rdata);
+      parents[node] = (rdata[10:8] < 3'(MeshPorts)) ? neighbour(node, int'(rdata[10:8])) : -1;
+    end
+  endtask
+
+  // Once every link is back, every parent chain ends at the root
+  task automatic grid_tree_check(int root, string label);
+    int parents[GridCount];
+    grid_parents(parents);
+    for (int node = 0; node < GridCount; node++) begin
+      int at;
+      int steps;
+      at    = node;
+      steps = 0;
+      while (at != root && at >= 0 && steps <= GridCount) begin
+        at = parents[at];
+        steps++;
+      end
+      if (at != root) begin
+        fail($sformatf("%s: node %0d parent chain %s (parents %p)", label, node,
+                       (at < 0) ? "ends without a parent" : "loops", parents));
+      end
+    end
   endtask
 
   // One drift of a tile's clock. The parent link of the tile retrains first
@@ -1220,15 +1256,9 @@ module tb_time;
     grid_check(root, cut, label);
   endtask
 
-  // Test: a flood over tiles with their own clock phases, then drifts of
-  // single tiles with their links retraining in either order
-  task automatic test_drift();
-    int          root;
-    int          cut;
-    int          drifter;
-    int          children [GridCount];
-    logic [31:0] rdata;
-
+  // A flood over tiles with their own clock phases, from the given root or
+  // a random one
+  task automatic grid_flood(int chosen, output int root, output int cut);
     grid_exact   = 1'b0;
     grid_latency = $urandom_range(LatencyMin, LatencyMax);
     grid_up      = '1;
@@ -1241,11 +1271,219 @@ module tb_time;
     grid_offsets();
     wait_cycles($urandom_range(10, 100));
     root = $urandom_range(0, GridCount - 1);
-    cut  = $urandom_range(1, 256);
+    if (chosen >= 0) root = chosen;
+    cut = $urandom_range(1, 256);
     grid_write(root, AddrCut, 32'(cut));
     grid_write(root, AddrRoot, 32'h1);
     grid_settle("flood");
     grid_check(root, cut, "flood");
+  endtask
+
+  function automatic int port_to(int node, int far);
+    for (int port = 0; port < MeshPorts; port++) begin
+      if (neighbour(node, port) == far) return port;
+    end
+    return -1;
+  endfunction
+
+  // A link that goes down: the syncs in it are lost, and the parent link
+  // of a router is forgotten. It comes back through a full training.
+  task automatic grid_link_down(int node, int port);
+    int far;
+    int back;
+    far  = neighbour(node, port);
+    back = (port + 2) % 4;
+    grid_up[node][port] = 1'b0;
+    grid_up[far][back]  = 1'b0;
+    flight_msg[node][port].delete();
+    flight_due[node][port].delete();
+    flight_msg[far][back].delete();
+    flight_due[far][back].delete();
+  endtask
+
+  task automatic grid_link_back(int node, int port);
+    int far;
+    int back;
+    far  = neighbour(node, port);
+    back = (port + 2) % 4;
+    grid_offset[node][port]     = 16'(trained_offset(node, far));
+    grid_offset[far][back]      = 16'(trained_offset(far, node));
+    grid_pad_cycles[node][port] = 0;
+    grid_pad_cycles[far][back]  = 0;
+    grid_up[node][port]         = 1'b1;
+    grid_up[far][back]          = 1'b1;
+    grid_trained[node][port]    = 1'b1;
+    grid_trained[far][back]     = 1'b1;
+    @(negedge clk);
+    grid_trained[node][port] = 1'b0;
+    grid_trained[far][back]  = 1'b0;
+  endtask
+
+  // Test: a router's parent link goes down and comes back, and then the
+  // router's clock or its parent's drifts and their links retrain
+  task automatic test_reattach();
+    int root;
+    int cut;
+    int node;
+    int port;
+    int above;
+    int tries;
+    int parents  [GridCount];
+    int children [GridCount];
+
+    grid_flood(-1, root, cut);
+    for (int episode = 0; episode < 4; episode++) begin
+      string label;
+      label = $sformatf("reattach %0d", episode);
+      grid_parents(parents);
+      children = '{default: 0};
+      foreach (parents[index]) if (parents[index] >= 0) children[parents[index]]++;
+      tries = 0;
+      do begin
+        node = $urandom_range(0, GridCount - 1);
+        tries++;
+      end while ((node == root || parents[node] < 0 || (children[node] == 0 && tries < 50)) &&
+                 tries < 100);
+      port = port_to(node, parents[node]);
+      $display("%s: node %0d loses its parent link %0d to node %0d", label, node, port,
+               parents[node]);
+
+      grid_link_down(node, port);
+      wait_cycles($urandom_range(20, 200));
+      grid_link_back(node, port);
+      grid_settle({label, ", link back"});
+      grid_check(root, cut, {label, ", link back"});
+
+      // The drift at the router itself, or at its parent
+      grid_parents(parents);
+      above = node;
+      if (episode % 2 == 1 && parents[node] >= 0 && parents[node] != root) above = parents[node];
+      grid_drift(root, cut, above, episode % 2 == 0, 2, label);
+    end
+  endtask
+
+  // Test: a router with children is reset and its links come back one by
+  // one, the link to a child first, so that it takes its time from that
+  // child. The first episode places the root in a corner and resets the
+  // next tile along an edge, whose child in the far corner has no other
+  // neighbour nearer the root.
+  task automatic test_parent_reset();
+    int root;
+    int cut;
+    int node;
+    int child;
+    int tries;
+    int loads;
+    int parents  [GridCount];
+    int children [GridCount];
+    int order    [$];
+    int start    [MeshPorts];
+    int corners  [4] = '{0, GridSide - 1, GridCount - GridSide, GridCount - 1};
+
+    grid_flood(corners[$urandom_range(0, 3)], root, cut);
+    for (int episode = 0; episode < 3; episode++) begin
+      string label;
+      label = $sformatf("parent reset %0d", episode);
+      grid_parents(parents);
+      children = '{default: 0};
+      foreach (parents[index]) if (parents[index] >= 0) children[parents[index]]++;
+      tries = 0;
+      do begin
+        node = $urandom_range(0, GridCount - 1);
+        tries++;
+        if (episode == 0) node = neighbour(root, (root % GridSide == 0) ? 1 : 3);
+      end while ((node == root || children[node] == 0) && tries < 100);
+      if (children[node] == 0) begin
+        fail($sformatf("%s: no router with a child", label));
+        break;
+      end
+      do child = $urandom_range(0, GridCount - 1); while (parents[child] != node);
+      if (episode == 0) begin
+        child = neighbour(node, (root % GridSide == 0) ? 1 : 3);
+        if (parents[child] != node) fail($sformatf("%s: node %0d follows %0d, expected %0d", label,
+                                                   child, parents[child], node));
+      end
+      $display("%s: node %0d is reset, its link to child %0d comes back first", label, node, child);
+
+      // Reset with every link down
+      for (int port = 0; port < MeshPorts; port++) begin
+        if (neighbour(node, port) >= 0) grid_link_down(node, port);
+      end
+      wait_cycles($urandom_range(2, 20));
+      grid_reset[node] = 1'b1;
+      wait_cycles($urandom_range(2, 20));
+      grid_reset[node] = 1'b0;
+      wait_cycles($urandom_range(20, 100));
+
+      // The child's link: the reset router follows the child, never the
+      // other way round
+      grid_link_back(node, port_to(node, child));
+      grid_settle({label, ", child link back"});
+      grid_parents(parents);
+      if (!grid_valid[node]) fail($sformatf("%s: node %0d time not valid", label, node));
+      if (parents[node] != child) begin
+        fail($sformatf("%s: node %0d follows %0d, expected its child %0d", label, node,
+                       parents[node], child));
+      end
+      if (parents[child] == node) begin
+        fail($sformatf("%s: node %0d follows the reset node %0d", label, child, node));
+      end
+      if (longint'(grid_time[node] - grid_time[root]) != longint'(counter_lead(node, root, cut)))
+      begin
+        fail($sformatf("%s: node %0d counter leads the root's by %0d, expected %0d", label, node,
+                       longint'(grid_time[node] - grid_time[root]), counter_lead(node, root, cut)));
+      end
+
+      // The other links, overlapping
+      order.delete();
+      for (int port = 0; port < MeshPorts; port++) begin
+        if (neighbour(node, port) >= 0 && neighbour(node, port) != child) order.push_back(port);
+      end
+      order.shuffle();
+      start[0] = $urandom_range(0, 20);
+      for (int index = 1; index < MeshPorts; index++) begin
+        start[index] = start[index-1] + $urandom_range(0, 80);
+      end
+      fork
+        begin
+          foreach (order[index]) begin
+            automatic int link = index;
+            fork
+              begin
+                wait_cycles(start[link]);
+                grid_link_back(node, order[link]);
+              end
+            join_none
+          end
+          wait fork;
+        end
+      join
+      grid_settle({label, ", links back"});
+      grid_check(root, cut, {label, ", links back"});
+
+      // Nothing moves once the syncs have stopped
+      loads = grid_loads;
+      wait_cycles(1000);
+      if (grid_loads != loads) begin
+        fail($sformatf("%s: %0d loads in a quiet grid", label, grid_loads - loads));
+      end
+
+      // Drifts of the child and of the reset router
+      grid_drift(root, cut, child, 1'b0, 2, {label, ", child drift"});
+      grid_drift(root, cut, node, 1'b1, 2, {label, ", drift"});
+    end
+  endtask
+
+  // Test: a flood over tiles with their own clock phases, then drifts of
+  // single tiles with their links retraining in either order
+  task automatic test_drift();
+    int          root;
+    int          cut;
+    int          drifter;
+    int          children [GridCount];
+    logic [31:0] rdata;
+
+    grid_flood(-1, root, cut);
 
     for (int episode = 0; episode < 8; episode++) begin
       // Prefer a tile with children, so that the order of its retrains matters
@@ -1604,6 +1842,8 @@ module tb_time;
       "race": test_race();
       "wrap": test_wrap();
       "drift": test_drift();
+      "reattach": test_reattach();
+      "parent_reset": test_parent_reset();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
