@@ -352,12 +352,14 @@ package lny_pkg;
   // Sync word. Phase and cut are in 1/256 cycle.
   localparam int PhaseFineBits = 16;
   localparam int GenerationBits = 8;
+  localparam int HopBits = 8;
 
   typedef struct packed {
     logic [TimeBits-1:0]             time_value;
     logic signed [PhaseFineBits-1:0] phase;
     logic [PhaseFineBits-1:0]        cut;
     logic [GenerationBits-1:0]       generation;
+    logic [HopBits-1:0]              hops;
     logic [3:0]                      reserved;
     ctrl_kind_e                      kind;
   } sync_msg_t;

@@ -9,7 +9,10 @@
 // which way the link's pad should move. Syncs are forwarded on every link
 // that is up. A sync from the parent of our own generation is worked out
 // again whenever it arrives, and taken when it moves our time or phase, so
-// a retrain anywhere above us reaches us down the flood tree.
+// a retrain anywhere above us reaches us down the flood tree. Each sync
+// carries the sender's hops from the root. A router without a parent takes
+// the first neighbour of its generation that is nearer the root than itself,
+// and a router leaves its parent for a neighbour nearer than that parent.
 
 module lny_time_sync
   import lny_pkg::*;
@@ -65,6 +68,7 @@ module lny_time_sync
     logic [TimeBits-1:0]             time_value;
     logic [PhaseFineBits-1:0]        cut;
     logic [GenerationBits-1:0]       generation;
+    logic [HopBits-1:0]              hops;
     logic signed [PhaseFineBits-1:0] phase;
     logic signed [ExpectBits-1:0]    settled;
     logic signed [ExpectBits-1:0]    delay;
@@ -88,6 +92,9 @@ module lny_time_sync
     logic signed [PhaseFineBits-1:0] phase;
     logic [PhaseFineBits-1:0]        cut;
     logic [GenerationBits-1:0]       generation;
+    logic [HopBits-1:0]              hops;
+    logic                            nearer;
+    logic                            shorter;
   } stage_t;
 
   // Holding registers
@@ -131,7 +138,11 @@ module lny_time_sync
   logic        [       HighBits-1:0]      load_high;
   logic                                   newer;
   logic                                   is_new;
+  logic                                   same_generation;
   logic                                   rederive;
+  logic                                   attach;
+  logic                                   follow;
+  logic        [        HopBits-1:0]      hops_next;
   logic                                   agrees;
   logic                                   changed;
   logic                                   answer;
@@ -142,6 +153,7 @@ module lny_time_sync
   // Flood state
   logic        [ GenerationBits-1:0]      generation_q;
   logic        [                2:0]      parent_q;
+  logic        [        HopBits-1:0]      hops_q;
   logic signed [  PhaseFineBits-1:0]      phase_q;
   logic        [  PhaseFineBits-1:0]      cut_q;
   logic        [      MeshPorts-1:0]      send_q;
@@ -186,6 +198,7 @@ module lny_time_sync
         held_q[port].time_value <= sync_rx_msg_i[port].time_value;
         held_q[port].cut <= sync_rx_msg_i[port].cut;
         held_q[port].generation <= sync_rx_msg_i[port].generation;
+        held_q[port].hops <= sync_rx_msg_i[port].hops;
         held_q[port].phase <= PhaseFineBits'(wrap[port] ? reach[port] - CycleFine : reach[port]);
         held_q[port].settled <= settled[port];
         held_q[port].delay <= settled[port] + signed'(ExpectBits'(latency_i[port]));
@@ -262,6 +275,11 @@ module lny_time_sync
       stage_q.phase <= pick.phase;
       stage_q.cut <= pick.cut;
       stage_q.generation <= pick.generation;
+      stage_q.hops <= pick.hops;
+      // Our hops cannot move before stage two, because the pick waits
+      // while stage two is full and only stage two or a flood moves them
+      stage_q.nearer <= pick.hops < hops_q;
+      stage_q.shorter <= {1'b0, pick.hops} + 1'b1 < {1'b0, hops_q};
     end
   end
 
@@ -310,11 +328,25 @@ module lny_time_sync
   assign is_new = !root_i && (!time_valid_i || newer);
 
   // Our parent's sync of our generation, worked out again
-  assign rederive = !root_i && time_valid_i && (stage_q.generation == generation_q) &&
+  assign same_generation = stage_q.generation == generation_q;
+  assign rederive = !root_i && time_valid_i && same_generation &&
       ({1'b0, stage_q.port} == parent_q);
-  assign changed = !agrees || stage_q.phase != phase_q || stage_q.cut != cut_q;
-  assign load = stage_valid_q && ((is_new && !(time_valid_i && agrees)) || (rederive && !agrees));
-  assign adopt = stage_valid_q && (is_new || (rederive && changed));
+
+  // Without a parent we take one that is nearer the root than we are, and
+  // we leave our parent for a neighbour that is nearer than the parent. The
+  // second lets a reset router that took its time from its own child move
+  // back above that child. Parents are always nearer than their children,
+  // so no two routers can come to work out their time from each other.
+  assign attach = !root_i && time_valid_i && same_generation && link_up_i[stage_q.port] &&
+      ({1'b0, stage_q.port} != parent_q) &&
+      (parent_q == ParentNone ? stage_q.nearer : stage_q.shorter);
+  assign follow = rederive || attach;
+  assign hops_next = (stage_q.hops == '1) ? stage_q.hops : stage_q.hops + 1'b1;
+
+  assign changed = !agrees || stage_q.phase != phase_q || stage_q.cut != cut_q ||
+      hops_next != hops_q;
+  assign load = stage_valid_q && ((is_new && !(time_valid_i && agrees)) || (follow && !agrees));
+  assign adopt = stage_valid_q && (is_new || (follow && (changed || attach)));
 
   // A sync of our generation that shows one or two cycles off has stepped
   // our pad, and the sender's pad is most likely off the other way, so we
@@ -355,6 +387,7 @@ module lny_time_sync
     if (!rst_ni) begin
       generation_q <= '0;
       parent_q     <= ParentNone;
+      hops_q       <= '1;
       phase_q      <= '0;
       cut_q        <= PhaseFineBits'(128);
       send_q       <= '0;
@@ -376,12 +409,14 @@ module lny_time_sync
       if (flood_i) begin
         generation_q <= generation_q + 1'b1;
         parent_q     <= ParentNone;
+        hops_q       <= '0;
         phase_q      <= '0;
         cut_q        <= cut_i;
         send_q       <= link_up_i;
       end else if (adopt) begin
         generation_q <= stage_q.generation;
         parent_q     <= {1'b0, stage_q.port};
+        hops_q       <= hops_next;
         phase_q      <= stage_q.phase;
         cut_q        <= stage_q.cut;
         send_q       <= link_up_i;
@@ -405,6 +440,7 @@ module lny_time_sync
             phase: root_i ? PhaseFineBits'(0) : phase_q,
             cut: cut_q,
             generation: generation_q,
+            hops: root_i ? HopBits'(0) : hops_q,
             reserved: '0,
             kind: CTRL_SYNC
         };
@@ -470,5 +506,15 @@ module lny_time_sync
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) answer |-> !load_o && !is_new)
   else $error("lny_time_sync: answer to a sync that was taken");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stage_valid_q && !root_i |-> stage_q.nearer == (stage_q.hops < hops_q) &&
+      stage_q.shorter == ({1'b0, stage_q.hops} + 1'b1 < {1'b0, hops_q}))
+  else $error("lny_time_sync: hops moved between the pick and stage two");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stage_valid_q && attach |-> stage_q.hops < hops_q &&
+      (parent_q == ParentNone || hops_next < hops_q))
+  else $error("lny_time_sync: new parent not nearer the root");
 
 endmodule

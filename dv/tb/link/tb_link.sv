@@ -571,6 +571,7 @@ module tb_link;
       message.time_value = {$urandom(), $urandom()};
       message.phase      = 16'($urandom());
       message.generation = 8'($urandom());
+      message.hops       = 8'($urandom());
       sync_tx_valid[s]   = 1'b1;
       sync_tx_msg[s]     = message;
       sync_request[s]    = 1'b0;

@@ -448,7 +448,7 @@ module tb_time;
     end
 
     if (expect_load) begin
-      check_forward(placed.phase, int'(message.cut), expect_generation);
+      check_forward(placed.phase, int'(message.cut), expect_generation, hops_after(message.hops));
       read(AddrPhase, rdata);
       if (int'(signed'(rdata)) != placed.phase) begin
         fail($sformatf("PHASE %0d, expected %0d", int'(signed'(rdata)), placed.phase));
@@ -462,8 +462,13 @@ module tb_time;
     end
   endtask
 
+  // A router one hop further from the root than the sender, at most 255
+  function automatic int hops_after(int hops);
+    return (hops >= 255) ? 255 : hops + 1;
+  endfunction
+
   // The forwarded syncs carry our time in the cycle the link takes them
-  task automatic check_forward(int phase, int cut, int generation);
+  task automatic check_forward(int phase, int cut, int generation, int hops);
     bit [MeshPorts-1:0] seen;
     int waited;
     seen   = '0;
@@ -475,21 +480,23 @@ module tb_time;
           if (sync_tx_msg[port].time_value !== time_value ||
               int'(sync_tx_msg[port].phase) != phase || int'(sync_tx_msg[port].cut) != cut ||
               int'(sync_tx_msg[port].generation) != generation ||
-              sync_tx_msg[port].kind != CTRL_SYNC || sync_tx_msg[port].reserved != '0) begin
+              int'(sync_tx_msg[port].hops) != hops || sync_tx_msg[port].kind != CTRL_SYNC || sync_tx_msg[port].reserved != '0) begin
             fail($sformatf(
                  {
-                   "port %0d: forwarded sync time %0d phase %0d cut %0d gen %0d, ",
-                   "expected time %0d phase %0d cut %0d gen %0d"
+                   "port %0d: forwarded sync time %0d phase %0d cut %0d gen %0d hops %0d, ",
+                   "expected time %0d phase %0d cut %0d gen %0d hops %0d"
                  },
                  port,
                  sync_tx_msg[port].time_value,
                  sync_tx_msg[port].phase,
                  sync_tx_msg[port].cut,
                  sync_tx_msg[port].generation,
+                 sync_tx_msg[port].hops,
                  time_value,
                  phase,
                  cut,
-                 generation
+                 generation,
+                 hops
                  ));
           end
           seen[port] = 1'b1;
@@ -531,6 +538,7 @@ module tb_time;
     int generation;
     int cut;
     int parent;
+    int parent_hops;
 
     generation = $urandom_range(0, 255);
     for (int round = 0; round < rounds; round++) begin
@@ -550,6 +558,8 @@ module tb_time;
       launch = {$urandom, $urandom};
       if (round % 7 == 3) launch = 64'hFFFF_FFFF_FFFF_FFF0 + time_t'($urandom_range(0, 15));
       message = make_sync(launch, sender_phase, cut, generation);
+      parent_hops = (round % 5 == 2) ? $urandom_range(254, 255) : $urandom_range(0, 255);
+      message.hops = 8'(parent_hops);
       @(negedge clk);
       send_sync(port, message);
       expect_sync_result(port, message, int'(clock_offset[port]), int'(pad_step[port]),
@@ -557,13 +567,15 @@ module tb_time;
       parent = port;
       wait_cycles(4);
 
-      // Syncs of the same generation on the other links move only the pad
+      // Syncs of the same generation on the other links, from routers no
+      // nearer the root than the parent, move only the pad
       for (int other = 0; other < MeshPorts; other++) begin
         if (other == parent) continue;
         measured = $urandom_range(0, 4) - 2;
         @(negedge clk);
         launch  = time_value - time_t'(latency[other]) - time_t'(measured);
         message = make_sync(launch, cut - $urandom_range(1, 256), cut, generation);
+        message.hops = 8'($urandom_range(parent_hops, 255));
         send_sync(other, message);
         expect_sync_result(other, message, int'(clock_offset[other]), int'(pad_step[other]),
                            int'(latency[other]), 1'b0, measured, generation);
@@ -576,6 +588,7 @@ module tb_time;
       @(negedge clk);
       launch  = time_value - time_t'(latency[port]) - time_t'(measured);
       message = make_sync(launch, 0, cut, (generation + 256 - $urandom_range(1, 100)) % 256);
+      message.hops = 8'($urandom_range(0, 255));
       send_sync(port, message);
       expect_sync_result(port, message, int'(clock_offset[port]), int'(pad_step[port]),
                          int'(latency[port]), 1'b0, measured, generation);
@@ -624,7 +637,7 @@ module tb_time;
     sync_rx_valid[1] = 1'b0;
     wait_cycles(2);
     if (time_load) fail("load on a sync that moves only the phase");
-    check_forward(placed.phase, 128, generation);
+    check_forward(placed.phase, 128, generation, 1);
     read(AddrPhase, rdata);
     if (int'(signed'(rdata)) != placed.phase) begin
       fail($sformatf("PHASE %0d after a phase change of the parent, expected %0d",
@@ -686,6 +699,92 @@ module tb_time;
     if (rdata[15:0] != 16'd6) fail($sformatf("SYNCS received %0d, expected 6", rdata[15:0]));
   endtask
 
+  // A sync of our generation on a link other than the parent's, placed
+  // measured cycles late, that must move only the pad
+  task automatic expect_pad_only(int port, int generation, int hops, int measured);
+    sync_msg_t message;
+    time_t launch;
+    @(negedge clk);
+    launch  = time_value - time_t'(latency[port]) - time_t'(measured);
+    message = make_sync(launch, 128 - $urandom_range(1, 256), 128, generation);
+    message.hops = 8'(hops);
+    send_sync(port, message);
+    expect_sync_result(port, message, int'(clock_offset[port]), int'(pad_step[port]),
+                       int'(latency[port]), 1'b0, measured, generation);
+    wait_cycles(10);
+  endtask
+
+  task automatic expect_parent(int port, string label);
+    logic [31:0] rdata;
+    read(AddrStatus, rdata);
+    if (int'(rdata[10:8]) != port) fail($sformatf("%s: parent %0d, expected %0d", label, rdata[10:8],
+                                                  port));
+  endtask
+
+  // Test: the parent is chosen by hops from the root. A router leaves its
+  // parent for a neighbour nearer than the parent, and after its parent
+  // link has gone down it takes any neighbour nearer than itself.
+  task automatic test_hops();
+    sync_msg_t message;
+    int generation;
+    time_t launch;
+    logic [31:0] rdata;
+    placement_t placed;
+
+    randomize_links();
+    generation = 90;
+    message = make_sync(64'd9000, 20, 128, generation);
+    message.hops = 8'd3;
+    @(negedge clk);
+    send_sync(0, message);
+    expect_sync_result(0, message, int'(clock_offset[0]), int'(pad_step[0]), int'(latency[0]), 1'b1,
+                       0, generation);
+    wait_cycles(10);
+
+    // As near as the parent: only the pad
+    expect_pad_only(2, generation, 3, $urandom_range(0, 4) - 2);
+    expect_parent(0, "sync as near as the parent");
+
+    // Nearer than the parent, with our time two cycles off: the new parent
+    @(negedge clk);
+    placed  = place(-40, int'(clock_offset[2]), 128);
+    launch  = time_value - time_t'(int'(latency[2]) + placed.wrap + int'(pad_step[2])) + 2;
+    message = make_sync(launch, -40, 128, generation);
+    message.hops = 8'd1;
+    send_sync(2, message);
+    expect_sync_result(2, message, int'(clock_offset[2]), int'(pad_step[2]), int'(latency[2]), 1'b1,
+                       0, generation);
+    wait_cycles(10);
+
+    // The parent link goes down, and a neighbour as far as we are moves
+    // only the pad
+    link_up[2] = 1'b0;
+    wait_cycles(2);
+    expect_parent(7, "parent link down");
+    expect_pad_only(3, generation, 2, $urandom_range(0, 4) - 2);
+    expect_parent(7, "sync as far as our own");
+
+    // A nearer neighbour whose time agrees: taken without a load
+    @(negedge clk);
+    placed  = place(60, int'(clock_offset[3]), 128);
+    launch  = time_value - time_t'(int'(latency[3]) + placed.wrap + int'(pad_step[3]));
+    message = make_sync(launch, 60, 128, generation);
+    message.hops = 8'd0;
+    send_sync(3, message);
+    @(negedge clk);
+    sync_rx_valid[3] = 1'b0;
+    wait_cycles(2);
+    if (time_load) fail("load on a new parent whose time agrees");
+    check_forward(placed.phase, 128, generation, 1);
+    expect_parent(3, "nearer sync without a parent");
+    read(AddrPhase, rdata);
+    if (int'(signed'(rdata)) != placed.phase) begin
+      fail($sformatf("PHASE %0d from the new parent, expected %0d", int'(signed'(rdata)),
+                     placed.phase));
+    end
+    link_up[2] = 1'b1;
+  endtask
+
   // Test: the root floods, never loads, and adopts a newer generation
   task automatic test_root();
     logic [31:0] rdata;
@@ -706,7 +805,7 @@ module tb_time;
     // The flood started with the write: look at the syncs that follow
     write_ok(AddrCommand, 32'h1);
     generation = 2;
-    check_forward(0, 200, generation);
+    check_forward(0, 200, generation, 0);
 
     // A newer generation from elsewhere is adopted, not loaded
     @(negedge clk);
@@ -731,7 +830,7 @@ module tb_time;
                      sync_tx_msg[3].cut, sync_tx_msg[3].phase));
     end
     write_ok(AddrCommand, 32'h1);
-    check_forward(0, 100, 10);
+    check_forward(0, 100, 10, 0);
     write_ok(AddrRoot, 32'h0);
   endtask
 
@@ -1842,6 +1941,7 @@ module tb_time;
       "race": test_race();
       "wrap": test_wrap();
       "drift": test_drift();
+      "hops": test_hops();
       "reattach": test_reattach();
       "parent_reset": test_parent_reset();
       default: fail($sformatf("unknown test %s", test_name));
