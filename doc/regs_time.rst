@@ -127,8 +127,13 @@ sampling cycle.
      - 10:8
      -
      - 7
-     - parent link (0 to 3), or 7 when the time was not set by a sync
-       or the parent link has gone down since
+     - parent link (0 to 3), or 7 when the time was not set by a sync.
+       It reads 7 from the time the parent link goes down until a sync
+       of the router's generation arrives from a neighbour nearer the
+       root, which then becomes the parent. Normally that is the old
+       parent's sync once the link has trained again. The parent can
+       also move to a nearer neighbour without a flood (see
+       :doc:`time`, Parents and hops).
    * -
      -
      - 23:16

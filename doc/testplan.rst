@@ -950,10 +950,11 @@ commit, drain and release with the head events of that cycle.
        launch times (some near the 64-bit wrap): the load lands three
        cycles after the arrival with t + L + x + s + 3, PHASE and STATUS
        follow, the pad request is the sign of x + s, syncs are forwarded
-       on every up link with the time of the cycle the link takes them.
-       Same-generation syncs on other links and stale syncs move only the
-       pad, and one of our generation one or two cycles off is answered
-       on its link.
+       on every up link with the time of the cycle the link takes them
+       and the sender's hops plus one (at most 255). Same-generation
+       syncs on other links from routers no nearer the root than the
+       parent, and stale syncs, move only the pad, and one of our
+       generation one or two cycles off is answered on its link.
      - DR-11, R2-3
    * - ``rederive``
      - syncs from the parent of our generation: a moved time reloads, a
@@ -963,6 +964,14 @@ commit, drain and release with the head events of that cycle.
        new clock offset is taken; after the parent link goes down STATUS
        shows no parent and its syncs move only the pad
      - retrain rule
+   * - ``hops``
+     - parent choice by hops: a sync as near as the parent moves only
+       the pad, one nearer than the parent becomes the parent and loads
+       the time, and after the parent link goes down a sync as far as
+       our own moves only the pad while a nearer one whose time agrees
+       becomes the parent without a load, with its φ and our new hops
+       forwarded
+     - parents and hops
    * - ``drift``
      - a flood over the grid from a random root with a random cut, then
        eight drifts of one tile's clock by 64 to 192/256 cycle (the root
@@ -971,9 +980,27 @@ commit, drain and release with the head events of that cycle.
        tile's whole-cycle value kept in two drifts and moved in two.
        After the flood and after each drift the syncs stop, every counter
        leads the root's by the whole cycles its clock gives, every PHASE
-       equals the tile's phase placed in the window, and every link
-       direction is exact against the counters.
+       equals the tile's phase placed in the window, every link
+       direction is exact against the counters, and every chain of
+       parents read from STATUS ends at the root.
      - retrain rule, time base target
+   * - ``reattach``
+     - after a flood as in ``drift``, four times: the parent link of a
+       tile (not the root) goes down and comes back, after which the
+       same checks hold, then the tile or its parent drifts as in
+       ``drift`` and the checks hold again
+     - retrain rule, parents and hops
+   * - ``parent_reset``
+     - a tile with children is reset with its links down, and its link
+       to one child comes back first. The reset tile follows that child
+       while the child does not follow it, and both keep the right
+       time. Once the other links are back the ``drift`` checks hold and
+       no load happens in 1,000 further cycles, and drifts of the child
+       and of the reset tile converge. The first of three episodes puts
+       the root in a corner and resets the tile next to it along an
+       edge, so the child in the far corner has no other neighbour
+       nearer the root.
+     - reset of one tile, parents and hops
    * - ``root``
      - CUT limits, flood refused off the root, ROOT and COMMAND floods
        with phase 0 and the root's cut, no load at the root, a newer

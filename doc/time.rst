@@ -154,7 +154,8 @@ flood again.
 Sync word
 ---------
 
-A sync travels in the data field of a link control word and is laid
+A sync travels in the low 120 bits of the data field of a link control
+word, so it fits the 128-bit data field of the small build. It is laid
 out as ``sync_msg_t`` in ``lny_pkg``:
 
 .. list-table::
@@ -176,6 +177,10 @@ out as ``sync_msg_t`` in ``lny_pkg``:
    * - ``generation``
      - 8
      - the flood the sync belongs to
+   * - ``hops``
+     - 8
+     - the sender's distance from the root on the flood tree: 0 at the
+       root, its parent's hops plus one elsewhere, at most 255
    * - ``reserved``
      - 4
      - zero
@@ -262,13 +267,14 @@ On a new sync a router that is not the root
 * computes its time and φ as above, and loads the time unless it is
   valid and already equal to the computed value, so a second flood
   pulses ``time_load_o`` only where the time changes;
-* takes g as its generation, records the link as its parent and sets
-  ``time_valid_o``;
+* takes g as its generation, records the link as its parent, takes the
+  sync's hops plus one as its own and sets ``time_valid_o``;
 * sends a sync with its own time and φ on every link that is up, the
   parent link included, so both directions of every link see a sync.
 
 A sync that is not new only moves the pad, unless it comes from the
-parent (see `Retrain`_). The root never loads from a sync, but it
+parent (see `Retrain`_) or from a router nearer the root (see `Parents
+and hops`_). The root never loads from a sync, but it
 adopts a newer generation, so that its next flood is newer than any
 generation seen.
 
@@ -298,25 +304,28 @@ need a new φ and a new whole cycle too.
 
 A router therefore recomputes every sync that arrives from its parent
 with its own generation, as if it were new, whether or not the link has
-just trained. When the time or the φ it computes differs from its own,
-it loads the time if that differs, takes the new φ, keeps its
-generation and parent, and sends a sync on every link that is up. Its
-children recompute from that sync in turn, so the change moves down the
-tree and nowhere else. Syncs of the same generation from other links
-only move the pad (and may be answered), and the root recomputes
-nothing.
+just trained. When the time, the φ or the hops it computes differ from
+its own, it loads the time if that differs, takes the new φ and hops,
+keeps its generation and parent, and sends a sync on every link that is
+up. Its children recompute from that sync in turn, so the change moves
+down the tree and nowhere else. Syncs of the same generation from other
+links only move the pad (and may be answered) unless they come from a
+router nearer the root, and the root recomputes nothing.
 
-Every router converges, whatever order its links finish training in.
-Parents change only on a new sync, so within a generation they form a
-tree rooted at the root. What a router computes depends only on its
+Every router converges after every retrain, whatever order its links
+finish training in, and also after its parent link has gone down and
+come back. Within a generation the parents form a tree rooted at the
+root (see `Parents and hops`_). What a router computes depends only on its
 parent's time and φ, which the parent's sync carries, and on the
 offset, pad step and L of the parent link at the sync's arrival. Once
 the parent and that link stop changing, the parent's last sync, sent
 after its own last change or after the link's last training, whichever
 came later, gives the router its final value, and every later sync from
 the parent agrees with it. By induction from the root every router
-settles. The syncs then stop, because a router sends only when its time
-or φ changes, when a link trains, or to answer a pad error.
+settles. The syncs then stop, because a router sends only when its
+time, φ or hops change, when it takes a new parent, when a link trains,
+or to answer a pad error. A router takes a new parent only a bounded
+number of times, as shown below.
 
 For example, let tile D drift by half a cycle, and let the link to its
 child C finish training before D's parent link. C recomputes from D's
@@ -331,12 +340,61 @@ both directions. Its neighbours measure its syncs and answer them (see
 `Per-hop arithmetic`_), so each direction is exact once both ends keep
 their times.
 
+A sync that a retrain cut off is lost whole, and the fresh sync after
+the training takes its place.
+
+Parents and hops
+~~~~~~~~~~~~~~~~
+
+Every sync carries the sender's hops, its distance from the root on the
+flood tree. The root sends 0, and every other router takes its parent's
+hops plus one (at most 255) whenever it takes a sync from its parent.
+
 A router whose parent link goes down forgets its parent and keeps its
-time. The parent may have been reset, and a reset router can take its
-time from this one, so keeping the parent would let the two recompute
-from each other for ever. Such a router follows no retrain until the
-next flood. A sync that a retrain cut off is lost whole, and the fresh
-sync after the training takes its place.
+time and hops. The parent may have been reset, and a reset router can
+take its time from this one, so keeping the parent would let the two
+recompute from each other for ever. Without a parent, a router takes the
+first sync of its own generation, on a link that is up, whose hops are
+fewer than its own, exactly as if it came from its parent: it records
+that link as its parent, loads the time unless it agrees, takes the φ,
+cut and hops, and sends a sync on every link that is up. Syncs of its
+generation with as many hops or more only move the pad (and may be
+answered). An old parent that kept its time is still nearer the root,
+so its fresh sync after the link has trained again is such a sync if
+no other came first, and from then on the router follows every retrain
+above it. A router whose parent link stays down and which has no other
+neighbour nearer the root keeps no parent, and it and the routers below
+it follow no retrain until the next flood.
+
+A router that has a parent leaves it in the same way for a neighbour of
+its generation whose sync shows fewer hops than the parent's, that is,
+at least two fewer than its own. This is needed after a reset (see
+`Reset`_). A reset router takes its time from the first sync it
+receives, which may come from one of its former children, and it then
+sits below that child. The first sync from a neighbour nearer the root
+moves it back above the child, and the child, which lost its parent
+when the link went down, can then take it as parent again.
+
+No two routers can come to recompute from each other. A router takes
+only a parent with fewer hops than its own, and its hops then become
+the parent's plus one, so hops fall strictly along every chain of
+parents of one generation, and no chain can close on itself. A sync may
+carry hops older than the sender's current ones, but within a
+generation a router's hops only fall, so the sender is at least as near
+as its sync says. A reset is the only way a router's hops can rise, and
+a reset takes the router's links down, so all of its children have
+dropped it before. Each change of parent lowers a router's hops, and the
+first parent taken after the parent link has gone down leaves them no
+higher, so between two losses of its parent link a router changes
+parent only a bounded number of times.
+
+For example, let router A, 2 hops from the root, be the parent of B (3
+hops), and let A be reset. B drops A when their link goes down. If that
+link trains first, A takes its time from B and 4 hops, and B does not
+take A as its parent, because A's hops are more than its own. When A's
+link to its old parent (1 hop) has trained, A moves there and takes 2
+hops, and B, which has no parent, takes A again. Had A's old parent link
+trained first, A would have taken 2 hops at once.
 
 Error bound
 -----------
@@ -515,10 +573,11 @@ cycle after the reset ends.
 
 A reset of one tile's core domain takes its links down. When they have
 trained again, the neighbours send fresh syncs, and the reset router
-takes its time from the first of them whatever its generation, then
-sends syncs on its own links, which its neighbours see as not new.
-Neighbours whose parent was the reset router dropped it when the link
-went down, so none of them recomputes from it. The reset router's
+takes its time and its hops from the first of them whatever its
+generation, then sends syncs on its own links, which its neighbours see
+as not new. Neighbours whose parent was the reset router dropped it when
+the link went down, and they take it as parent again only once it is
+nearer the root than they are (see `Parents and hops`_). The reset router's
 epoch is 0 and its tables are empty. Software must load both banks and
 set EPOCH to the mesh's epoch before the core sends traffic.
 
