@@ -276,8 +276,9 @@ module lny_time_sync
       stage_q.cut <= pick.cut;
       stage_q.generation <= pick.generation;
       stage_q.hops <= pick.hops;
-      // Our hops cannot move before stage two, because the pick waits
-      // while stage two is full and only stage two or a flood moves them
+      // Our hops move only in stage two or at the root, which takes no
+      // parent, and the pick waits while stage two is full, so these
+      // compares still hold in stage two
       stage_q.nearer <= pick.hops < hops_q;
       stage_q.shorter <= {1'b0, pick.hops} + 1'b1 < {1'b0, hops_q};
     end
