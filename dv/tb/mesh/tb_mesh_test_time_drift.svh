@@ -1,14 +1,17 @@
-// Time base after a tile clock drifts past half a cycle and its links retrain
+// Time base after a tile clock drifts past half a cycle and its links retrain,
+// and with +parent_down after the tile's parent link has been down and back
 
 class time_drift_test extends time_base_test;
   localparam int DriftLimit = 32;
   localparam int StepPs = (Period + 63) / 64;
+  localparam int LinkWait = 40000;
 
   int drift_tile = -1;
   int episodes = 1;
   int steps = 34;
   int settle = 800;
   bit busy;
+  bit parent_down;
   int rates[$];
   int amounts[$];
   int redraws;
@@ -26,6 +29,14 @@ class time_drift_test extends time_base_test;
     load_permille = 100;
     busy = $test$plusargs("busy");
     if (busy) txns_per_tile = 1 << 30;
+
+    // Software waits DRAIN after the link-down before it clears the masks,
+    // and DRAIN follows TIMEOUT, so a short TIMEOUT keeps that wait short
+    parent_down = $test$plusargs("parent_down");
+    if (parent_down) begin
+      episodes = 2;
+      timeout_cycles = 2000;
+    end
   endfunction
 
   virtual function void prepare();
@@ -58,6 +69,7 @@ class time_drift_test extends time_base_test;
       rates.push_back(rate);
       amounts.push_back(((rate > 0) ? 1 : -1) * ((steps * Period + 63) / 64));
     end
+    if (parent_down) aim_drifts();
 
     // The cut stays at 128, so tile phases that come near it before or after
     // a drift are drawn again. The bound on counters holds only for phases
@@ -68,9 +80,25 @@ class time_drift_test extends time_base_test;
       for (int t = 0; t < tiles; t++) clock_phase[t] = mix(seed + 100 + redraws, t) % Period;
       for (int t = 0; t < tiles; t++)
         time_model.clock_edge[t] = (clock_phase[t] + 1 + Period / 2) % Period;
+      if (parent_down) aim_drifts();
     end
     $display("time_drift: root %0d, tile %0d drifts in %0d episodes of %0d code steps, clock phases drawn %0d more times",
              root, drift_tile, episodes, steps, redraws);
+  endfunction
+
+  // With +parent_down every episode has the first one's rate and moves the
+  // tile's edge away from the root's, so its phase crosses the cut each time
+  function void aim_drifts();
+    int offset = 0;
+    int size = (rates[0] < 0) ? -rates[0] : rates[0];
+    for (int e = 0; e < episodes; e++) begin
+      int gap = ((time_model.clock_edge[drift_tile] + offset - time_model.clock_edge[root]) %
+                 Period + 2 * Period) % Period;
+      int sign = (gap < Period / 2) ? 1 : -1;
+      rates[e] = sign * size;
+      amounts[e] = sign * ((steps * Period + 63) / 64);
+      offset += amounts[e];
+    end
   endfunction
 
   // Every tile farther from the cut than its phase error, two code steps
@@ -110,9 +138,115 @@ class time_drift_test extends time_base_test;
   virtual task stimulus();
     longint seen;
     sample_window(window, "after sync", seen);
+    if (parent_down) parent_link_down();
     for (int e = 0; e < episodes; e++) drift_episode(e);
     done = 1;
     stop_traffic = 1;
+  endtask
+
+  // The drifting tile's parent link, taken down by its enable at the tile's
+  // end and enabled again. The tile keeps its time meanwhile, and the next
+  // sync of its generation from a router nearer the root gives it a parent
+  // again. The fresh sync after the training is one such sync.
+  task parent_link_down();
+    reg_data_t status;
+    reg_data_t root_status;
+    int        parent;
+    int        upper;
+    int        found;
+    int        waited;
+    longint    down_at;
+    longint    seen;
+    bit        none[int];
+
+    read_register(root, RegTimeStatus, root_status);
+    read_register(drift_tile, RegTimeStatus, status);
+    parent = int'(status[10:8]);
+    if (parent >= MeshPorts) begin
+      fail($sformatf("tile %0d has no parent after the flood, STATUS %h", drift_tile, status));
+      return;
+    end
+    upper = map.neighbour(drift_tile, parent);
+
+    // Enable cleared until both ends read down
+    $display("cycle %0d: parent link %0d %s of tile %0d taken down", cycle, drift_tile,
+             port_name(parent), drift_tile);
+    write_register(drift_tile, link_register(parent, 0), 32'h0);
+    down_at = cycle;
+    wait_link(drift_tile, parent, 0);
+    wait_link(upper, parent ^ 2, 0);
+    read_register(drift_tile, RegTimeStatus, status);
+    $display("cycle %0d: both ends down, tile %0d STATUS %h", cycle, drift_tile, status);
+    if (status[10:8] != 3'd7)
+      fail($sformatf("tile %0d: STATUS parent %0d with its parent link down, expected 7",
+                     drift_tile, status[10:8]));
+    if (!status[TimeStatusValid] || status[23:16] != root_status[23:16])
+      fail($sformatf("tile %0d lost its time or generation with its parent link down, STATUS %h",
+                     drift_tile, status));
+    sample_window(window, "with the parent link down", seen);
+
+    // Enabled again, a full training of both ends
+    write_register(drift_tile, link_register(parent, 0), 32'h1);
+    wait_link(drift_tile, parent, 1);
+    wait_link(upper, parent ^ 2, 1);
+    $display("cycle %0d: parent link of tile %0d up again, %0d cycles after the link-down",
+             cycle, drift_tile, cycle - down_at);
+
+    // A parent again, nearer the root than the tile
+    waited = 0;
+    do begin
+      read_register(drift_tile, RegTimeStatus, status);
+      found = int'(status[10:8]);
+      waited += 8;
+    end while (found >= MeshPorts && waited < 2000);
+    $display("cycle %0d: tile %0d STATUS %h, parent %0d (%s before the link-down)", cycle,
+             drift_tile, status, found, port_name(parent));
+    if (found >= MeshPorts)
+      fail($sformatf("tile %0d: STATUS parent %0d %0d cycles after its parent link came back, expected a port",
+                     drift_tile, found, waited));
+    else if (map.neighbour(drift_tile, found) < 0 ||
+             time_model.distance[map.neighbour(drift_tile, found)] >=
+             time_model.distance[drift_tile])
+      fail($sformatf("tile %0d took port %s as its parent, which is not nearer the root",
+                     drift_tile, port_name(found)));
+    if (status[23:16] != root_status[23:16])
+      fail($sformatf("tile %0d: generation %0d after its parent link came back, the root's is %0d",
+                     drift_tile, status[23:16], root_status[23:16]));
+
+    // Masks cleared a drain interval after the link-down
+    if (int'(cycle - down_at) < drain_interval())
+      wait_cycles(drain_interval() - int'(cycle - down_at));
+    write_register(drift_tile, link_register(parent, 0), 32'h5);
+    write_register(upper, link_register(parent ^ 2, 0), 32'h5);
+    for (int side = 0; side < 2; side++) begin
+      int        at = side ? upper : drift_tile;
+      int        at_port = side ? (parent ^ 2) : parent;
+      reg_data_t link_status;
+      read_register(at, link_register(at_port, 3), link_status);
+      if (link_status[3] || !link_status[0])
+        fail($sformatf("tile %0d %s: STATUS %h after the mask was cleared", at, port_name(at_port),
+                       link_status));
+    end
+    $display("cycle %0d: masks of link %0d %s cleared, %0d cycles after the link-down", cycle,
+             drift_tile, port_name(parent), cycle - down_at);
+
+    wait_generation("after the parent link came back");
+    check_phases_within(0, none);
+    sample_window(window, "after the parent link came back", seen);
+  endtask
+
+  // Link STATUS polled until the end reads down, or up and not training
+  task wait_link(int tile, int port, bit up);
+    reg_data_t status;
+    int        waited = 0;
+    do begin
+      wait_cycles(16);
+      waited += 16;
+      read_register(tile, link_register(port, 3), status);
+    end while ((up ? !(status[0] && !status[1]) : !status[2]) && waited < LinkWait);
+    if (up ? !(status[0] && !status[1]) : !status[2])
+      fail($sformatf("tile %0d %s: not %s after %0d cycles, STATUS %h", tile, port_name(port),
+                     up ? "up" : "down", waited, status));
   endtask
 
   task drift_episode(int episode);
@@ -196,6 +330,12 @@ class time_drift_test extends time_base_test;
     wait_cycles(settle);
     check_retrains(episode, retrains_before);
     wait_generation($sformatf("after drift episode %0d", episode));
+    if (parent_down) begin
+      read_register(drift_tile, RegTimeStatus, value);
+      if (value[10:8] >= MeshPorts)
+        fail($sformatf("tile %0d: STATUS parent %0d after drift episode %0d, expected a port",
+                       drift_tile, value[10:8], episode));
+    end
 
     // The drifting tile and the routers below it on the flood tree
     for (int t = 0; t < tiles; t++) begin
