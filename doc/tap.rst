@@ -121,8 +121,9 @@ Update-DR.
 
 Capture-DR loads the acknowledgment into bits 2:0. Bits 34:3 hold the read
 data of the previous access if it was a read that completed without an
-error, and zero otherwise (after a write, a failed read, a parity error and
-before the first access). Reads are therefore posted. A read is started by
+error, and zero otherwise (after a write, a failed read, a parity error,
+before the first access and before the first access accepted after
+TRST_N). Reads are therefore posted. A read is started by
 one scan, and its data comes back in the capture of the next scan, which
 can be a second read or any other access.
 
@@ -192,17 +193,24 @@ to TCK through ``lny_sync``. The TAP answers WAIT until the synchronized
 acknowledge equals the request, and the held fields do not change in that
 time, so the core reads them without a synchronizer.
 
-The TAP answers from its own copy of the result (the read data and FAULT)
-in TCK flops. It loads the copy at every rising edge of TCK while an
-access is in flight, the last time at the edge at which the synchronized
-acknowledge changes, when the core side has held the result still for at
-least one TCK cycle. A capture answers from the copy from the third rising
-edge after that last load, and WAIT before, for the reason given with the
-core reset below. The acknowledge toggles at the end of the cycle after
-the owning unit answers on the register bus, and the synchronizer output
-follows at the second rising edge of TCK that samples the new
-acknowledge. At 384 MHz and 50 MHz a capture answers OK or FAULT at most
-six TCK cycles after the unit's answer.
+The core side keeps the answer of each access in flops that the core
+reset does not touch: the read data, and FAULT as it stands after the
+access, so the access's own failure always shows. It loads them only in
+the cycle in which it toggles the acknowledge. The TAP copies the answer
+into TCK flops at every rising edge of TCK while an access is in flight,
+the last time at the edge at which the synchronized acknowledge changes,
+when the core side has held the answer still for at least one TCK cycle.
+A capture at any later rising edge answers OK or FAULT from the copy. The
+acknowledge toggles at the end of the cycle after the owning unit answers
+on the register bus, and the synchronizer output follows at the second
+rising edge of TCK that samples the new acknowledge. At 384 MHz and
+50 MHz a capture answers OK or FAULT at most four TCK cycles after the
+unit's answer. An access to a global register, such as SCRATCH, is
+answered by a capture at the fourth rising edge of TCK after its
+Update-DR or later, which is the capture of a scan that spends one TCK
+cycle in Run-Test/Idle after the Update-DR. Its acknowledge toggles
+within six core cycles of the Update-DR (see the table below), before
+the second rising edge.
 
 Until the TCK side has left reset, and for the first three cycles after
 the core reset, the core side's acknowledge follows the synchronized
@@ -217,37 +225,62 @@ through ``lny_sync`` on TCK.
 A TAP reset (TRST_N or Test-Logic-Reset) leaves the request toggle and the
 held fields alone, so it can never create a request edge. An access that
 was in flight completes normally, and the TAP answers WAIT until it has.
-TRST_N clears the TAP's copy of the result, and the TAP loads it again
-from the core side in the first TCK cycles after TRST_N is released, long
-before the controller can reach a CFGACC capture.
+TRST_N clears the TAP's copy of the answer. In the first TCK cycles after
+TRST_N is released, long before the controller can reach a CFGACC
+capture, the TAP loads FAULT into the copy again from the core side's
+sticky flag. It takes no read data then, because the core side's answer
+flops have no reset and hold no defined value before the first access.
+The TAP copies the core side's answer only for an access accepted after
+TRST_N. For an access that was in flight across TRST_N it takes the
+sticky FAULT alone, so the capture after it answers with zero read data
+and with FAULT as that access left it.
 
-Both ends of the handshake, the read data and FAULT are cleared only by
-the core reset. It reaches the TCK side through ``lny_rst_sync`` on TCK,
-which clears the request toggle and the ready sent to the core side at
-once, even with TCK stopped, and releases them at the second rising edge
-of TCK after the core's internal reset is released, at the second rising
-edge of ``clk_i`` after ``rst_ni`` rises. The rest of the TAP sees the
-reset only through a second synchronizer (``lny_sync``) behind it,
-because the reset falls at any time against TCK and every flop must take
-the same view of it at an edge. The TAP sees the reset at the second
-rising edge of TCK after it starts, or at the third if the first stage of
-the synchronizer goes metastable, and sees the release two rising edges
-after ``lny_rst_sync`` releases. The core side's ready follows the
-release by the same two edges. While the TAP sees the reset it clears its
-copy of the result, answers WAIT and drops Update-DR. At 384 MHz and
-50 MHz the TAP takes Update-DR from the fourth rising edge of TCK after
-the release on, and a Capture-DR at the fifth or later stops answering
-WAIT for the reset and answers with zero read data.
+Both ends of the handshake and the sticky FAULT are cleared only by the
+core reset, and the core side's answer flops by nothing. The core reset
+reaches the TCK side through ``lny_rst_sync`` on TCK, which clears the
+request toggle and the ready sent to the core side at once, even with TCK
+stopped, and releases them at the second rising edge of TCK after the
+core's internal reset is released, at the second rising edge of ``clk_i``
+after ``rst_ni`` rises. The rest of the TAP sees the reset only through a
+second synchronizer of two stages behind it (the live copy), because the
+reset falls at any time against TCK and every flop must take the same view
+of it at an edge. The TAP sees the reset at the second rising edge of TCK
+after it starts, or at the third if the first stage of the synchronizer
+goes metastable, and sees the release two rising edges after
+``lny_rst_sync`` releases. The core side's ready follows the release by
+the same two edges. While the TAP sees the reset it clears its copy of the
+answer, answers WAIT and drops Update-DR. At 384 MHz and 50 MHz the TAP
+takes Update-DR from the fourth rising edge of TCK after the release on,
+and a Capture-DR at the fifth or later stops answering WAIT for the reset
+and answers with zero read data.
+
+The core reset also clears the acknowledge. For an access in flight with
+the acknowledge at 1 this looks like the access's completion, and the
+acknowledge synchronizer may show it one TCK cycle before the live copy
+shows the reset, because the first stages of the two synchronizers can
+resolve a sample taken as the reset starts in different directions. A
+capture therefore also answers WAIT while the first stage of the live
+copy's synchronizer shows the reset. That stage holds the reset from the
+second rising edge of TCK after the start at the latest, before the
+acknowledge synchronizer can show an edge that the reset made, and a
+capture reads it a full TCK cycle after it was loaded, as a second stage
+would. So a capture at the second rising edge after a reset starts may
+already answer WAIT, and one at the third or later does.
 
 Until the TAP sees a reset that has started, it answers and takes
-Update-DR as before. A capture then answers from the copy, which the
-reset cannot reach, so an OK answer belongs to an access that the core
-side has completed. An Update-DR taken then never reaches the core side,
-because the request toggle is held, and the answer it owes sets LOST when
-the TAP sees the reset. The only copy that a reset can corrupt is one
-loaded at an edge at which the reset clears the result. The TAP sees such
-a reset by the second rising edge after that load, so a capture at the
-third answers WAIT for it.
+Update-DR as before. A capture then answers from the copy, and the reset
+cannot change the core side's answer flops while they are copied, so an
+OK answer belongs to an access that the core side has completed and
+carries that access's data. A reset that starts at the core clock edge
+that loads the answer flops can leave a mix of old and new bits in them,
+but it clears the acknowledge at the same edge, so that access is never
+answered OK, and the next access loads the flops again before the TAP
+copies them. The one bit of the copy that a reset can change as it is
+loaded is FAULT when it is taken from the sticky flag after TRST_N.
+Either value is a true answer, and the capture reads it at least a TCK
+cycle later. An Update-DR taken before the TAP sees the reset never
+reaches the core side, because the request toggle is held, and the answer
+it owes sets LOST when the TAP sees the reset.
 
 A core reset therefore never loses an access unseen. For example, a
 debugger reads a register and, before its next scan, the core is reset.
@@ -452,7 +485,7 @@ the last time that leaves the 64 cycles the arm needs. The CI run
 router 2 answer WAIT and are repeated. At 50 MHz (``+quiet_rows
 +tck_ps=10000``) nothing answers WAIT, and the session takes 5,151 TCK
 cycles, 60 CFGACC scans to router 2 and 4 to each other router. Router 3
-is armed at time 39,810, only 126 cycles before the last arm time, and
+is armed at time 39,809, only 127 cycles before the last arm time, and
 all four routers commit at 0x9C40. This run is in ``runs.long``. At
 48 MHz (``+tck_half=4``, every tile clocked) the same session arms
 router 3 at time 41,465, which the router refuses.

@@ -63,10 +63,10 @@ bus access to the TAP access or the APB transfer it belongs to. An access
 that nobody started, or one started once and seen twice, fails the test.
 
 A capture must answer WAIT while the unit has not answered, may answer
-WAIT for six TCK cycles after the answer (the bound of the TAP
+WAIT for four TCK cycles after the answer (the bound of the TAP
 specification), and must answer OK or FAULT after that. For the global
 block and for a parity error the answer cannot be seen at a port, so WAIT
-is allowed for 120 core cycles plus six TCK cycles after the update,
+is allowed for 120 core cycles plus four TCK cycles after the update,
 which covers an APB access that holds the bus for its full 64-cycle
 time-out. OK or FAULT and the read data then follow from the model. The TAP logic
 is taken to see a core reset at the second rising edge of TCK after it
@@ -74,10 +74,13 @@ starts, and to take Update-DR again from the fourth after the release, as
 specified. The checker keeps its state from just before each core reset.
 A capture at one of the first two rising edges of a reset, and one taken
 before the reset but checked after it, is judged against that state, and
-one that gives the owed answer leaves LOST as it was before the reset. A
-later capture must answer WAIT with zero data until the release, and an
-Update-DR after the start and before the fourth rising edge after the
-release must not be performed and must set LOST.
+one that gives the owed answer leaves LOST as it was before the reset.
+The capture at the second rising edge may also answer WAIT, because the
+TAP waits on the first synchronizer stage. A later capture must answer
+WAIT with zero data until the release, and an Update-DR after the start
+and before the fourth rising edge after the release must not be
+performed and must set LOST. TRST_N clears the model's read data, and an
+access in flight across TRST_N is answered with zero data.
 
 Background APB traffic goes to the link block (0x0100 to 0x01FF), which
 the TAP tests leave alone, and every APB answer is checked against the
@@ -95,6 +98,24 @@ and to SCRATCH, and reads each register back over APB and over the TAP.
 The expected order and value come from the specification (APB first on a
 tie), and the measured arrival difference is checked against the arrival
 rules of the TAP specification.
+
+Answer time
+-----------
+
+The test ``answer_time`` makes an access, spends n TCK cycles in
+Run-Test/Idle (n = 0 goes from Update-DR straight to Select-DR-Scan) and
+then makes the next CFGACC scan, for n = 0 to 7. Each n runs eight times
+with SCRATCH and eight times with a register of a unit whose target
+answers within three cycles, a read or a write at random, each time after
+a random delay that moves TCK against the core clocks. For the unit the
+checker knows the answer time from the target, and a capture four TCK
+cycles or more after it must answer OK or FAULT. The global block's
+answer cannot be seen at a port, so for SCRATCH the bound is the fourth
+TCK rising edge after the Update-DR, that is n = 1, which the
+specification gives at 384 MHz and 50 MHz. The answer and its data are
+judged by the CFGACC checker. The run prints the OK or FAULT and WAIT
+counts for each n and each kind. The bench runs TCK at 50 MHz only, so
+no other clock ratio is tested here.
 
 Core reset at every TCK phase
 -----------------------------
@@ -116,12 +137,13 @@ saw FAULT.
 
 The TAP reads the core reset through one synchronized copy because flops
 that read it through separate paths could take different values at the
-same TCK edge, and it answers from its own copy of the result because
-the core reset clears the core side's result at any time. These races lie
-inside one edge. A zero-delay simulation evaluates every flop at an edge
-with the same values, so it does not show them. What ``reset_edges`` can
-show is a wrong answer that needs no race, such as a capture that answers
-OK with read data that the reset has already cleared.
+same TCK edge. Its capture also waits on the first stage of that copy,
+because the core reset clears the acknowledge, which the acknowledge
+synchronizer could show as a completion one edge before the copy shows the
+reset. These races lie inside one edge. A zero-delay simulation evaluates
+every flop at an edge with the same values, so it does not show them. What
+``reset_edges`` can show is a wrong answer that needs no race, such as a
+capture that answers OK with read data that the reset has already cleared.
 
 The structure is checked by reading the RTL and by assertions in
 ``lny_cfg_tap``, which run in every simulation of the TAP. The TCK flops
@@ -137,31 +159,35 @@ of ``lny_cfg_tap`` take the core reset as follows.
    * - ``request_q``
      - cleared at once by ``handshake_rst_n``, the output of
        ``u_handshake_rst``
-   * - ``u_handshake_live``
+   * - ``live_first_q``, ``handshake_live``
      - ``handshake_rst_n`` as data, through two stages
    * - ``u_acknowledge_sync``, ``u_core_ready_sync``
      - the core side's acknowledge and ready as data, which the core
        reset clears
    * - ``answer_data_q``, ``answer_fault_q``
-     - the core side's read data and FAULT as data, loaded while an access
-       is in flight, and ``handshake_live``
+     - the core side's answer flops, which the core reset never touches,
+       as data while an access is in flight, the sticky FAULT as data
+       after TRST_N, and ``handshake_live``
    * - ``issued_q``
      - ``handshake_live``, and ``request_q`` as data while it reloads
-   * - ``busy_q``, ``accepted_q``, ``lost_q``, ``answer_age_q``, held
-       fields
+   * - ``busy_q``, ``accepted_q``, ``lost_q``, held fields
      - ``handshake_live`` only
    * - ``dr_q``, ``capture_wait_q``, ``delivered_q``
-     - ``handshake_live`` only, through the capture's answer
+     - ``handshake_live`` and ``live_first_q``, through the capture's
+       answer
    * - ``state_q``, ``ir_shift_q``, ``ir_q``, ``tdo_q``, ``reload_q``
      - none
 
-The assertions check that the copy of the result does not change at an
-edge at which the live copy is high and no access is in flight, that a
-capture answers OK or FAULT only from the copy, only with the live copy
-high and only from the third rising edge after the copy's last load, and
-that ``issued_q`` is loaded after TRST_N while the controller is still in
-Test-Logic-Reset. They do not show that the live copy is the only path
-from the reset, which is checked by reading the RTL.
+The assertions in ``lny_cfg_tap`` check that the copy of the answer does
+not change at an edge at which the live copy is high and no access is in
+flight, that its read data changes only for an access accepted since
+TRST_N, that a capture answers OK or FAULT only from the copy, only with
+both stages of the live copy high, the core side ready and no access in
+flight, and that ``issued_q`` is loaded after TRST_N while the controller
+is still in Test-Logic-Reset. In ``lny_cfg_tap_core`` an assertion checks
+that the answer flops change only in a cycle in which the acknowledge
+toggles. They do not show that the live copy is the only path from the
+reset, which is checked by reading the RTL.
 
 Plusargs
 --------

@@ -57,7 +57,8 @@ module lny_cfg #(
   lny_pkg::reg_data_t tap_wdata;
   logic               tap_parity_ok;
   logic               tap_acknowledge;
-  lny_pkg::reg_data_t tap_read_data;
+  lny_pkg::reg_data_t tap_answer_data;
+  logic               tap_answer_fault;
   logic               tap_fault;
 
   lny_cfg_apb #(
@@ -77,42 +78,44 @@ module lny_cfg #(
   lny_cfg_tap #(
       .IdCode(IdCode)
   ) u_tap (
-      .tck_i        (tck_i),
-      .trst_ni      (trst_ni),
-      .tms_i        (tms_i),
-      .tdi_i        (tdi_i),
-      .tdo_o        (tdo_o),
-      .core_rst_ni  (rst_ni),
-      .ready_o      (tap_ready),
-      .request_o    (tap_request),
-      .write_o      (tap_write),
-      .addr_o       (tap_addr),
-      .wdata_o      (tap_wdata),
-      .parity_ok_o  (tap_parity_ok),
-      .core_ready_i (tap_core_ready),
-      .acknowledge_i(tap_acknowledge),
-      .read_data_i  (tap_read_data),
-      .fault_i      (tap_fault)
+      .tck_i         (tck_i),
+      .trst_ni       (trst_ni),
+      .tms_i         (tms_i),
+      .tdi_i         (tdi_i),
+      .tdo_o         (tdo_o),
+      .core_rst_ni   (rst_ni),
+      .ready_o       (tap_ready),
+      .request_o     (tap_request),
+      .write_o       (tap_write),
+      .addr_o        (tap_addr),
+      .wdata_o       (tap_wdata),
+      .parity_ok_o   (tap_parity_ok),
+      .core_ready_i  (tap_core_ready),
+      .acknowledge_i (tap_acknowledge),
+      .answer_data_i (tap_answer_data),
+      .answer_fault_i(tap_answer_fault),
+      .fault_i       (tap_fault)
   );
 
   lny_cfg_tap_core #(
       .reg_req_t(reg_req_t),
       .reg_rsp_t(reg_rsp_t)
   ) u_tap_core (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .ready_i      (tap_ready),
-      .request_i    (tap_request),
-      .write_i      (tap_write),
-      .addr_i       (tap_addr),
-      .wdata_i      (tap_wdata),
-      .parity_ok_i  (tap_parity_ok),
-      .core_ready_o (tap_core_ready),
-      .acknowledge_o(tap_acknowledge),
-      .read_data_o  (tap_read_data),
-      .fault_o      (tap_fault),
-      .bus_req_o    (tap_bus_req),
-      .bus_rsp_i    (tap_bus_rsp)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .ready_i       (tap_ready),
+      .request_i     (tap_request),
+      .write_i       (tap_write),
+      .addr_i        (tap_addr),
+      .wdata_i       (tap_wdata),
+      .parity_ok_i   (tap_parity_ok),
+      .core_ready_o  (tap_core_ready),
+      .acknowledge_o (tap_acknowledge),
+      .answer_data_o (tap_answer_data),
+      .answer_fault_o(tap_answer_fault),
+      .fault_o       (tap_fault),
+      .bus_req_o     (tap_bus_req),
+      .bus_rsp_i     (tap_bus_rsp)
   );
 
   lny_cfg_bus #(

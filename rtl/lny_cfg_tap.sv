@@ -7,10 +7,10 @@
 // only the core reset, synchronized to TCK, clears it. The rest of our logic
 // sees the core reset through one more synchronizer, so that every flop
 // takes the same view of it at an edge, and captures answer from our own
-// copy of the core side's result, which that reset cannot reach. A core
-// reset that we see while an answer is owed to the debugger, or an Update-DR
-// that finds the core side not ready after a capture that said it was, sets
-// a sticky flag of our own, which the capture answers as FAULT.
+// copy of the core side's answer. A core reset that we see while an answer
+// is owed to the debugger, or an Update-DR that finds the core side not
+// ready after a capture that said it was, sets a sticky flag of our own,
+// which the capture answers as FAULT.
 
 module lny_cfg_tap #(
     parameter lny_pkg::reg_data_t IdCode = 32'h2000_1001
@@ -29,7 +29,8 @@ module lny_cfg_tap #(
     output logic               parity_ok_o,
     input  logic               core_ready_i,
     input  logic               acknowledge_i,
-    input  lny_pkg::reg_data_t read_data_i,
+    input  lny_pkg::reg_data_t answer_data_i,
+    input  logic               answer_fault_i,
     input  logic               fault_i
 );
 
@@ -41,7 +42,6 @@ module lny_cfg_tap #(
   localparam int AddrLsb = RegDataBits;
   localparam int ReadBit = AddrLsb + RegAddrBits;
   localparam int AckBits = 3;
-  localparam int SettleEdges = 2;
   localparam reg_addr_t AddrTapStatus = RegGlobalBase + 14'h000A;
 
   localparam logic [IrBits-1:0] IrIdCode = 5'b00001;
@@ -71,43 +71,42 @@ module lny_cfg_tap #(
     StateUpdateIr
   } state_e;
 
-  state_e                      state_q;
-  state_e                      state_next;
-  logic      [     IrBits-1:0] ir_shift_q;
-  logic      [     IrBits-1:0] ir_q;
-  logic      [     DrBits-1:0] dr_q;
-  logic      [     DrBits-1:0] dr_shifted;
-  logic      [     DrBits-1:0] dr_capture;
-  logic                        select_idcode;
-  logic                        select_cfgacc;
-  logic                        capture_wait_q;
-  logic                        tdo_q;
-  logic                        handshake_rst_n;
-  logic                        handshake_live;
-  logic                        acknowledge_sync;
-  logic                        core_ready_sync;
-  logic                        handshake_ready;
-  logic                        request_q;
-  logic                        issued_q;
-  logic                        reload_q;
-  logic                        busy;
-  logic                        busy_q;
-  logic                        answer_load;
-  reg_data_t                   answer_data_q;
-  logic                        answer_fault_q;
-  logic      [SettleEdges-1:0] answer_age_q;
-  logic                        answer_settled;
-  logic                        wait_answer;
-  logic                        update;
-  logic                        accept;
-  logic                        dropped;
-  logic                        accepted_q;
-  logic                        delivered_q;
-  logic                        answer_owed;
-  logic                        deliver;
-  logic                        cut_off;
-  logic                        cleared;
-  logic                        lost_q;
+  state_e                 state_q;
+  state_e                 state_next;
+  logic      [IrBits-1:0] ir_shift_q;
+  logic      [IrBits-1:0] ir_q;
+  logic      [DrBits-1:0] dr_q;
+  logic      [DrBits-1:0] dr_shifted;
+  logic      [DrBits-1:0] dr_capture;
+  logic                   select_idcode;
+  logic                   select_cfgacc;
+  logic                   capture_wait_q;
+  logic                   tdo_q;
+  logic                   handshake_rst_n;
+  logic                   live_first_q;
+  logic                   handshake_live;
+  logic                   acknowledge_sync;
+  logic                   core_ready_sync;
+  logic                   handshake_ready;
+  logic                   request_q;
+  logic                   issued_q;
+  logic                   reload_q;
+  logic                   busy;
+  logic                   busy_q;
+  logic                   answer_load;
+  reg_data_t              answer_data_q;
+  logic                   answer_fault_q;
+  logic                   wait_answer;
+  logic                   update;
+  logic                   accept;
+  logic                   dropped;
+  logic                   accepted_q;
+  logic                   delivered_q;
+  logic                   answer_owed;
+  logic                   deliver;
+  logic                   cut_off;
+  logic                   cleared;
+  logic                   lost_q;
 
   // Controller
   always_comb begin
@@ -167,25 +166,27 @@ module lny_cfg_tap #(
 
   // Handshake, TCK side. The reset synchronizer clears the request flop
   // and the core side's ready input at once, even with TCK stopped. Every
-  // other flop reads the core reset only as handshake_live, a synchronized
-  // copy, because the reset falls at any time against TCK and flops fed by
-  // it through separate paths could take different views at one edge.
+  // other flop reads the core reset only through the two-stage live copy
+  // below, because the reset falls at any time against TCK and flops fed
+  // by it through separate paths could take different views at one edge.
   lny_rst_sync u_handshake_rst (
       .clk_i (tck_i),
       .rst_ni(core_rst_ni),
       .rst_no(handshake_rst_n)
   );
 
-  // TRST_N gives the live value, because the request toggle below follows
-  // the live copy and TRST_N must not move it
-  lny_sync #(
-      .ResetValue(1'b1)
-  ) u_handshake_live (
-      .clk_i (tck_i),
-      .rst_ni(trst_ni),
-      .data_i(handshake_rst_n),
-      .data_o(handshake_live)
-  );
+  // Live copy of the reset, two stages. TRST_N gives the live value,
+  // because the request toggle below follows the live copy and TRST_N must
+  // not move it.
+  always_ff @(posedge tck_i or negedge trst_ni) begin
+    if (!trst_ni) begin
+      live_first_q   <= 1'b1;
+      handshake_live <= 1'b1;
+    end else begin
+      live_first_q   <= handshake_rst_n;
+      handshake_live <= live_first_q;
+    end
+  end
 
   lny_sync u_acknowledge_sync (
       .clk_i (tck_i),
@@ -204,40 +205,43 @@ module lny_cfg_tap #(
   // The core side follows our request for a few cycles after its reset, so
   // an edge made then would be taken as no access at all. We answer WAIT
   // until it reports that it is ready.
+  //
+  // The core reset also clears the acknowledge, which for an access in
+  // flight can look like its completion, and the two synchronizers may
+  // resolve that edge one TCK cycle apart. A capture therefore also waits
+  // on the first stage of the live copy, which shows a reset no later than
+  // the acknowledge synchronizer does. It has settled for a full TCK cycle
+  // when the capture reads it, as a second stage would have.
   assign handshake_ready = handshake_live && core_ready_sync;
   assign busy            = (issued_q != acknowledge_sync);
-  assign wait_answer     = busy || !handshake_ready || !answer_settled;
+  assign wait_answer     = busy || !handshake_ready || !live_first_q;
 
-  // Our copy of the core side's read data and FAULT. It is loaded at every
-  // rising edge while an access is in flight, the last time at the edge
-  // that sees the acknowledge toggle, when the core side has held both
-  // still for a TCK cycle. A core reset clears them at any time, so a
-  // reset at that edge can corrupt the copy. It shows in handshake_live
-  // after at most two more rising edges, one of them for a metastable
-  // first stage, so a capture answers from the copy only from the third
-  // rising edge after the load. While the reset is seen the copy is
-  // cleared, which matches the core side.
+  // Our copy of the core side's answer. It is loaded at every rising edge
+  // while an access is in flight, the last time at the edge that sees the
+  // acknowledge toggle, when the core side has held it still for a TCK
+  // cycle. The core reset cannot change those flops, so the copy is whole
+  // at the next capture. They have no reset either, so we copy them only
+  // for an access accepted since TRST_N. Any other load (the first after
+  // TRST_N, or an access in flight across it) takes the sticky FAULT
+  // alone, a bit the core reset may clear at the load. Either value is
+  // true, and a capture reads it a TCK cycle later at the earliest. The
+  // copy is cleared while the reset is seen, as the sticky FAULT is.
   assign answer_load     = busy || busy_q;
 
   always_ff @(posedge tck_i or negedge trst_ni) begin
     if (!trst_ni) begin
       answer_data_q  <= '0;
       answer_fault_q <= 1'b0;
-      answer_age_q   <= '0;
     end else if (!handshake_live) begin
       answer_data_q  <= '0;
       answer_fault_q <= 1'b0;
-      answer_age_q   <= '1;
+    end else if (answer_load && answer_owed) begin
+      answer_data_q  <= answer_data_i;
+      answer_fault_q <= answer_fault_i;
     end else if (answer_load) begin
-      answer_data_q  <= read_data_i;
       answer_fault_q <= fault_i;
-      answer_age_q   <= '0;
-    end else begin
-      answer_age_q <= {answer_age_q[SettleEdges-2:0], 1'b1};
     end
   end
-
-  assign answer_settled = answer_age_q[SettleEdges-1];
 
   // Data registers share one shift register. TDI enters at the top bit of
   // the selected register.
@@ -333,7 +337,7 @@ module lny_cfg_tap #(
   end
 
   // Lost accesses. The flag is ours alone, because the core reset that
-  // loses an access also clears the core side's FAULT and read data. An
+  // loses an access also clears the core side's FAULT. An
   // answer is owed from an accepted Update-DR until a Capture-DR gives it,
   // kept as two toggles so that each changes on its own TCK edge. The flag
   // clears when a CFGACC write of 1 to TAP_STATUS completes, as FAULT
@@ -353,8 +357,8 @@ module lny_cfg_tap #(
   end
 
   // busy_q also rises at the first falling edge after TRST_N, so that the
-  // copy of the answer, which TRST_N cleared, is loaded again from a core
-  // side that may be idle with a result and FAULT set
+  // copy of FAULT, which TRST_N cleared, is loaded again from a core side
+  // that may be idle with FAULT set
   always_ff @(negedge tck_i or negedge trst_ni) begin
     if (!trst_ni) begin
       accepted_q <= 1'b0;
@@ -384,16 +388,22 @@ module lny_cfg_tap #(
   assert property (@(posedge tck_i) disable iff (!trst_ni) reload_q |-> state_q == StateReset)
   else $error("lny_cfg_tap: controller left Test-Logic-Reset before the request copy was loaded");
 
-  // TRST_N between the two edges clears the copy and its age
+  // TRST_N between the two edges clears the copy
   assert property (@(posedge tck_i) disable iff (!trst_ni)
       handshake_live && !answer_load |=> $stable(
       {answer_data_q, answer_fault_q}
-  ) || (answer_age_q == '0))
-  else $error("lny_cfg_tap: answer copy changed with no acknowledge toggle seen");
+  ) || ({answer_data_q, answer_fault_q} == '0))
+  else $error("lny_cfg_tap: answer copy changed with no access in flight");
 
   assert property (@(posedge tck_i) disable iff (!trst_ni)
-      deliver |-> answer_settled && handshake_live && !busy)
-  else $error("lny_cfg_tap: capture answered from a copy younger than the reset takes to show");
+      !(handshake_live && answer_load && answer_owed) |=> $stable(
+      answer_data_q
+  ) || (answer_data_q == '0))
+  else $error("lny_cfg_tap: read data copied for an access not accepted since TRST_N");
+
+  assert property (@(posedge tck_i) disable iff (!trst_ni)
+      deliver |-> live_first_q && handshake_live && core_ready_sync && !busy)
+  else $error("lny_cfg_tap: capture answered while a reset or an access may be in progress");
 
   assert property (@(posedge tck_i) disable iff (!trst_ni)
       deliver |-> (dr_capture[AckBits+:RegDataBits] == answer_data_q) &&

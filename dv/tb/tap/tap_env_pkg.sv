@@ -8,10 +8,10 @@ package tap_env_pkg;
 
   // The global block answers a few cycles after it gets the bus, which an
   // APB access to a slow unit can hold for up to 64 cycles. We give it 120
-  // core cycles, and the answer six TCK cycles to return, before a capture
+  // core cycles, and the answer four TCK cycles to return, before a capture
   // must stop answering WAIT.
   localparam realtime GlobalAnswerPs = 120 * CorePeriodPs;
-  localparam realtime HandshakePs = 6 * 2 * TckHalfPs;
+  localparam realtime HandshakePs = 4 * 2 * TckHalfPs;
 
   // After a core reset the TAP takes Update-DR from this TCK rising edge
   // after the release on, at 384 MHz and 50 MHz
@@ -19,7 +19,8 @@ package tap_env_pkg;
 
   // The TAP logic sees a core reset at the second TCK rising edge after it
   // starts. A capture at one of the first two answers as if there were no
-  // reset.
+  // reset, except that one at the second may answer WAIT, because the
+  // capture already waits on the first synchronizer stage.
   localparam int SeenRises = 2;
 
   localparam int ScanBits = 256;
@@ -240,6 +241,7 @@ package tap_env_pkg;
     logic        error;
     logic [31:0] rdata;
     int          performed;
+    bit          across_trst;
   } tap_access_t;
 
   // CFGACC acknowledgments, posted read data and sticky FAULT of every TAP,
@@ -329,9 +331,14 @@ package tap_env_pkg;
       apb_active[tile] = 1'b0;
     endfunction
 
-    // TRST_N clears the TAP's record of lost accesses on every TAP
+    // TRST_N clears the TAP's record of lost accesses and its read data on
+    // every TAP. An access in flight across it is answered without data.
     function void tap_reset();
-      foreach (lost[t]) lost[t] = 1'b0;
+      foreach (lost[t]) begin
+        lost[t] = 1'b0;
+        read_data[t] = '0;
+        flight[t].across_trst = 1'b1;
+      end
     endfunction
 
     function void core_release(int tile);
@@ -524,7 +531,7 @@ package tap_env_pkg;
         fault[tile] = before_fault[tile];
         lost[tile] = before_lost[tile];
         read_data[tile] = before_read_data[tile];
-        judge(tile, ack, data, capture_time);
+        judge(tile, ack, data, capture_time, rises_after_start(tile, capture_time) == SeenRises);
         before_flight[tile] = flight[tile];
         before_fault[tile] = fault[tile];
         before_lost[tile] = lost[tile];
@@ -546,13 +553,14 @@ package tap_env_pkg;
     endfunction
 
     // The answer of a capture against the model's state, which it updates
-    function void judge(int tile, logic [2:0] ack, logic [31:0] data, realtime capture_time);
+    function void judge(int tile, logic [2:0] ack, logic [31:0] data, realtime capture_time,
+                        bit wait_allowed = 1'b0);
       logic result_fault;
       logic result_lost;
       logic [31:0] result_data;
       bit may_wait;
       bit must_wait;
-      may_wait = 1'b0;
+      may_wait = wait_allowed;
       must_wait = 1'b0;
       result_fault = fault[tile];
       result_lost = lost[tile];
@@ -572,7 +580,8 @@ package tap_env_pkg;
             result_fault = 1'b0;
             result_lost  = 1'b0;
           end
-          result_data = (word[46] && !flight[tile].error) ? flight[tile].rdata : '0;
+          result_data = (word[46] && !flight[tile].error && !flight[tile].across_trst) ?
+              flight[tile].rdata : '0;
         end
       end
 

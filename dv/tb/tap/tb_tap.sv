@@ -196,6 +196,7 @@ module tb_tap;
       "reset_edges":        test_reset_edges();
       "tap_trst_handshake": test_trst_handshake();
       "tap_apb_same_cycle": test_same_cycle();
+      "answer_time":        test_answer_time();
       default:              fail($sformatf("unknown test %s", test_name));
     endcase
 

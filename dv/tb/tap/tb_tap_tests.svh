@@ -1017,3 +1017,79 @@ task automatic test_reset_edges();
     fail("reset edges: an outcome was never seen");
   end
 endtask
+
+// Answer time. An access, then n TCK cycles in Run-Test/Idle (n = 0 goes
+// straight from Update-DR to Select-DR-Scan), then the next CFGACC scan,
+// for n = 0 to 7, eight times each at a random TCK phase, with SCRATCH
+// and with a unit's register. A capture four TCK cycles or more after
+// the unit's answer must answer OK or FAULT. The global block's answer is
+// not seen at a port, so for SCRATCH the bound is the fourth TCK rising
+// edge after the Update-DR, which the arbiter timing and the handshake
+// give at 384 MHz and 50 MHz. The checker judges the answer and its data.
+
+int answer_counts[2][8][2];
+
+task automatic test_answer_time();
+  for (int round = 0; round < 128; round++) begin
+    int gap;
+    int tile;
+    int addr;
+    int rises;
+    bit global;
+    bit late;
+    logic read;
+    logic [2:0] ack;
+    logic [CfgaccBits-1:0] word;
+    logic [CfgaccBits-1:0] captured;
+    realtime update_time;
+    realtime answer_time;
+    gap = round % 8;
+    tile = $urandom_range(Taps - 1);
+    global = (round / 8) % 2 == 0;
+    read = 1'($urandom());
+    addr = global ? AddrScratch : quiet_address('h1000);
+    word = cfgacc_word(read, 14'(addr), $urandom());
+    forced_latency[tile] = $urandom_range(3);
+    ensure_selected(tile);
+    driver.idle(12);
+    #($urandom_range(2 * TckHalfPs - 1));
+
+    // The access under test
+    driver.cfgacc_scan(tile, word, captured, 1'b0);
+    ack = scoreboard.capture(tile, captured, driver.capture_time);
+    if (ack == AckWait) fail($sformatf("tile %0d: WAIT before the access under test", tile));
+    driver.step(1'b1);
+    update_time = driver.update_time;
+    scoreboard.update(tile, ack, word, update_time);
+    if (gap == 0) driver.step(1'b1);
+    else repeat (gap) driver.step(1'b0);
+
+    // The scan that collects its answer
+    word = cfgacc_word(1'b1, 14'(AddrIdcode), '0);
+    driver.cfgacc_scan(tile, word, captured, 1'b0);
+    ack = scoreboard.capture(tile, captured, driver.capture_time);
+    rises = 0;
+    foreach (tck_rises[i]) begin
+      if (tck_rises[i] > update_time && tck_rises[i] <= driver.capture_time) rises++;
+    end
+    answer_time = scoreboard.flight[tile].answer_time;
+    if (global) late = rises >= 4;
+    else late = scoreboard.flight[tile].answered &&
+        driver.capture_time >= answer_time + 4 * 2 * TckHalfPs;
+    answer_counts[global][gap][ack == AckWait]++;
+    if (ack == AckWait && late) begin
+      fail($sformatf("tile %0d: WAIT at TCK rise %0d after the Update-DR of a %s of %s", tile,
+                     rises, read ? "read" : "write", global ? "SCRATCH" : "a unit's register"));
+    end
+    driver.step(1'b1);
+    scoreboard.update(tile, ack, word, driver.update_time);
+    driver.step(1'b0);
+    if (ack == AckWait) tap_transfer(tile, 1'b1, AddrIdcode, '0, ack);
+    forced_latency[tile] = -1;
+  end
+  foreach (answer_counts[kind, gap]) begin
+    $display("answer time, %s, %0d TCK cycles in Run-Test/Idle: %0d OK or FAULT, %0d WAIT",
+             kind ? "SCRATCH" : "unit", gap, answer_counts[kind][gap][0],
+             answer_counts[kind][gap][1]);
+  end
+endtask
