@@ -549,8 +549,13 @@ Mesh tests
        window rule. The same is checked after sync and after each of
        several episodes. Clock phases that would come within a tile's
        phase error, two code steps and eight cycles of the move of the
-       cut are drawn again.
-     - Retrain (:doc:`time`), Drift (:doc:`link`), time-base target
+       cut are drawn again. With ``+parent_down`` the moving tile's
+       parent link is first taken down by CONTROL.enable and brought
+       back, STATUS must show parent 7 while it is down and a parent
+       nearer the root within 2,000 cycles of its return, and two moves
+       away from the root's edge follow.
+     - Retrain and Parents and hops (:doc:`time`), Drift (:doc:`link`),
+       time-base target
      - see the runs table
    * - ``time_reset``
      - core reset of a tile two hops from the root as a flood starts,
@@ -1116,6 +1121,13 @@ with a bit-level model of the controllers and a CFGACC checker (see
        of every edge around an Update-DR and a Capture-DR, with TCK
        running: an access answered OK was performed exactly once with its
        read data (see :doc:`testplan_tap`)
+     - Handshake (:doc:`tap`)
+   * - ``answer_time``
+     - an access to SCRATCH (read or write), then 0 to 7 TCK cycles in
+       Run-Test/Idle, then the next CFGACC scan, eight times each at
+       random TCK phases, core clock 384 MHz and TCK 50 MHz: every
+       capture four or more TCK cycles after the unit's answer answers
+       OK with the access's data, from one idle cycle on
      - Handshake (:doc:`tap`)
    * - ``tap_trst_handshake``
      - TRST_N at each whole and half TCK cycle up to eight after a
