@@ -123,7 +123,11 @@ module lny_switch_regs
   assign turn_bank = offset inside {OffsetTurnRequestBank1, OffsetTurnResponseBank1};
   assign turn_response = offset inside {OffsetTurnResponse, OffsetTurnResponseBank1};
 
-  // Reservations must fit in the buffer
+  // Reservations must fit in the buffer. Every VC but the scheduled one
+  // also keeps at least one flit, because request and response packets that
+  // live on the shared pools alone can hold the slots that each other needs.
+  // A zero on such a VC counts as a sum past the buffer, so one compare
+  // refuses both.
   assign reserve_data = reg_req_i.wdata[OccBits-1:0];
 
   always_comb begin
@@ -134,7 +138,8 @@ module lny_switch_regs
     for (int vc = 0; vc < VcCount; vc++) begin
       total += int'(reservation_q[vc]);
       if (int'(offset) == vc) begin
-        changed += int'(reserve_data);
+        changed += (reserve_data == '0 && vc != int'(VcSched)) ?
+            BufferFlits + 1 : int'(reserve_data);
       end else begin
         changed += int'(reservation_q[vc]);
       end
@@ -281,5 +286,12 @@ module lny_switch_regs
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(request && reg_req_i.write && router_hit && turn_hit && write_ok && bank_live_i[turn_bank]))
   else $error("lny_switch_regs: turn mask write to a live bank");
+
+  for (genvar vc = 0; vc < VcCount; vc++) begin : g_check_floor
+    if (vc != int'(VcSched)) begin : g_check_vc
+      assert property (@(posedge clk_i) disable iff (!rst_ni) reservation_q[vc] != '0)
+      else $error("lny_switch_regs: VC %0d left without a reserved flit", vc);
+    end
+  end
 
 endmodule

@@ -1,18 +1,17 @@
 // Injection into the local input with reservations below two
 
-// Every router reserves no flit for the request VCs and one for each other
-// VC, and every NI gets INJECT_SHARED to match (buffer minus the sum). The
-// target's SRAM takes no request, so the network backs up into the
-// source's local input while its core writes 16-beat bursts: every other
-// one of one AWID (ordered, on the request escape VC), the rest of fresh
-// AWIDs (adaptive). The first two writes are both of that AWID, so that
-// they and the later ones of the AWID go ordered at once instead of parking
-// behind an adaptive first write that the held SRAM never answers.
-// Meanwhile the other tiles read from the source, whose responses then
-// wait in the same local input behind the stalled requests. The input
-// buffer's assertions catch a slot handed out twice or a flit with no free
-// slot. Once the SRAM is let go every transaction must complete with its
-// data in place.
+// Every router reserves one flit for every VC, the floor of the request and
+// response VCs, and every NI gets INJECT_SHARED to match (buffer minus the
+// sum). The target's SRAM takes no request, so the network backs up into the
+// source's local input while its core writes 16-beat bursts: every other one of
+// one AWID (ordered, on the request escape VC), the rest of fresh AWIDs
+// (adaptive). The first two writes are both of that AWID, so that they and the
+// later ones of the AWID go ordered at once instead of parking behind an
+// adaptive first write that the held SRAM never answers. Meanwhile the other
+// tiles read from the source, whose responses then wait in the same local input
+// behind the stalled requests. The input buffer's assertions catch a slot
+// handed out twice or a flit with no free slot. Once the SRAM is let go every
+// transaction must complete with its data in place.
 class mesh_test_inject_share extends mesh_test;
   localparam reg_addr_t RegInjectShared = RegNiBase + 14'h002;
   localparam axi_id_t OrderedId = axi_id_t'(1);
@@ -51,22 +50,18 @@ class mesh_test_inject_share extends mesh_test;
       heads++;
   endfunction
 
-  // No reservation for the request VCs and one flit for the others, in
-  // every router, then INJECT_SHARED in every NI
+  // One flit for every VC in every router, then INJECT_SHARED in every NI
   task program_reservations();
     register_op writes[$];
-    int         total = 0;
-    for (int v = 0; v < VcCount; v++) total += (v < int'(VcRspBase)) ? 0 : 1;
     for (int t = 0; t < tiles; t++) begin
       if (!map.tile_alive(t)) continue;
       for (int v = 0; v < VcCount; v++)
-        writes.push_back(queue_write(t, RegRouterBase + reg_addr_t'(v),
-                                     reg_data_t'((v < int'(VcRspBase)) ? 0 : 1)));
-      writes.push_back(queue_write(t, RegInjectShared, reg_data_t'(BufferFlits - total)));
+        writes.push_back(queue_write(t, RegRouterBase + reg_addr_t'(v), reg_data_t'(1)));
+      writes.push_back(queue_write(t, RegInjectShared, reg_data_t'(BufferFlits - VcCount)));
     end
     wait_writes(writes);
-    $display("cycle %0d: request VCs reserve 0 flits, the others 1, INJECT_SHARED %0d, in %0d routers",
-             cycle, BufferFlits - total, map.live_count());
+    $display("cycle %0d: every VC reserves 1 flit, INJECT_SHARED %0d, in %0d routers", cycle,
+             BufferFlits - VcCount, map.live_count());
   endtask
 
   // A 16-beat read of the source's read-only region

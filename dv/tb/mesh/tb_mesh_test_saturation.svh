@@ -72,6 +72,10 @@ class mesh_test_saturation extends mesh_test;
       if (reserve.size() != VcCount || total > BufferFlits)
         $fatal(1, "+reserve=%s needs %0d values adding up to at most %0d", text, VcCount,
                BufferFlits);
+      foreach (reserve[v])
+        if (v != int'(VcSched) && reserve[v] < 1)
+          $fatal(1, "+reserve=%s leaves VC %0d without a reserved flit, which only VC %0d may",
+                 text, v, VcSched);
     end
     if ($value$plusargs("past_knee=%d", value)) past_knee = value;
     if ($value$plusargs("saturation_trace=%d", value)) trace = value != 0;

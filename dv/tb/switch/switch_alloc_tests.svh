@@ -107,13 +107,13 @@ endtask
 // Reservation writes with the links up and no traffic in flight. The credit
 // flags follow a write up to two cycles late. After each write, traffic on
 // the VCs that still have a credit must pass the sinks' credit check.
-task automatic reserve_traffic(bit with_vc1);
+task automatic reserve_traffic();
   set_sinks(80, 4);
   for (int output_port = 0; output_port < MeshPorts; output_port++) begin
     int input_port;
     input_port = (output_port + 2) % MeshPorts;
     void'(packet_to(input_port, 0, output_port, 4));
-    if (with_vc1) void'(packet_to(input_port, 1, output_port, 4));
+    void'(packet_to(input_port, 1, output_port, 4));
     void'(packet_to(PORT_L, vc_adaptive(CLASS_RSP, 0), output_port, 4));
   end
   wait_quiet(4000);
@@ -122,25 +122,85 @@ endtask
 task automatic test_reserve_writes();
   set_turn_masks('0, '0);
 
-  // RESERVE[1] to 0, then RESERVE[0] takes every slot the others leave, so
-  // VC 1 has no credit at all
-  set_reserve(1, 0);
-  set_reserve(0, BufferFlits - 2 * (VcCount - 2));
+  // RESERVE[1] to its floor of 1, then RESERVE[0] takes every slot the
+  // others leave, so VC 1 has its one reserved flit and no pool
+  set_reserve(1, 1);
+  set_reserve(0, BufferFlits - 2 * (VcCount - 2) - 1);
   reg_expect(RegSharedSize, 0);
-  reserve_traffic(1'b0);
+  reserve_traffic();
   set_reserve(0, 2);
-  reg_expect(RegSharedSize, BufferFlits - 2 * (VcCount - 1));
-  reserve_traffic(1'b1);
+  reg_expect(RegSharedSize, BufferFlits - 2 * (VcCount - 1) - 1);
+  reserve_traffic();
   set_reserve(1, 2);
 
-  // RESERVE[1] to 0 while the pool is empty
+  // RESERVE[1] to 1 while the pool is empty
   set_reserve(0, BufferFlits - 2 * (VcCount - 1));
   reg_expect(RegSharedSize, 0);
-  set_reserve(1, 0);
-  reg_expect(RegSharedSize, 2);
-  reserve_traffic(1'b1);
+  set_reserve(1, 1);
+  reg_expect(RegSharedSize, 1);
+  reserve_traffic();
   set_reserve(0, 2);
   set_reserve(1, 2);
   reg_expect(RegSharedSize, BufferFlits - 2 * VcCount);
-  reserve_traffic(1'b1);
+  reserve_traffic();
+endtask
+
+// RESERVE write judged by the model, then every reservation and the pool
+// read back
+task automatic reserve_write_checked(int vc, logic [31:0] value);
+  bit accepted;
+  accepted = env.model.reserve_accepts(vc, value);
+  reg_write(RegReserve + reg_addr_t'(vc), value, !accepted);
+  if (accepted) env.model.reserve[vc] = int'(value[OccBits-1:0]);
+  for (int v = 0; v < VcCount; v++) begin
+    reg_expect(RegReserve + reg_addr_t'(v), 32'(env.model.reserve[v]));
+  end
+  reg_expect(RegSharedSize, 32'(env.model.pool()));
+endtask
+
+// Packets of every VC through every mesh output
+task automatic floor_traffic();
+  int count;
+  count = env.sb.delivered;
+  set_sinks(80, 4);
+  for (int output_port = 0; output_port < MeshPorts; output_port++) begin
+    for (int vc = 0; vc < VcCount; vc++) begin
+      void'(packet_to((output_port + 2) % MeshPorts, vc, output_port,
+                      vc_is_sched(vc_t'(vc)) ? 1 : 4));
+      count++;
+    end
+  end
+  wait_quiet(8000);
+  check(env.sb.delivered == count, $sformatf("reserve_floor: %0d of %0d packets delivered",
+                                             env.sb.delivered, count));
+endtask
+
+// Reservation floor: 0 only on the scheduled VC
+task automatic test_reserve_floor();
+  int refused;
+  set_turn_masks('0, '0);
+
+  // 0 on each VC in turn, plainly and with only unlisted bits set
+  refused = 0;
+  for (int vc = 0; vc < VcCount; vc++) begin
+    if (!env.model.reserve_accepts(vc, '0)) refused++;
+    reserve_write_checked(vc, '0);
+    reserve_write_checked(vc, 32'(1) << OccBits);
+    reserve_write_checked(vc, 2);
+  end
+  check(refused == VcCount - 1, $sformatf("reserve_floor: model refuses 0 on %0d VCs, expected %0d",
+                                          refused, VcCount - 1));
+
+  // Smallest legal setting, then traffic on every VC
+  for (int vc = 0; vc < VcCount; vc++) reserve_write_checked(vc, 1);
+  for (int vc = 0; vc < VcCount; vc++) reserve_write_checked(vc, '0);
+  floor_traffic();
+
+  // A refused 0 with the pool already empty
+  reserve_write_checked(VcReqEscape, 32'(BufferFlits - (VcCount - 2)));
+  for (int vc = 0; vc < VcCount; vc++) reserve_write_checked(vc, '0);
+  reserve_write_checked(VcReqEscape, 1);
+
+  for (int vc = 0; vc < VcCount; vc++) reserve_write_checked(vc, 2);
+  floor_traffic();
 endtask

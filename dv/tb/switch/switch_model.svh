@@ -40,6 +40,16 @@ class switch_model;
     return BufferFlits - reserve_sum();
   endfunction
 
+  // A RESERVE write is judged on its listed bits. It is refused when the
+  // reservations would no longer fit in the buffer, or when it leaves a VC
+  // other than the scheduled one without a reserved flit.
+  function bit reserve_accepts(int vc, logic [31:0] value);
+    int flits;
+    flits = int'(value[OccBits-1:0]);
+    if (flits == 0 && !vc_is_sched(vc_t'(vc))) return 1'b0;
+    return reserve_sum() - reserve[vc] + flits <= BufferFlits;
+  endfunction
+
   function logic [3:0] dead_mask();
     logic [3:0] dead;
     dead = dead_software | ~link_up | link_masked;

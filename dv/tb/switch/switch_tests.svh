@@ -525,11 +525,15 @@ task automatic test_adaptive();
   expect_port(pkt, PORT_N, "S congested, N and E tied");
   release_output(PORT_S);
 
-  // A waiting head moves to another port of its set once that port has credits
-  for (int a = 0; a < AdaptiveVcs; a++) set_reserve(vc_adaptive(CLASS_REQ, a), 0);
+  // A waiting head moves to another port of its set once that port has
+  // credits. The adaptive request VCs keep one reserved flit each, which a
+  // single flit per VC takes once the pool is full.
+  for (int a = 0; a < AdaptiveVcs; a++) set_reserve(vc_adaptive(CLASS_REQ, a), 1);
   fill_output(PORT_E, VcRspEscape, env.model.pool() + env.model.reserve[VcRspEscape]);
   fill_output(PORT_E, VcReqEscape, env.model.reserve[VcReqEscape]);
+  fill_output(PORT_E, vc_adaptive(CLASS_REQ, 0), AdaptiveVcs);
   fill_output(PORT_S, VcRspEscape, env.model.pool() + env.model.reserve[VcRspEscape]);
+  fill_output(PORT_S, vc_adaptive(CLASS_REQ, 0), AdaptiveVcs);
   pkt = packet_with_route(PORT_W, vc_adaptive(CLASS_REQ, 0), east_south, PORT_E, 2);
   cycles(40);
   check(pkt.received == 0, $sformatf("%s left with no credit at E or S", pkt.describe()));
@@ -546,13 +550,15 @@ task automatic test_fallback();
   switch_packet probe;
   switch_packet held[$];
 
-  // Adaptive VCs without credit: no adaptive reservation and a full pool
-  for (int a = 0; a < AdaptiveVcs; a++) set_reserve(vc_adaptive(CLASS_REQ, a), 0);
+  // Adaptive VCs without credit: a full pool, and one flit in each
+  // adaptive reservation
+  for (int a = 0; a < AdaptiveVcs; a++) set_reserve(vc_adaptive(CLASS_REQ, a), 1);
   env.sinks[PORT_E].withhold = 1'b1;
   repeat (env.model.pool() + env.model.reserve[VcRspEscape]) begin
     void'(packet_to(PORT_W, VcRspEscape, PORT_E, 1));
   end
   wait_received(PORT_E, env.model.pool() + env.model.reserve[VcRspEscape]);
+  fill_output(PORT_E, vc_adaptive(CLASS_REQ, 0), AdaptiveVcs);
   cycles(4);
   probe = packet_to(PORT_N, vc_adaptive(CLASS_REQ, 0), PORT_E, 2);
   wait_delivered(probe);
@@ -1342,6 +1348,7 @@ initial begin
     "dead_busy":    test_dead_busy();
     "spec_order":   test_spec_order();
     "reserve_writes": test_reserve_writes();
+    "reserve_floor": test_reserve_floor();
     default:        fail($sformatf("unknown test %s", test_name));
   endcase
   finish_test();
