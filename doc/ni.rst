@@ -914,11 +914,12 @@ upstream router does. Each VC may hold the flits that RESERVE reserves
 for it (``inject_reserve_i``), and beyond that flits are counted
 against a shared pool of INJECT_SHARED flits (see :doc:`regs_ni`). Each
 credit on ``inject_credit_i`` frees one flit of its VC. For example,
-with RESERVE at 0 for the three request VCs and 1 for the other four,
-INJECT_SHARED is 60, and the NI holds at most 60 request flits and 64
-flits in all. The NI registers the reservations, so it follows a write
-to RESERVE one cycle later. That is harmless because RESERVE and
-INJECT_SHARED may only change while the NI has no flit in the buffer.
+with RESERVE at 1 for every VC, INJECT_SHARED is 57, and the NI holds at
+most 60 request flits (the shared 57 and one reserved flit on each of the
+three request VCs) and 64 flits in all. The NI registers the
+reservations, so it follows a write to RESERVE one cycle later. That is
+harmless because RESERVE and INJECT_SHARED may only change while the NI
+has no flit in the buffer.
 
 The router may have ``NiEjectDepth`` (4) flits of each VC in the NI that
 are not yet credited back. The NI returns one credit on

@@ -6,9 +6,10 @@ The switch decodes two blocks of word addresses: its control registers at
 (0x1000). Every access answers with one ``ready`` cycle, one cycle after
 ``valid`` is first seen. An address in either block that is not listed below
 answers with ``error``, as does a write to a read-only register, a write to a
-table entry or turn mask of a live bank, and a reservation write that would make the
-reservations add up to more than the buffer. A refused write changes
-nothing. Bits not listed read as zero and ignore writes, and a
+table entry or turn mask of a live bank, a reservation write that would make
+the reservations add up to more than the buffer, and a reservation write of 0
+to any VC but the scheduled one (VC 6 large, VC 4 small). A refused write
+changes nothing. Bits not listed read as zero and ignore writes, and a
 reservation write is judged on its listed bits alone.
 
 Control registers
@@ -28,7 +29,8 @@ Control registers
      - 2
      - flits reserved for VC ``v`` in every downstream buffer, for ``v``
        below ``VcCount`` (7 large, 5 small), in bits [6:0] (large) or [5:0]
-       (small). Changed only while no traffic is in flight.
+       (small). At least 1, except on the scheduled VC (see :doc:`router`,
+       Buffer and credits). Changed only while no traffic is in flight.
    * - 0x0208
      - ``TURN_MASK_REQ``
      - read-write

@@ -279,6 +279,24 @@ define what this router assumes of every downstream buffer, so software must
 program every router alike. They may only be changed while no traffic is in
 flight. Reset gives two flits per VC.
 
+Every request and response VC needs at least one reserved flit, and the
+switch refuses a write of 0 to any of them. Only the scheduled VC may be
+set to 0. With one reserved slot per VC in every downstream buffer, each VC
+behaves like a dedicated VC at least one flit deep with the shared pool on
+top, and the usual deadlock argument holds. The escape VCs form no cycle and
+have slots of their own, an adaptive head can always fall back to its escape
+VC, and responses always sink at the NI, so requests drain as well.
+
+A VC without a reservation moves on the shared pool alone, and wormhole
+packets of such VCs can hold the pool slots that each other waits for. For
+example, the body flits of adaptive packets around a square of four routers
+can fill each other's pools. A response on an adaptive response VC can also
+wait for a shared slot that only requests can free, while those requests
+wait for their destination NI, which takes them only as its own responses
+leave. We allow 0 on the scheduled VC because a scheduled flit is a one-flit
+packet that holds no VC, follows the acyclic primary route and sinks at the
+NI. It only waits for pool slots that the traffic of the other VCs frees.
+
 The local output has no shared pool. The switch sends at most
 ``NiEjectDepth`` (4) flits of a VC that the NI has not credited back, and
 ``eject_credit_i`` returns them one at a time. A credit in cycle c lets the

@@ -476,14 +476,13 @@ Mesh tests
      - Link-down (:doc:`link`)
      - see the runs table
    * - ``inject_share``
-     - RESERVE 0 for the three request VCs and 1 for the others, with
-       INJECT_SHARED the buffer less their sum, on every router. The SRAM
-       of the target tile holds AR, AW and W ready low while the source
-       core issues 40 sixteen-beat writes to it, the first two and then
-       every other one of one AWID, and the other tiles read from the
-       source so that responses queue in its local input. No input
-       buffer may be overfilled (its assertions), and every write must
-       complete once the SRAM is released.
+     - RESERVE 1 for every VC, with INJECT_SHARED the buffer less their
+       sum, on every router. The SRAM of the target tile holds AR, AW and
+       W ready low while the source core issues 40 sixteen-beat writes to
+       it, the first two and then every other one of one AWID, and the
+       other tiles read from the source so that responses queue in its
+       local input. No input buffer may be overfilled (its assertions),
+       and every write must complete once the SRAM is released.
      - INJECT_SHARED (:doc:`regs_ni`), Flow control (:doc:`ni`)
      - passes (seed 64)
    * - ``link_repair``

@@ -253,13 +253,25 @@ gives the state of the last run of both builds.
      - passes, both builds
    * - ``reserve_writes``
      - Reservation writes with the links up and nothing in flight: RESERVE[1]
-       to 0, then RESERVE[0] to ``BufferFlits - 2 * (VcCount - 2)`` so that
-       SHARED_SIZE reads 0, then RESERVE[0] back to 2, and RESERVE[1] to 0
-       while SHARED_SIZE is already 0. After each case, packets on every mesh
-       output on the VCs that still have a credit must pass the sinks' credit
-       check, and no allocator assertion may fire.
+       to 1, then RESERVE[0] to ``BufferFlits - 2 * (VcCount - 2) - 1`` so
+       that SHARED_SIZE reads 0, then RESERVE[0] back to 2, and RESERVE[1]
+       to 1 while SHARED_SIZE is already 0. After each case, packets on
+       every mesh output on VC 0, VC 1 and the first adaptive response VC
+       must pass the sinks' credit check, and no allocator assertion may
+       fire.
      - Buffer and credits, Switch registers (RESERVE), Pipeline
      - passes, both builds
+   * - ``reserve_floor``
+     - A write of 0 to each RESERVE in turn, and one with only bits above
+       the field set, must answer ``error`` and change nothing on every VC
+       but the scheduled one, which takes it. Every RESERVE and SHARED_SIZE
+       are read back after each write, with the values of the model. Then,
+       with every VC at 1 but the scheduled VC at 0, packets on every VC
+       through every mesh output must be delivered, and a write of 0 is
+       refused again while SHARED_SIZE is 0.
+     - Buffer and credits, Switch registers (RESERVE)
+     - passes, both builds. Fails on the switch from before the fix,
+       which takes the zero writes.
    * - ``reset``
      - Reset at a random point in random traffic, three times. No output
        may be active in the first two cycles, flits presented on all five

@@ -71,6 +71,7 @@
 #define LNY_LINK_RETRAINS(p)     LNY_LINK(p, 0x12)
 
 /* Switch block */
+/* Flits reserved per VC, at least 1 except on the scheduled VC */
 #define LNY_RESERVE(vc)       LNY_REG(0x0200 + (vc))
 /* Turn masks of table bank 0 or 1; a live bank refuses writes */
 #define LNY_TURN_MASK_REQ(bank) LNY_REG((bank) ? 0x020Eu : 0x0208u)
