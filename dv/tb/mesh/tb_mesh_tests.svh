@@ -2,6 +2,7 @@
 
 `include "tb_mesh_test_time_drift.svh"
 `include "tb_mesh_test_link_repair.svh"
+`include "tb_mesh_test_reserve_low.svh"
 
 function automatic mesh_test make_test(string name);
   case (name)
@@ -152,6 +153,10 @@ function automatic mesh_test make_test(string name);
     end
     "link_repair": begin
       link_repair_test test = new();
+      return test;
+    end
+    "reserve_low": begin
+      mesh_test_reserve_low test = new();
       return test;
     end
     default: return null;
