@@ -8,7 +8,7 @@ M-6, and an 8x8 mesh run added T-1. A review of the fix of T-1, from
 the documents alone, added T-2 to T-6. A review of the revised write
 ordering, crossing margin and layout plan added DR-21 to DR-25.
 Directed tests at the ports of the router and of a 2x2 mesh after
-release 1.0 added P-1 to P-5. Every row names the test or run that
+release 1.0 added P-1 to P-5, and a second round of them P-6 to P-8. Every row names the test or run that
 covers it. A row whose test is not yet written says so, and the
 README's known-issues list carries it.
 
@@ -523,9 +523,9 @@ README's known-issues list carries it.
      - high
      - Every TCK flop but the request flop and the ready to the core side
        sees the core reset through one synchronized copy, and a capture
-       answers only from a TCK copy of the result that has settled past
-       the edges in which a reset at its load would show (:doc:`tap`,
-       Handshake with the core clock).
+       answers from a TCK copy of an answer that the core side holds in
+       flops without reset, so a reset cannot change the copy
+       (:doc:`tap`, Handshake with the core clock, and P-8).
      - tap test ``reset_edges`` (both builds) and the TAP's structure
        assertions. A zero-delay simulation cannot show the race itself
        (:doc:`testplan_tap`)
@@ -539,3 +539,51 @@ README's known-issues list carries it.
        pool size has just changed. The check that no flit leaves without
        a credit holds in every cycle.
      - switch test ``reserve_writes`` (both builds)
+   * - P-6
+     - Every router reserves 0 flits for the two adaptive response VCs and
+       1 to 4 for the others, with INJECT_SHARED to match, and the cores
+       keep 16 to 48 requests open to every tile of a 2x2 mesh. Requests
+       fill the shared pools while they wait for their target NI, which
+       takes them only as its responses leave, and the responses, which
+       the NI sends on the adaptive response VCs, wait for pool slots
+       that only those requests can free. All traffic stops until the
+       timeouts. RESERVE accepted the setting.
+     - high
+     - RESERVE refuses 0 on every VC of the request and response classes,
+       so each of them keeps a slot of its own in every buffer. Only the
+       scheduled VC may be 0 (:doc:`router`, Buffer and credits). The
+       setting of P-3 is refused too, and its tests now reserve 1.
+     - switch test ``reserve_floor`` (both builds); mesh test
+       ``reserve_low`` (2x2, both builds)
+   * - P-7
+     - The parent link of a tile is taken down and brought back after a
+       flood. The tile forgets its parent and recomputes no sync until
+       the next flood, so when its clock then drifts and its links make
+       their drift retrains it keeps its old time and φ, and the counters
+       end up more than a cycle apart.
+     - high
+     - Every sync carries the sender's hops from the root. A router
+       without a parent takes the next sync of its generation from a
+       neighbour with fewer hops as its parent's, and a router leaves its
+       parent for a neighbour with fewer hops than the parent. Hops fall
+       along every chain of parents, so no two routers recompute from
+       each other (:doc:`time`, Parents and hops).
+     - time tests ``reattach`` and ``parent_reset`` (both builds); mesh
+       test ``time_drift`` with ``+parent_down`` (2x2, four seeds)
+   * - P-8
+     - An access, then one or two TCK cycles in Run-Test/Idle, then the
+       next CFGACC scan at TCK 50 MHz against a 384 MHz core. The capture
+       answers WAIT, because the TAP waited two more edges after the
+       synchronized acknowledge for a core reset to show. The
+       requirements' bring-up command then ends after time 0x9C40 and
+       every router refuses the commit.
+     - medium
+     - The core side holds each answer in flops without reset, loaded
+       only as its acknowledge toggles, so a core reset cannot corrupt
+       the TAP's copy, and a capture answers at the first edge after the
+       synchronized acknowledge. It also waits while the first stage of
+       the reset's synchronizer shows a reset, which comes no later than
+       an acknowledge that the reset cleared (:doc:`tap`, Handshake with
+       the core clock).
+     - tap test ``answer_time`` (both builds); ``tap_mesh`` long entry
+       with TCK at 50 MHz and the fixed commit
