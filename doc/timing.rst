@@ -1297,10 +1297,10 @@ meets the clock.
      - worst slack (ps)
      - worst path
    * - ``lny_link``
-     - 36,018
-     - +42.8
-     - crossing FIFO entry to the ``rx_early_flit_o`` port (276.0 ps of
-       the 318.8 ps its output budget leaves)
+     - 36,003
+     - +43.2
+     - crossing FIFO entry to the ``rx_early_flit_o`` port (within the
+       318.8 ps its output budget leaves)
    * - ``lny_meso``
      - 14,713
      - +161.4
@@ -1310,36 +1310,37 @@ meets the clock.
      - +596.4
      - ``sched_delivered_i`` into ``u_regs.delivered_q``
    * - ``lny_switch``
-     - 236,567
-     - +0.3
-     - ``free_read_q`` of an input buffer into its head records, through
-       a net of 41 loads left unbuffered (see below)
+     - 236,902
+     - +224.9
+     - one input's ``request_moved_q`` to another's (see below)
    * - ``lny_ni``
      - 168,897
      - +492.9
      - ``u_regs.shared_q`` (INJECT_SHARED) into the write tags
    * - ``lny_time``
-     - 6,728
-     - +298.8
-     - ``held_valid_q`` into the sync stage
+     - 6,993
+     - +279.0
+     - ``u_regs.commit_time_q`` through the register write check and the
+       flood into ``u_sync.generation_q``
    * - ``lny_cfg``
-     - 33,924
-     - +261.0
+     - 34,253
+     - +342.1
      - the error log's ``capture_valid_q`` to ``place_sequence_q``
    * - ``lny_router`` (large)
-     - 581,356
-     - +77.6
-     - crossing FIFO entry to ``u_tdm.claim_single_q``, through the early
-       flit
+     - 580,396
+     - +16.8
+     - a link pad's ``length_q`` through the pad step into the sync
+       holding register's expected arrival (``u_time.u_sync.held_q``)
    * - ``lny_router`` (small)
-     - 345,689
-     - +74.5
-     - crossing FIFO entry to a pad's ``adjust_q``
+     - 344,998
+     - +70.9
+     - crossing FIFO entry to ``u_tdm.claim_single_q``
 
-The switch's figure depends on one net. Synthesis left the output of an
-AO21 in the input buffer's free-list logic driving 41 loads with 1,259 ps
-of slew, so the report gives that path only +0.3 ps. The same command gave
-+243.5 ps on the RTL before the switch brought its reservations out to the
-NI, which adds one output port and changes no path, and the routed switch,
-where layout buffers the net, meets setup by +422.8 ps.
+The switch's figure moves by about 250 ps with small changes. The RTL
+before the reservation floor gave +0.3 ps, because synthesis left the
+output of an AO21 in the input buffer's free-list logic driving 41 loads
+unbuffered, and a first form of the floor, which differs only in how the
+register block writes the same check, gave -41.1 ps on a free-list path
+that the change does not touch. The figure above is therefore no measure
+of spare slack, and the routed switch below is the one to go by.
 

@@ -120,7 +120,11 @@ router takes every changed sync of its generation from its parent after
 a retrain, the NI counts the local input's reservations from RESERVE,
 the TAP sees the core reset through one synchronized copy and answers
 from its own copy of each result, and synthesis keeps its margin on every
-clock and path bound. The misses against the requirements' figures are in the known
+clock and path bound. After that, RESERVE refuses 0 on every request and
+response VC, a sync carries the sender's hops from the root so that a
+router whose parent link went down takes a parent again, and the TAP
+answers a capture at the first edge after the synchronized acknowledge
+again, from a core-side answer that the core reset cannot change. The misses against the requirements' figures are in the known
 issues below.
 
 The requirements' commands were run as typed on a fresh clone of the
@@ -165,9 +169,12 @@ builds. At the mesh level it runs:
   against counts taken from the wires, wires into one link end repaired
   near the training step time-outs (`link_repair`), one tile's clock
   drifting 34 code steps in one or three episodes with every counter and
-  PHASE checked after its retrains (`time_drift`), and reservations below
-  two with INJECT_SHARED to match while the target SRAM stalls
-  (`inject_share`);
+  PHASE checked after its retrains (`time_drift`), also after its parent
+  link has gone down and come back (`time_drift +parent_down`),
+  reservations of one with INJECT_SHARED to match while the target SRAM
+  stalls (`inject_share`), and reservations of 0 tried on the adaptive
+  response VCs, which must be refused, under heavy traffic in both builds
+  (`reserve_low`);
 - a 4x4 large mesh built with a testbench tile as a hierarchical block:
   AXI traffic, ordering per source, AWID and tile, bit flips, stuck
   wires, a killed link, phase drift past half a cycle with a keep retrain
@@ -202,10 +209,8 @@ for one comment) unless its row says otherwise. The long mesh runs are from
 one `make test TEST=mesh RUNS=long` on a fresh clone, with the entries of
 `runs.long` put in another order and five simulations at once on a loaded
 machine, so their times are only a guide. The synthesis rows were
-measured on the current RTL with the constraints of this tree, whose core
-ports are timed from a clock with the tile's expected insertion delay
-(`lny_switch`, `lny_tdm` and `lny_time` on the RTL before the last link,
-NI and IDCODE changes, none of which they contain).
+measured on the final RTL with the constraints of this tree, whose core
+ports are timed from a clock with the tile's expected insertion delay.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -223,7 +228,7 @@ NI and IDCODE changes, none of which they contain).
 | core reset of one tile in mid-schedule, 8x8 small mesh, a phase per tile | passes: flows that avoid the tile exact, scoreboard clean, an access in the first cycle after reset | fails with 4,000 and with 12,000 flits (570 and 1,305 s): the testbench's scheduled input-order check fires behind a flit that the guard dropped at a dead primary port (see known issues). Both counts passed on the RTL before the link's link-down-cycle fix, before the order check was added | `make test TEST=mesh RUNS=long` (`sched_reset`, seed 44, `known` entries) |
 | the requirements' 8x8 command, three dead tiles and two dead links | passes | 3,050 transactions on 61 tiles with the scoreboard and memory check clean (9,695 beats), 7,487 cycles; 1,986 s as typed on a fresh clone (782 s build, 1,203 s run) on five cores of a loaded machine | `make test BUILD=small MESH=8x8 FAULTS=tests/maps/dead3_link2.map SEED=11` |
 | largest counter difference, 2x2 mesh, after sync and after a retrain | at most one cycle | one cycle | `make test TEST=mesh` (test `time_sync`) |
-| counters and PHASE after one tile's clock drifts 34 code steps and its links make their drift retrains, 2x2 large mesh, a phase per tile | at most one cycle apart, PHASE within its bound | one cycle and PHASE within its bound after sync and after every episode, on seeds 2 and 4 (one episode) and 12 (three episodes, the third moving back), and on seeds 13 to 15 and 101 to 106 (two with AXI traffic) run once each | `make test TEST=mesh` (test `time_drift`) |
+| counters and PHASE after one tile's clock drifts 34 code steps and its links make their drift retrains, 2x2 large mesh, a phase per tile | at most one cycle apart, PHASE within its bound | one cycle and PHASE within its bound after sync and after every episode, on seeds 2 and 4 (one episode) and 12 (three episodes, the third moving back), and on seeds 13 to 15 and 101 to 106 (two with AXI traffic) run once each. With the tile's parent link taken down and brought back first, then two drifts: one cycle and PHASE within its bound on seeds 6, 8, 18 and 33 (CI) and 40 to 51 (run once each), all of which failed before a router took a parent again after a link-down | `make test TEST=mesh` (test `time_drift`) |
 | largest counter difference, 8x8 small mesh with a random clock phase per tile, after sync and after a forced retrain of inner link 9 E | at most one cycle | one cycle over 64,000 samples in 1,000 cycles, both times, on seeds 31 and 32, and over 61,000 samples on seed 33 with `dead3.map` | `make test TEST=mesh RUNS=long` (`time_sync`, seeds 31 to 33) |
 | largest counter difference, 8x8 small mesh, a random clock phase per tile on seeds 71 to 75 and tile clocks 1/64 cycle apart on seed 76, after sync and after a forced retrain of inner link 9 E | at most one cycle | one cycle after sync and after the retrain on all six runs (513 to 630 s each) | `make test TEST=mesh RUNS=long` (`time_sync`, seeds 71 to 76) |
 | largest counter difference, 8x8 small mesh, after one tile's reset in mid-flood | at most one cycle | one cycle on seed 34 (tile 20 reset); seeds 64 and 65 gave one cycle on earlier RTL and were not run again | `make test TEST=mesh RUNS=long` (`time_reset`, seed 34) |
@@ -235,18 +240,18 @@ NI and IDCODE changes, none of which they contain).
 | one AWID's writes to one tile, and rotating over two and four tiles, 4x4 large mesh | full injection rate (16/17 beat a cycle) after the first round trip | 0.956 beats a cycle to one tile, 0.941 over two and 0.933 over four; every request head checked against the decision rules of `doc/ni.rst`. Before the NI returned the request escape VC's credits as its flits arrive, one tile took 0.770 (the target's six-cycle credit loop on that VC gave four flits in six cycles). Run before the NI stopped taking AW on a full park buffer | `make test TEST=mesh RUNS=long` (`write_rate`, seed 82) |
 | saturation throughput with three dead tiles against the fault-free mesh from the same run, 8x8 small, uniform random | 70 % or more | met on `edge3` only. Best figure each on the current RTL (seed 21): `edge3` 74.7 % (1.378 against 1.845 transactions per cycle, ESCAPE_WAIT 15), `dead3` 69.0 % (1.274 against 1.845, ESCAPE_WAIT 15), `pair3` 54.9 % (1.025 against 1.869, ESCAPE_WAIT 15, RESERVE=2,2,8,6,2; 48.6 % at the reset reservations) and `random3_seed1` 67.6 % (1.287 against 1.905, ESCAPE_WAIT 0). With RESERVE=2,2,8,6,2 the others gave 56.9, 67.1 and 66.4 %. Narrowest-cut bounds 79.8, 79.8, 75.0 and 81.3 %. On the RTL before the NI's escape credits and AW stop the same settings gave between 48.7 and 71.1 %, so each figure moves by several points with timing. Release 1.0 reached 50.7, 59.2, 40.9 and 58.5 %. Past the knee delivery falls (see known issues) | `make saturation MAP=tests/maps/<map>.map ESCAPE_WAIT=<n> RESERVE=<r>`; here the eight runs of a temporary runs file with the same plusargs through `make test TEST=mesh BUILD=small`, three at a time |
 | busiest escape link of the builder's tables, 8x8 small | | dead3 284, dead3_link2 284, random3_seed1 288, edge3 286, pair3 386 routes, against 128 for XY on the fault-free mesh | `make test TEST=tables` |
-| OpenOCD bring-up command on a four-router chain | works as typed | `tap_mesh` (TCK at half the core clock): four IDCODEs read, router 2's shadow bank holds the file's table, all four routers commit at 0x9C40, the session taking 8,903 TCK cycles (12,935 before redundant scans left the Tcl procedures). At a 50 MHz TCK against 384 MHz tiles (small build) the fixed 0x9C40 commit is now refused by all four routers, because the TAP answers WAIT until its copy of a result has settled (see known issues). The timed long entry follows `doc/tap.rst` (flood, read TIME, commit at a later T): on the final RTL its session took 9,403 TCK cycles with 70 WAIT answers and all four routers flipped at T in the same cycle (704 s). The large timed entry and `make tap` as typed were not run on the current code | `make test TEST=tap_mesh`, `make test TEST=tap_mesh RUNS=long BUILD=small` |
+| OpenOCD bring-up command on a four-router chain | works as typed | `tap_mesh` (TCK at half the core clock): four IDCODEs read, router 2's shadow bank holds the file's table, all four routers commit at 0x9C40, the session taking 8,903 TCK cycles (12,935 before redundant scans left the Tcl procedures). At a 50 MHz TCK against 384 MHz tiles (small build, row 0 clocked) the fixed 0x9C40 commit is taken again: 5,151 TCK cycles with no WAIT answer, router 3 armed at time 0x9B81 and all four routers committing at 0x9C40 (123 s). The timed long entry follows `doc/tap.rst` (flood, read TIME, commit at a later T): its session took 5,483 TCK cycles and all four routers flipped at T in the same cycle (516 s). The two 48 MHz long entries, the large timed entry and `make tap` as typed were not run on the current code | `make test TEST=tap_mesh`, `make test TEST=tap_mesh RUNS=long BUILD=small` |
 | link retry model | no error | no error, 901,705 states, 266 s on four threads of a loaded machine | `make model` |
 | table-commit model | no error | no error, 1,356,786 states, 30 s on four threads (loaded) | `make model` |
-| worst slack, `lny_link` large | 0 or better at 384 MHz | +42.8 ps (36,018 cells), from a crossing FIFO entry to the `rx_early_flit_o` port, whose output budget leaves 318.8 ps of the 1,100 ps crossing bound | `make synth SYNTH_TOP=lny_link BUILD=large` |
+| worst slack, `lny_link` large | 0 or better at 384 MHz | +43.2 ps (36,003 cells), from a crossing FIFO entry to the `rx_early_flit_o` port, whose output budget leaves 318.8 ps of the 1,100 ps crossing bound | `make synth SYNTH_TOP=lny_link BUILD=large` |
 | worst slack, `lny_meso` large | 0 or better at 384 MHz | +161.4 ps (14,713 cells), from the FIFO's entries to the `read_wires_o` port under the 1,100 ps crossing bound | `make synth SYNTH_TOP=lny_meso BUILD=large` |
-| worst slack, `lny_switch` large, with the slot unit | 0 or better at 384 MHz | +0.3 ps (236,567 cells), from the input buffer's free list into its head records, through a net of 41 loads that synthesis left unbuffered (1,259 ps of slew); the routed switch meets setup by +422.8 ps. On the RTL before the switch brought its reservations out it gave +243.5 ps with the same constraints | `make synth SYNTH_TOP=lny_switch BUILD=large` |
+| worst slack, `lny_switch` large, with the slot unit | 0 or better at 384 MHz | +224.9 ps (236,902 cells), between two inputs' `request_moved_q` in the allocate stage. The RTL before the reservation floor gave +0.3 ps, and a first form of the floor that is logically the same gave -41.1 ps, so this figure moves by about 250 ps with small changes (see known issues) | `make synth SYNTH_TOP=lny_switch BUILD=large` |
 | worst slack, `lny_ni` large | 0 or better at 384 MHz | +492.9 ps (168,897 cells), from the INJECT_SHARED register into the write tags | `make synth SYNTH_TOP=lny_ni BUILD=large` |
-| worst slack, `lny_time` large | 0 or better at 384 MHz | +298.8 ps (6,728 cells), inside the sync stage | `make synth SYNTH_TOP=lny_time BUILD=large` |
+| worst slack, `lny_time` large | 0 or better at 384 MHz | +279.0 ps (6,993 cells), from the commit time register through the register write check and the flood into the sync generation | `make synth SYNTH_TOP=lny_time BUILD=large` |
 | worst slack, `lny_tdm` large | 0 or better at 384 MHz | +596.4 ps (30,706 cells), from the `sched_delivered_i` port into a counter register | `make synth SYNTH_TOP=lny_tdm BUILD=large` |
-| worst slack, `lny_cfg` large | 0 or better at 384 MHz | +261.0 ps (33,924 cells), in the error log's sequence | `make synth SYNTH_TOP=lny_cfg BUILD=large` |
-| worst slack, `lny_router` large, whole tile | 0 or better at 384 MHz | +77.6 ps (581,356 cells), from a crossing FIFO entry into the slot unit's claim | `make synth SYNTH_TOP=lny_router BUILD=large` |
-| worst slack, `lny_router` small, whole tile | 0 or better at 384 MHz | +74.5 ps (345,689 cells), from a crossing FIFO entry into a pad's `adjust_q` | `make synth SYNTH_TOP=lny_router BUILD=small` |
+| worst slack, `lny_cfg` large | 0 or better at 384 MHz | +342.1 ps (34,253 cells), in the error log's sequence | `make synth SYNTH_TOP=lny_cfg BUILD=large` |
+| worst slack, `lny_router` large, whole tile | 0 or better at 384 MHz | +16.8 ps (580,396 cells), from a link pad's length register into the sync holding register's expected arrival | `make synth SYNTH_TOP=lny_router BUILD=large` |
+| worst slack, `lny_router` small, whole tile | 0 or better at 384 MHz | +70.9 ps (344,998 cells), from a crossing FIFO entry into the slot unit's claim | `make synth SYNTH_TOP=lny_router BUILD=small` |
 | layout of the small router whole and of `lny_link`, `lny_meso`, `lny_switch` (with the slot unit), `lny_ni`, `lny_time` and `lny_cfg` (large) on ASAP7 | setup 0 or better at 384 MHz at the slow corner, hold clean at the fast corner, TCK at 50 MHz, DRC clean | all seven pass on the final RTL. Setup +161.4, +1.2, +121.2, +422.8, +728.9, +506.5 and +937.4 ps at WC; hold +17.1, +12.6, +21.6, +14.2, +14.7, +29.8 and +15.8 ps at BC; TCK +1,480.3 ps (small router) and +1,804.9 ps (`lny_cfg`) of setup; 0 DRC violations and 0 unrouted nets each. The small router has 391,950 cells, 45 register files in rows, 37.2 % utilization, 5,361 hold buffers and 8,104 tie cells, and 192.7 ps of routed core-clock skew at WC. The crossing, timed with propagated clocks against 37/64 cycle, keeps +320.4 ps at WC in the small router, +382.8 ps in `lny_link` and +402.8 ps in `lny_meso` (`doc/timing.rst`, Layouts after release 1.0) | `make pnr` |
 | routed netlists against the RTL | equivalent | all seven routed netlists of the final layouts equivalent (the small router with 45 register files, the switch with 60 and the NI with 42 compared at their pins), 5.7 min for the seven in one call with NPROC=6 | `make equivalence` |
 | gate-level run of the routed small router, every flop starting at X | no X on an output after reset | passes on the final RTL with the slow corner's delays from the final layout: IDCODE (0x20002001) and TILE_XY read, all four links trained by cycle 223, requests taken from cycle 65,924 once the NI's start wait ends, traffic through all five ports up to cycle 66,586, no X on an output; idle data fields carry X, which the bench allows (4.1 min). `make gls GLS_STAGE=synth` passed on the final synthesized netlist with the same events (1.5 min). | `make gls`, `make gls GLS_STAGE=synth` |
@@ -275,7 +280,7 @@ NI and IDCODE changes, none of which they contain).
 | the table builder falls back to up*/down* where its search does not settle | on the seed-1 16x16 maps with 1 % and 3 % of tiles and links dead the builder says so and falls back (self-check passes, largest table 13 and 18 rectangles, 59 and 168 routers over 8). The 128x128 maps were not run. A 16x16 seed-2 map at 1 % settled |
 | the faulty-table mesh runs show little of a commit to new tables | `commit_turns` passes as a quiet commit with no packet straddling it, so it does not show old-epoch packets crossing it. `dr1` saw 131 fall-backs, 3 of them at a masked turn. No mesh run holds the adaptive VCs full at a router where review row DR-18 applies. The 128x128 maps were not run. `tests/maps/dead3.tbl` is generated by `make tables` from `tests/maps/dead3_4x4.map`, and the TAP mesh bench checks its turn masks in the shadow bank, a check not shown failing on a wrong mask |
 | `make saturation` and `make sim` use four tile phases and one wire flight | with a phase per tile the 8x8 mesh ran too slowly to finish. A phase per tile needs the `sim` test's `+tile_phases` plusarg, which the make target does not pass |
-| the switch's slack before placement moves with small changes | `make synth SYNTH_TOP=lny_switch BUILD=large` gives +0.3 ps on the final RTL, because synthesis left one net of the input buffer's free list with 41 loads unbuffered (1,259 ps of slew). The same command gave +243.5 ps on the RTL before the switch brought its reservations out to the NI, a change of one output port, and +283.9 ps before the margin covered every clock. So the switch keeps the clock at synthesis but not the 10 % of spare slack that the margin asks for. The routed switch buffers the net and meets setup by +422.8 ps. No second attempt was made |
+| the switch's slack before placement moves with small changes | `make synth SYNTH_TOP=lny_switch BUILD=large` gives +224.9 ps on the final RTL. The same command gave +0.3 ps on the RTL before the reservation floor, where synthesis left one net of the input buffer's free list with 41 loads unbuffered, and -41.1 ps on a first form of the floor that differs only in how the register block writes the same check, on a path through the free list that the change does not touch. So the switch's figure before placement swings by about 250 ps, and its spare slack against the margin cannot be counted on. The routed switch's figure is in the layout row. No second attempt was made at the synthesis figure |
 | `lny_link`'s layout meets setup by 1.2 ps | its tightest path runs from the crossing FIFO's entries through the read, the un-remap and the pad's tap select to `rx_early_flit_o`, and the unit's output budget leaves it 318.8 ps of the 1,100 ps crossing bound. Synthesis now aims at 90 % of that bound. At the fast corner the library lacks the A-to-Y arcs of XOR2 and XNOR2, so hold through those pins is not timed. The equivalence runs match registers freely and, with several clocks, leave the crossings unchecked. `make -j2 pnr` stops every layout after the flow's first step without a message, so the layouts were made by two separate `make pnr` calls; the cause was not looked into |
 | a dead link direction under a CRC-error limit goes down about 1,000 cycles late | every window of CRC errors now counts toward the limit (so that a wire stuck at 1 on a quiet link retrains), so a direction that has really died first starts a keep retrain, which stalls until the 1,024-cycle step time-out (`doc/link.rst`) |
 | the flat 2x2 build does not delay the data wires, and moves phase codes only when a test moves a tile's clock | the 2x2 `time_drift` test moves one tile's clock and with it that tile's codes. Drift of one link's wires alone, and wire delays, run on the 4x4 build only (`drift`) |
@@ -289,7 +294,7 @@ NI and IDCODE changes, none of which they contain).
 | several proofs are bounded | the input buffer's free list and the allocator's credits, pool and VC ownership are proved to 5 cycles, which never wraps the free ring or runs out of credits, because k-induction did not close (35 minutes on the buffer, 15 on the allocator). The link replay window (12 cycles) and the NI tags (11 cycles) stay bounded. The allocator proof leaves out link failures, credit reloads and reservation writes, and the bank proof stops at the switch registers' write port. Every proof reads the small build. The proof frontend ignores `anyconst`, which the proofs avoid. The new checkers' concurrent assertions are linted but not compiled into a testbench |
 | `make coverage` leaves out the hierarchical mesh builds | the 4x4 large and 8x8 small mesh builds and the TAP mesh bench (11 runs of `make test`) were not timed at `-O0` and are taken in only with `COVERAGE_ALL=1`, so the figures hold no mesh run of the small build, no mesh-level drift and no TAP chain. One uninterrupted `make coverage NPROC=3` on the final RTL took 48 min 12 s on three shared cores. 12 points in units above target are listed in `doc/testplan.rst` as not reached by any test. One of them, in the counters' `flit_class`, does run: Verilator 5.052 counts no case or if arm that ends in `return`, and `lny_cfg_count`, `lny_pkg` and `lny_ram` still have such functions. The mesh covergroup's kind point has six explicit bins |
 | the 2x2 mesh runs are the only simulation of `lny_mesh` itself | the 4x4 and 8x8 builds wire parameter-free tile wrappers around the router in the testbench, because a hierarchical block cannot take `lny_router`'s type parameters. The TAP mesh bench keeps a wrapper of its own |
-| the fixed 0x9C40 commit of the requirements' OpenOCD command is refused at 50 MHz, and cannot be met for the large build | the TAP answers a capture only from its own copy of a result, two TCK edges after the copy settles, so a scan that follows an access closely answers WAIT. At 50 MHz against 384 MHz tiles (small build) the session then ends after time 0x9C40 and all four routers refuse the commit (`runs.long` entry marked `known`); before that change router 3 was armed 126 cycles before the last time T allowed. The command works as typed with TCK at half the core clock (`tap_mesh` in CI). The large build's table needs 358 scans (22,343 TCK cycles), so 0x9C40 cannot be met at any TCK the bench runs. `doc/tap.rst` therefore brings up by a flood, a TIME read and a commit at a later T, which the timed `tap_mesh` long entry judges at 50 MHz (small build passed on the final RTL; the large entry, about 2,600 s, was not run) |
+| the fixed 0x9C40 commit of the requirements' OpenOCD command cannot be met for the large build | the large build's table needs 358 scans (22,343 TCK cycles), so 0x9C40 cannot be met at any TCK the bench runs. `doc/tap.rst` therefore brings up by a flood, a TIME read and a commit at a later T, which the timed `tap_mesh` long entry judges at 50 MHz (small build passed on the final RTL; the large entry, about 2,600 s, was not run). The small build commits at 0x9C40 with TCK at 50 MHz and at half the core clock |
 | TRST_N forgets an answer owed, and LOST is not readable over APB | a core reset after TRST_N and before the next capture loses an access without FAULT (`doc/tap.rst`) |
 | the error log merges a repeat only with the entry just before it | a flood that alternates between two ports still fills the 16 entries; the lost count says how many events were lost |
 | the counters test's wire counts assume no remapped wire | CRC_ERRORS is checked only as a bound, because a link reports one event per cycle |
@@ -305,8 +310,10 @@ NI and IDCODE changes, none of which they contain).
 | the mesh drift test only lengthens the flight | the wire model takes no negative delay, so the mesh never drives the drift monitor's negative direction. The link bench's `drift` test moves the two ends' codes in opposite directions |
 | only the request escape VC returns its ejection credits early | the NI's other best-effort VCs keep the six-cycle credit loop with four flits each, so one VC carries at most four flits in six cycles into the NI. The small build has one adaptive VC per class, so unordered requests of many AWIDs to one tile may be held below the full rate that `doc/ni.rst` (Write rate) gives. Reasoned, not measured |
 | at a pad of 0 the link announces more early flits than arrive | the early valid now comes from RX state, so idle and control words (VC 7, which the slot unit ignores) and flit words that then fail their sequence check are announced too. An announced flit that does not arrive costs best effort at most one cycle on one output, as a CRC failure already did. |
-| a router whose parent link goes down follows no retrain until the next flood | it forgets its parent, because a reset parent could take its time from this router and the two would recompute from each other for ever (`doc/time.rst`, Retrain). Software floods again after a link-down if the tiles may have drifted |
+| a router whose parent link stays down may follow no retrain until the next flood | a router whose parent link goes down takes a parent again only from a neighbour with fewer hops from the root (`doc/time.rst`, Parents and hops), so that no two routers can recompute from each other. If the link stays down and no other neighbour is nearer the root (a tile in the root's row or column whose only nearer neighbour was its parent), the router and the routers below it keep their times but follow no retrain until the next flood. Software floods again after a link has gone down for good, as it rebuilds the tables then anyway |
 | answer syncs between two pads at their limits | a router answers a sync of its generation that is one or two cycles off, so that the other direction of the link is measured. Two pads both at their ends with counters one or two cycles apart could trade syncs for ever. Reasoned from the RTL, not run, and it needs an already inconsistent state |
 | a retrain started just after a repair can fail again | a CONTROL retrain written within about four cycles of wires being repaired can count a word that crossed the stuck wires and fail with reason 1, as `doc/link.rst` allows. The link bench waits 16 cycles before its write |
-| the TAP's reset structure is not proved | a zero-delay simulation cannot show the race between the core reset and TCK. The structure (every TCK flop but the request flop sees the core reset through one synchronized copy, captures answer from a settled copy) is held by concurrent assertions and a reading of the RTL (`doc/testplan_tap.rst`); the TAP proof covers the controller only |
+| the TAP's reset structure is not proved | a zero-delay simulation cannot show the race between the core reset and TCK. The structure (every TCK flop but the request flop sees the core reset through one synchronized copy, the core side holds each answer in flops without reset, and a capture also waits while the first stage of the reset's synchronizer shows a reset) is held by concurrent assertions and a reading of the RTL (`doc/testplan_tap.rst`); the TAP proof covers the controller only. The capture logic reads that first stage, which has had a full TCK cycle to settle, and a clock-crossing checker would flag it. A reset that starts at the core edge that loads an answer can leave those flops mixed, but it clears the acknowledge at the same edge, so that access is never answered OK. Reasoned, not run |
 | the scheduled mesh tests break the bring-up rule on INJECT_SHARED | `sched_base` writes RESERVE of the scheduled VC (4 to 15) and leaves INJECT_SHARED at its reset value, so the NI, which now counts every VC's RESERVE, may hold up to 12 + RESERVE + 50 flits in a 64-flit local input. The input buffer's and the NI's assertions would stop such a run, and none has. Writing INJECT_SHARED to match changed the traffic's timing so that `sched_commit` (seed 43) had no scheduled flit in flight at the commit, and that change was taken back. The tests still have to follow the rule |
+| the reservation floor rests on reasoning | RESERVE refuses 0 on every request and response VC because a VC that moves only on the shared pools can wait for slots that packets waiting on it hold (`doc/router.rst`, Buffer and credits). That at least one reserved flit per VC is enough, and that the scheduled VC may be 0, is argued there, not proved, and the mesh runs try only the settings of `reserve_low` and the saturation knob |
+| the NI bench still drives reservations of 0 | its `inject_share` test gives the NI 0 on the request VCs, a setting the switch now refuses. The test checks the NI's own accounting and was left as it is |
