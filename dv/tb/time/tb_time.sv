@@ -1186,19 +1186,38 @@ module tb_time;
     back = (port + 2) % 4;
     grid_training[node][port] = 1'b1;
     grid_training[far][back] = 1'b1;
+    grid_drop_flights(node, port);
+    wait_cycles(length);
+    grid_training[node][port] = 1'b0;
+    grid_training[far][back]  = 1'b0;
+    grid_trained_pulse(node, port);
+  endtask
+
+  // Both directions of a link lose the syncs in flight
+  task automatic grid_drop_flights(int node, int port);
+    int far;
+    int back;
+    far  = neighbour(node, port);
+    back = (port + 2) % 4;
     flight_msg[node][port].delete();
     flight_due[node][port].delete();
     flight_msg[far][back].delete();
     flight_due[far][back].delete();
-    wait_cycles(length);
-    grid_offset[node][port]   = 16'(trained_offset(node, far));
-    grid_offset[far][back]    = 16'(trained_offset(far, node));
+  endtask
+
+  // End of a training: both ends take the new offset and pad and pulse
+  // trained for a cycle
+  task automatic grid_trained_pulse(int node, int port);
+    int far;
+    int back;
+    far  = neighbour(node, port);
+    back = (port + 2) % 4;
+    grid_offset[node][port]     = 16'(trained_offset(node, far));
+    grid_offset[far][back]      = 16'(trained_offset(far, node));
     grid_pad_cycles[node][port] = 0;
-    grid_pad_cycles[far][back] = 0;
-    grid_training[node][port] = 1'b0;
-    grid_training[far][back]  = 1'b0;
-    grid_trained[node][port]  = 1'b1;
-    grid_trained[far][back]   = 1'b1;
+    grid_pad_cycles[far][back]  = 0;
+    grid_trained[node][port]    = 1'b1;
+    grid_trained[far][back]     = 1'b1;
     @(negedge clk);
     grid_trained[node][port] = 1'b0;
     grid_trained[far][back]  = 1'b0;
@@ -1394,10 +1413,7 @@ module tb_time;
     back = (port + 2) % 4;
     grid_up[node][port] = 1'b0;
     grid_up[far][back]  = 1'b0;
-    flight_msg[node][port].delete();
-    flight_due[node][port].delete();
-    flight_msg[far][back].delete();
-    flight_due[far][back].delete();
+    grid_drop_flights(node, port);
   endtask
 
   task automatic grid_link_back(int node, int port);
@@ -1405,17 +1421,9 @@ module tb_time;
     int back;
     far  = neighbour(node, port);
     back = (port + 2) % 4;
-    grid_offset[node][port]     = 16'(trained_offset(node, far));
-    grid_offset[far][back]      = 16'(trained_offset(far, node));
-    grid_pad_cycles[node][port] = 0;
-    grid_pad_cycles[far][back]  = 0;
-    grid_up[node][port]         = 1'b1;
-    grid_up[far][back]          = 1'b1;
-    grid_trained[node][port]    = 1'b1;
-    grid_trained[far][back]     = 1'b1;
-    @(negedge clk);
-    grid_trained[node][port] = 1'b0;
-    grid_trained[far][back]  = 1'b0;
+    grid_up[node][port] = 1'b1;
+    grid_up[far][back]  = 1'b1;
+    grid_trained_pulse(node, port);
   endtask
 
   // Test: a router's parent link goes down and comes back, and then the
