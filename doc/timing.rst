@@ -1071,14 +1071,15 @@ Layouts after release 1.0
 
 The rows are from two calls of ``make pnr`` on the final RTL with the
 constraints and settings of this tree, one with
-``PNR_TOPS=small/lny_router`` (8.3 minutes) and one with the six units
-(15.5 minutes), both with ``NPROC=4`` and at the same time, on an 8-core
-machine that was also running a coverage build. ``make pnr NPROC=4`` as
-typed then found every layout up to date, printed the figures below from
-``syn/layout_summary.py`` and passed. Every top has every net routed and
-no DRC violation. Setup is the worst slack of any clock at WC and hold
-the worst at BC, in picoseconds. Hold buffers are the cells that hold
-repair inserted, counted by name in the routed layout.
+``PNR_TOPS=small/lny_router`` (8.7 minutes) and one with the six units
+(17.5 minutes), both with ``NPROC=4`` and at the same time, on an 8-core
+machine that was also running a synthesis job. Each is a new layout from
+a new netlist, with no ECO. ``make pnr NPROC=4`` as typed then found every
+layout up to date, printed the figures below from ``syn/layout_summary.py``
+and passed. Every top has every net routed and no DRC
+violation. Setup is the worst slack of any clock at WC and hold the worst
+at BC, in picoseconds. Hold buffers are the cells that hold repair
+inserted, counted by name in the routed layout.
 
 .. list-table::
    :header-rows: 1
@@ -1091,19 +1092,19 @@ repair inserted, counted by name in the routed layout.
      - hold buffers
      - tie cells
    * - ``lny_router`` (small, whole)
-     - +161.4
-     - +17.1
-     - 391,950
-     - 37.2 %
-     - 5,361
-     - 8,104
+     - +112.7
+     - +14.1
+     - 395,321
+     - 37.4 %
+     - 8,678
+     - 8,080
    * - ``lny_link`` (large)
-     - +1.2
-     - +12.6
-     - 39,640
-     - 47.4 %
-     - 6
-     - 499
+     - +12.0
+     - +20.0
+     - 39,967
+     - 47.8 %
+     - 113
+     - 496
    * - ``lny_meso`` (large)
      - +121.2
      - +21.6
@@ -1112,12 +1113,12 @@ repair inserted, counted by name in the routed layout.
      - 0
      - 11
    * - ``lny_switch`` (large)
-     - +422.8
-     - +14.2
-     - 274,766
-     - 37.5 %
-     - 5,678
-     - 8,185
+     - +338.6
+     - +26.8
+     - 278,288
+     - 37.8 %
+     - 8,272
+     - 8,203
    * - ``lny_ni`` (large)
      - +728.9
      - +14.7
@@ -1126,56 +1127,56 @@ repair inserted, counted by name in the routed layout.
      - 2,811
      - 5,525
    * - ``lny_time`` (large)
-     - +506.5
-     - +29.8
-     - 7,795
+     - +539.8
+     - +30.5
+     - 8,088
      - 38.3 %
      - 0
-     - 76
+     - 80
    * - ``lny_cfg`` (large)
-     - +937.4
-     - +15.8
-     - 38,760
-     - 49.4 %
-     - 269
-     - 194
+     - +955.1
+     - +22.0
+     - 40,012
+     - 49.8 %
+     - 380
+     - 191
 
 The small router routes clean with its 45 register files in rows, every
 one unmirrored. Its worst setup path is a crossing path, from a FIFO entry
 of link 0 (``u_meso.entry_q``) into the slot unit's claim
-(``u_switch.u_tdm.claim_empty_q``), with +161.4 ps against the 1,100 ps
-bound. TCK has +1,480.3 ps of setup at WC and +33.9 ps of hold at BC. The
-routed skew of the core clock at WC is 192.7 ps, and 5.0 to 13.8 ps on the
-forwarded clocks.
+(``u_switch.u_tdm.claim_single_q``), with +112.7 ps against the 1,100 ps
+bound. TCK has +2,084.9 ps of setup at WC and +33.5 ps of hold at BC. The
+routed skew of the core clock at WC is 226.4 ps, and 10.5 to 13.5 ps on
+the forwarded clocks.
 
 The NI's worst setup path runs from port to port (``mem_rsp_i`` to
 ``mem_req_o``), and paths captured by the core clock have +737.0 ps. The
-switch's worst path also runs from port to port (``in_valid_i[0]`` to
-``occupancy_o[146]``), and paths captured by the core clock have
-+437.2 ps. The routed skew of the core clock at WC is 92.2 ps in the NI,
-159.7 ps in the switch and 12.2 ps in the time unit. TCK in ``lny_cfg`` has
-+1,804.9 ps of setup at WC and +29.2 ps of hold at BC.
+switch's worst path also runs from port to port (``out_ready_i[3]`` to
+``occupancy_o[97]``), and paths captured by the core clock have
++390.4 ps. The routed skew of the core clock at WC is 92.2 ps in the NI,
+188.3 ps in the switch and 12.0 ps in the time unit. TCK in ``lny_cfg`` has
++1,824.3 ps of setup at WC and +29.6 ps of hold at BC.
 
-``lny_link`` meets setup by 1.2 ps at WC on its tightest endpoint, from
-``u_meso.entry_q[1][271]`` to the early flit port ``rx_early_flit_o[256]``.
+``lny_link`` meets setup by 12.0 ps at WC on its tightest endpoint, from
+``u_meso.entry_q[2][41]`` to the early flit port ``rx_early_flit_o[41]``.
 That path is the FIFO read, the un-remap and the pad's tap select, and
 the crossing bound of 1,100 ps less the port's output delay of 781.2 ps
-leaves it 318.8 ps. Synthesis now builds such paths for 90 % of their
-bound (``syn/margin.sdc``) and gives it +42.8 ps at the full bound. Inside
-the tile the early flit is timed whole into the slot unit's claim, which
-the routed small router meets. Paths of ``lny_link`` captured by the core
-clock have +163.5 ps.
+leaves it 318.8 ps. Synthesis builds such paths for 90 % of their bound
+(``syn/margin.sdc``) and gives it +43.2 ps at the full bound. Inside the
+tile the early flit is timed whole into the slot unit's claim, which the
+routed small router meets. Paths of ``lny_link`` captured by the core
+clock have +246.8 ps.
 
 The crossing, timed in the final report against its least distance of
-37/64 cycle (1,505 ps) with both clock trees propagated, has +320.4 ps at
-WC and +447.4 ps at BC in the routed small router, +382.8 ps and
-+477.2 ps in ``lny_link`` and +402.8 ps and +484.5 ps in ``lny_meso``.
+37/64 cycle (1,505 ps) with both clock trees propagated, has +328.3 ps at
+WC and +453.3 ps at BC in the routed small router, +362.1 ps and
++468.8 ps in ``lny_link`` and +402.8 ps and +484.5 ps in ``lny_meso``.
 The crossing must keep at least 400 ps at the worst drift, or the routed
 skew plus two code steps if that is larger. In the small router that is
-192.7 ps plus 81.4 ps, or 274.1 ps, so 400 ps applies. The bound leaves
+226.4 ps plus 81.4 ps, or 307.8 ps, so 400 ps applies. The bound leaves
 405 ps for the clock trees, which meets it. With both trees counted,
-however, the worst crossing path of the routed small router ends 320.4 ps
-before its read at WC, 79.6 ps short of 400 ps if the requirement is read
+however, the worst crossing path of the routed small router ends 328.3 ps
+before its read at WC, 71.7 ps short of 400 ps if the requirement is read
 as the margin left in the layout.
 
 At the fast corner the Liberty of the simple cells lacks the A-to-Y arc
@@ -1184,8 +1185,9 @@ corner's cells have, and the timer passes those arcs by with a warning.
 Hold paths through the A pin of these cells are therefore not timed at BC.
 
 ``make -j2 pnr`` stopped every layout right after the flow's first step
-with no error message, so the two calls above ran as separate ``make``
-processes. Why the parallel call stops was not looked into.
+with no error message in an earlier run, so the two calls above ran as
+separate ``make`` processes. Why the parallel call stops was not looked
+into.
 
 Equivalence
 -----------
@@ -1198,9 +1200,11 @@ unwritten memory word, a read past the end of an array) may take any
 value in the netlist. On tops with more than one clock the check does not
 look for glitches on clocks and resets, and it does not check the clock
 crossings themselves. Only a proof passes. A failed or undecided proof
-fails the target. Every row below is from one call of
-``make equivalence NPROC=6`` on the final RTL (5.7 minutes for the seven),
-on the layouts of `Layouts after release 1.0`_.
+fails the target. Every row below is from ``make equivalence`` on the
+final RTL, on the layouts of `Layouts after release 1.0`_, in two calls at
+once: ``PNR_TOPS=small/lny_router NPROC=2`` (4.7 minutes) and the six
+units with ``NPROC=3`` (5.9 minutes), while the gate-level runs and a
+coverage build were running too.
 
 .. list-table::
    :header-rows: 1
@@ -1276,7 +1280,8 @@ through all five ports up to cycle 66,586 and no X on an output. Idle
 data fields carry X in 66,561 cycles, which the test allows. The run
 with delays took about 7 minutes. On the final RTL both passed again with
 the same events, ``make gls`` on the routed netlist of the layouts above
-in 4.1 minutes and ``make gls GLS_STAGE=synth`` in 1.5 minutes.
+in 5.5 minutes and ``make gls GLS_STAGE=synth`` in 2.7 minutes, on a
+machine that was also running layouts, equivalence and coverage.
 
 Synthesis of every unit
 -----------------------

@@ -138,7 +138,7 @@ Of these, `make pnr` was run again in this tree on the final RTL, and the
 | `make test BUILD=small MESH=8x8 FAULTS=tests/maps/dead3_link2.map SEED=11` | 1 passed | 1,986 s (782 s build, 1,203 s run) |
 | `make sim MESH=8x8 TRAFFIC=uniform LOAD=0.9 SCHED=tests/sched/ring64.slt` | passes | 469 s, the 8x8 build taken from the compiler cache |
 | `make tap`, then the OpenOCD command below | four IDCODEs, the table written, all four routers armed | 1,003 s for `make tap` (251 s build), 747 s for the OpenOCD session |
-| `make pnr` | passes: the small router whole, `lny_link`, `lny_meso`, `lny_switch`, `lny_ni`, `lny_time` and `lny_cfg` have every net routed, no DRC violation, and setup and hold met at both corners (`doc/timing.rst`, Layouts after release 1.0). Run on the final RTL in this tree, not on a fresh clone, as two calls at once (the router, then the six units) before `make pnr` as typed found them up to date | 8.3 min for the router and 15.5 min for the units, NPROC=4 each, on an 8-core machine also running a coverage build |
+| `make pnr` | passes: the small router whole, `lny_link`, `lny_meso`, `lny_switch`, `lny_ni`, `lny_time` and `lny_cfg` have every net routed, no DRC violation, and setup and hold met at both corners (`doc/timing.rst`, Layouts after release 1.0). New layouts of the final RTL in this tree, not on a fresh clone, as two calls at once (the router, then the six units) before `make pnr` as typed found them up to date. No ECO or metal change was made, so no such script is in the tree | 8.7 min for the router and 17.5 min for the units, NPROC=4 each, on an 8-core machine also running synthesis |
 | `make test BUILD=small MESH=8x8 FAULTS=tests/maps/dead3_link2.map SEED=11`, again | 1 passed: 3,050 transactions, memory and order checks clean, 26,700 cycles. Run with the adaptive writes and the escape wait, before the NI took its epoch at the handshake and before the link and slot-unit changes | 1,968 s (425 s build, 1,543 s run), with NPROC=2 |
 
 All units are built and joined in `lny_router` and `lny_mesh`. `make test`
@@ -252,9 +252,9 @@ ports are timed from a clock with the tile's expected insertion delay.
 | worst slack, `lny_cfg` large | 0 or better at 384 MHz | +342.1 ps (34,253 cells), in the error log's sequence | `make synth SYNTH_TOP=lny_cfg BUILD=large` |
 | worst slack, `lny_router` large, whole tile | 0 or better at 384 MHz | +16.8 ps (580,396 cells), from a link pad's length register into the sync holding register's expected arrival | `make synth SYNTH_TOP=lny_router BUILD=large` |
 | worst slack, `lny_router` small, whole tile | 0 or better at 384 MHz | +70.9 ps (344,998 cells), from a crossing FIFO entry into the slot unit's claim | `make synth SYNTH_TOP=lny_router BUILD=small` |
-| layout of the small router whole and of `lny_link`, `lny_meso`, `lny_switch` (with the slot unit), `lny_ni`, `lny_time` and `lny_cfg` (large) on ASAP7 | setup 0 or better at 384 MHz at the slow corner, hold clean at the fast corner, TCK at 50 MHz, DRC clean | all seven pass on the final RTL. Setup +161.4, +1.2, +121.2, +422.8, +728.9, +506.5 and +937.4 ps at WC; hold +17.1, +12.6, +21.6, +14.2, +14.7, +29.8 and +15.8 ps at BC; TCK +1,480.3 ps (small router) and +1,804.9 ps (`lny_cfg`) of setup; 0 DRC violations and 0 unrouted nets each. The small router has 391,950 cells, 45 register files in rows, 37.2 % utilization, 5,361 hold buffers and 8,104 tie cells, and 192.7 ps of routed core-clock skew at WC. The crossing, timed with propagated clocks against 37/64 cycle, keeps +320.4 ps at WC in the small router, +382.8 ps in `lny_link` and +402.8 ps in `lny_meso` (`doc/timing.rst`, Layouts after release 1.0) | `make pnr` |
-| routed netlists against the RTL | equivalent | all seven routed netlists of the final layouts equivalent (the small router with 45 register files, the switch with 60 and the NI with 42 compared at their pins), 5.7 min for the seven in one call with NPROC=6 | `make equivalence` |
-| gate-level run of the routed small router, every flop starting at X | no X on an output after reset | passes on the final RTL with the slow corner's delays from the final layout: IDCODE (0x20002001) and TILE_XY read, all four links trained by cycle 223, requests taken from cycle 65,924 once the NI's start wait ends, traffic through all five ports up to cycle 66,586, no X on an output; idle data fields carry X, which the bench allows (4.1 min). `make gls GLS_STAGE=synth` passed on the final synthesized netlist with the same events (1.5 min). | `make gls`, `make gls GLS_STAGE=synth` |
+| layout of the small router whole and of `lny_link`, `lny_meso`, `lny_switch` (with the slot unit), `lny_ni`, `lny_time` and `lny_cfg` (large) on ASAP7 | setup 0 or better at 384 MHz at the slow corner, hold clean at the fast corner, TCK at 50 MHz, DRC clean | all seven pass on the final RTL. Setup +112.7, +12.0, +121.2, +338.6, +728.9, +539.8 and +955.1 ps at WC; hold +14.1, +20.0, +21.6, +26.8, +14.7, +30.5 and +22.0 ps at BC; TCK +2,084.9 ps (small router) and +1,824.3 ps (`lny_cfg`) of setup at WC; 0 DRC violations and 0 unrouted nets each. The small router has 395,321 cells, 45 register files in rows, 37.4 % utilization, 8,678 hold buffers and 8,080 tie cells, and 226.4 ps of routed core-clock skew at WC. The crossing, timed with propagated clocks against 37/64 cycle, keeps +328.3 ps at WC in the small router, +362.1 ps in `lny_link` and +402.8 ps in `lny_meso` (`doc/timing.rst`, Layouts after release 1.0) | `make pnr` |
+| routed netlists against the RTL | equivalent | all seven routed netlists of the final layouts equivalent (the small router with 45 register files, the switch with 60 and the NI with 42 compared at their pins), in two calls at once: the router in 4.7 min with NPROC=2 and the six units in 5.9 min with NPROC=3, on a loaded machine | `make equivalence` |
+| gate-level run of the routed small router, every flop starting at X | no X on an output after reset | passes on the final RTL with the slow corner's delays from the final layout: IDCODE (0x20002001) and TILE_XY read, all four links trained by cycle 223, requests taken from cycle 65,924 once the NI's start wait ends, traffic through all five ports up to cycle 66,586, no X on an output; idle data fields carry X, which the bench allows (5.5 min on a loaded machine). `make gls GLS_STAGE=synth` passed on the final synthesized netlist with the same events (2.7 min). | `make gls`, `make gls GLS_STAGE=synth` |
 | proofs | undecided fails | `lny_fifo`, `lny_rr_arb`, the TAP controller against the 16-state table, the switch allocator's grants, the NI receiver's generation check and the two banks with the commit at T, by induction (seconds each); the link's replay window bounded at 12 cycles, the NI's tags at 11, the input buffer's free list and the allocator's credits, pool and VC ownership at 5; 15 runs with 5 cover runs, 188 s with two jobs, and 33 s in the release CI run on six cores | `make formal` |
 | second slot model in the switch runs | no disagreement | 1,536 scheduled flits judged against `doc/slots.rst` over the 50 switch runs of the bench before `spec_order` and `dead_busy` were added, none failed, 9 cases left open where the specification allows either outcome | `make test TEST=switch` |
 | mutants | every drawn row killed or proved equivalent, at most two waived | on the final RTL in CI: 37 killed, 0 survived, 10 equivalent by their recorded proofs, 0 waived; of the proofs, m15 (link training) and m32 (TAP) were run again on the final RTL and hold, the others were not run again; m27 left the table because its line (the NI's ordered completion count) is gone. Release 1.0: 38 killed, 0 survived, 10 proved equivalent with every recorded proof run again, 0 waived; 54 min 41 s on two loaded cores (07a6a22, the release RTL) | `make mutants MUTANT_PROOFS=1 MUTANT_UNITS="lib route guard cfg time ni tdm link meso tap alloc in"` |
@@ -301,9 +301,9 @@ ports are timed from a clock with the tile's expected insertion delay.
 | scheduled densities of the small build at L = 16 | the bypass credit loop is L + 9, so the small build holds a full-rate schedule only up to L = 13 and 88 % at L = 16. Derived in `doc/slots.rst`, not measured |
 | the hierarchical mesh build can race on a block's precompiled header or archive | `dv/scripts/run_tests` builds once more on exactly those failures |
 | register-file macro behaviour is assumed | `lny_ram` relies on the macro holding its read data between reads, an active-high write mask and old data on a read-write collision, which the Liberty files do not state |
-| the crossing keeps 405 ps for the clock trees, and its pointer samples about 40 ps | the read point moved one step later and the CRC and sequence results are applied after the read edge, so every read stays more than 37/64 cycle (1,505 ps) after its write up to the drift retrain, and `syn/constraints.sdc` bounds the crossing at 1,100 ps (`doc/link.rst`). The write pointer's samples keep their 550 ps bound, which leaves about 40 ps for the same clock-tree difference, left as it is because a tighter bound pushes on layout. With both clock trees propagated the routed small router keeps +320.4 ps at WC against 37/64 cycle (`lny_meso` +402.8 ps), 79.6 ps short of 400 ps if the requirement is read as the margin left in the layout rather than the 405 ps the bound leaves for the trees. A link that is settling or waiting for its reload acts on the drift flag only when it is up |
+| the crossing keeps 405 ps for the clock trees, and its pointer samples about 40 ps | the read point moved one step later and the CRC and sequence results are applied after the read edge, so every read stays more than 37/64 cycle (1,505 ps) after its write up to the drift retrain, and `syn/constraints.sdc` bounds the crossing at 1,100 ps (`doc/link.rst`). The write pointer's samples keep their 550 ps bound, which leaves about 40 ps for the same clock-tree difference, left as it is because a tighter bound pushes on layout. With both clock trees propagated the routed small router keeps +328.3 ps at WC against 37/64 cycle (`lny_meso` +402.8 ps), 71.7 ps short of 400 ps if the requirement is read as the margin left in the layout rather than the 405 ps the bound leaves for the trees. A link that is settling or waiting for its reload acts on the drift flag only when it is up |
 | a rejoining root's CUT write is reasoned, not run | `doc/time.rst` (Reset) has a reset root write CUT with the mesh's value before ROOT, from the RTL (CUT resets to 128 and the root sends its own CUT in its floods). No mesh test resets the root |
-| port timing assumes one insertion delay for the far end | the core ports are timed against `core_clk_io`, a virtual clock with a 300 ps source latency at both corners, which cut the switch's hold buffers from 72,932 to 7,484 and the NI's from 31,326 to 2,015. The trees themselves differ (the routed small router has 199.8 ps of core-clock skew at WC, the units 14 to 148 ps), so a tile whose tree is much faster or slower than 300 ps at the far end of a port shifts that port's hold or setup margin by the difference |
+| port timing assumes one insertion delay for the far end | the core ports are timed against `core_clk_io`, a virtual clock with a 300 ps source latency at both corners, which cut the switch's hold buffers from 72,932 to 7,484 and the NI's from 31,326 to 2,015. The trees themselves differ (the routed small router has 226.4 ps of core-clock skew at WC, the units 12 to 188 ps), so a tile whose tree is much faster or slower than 300 ps at the far end of a port shifts that port's hold or setup margin by the difference |
 | reads past an array's end | of the ten places the equivalence reference reported in release 1.0, eight are now guarded in the RTL (`lny_tdm_regs` two, `lny_tdm` two, `lny_in`, `lny_switch`, `lny_ni_inject`, `lny_cfg_count`), `lny_ram`'s row read is guarded for a one-row RAM and held by an assertion otherwise, and `lny_fifo`'s pointers are held below the depth by an assertion that runs in every simulation (the reference still reports it for a depth-3 FIFO in `lny_ni_sched`). The reference was run on each unit as it was changed, not on the merged tile |
 | an NI takes no AR or AW for one TIMEOUT after its time becomes valid | this is what keeps a restarted tile's new writes behind its old ones (`doc/ni.rst`, Packet lifetime), and with TIMEOUT at its reset value of 65,536 it holds the first request about 171 us. The mesh testbench writes TIMEOUT 65 until HOLD bit 5 clears after the first bring-up of the whole mesh (`doc/integration.rst`), and keeps the whole wait for a tile that rejoins. `reset_rewrite` rewrites only after the neighbours' fence, by which time the old writes are stale anyway, so it does not show what the wait adds |
 | weaknesses of the write ordering found by reasoning | with both park entries taken, a third write that must park stops the decision stage, so unrelated writes wait again (the DR-22 stall returns in that case). The mesh run `link_retry` (2x2, seed 71) showed it once the NI's escape credits had changed the timing: three writes and an atomic of one AWID toward a tile behind the dead link, the first lost, stopped the stage for about 1,200 cycles, and an atomic to the tile itself, taken during the stop, ended with SLVERR. The NI now takes no AW while the stage is stopped, so a request offered then starts its deadline only when taken, and that run passes, but a request taken just before the stop can still time out (`doc/ni.rst`, Park buffer). The NI bench's `park_full` test fills the park buffer behind a lost write and checks that AW stays low until the timeout and that a request offered meanwhile ends OKAY (both builds, one timing phase only, since its seeds do not move the timing); no test takes a request just before the stop. A request whose head is still in the NI when the old bank is released (waiting for W beats, or parked) leaves with the old epoch and is dropped and logged by a router, after its source has timed it out. During a quiet commit the core can issue no AR or AW for the whole drain. With TIMEOUT at 0 a request taken before an epoch change whose head leaves after the release is dropped and never answered. `lny_ni_order` has no formal proof and no mutant rows, and the NI bench's network model delivers packets of a released bank instead of dropping them |
