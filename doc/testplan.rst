@@ -485,6 +485,20 @@ Mesh tests
        and every write must complete once the SRAM is released.
      - INJECT_SHARED (:doc:`regs_ni`), Flow control (:doc:`ni`)
      - passes (seed 64)
+   * - ``reserve_low``
+     - on every router alike, RESERVE 1 to 4 tried on the request VCs,
+       the response escape VC and the scheduled VC and 0 on the adaptive
+       response VCs, each answer and every value read back checked
+       against the register rules, INJECT_SHARED the buffer less the sum
+       held (or, with ``+follow_readback``, less the sum read back). Then
+       every core keeps 16 to 48 reads and writes of 1 to 16 beats open to
+       all four tiles, 300 per core, and every response must be OKAY with
+       the right data. The test fails when no request completes for 5,000
+       cycles or the traffic takes over 40,000. ``+adaptive_rsp=1`` tries
+       1 instead of 0.
+     - RESERVE (:doc:`regs_router`), Buffer and credits (:doc:`router`),
+       P-6
+     - see the runs table
    * - ``link_repair``
      - every data wire into one end of an idle link held low, the
        forwarded clock running, until both ends are down (with
