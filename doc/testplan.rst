@@ -1351,11 +1351,11 @@ of point, and the reason starts with one of the three accepted ones.
        0x0000 to 0x3FFF lies wholly in the blocks of the map, so the
        decoder never clears ``mapped`` and the arm for an unmapped
        target never runs
-   * - ``rtl/lny_cfg_tap.sv:132 line``
+   * - ``rtl/lny_cfg_tap.sv:131 line``
      - unreachable in this build: the TAP state has four bits and each
        of its 16 values has an arm of its own, so the ``default`` arm
        never runs
-   * - ``rtl/lny_switch_regs.sv:154 branch``
+   * - ``rtl/lny_switch_regs.sv:159 branch``
      - unreachable in this build: the enclosing ``if`` already holds
        the offset below ``VcCount``, so the inner check on its low bits
        never fails

@@ -7,7 +7,8 @@ module tap_top (
     input logic               tdi_i,
     input logic               core_rst_ni,
     input logic               acknowledge_i,
-    input lny_pkg::reg_data_t read_data_i,
+    input lny_pkg::reg_data_t answer_data_i,
+    input logic               answer_fault_i,
     input logic               fault_i
 );
 
@@ -29,9 +30,10 @@ module tap_top (
       .addr_o       (),
       .wdata_o      (),
       .parity_ok_o  (),
-      .acknowledge_i(acknowledge_i),
-      .read_data_i  (read_data_i),
-      .fault_i      (fault_i)
+      .acknowledge_i (acknowledge_i),
+      .answer_data_i (answer_data_i),
+      .answer_fault_i(answer_fault_i),
+      .fault_i       (fault_i)
   );
 
 endmodule
