@@ -1257,11 +1257,14 @@ Results
 ~~~~~~~
 
 Measured on the final RTL by one uninterrupted ``make coverage
-NPROC=3``, which built every testbench except the hierarchical builds
-above and the table builder, ran 336 runs, all passing, and took 48 min
-12 s of wall time on three cores shared with layout and test jobs. The
-figures below merge both builds and the 336 runs, with the exclusions
-below.
+NPROC=4``, which built every testbench except the hierarchical builds
+above and the table builder, ran 355 runs, all passing, and took 47 min
+10 s of wall time on four cores shared with layout, equivalence and CI
+jobs. The exclusions of the TAP's and the switch registers' points had
+moved by some lines, so ``make coverage TEST=tap`` then ran the TAP bench
+again (7.5 min) and merged it with the data of the others, with the
+table below at its present lines. The figures below merge both builds
+and the 355 runs, with the exclusions below.
 
 .. list-table::
    :header-rows: 1
@@ -1300,26 +1303,26 @@ below.
      - 103 of 103 (100 %), 1 excluded
      - 81 of 82 (98.8 %)
    * - tap
-     - 59 of 59 (100 %), 1 excluded
-     - 74 of 74 (100 %)
+     - 60 of 60 (100 %), 1 excluded
+     - 80 of 80 (100 %)
    * - tdm
      - 56 of 56 (100 %)
      - 73 of 74 (98.6 %)
    * - time
      - 59 of 59 (100 %)
-     - 107 of 108 (99.1 %)
+     - 109 of 110 (99.1 %)
    * - router
      - 1 of 1 (100 %)
      - none
    * - all units
-     - 926 of 926 (100 %)
-     - 1,317 of 1,329 (99.1 %)
+     - 927 of 927 (100 %)
+     - 1,325 of 1,337 (99.1 %)
 
 The router unit is wiring: ``lny_router`` holds one line point and no
 branch, and ``lny_mesh`` and ``lny_pkg`` hold no point at all, so its
 branch figure is given as a dash. Without the exclusions, lib reaches 14
 of 35 line points (40.0 %) and 34 of 38 branch points (89.5 %), cfg 103
-of 104 line points, tap 59 of 60 line points and switch 67 of 68 branch
+of 104 line points, tap 60 of 61 line points and switch 67 of 68 branch
 points.
 
 Coverage exclusions
