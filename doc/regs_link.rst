@@ -147,8 +147,9 @@ effect. The link answers one cycle after ``valid``.
      -
      - 31:24
      - read-only
-     - 0
-     - read distance D in 1/64 cycle, 72 to 135
+     - 96
+     - read distance D in 1/64 cycle, 72 to 135. The reset value is
+       the distance of phase code 0.
    * - 0x06
      - CLOCK_OFFSET
      - 31:0
