@@ -127,13 +127,15 @@ sampling cycle.
      - 10:8
      -
      - 7
-     - parent link (0 to 3), or 7 when the time was not set by a sync.
-       It reads 7 from the time the parent link goes down until a sync
-       of the router's generation arrives from a neighbour nearer the
-       root, which then becomes the parent. Normally that is the old
-       parent's sync once the link has trained again. The parent can
-       also move to a nearer neighbour without a flood (see
-       :doc:`time`, Parents and hops).
+     - parent link (0 to 3), or 7 when the router has no parent: the
+       root, a router whose time was not set by a sync, and a router
+       that has lost its parent. A router loses its parent when the
+       parent link goes down or the parent loses its own, and it reads
+       7 until every neighbour has answered its query and one of them
+       offers hops. That neighbour then becomes the parent, whether or
+       not the old parent link has come back. The parent can also move
+       to a nearer neighbour without a flood (see :doc:`time`, Parents
+       and hops).
    * -
      -
      - 23:16

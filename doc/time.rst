@@ -154,9 +154,9 @@ flood again.
 Sync word
 ---------
 
-A sync travels in the low 120 bits of the data field of a link control
-word, so it fits the 128-bit data field of the small build. It is laid
-out as ``sync_msg_t`` in ``lny_pkg``:
+A sync travels in the low 128 bits of the data field of a link control
+word, which is the whole data field of the small build. It is laid out
+as ``sync_msg_t`` in ``lny_pkg``:
 
 .. list-table::
    :header-rows: 1
@@ -180,9 +180,20 @@ out as ``sync_msg_t`` in ``lny_pkg``:
    * - ``hops``
      - 8
      - the sender's distance from the root on the flood tree: 0 at the
-       root, its parent's hops plus one elsewhere, at most 255
-   * - ``reserved``
+       root, its parent's hops plus one elsewhere. 255 means that the
+       sender has no parent.
+   * - ``query``
      - 4
+     - the sender's query number
+   * - ``echo``
+     - 4
+     - the last query number that the sender took from this link
+   * - ``echo_valid``
+     - 1
+     - the sender has taken a sync from this link since the link last
+       came up, so ``echo`` is meaningful
+   * - ``reserved``
+     - 3
      - zero
    * - ``kind``
      - 4
@@ -268,12 +279,14 @@ On a new sync a router that is not the root
   valid and already equal to the computed value, so a second flood
   pulses ``time_load_o`` only where the time changes;
 * takes g as its generation, records the link as its parent, takes the
-  sync's hops plus one as its own and sets ``time_valid_o``;
+  sync's hops plus one as its own and sets ``time_valid_o``. A sync whose
+  sender has no parent gives the time and the generation but no parent
+  (see `Parents and hops`_);
 * sends a sync with its own time and φ on every link that is up, the
   parent link included, so both directions of every link see a sync.
 
 A sync that is not new only moves the pad, unless it comes from the
-parent (see `Retrain`_) or from a router nearer the root (see `Parents
+parent (see `Retrain`_) or it gives a router a new parent (see `Parents
 and hops`_). The root never loads from a sync, but it
 adopts a newer generation, so that its next flood is newer than any
 generation seen.
@@ -309,13 +322,14 @@ its own, it loads the time if that differs, takes the new φ and hops,
 keeps its generation and parent, and sends a sync on every link that is
 up. Its children recompute from that sync in turn, so the change moves
 down the tree and nowhere else. Syncs of the same generation from other
-links only move the pad (and may be answered) unless they come from a
-router nearer the root, and the root recomputes nothing.
+links only move the pad (and may be answered) unless they give the
+router a new parent, and the root recomputes nothing.
 
 Every router converges after every retrain, whatever order its links
-finish training in, and also after its parent link has gone down and
-come back. Within a generation the parents form a tree rooted at the
-root (see `Parents and hops`_). What a router computes depends only on its
+finish training in, and also after its parent link has gone down,
+whether or not it comes back, as long as live links still join the
+router to the root. Within a generation the parents form a tree rooted
+at the root (see `Parents and hops`_). What a router computes depends only on its
 parent's time and φ, which the parent's sync carries, and on the
 offset, pad step and L of the parent link at the sync's arrival. Once
 the parent and that link stop changing, the parent's last sync, sent
@@ -323,9 +337,10 @@ after its own last change or after the link's last training, whichever
 came later, gives the router its final value, and every later sync from
 the parent agrees with it. By induction from the root every router
 settles. The syncs then stop, because a router sends only when its
-time, φ or hops change, when it takes a new parent, when a link trains,
-or to answer a pad error. A router takes a new parent only a bounded
-number of times, as shown below.
+time, φ or hops change, when it takes or loses a parent, when it
+queries, when a link trains, or to answer a query or a pad error. A
+router takes a new parent only a bounded number of times, as shown
+below.
 
 For example, let tile D drift by half a cycle, and let the link to its
 child C finish training before D's parent link. C recomputes from D's
@@ -348,53 +363,93 @@ Parents and hops
 
 Every sync carries the sender's hops, its distance from the root on the
 flood tree. The root sends 0, and every other router takes its parent's
-hops plus one (at most 255) whenever it takes a sync from its parent.
+hops plus one whenever it takes a sync from its parent. A router without
+a parent has hops 255, after reset too, and a sync with 254 or 255 hops
+offers no parent.
 
-A router whose parent link goes down forgets its parent and keeps its
-time and hops. The parent may have been reset, and a reset router can
-take its time from this one, so keeping the parent would let the two
-recompute from each other for ever. Without a parent, a router takes the
-first sync of its own generation, on a link that is up, whose hops are
-fewer than its own, exactly as if it came from its parent: it records
-that link as its parent, loads the time unless it agrees, takes the φ,
-cut and hops, and sends a sync on every link that is up. Syncs of its
-generation with as many hops or more only move the pad (and may be
-answered). An old parent that kept its time is still nearer the root,
-so its fresh sync after the link has trained again is such a sync if
-no other came first, and from then on the router follows every retrain
-above it. A router whose parent link stays down and which has no other
-neighbour nearer the root keeps no parent, and it and the routers below
-it follow no retrain until the next flood.
+A router loses its parent when the parent link goes down, or when a sync
+of its generation from the parent offers no parent, because the parent
+has lost its own. It keeps its time and φ, sets its hops to 255 and
+sends a sync on every link that is up, so its children lose it as well.
+It cannot take a new parent at once. The neighbours that offer hops may
+be its own descendants, whose hops still lead back to it, and two such
+routers would then recompute from each other. So the router first
+queries its neighbours and waits until each of them has taken its sync
+of 255 hops.
 
-A router that has a parent leaves it in the same way for a neighbour of
-its generation whose sync shows fewer hops than the parent's, that is,
-at least two fewer than its own. This is needed after a reset (see
-`Reset`_). A reset router takes its time from the first sync it
-receives, which may come from one of its former children, and it then
-sits below that child. The first sync from a neighbour nearer the root
-moves it back above the child, and the child, which lost its parent
-when the link went down, can then take it as parent again.
+Queries use three fields of the sync. Every router keeps a 4-bit query
+number and advances it when it loses its parent and again when its
+answers are in (see below). For each link it keeps
+the query number of the last sync it took from that link, and it sends
+that number back as ``echo`` in every sync on the link, with
+``echo_valid`` set once it has taken a sync from the link since the link
+came up. A router answers with a sync of its own on the link whenever it
+takes a sync whose query number differs from the one it holds for that
+link, or the first sync after the link came up. Its time must be valid,
+or it must be the root.
 
-No two routers can come to recompute from each other. A router takes
-only a parent with fewer hops than its own, and its hops then become
-the parent's plus one, so hops fall strictly along every chain of
-parents of one generation, and no chain can close on itself. A sync may
-carry hops older than the sender's current ones, but within a
-generation a router's hops only fall, so the sender is at least as near
-as its sync says. A reset is the only way a router's hops can rise, and
-a reset takes the router's links down, so all of its children have
-dropped it before. Each change of parent lowers a router's hops, and the
-first parent taken after the parent link has gone down leaves them no
-higher, so between two losses of its parent link a router changes
-parent only a bounded number of times.
+After losing its parent, a router waits for an answer on every link that
+was up at that moment. A sync on that link with ``echo_valid`` set and
+``echo`` equal to the router's query number is an answer, and a link
+that goes down answers for its neighbour. Links keep their syncs in
+order, so a child takes any older sync from the router before the one
+with 255 hops, and it has lost the router as parent before it answers.
+When every answer is in, no neighbour is the router's child, and none
+can become one, because a router with 255 hops offers no parent. The
+router then has no descendant at all, and it takes the first sync of its
+generation, on a link that is up, that offers hops: it records that link
+as its parent, loads the time unless it agrees, takes the φ, cut and
+hops, and sends a sync on every link that is up. Its hops may now be
+higher than before. As the last answer arrives, the router also
+advances its query number and sends a sync on every link that is up, so
+every neighbour answers once more with what it offers now. Without that
+second round a router whose last answer offered no parent would wait for
+a neighbour that had already answered.
 
-For example, let router A, 2 hops from the root, be the parent of B (3
-hops), and let A be reset. B drops A when their link goes down. If that
-link trains first, A takes its time from B and 4 hops, and B does not
-take A as its parent, because A's hops are more than its own. When A's
-link to its old parent (1 hop) has trained, A moves there and takes 2
-hops, and B, which has no parent, takes A again. Had A's old parent link
-trained first, A would have taken 2 hops at once.
+A router that has a parent leaves it for a neighbour of its generation
+whose sync shows fewer hops than the parent's, that is, at least two
+fewer than its own. This is needed after a reset (see `Reset`_), when a
+router that took its time from a former child can move back above it,
+and it lets a router that took a far neighbour move to a nearer one
+after the second round of answers.
+
+A new generation is taken from the first sync as in `Flood`_. When that
+sync offers no parent, the router takes the time, φ, cut and generation,
+sets its hops to 255 with no query to wait for, because no router is
+its child in a generation it has just joined, and advances its query
+number so that its neighbours answer with what they offer.
+
+No two routers can come to recompute from each other. Among routers that
+have a parent, hops fall strictly along every chain of parents of one
+generation, because a router takes a parent only with its hops plus
+one, and it leaves a parent for a nearer one only. A parent's hops can
+rise only after it has lost its own parent, taken 255 hops and collected
+its answers, and then it has no children. A sync may carry hops older
+than the sender's current ones, but a sync sent before the sender lost
+its parent is taken before the sync with 255 hops that follows it, and
+the sender waits for that before it takes a parent again. A router with
+255 hops has no parent, so no chain of parents can close on itself.
+
+Each loss of a parent ends with a new parent once live links join the
+router to a router with hops: the router's wait ends after one round
+trip on each of its links, and the second round then brings the offer
+of every neighbour. Between two losses of its parent, a router changes
+parent only while its hops fall, so only a bounded number of times.
+
+For example, in a 2x2 mesh let the root be tile 2, with tiles 0 and 3
+one hop from it and tile 1 two hops away, below tile 0. The link from
+tile 0 to the root goes down for good. Tile 0 sends 255 hops to tile 1,
+which loses its parent and queries tiles 0 and 3. Tile 3 answers with 1
+hop, and once both answers are in tile 1 takes tile 3 as parent with 2
+hops. Tile 0 has meanwhile collected tile 1's answer and waits for an
+offer, which comes with tile 1's sync of 2 hops. Tile 0 then takes
+tile 1 as parent with 3 hops and follows every later retrain through it.
+
+A sync whose CRC fails is lost (see :doc:`link`). A lost query or answer
+delays the wait until the link next trains, when both ends send fresh
+syncs. The query number advances twice for each loss of a parent, so it
+wraps after eight losses, and a stale answer can pass for a fresh one
+only if one link has lost every sync of eight losses in a row.
 
 Error bound
 -----------
@@ -575,9 +630,9 @@ A reset of one tile's core domain takes its links down. When they have
 trained again, the neighbours send fresh syncs, and the reset router
 takes its time and its hops from the first of them whatever its
 generation, then sends syncs on its own links, which its neighbours see
-as not new. Neighbours whose parent was the reset router dropped it when
-the link went down, and they take it as parent again only once it is
-nearer the root than they are (see `Parents and hops`_). The reset router's
+as not new. Neighbours whose parent was the reset router lost it when
+the link went down and wait for their own answers before they take a
+parent again (see `Parents and hops`_). The reset router's
 epoch is 0 and its tables are empty. Software must load both banks and
 set EPOCH to the mesh's epoch before the core sends traffic.
 

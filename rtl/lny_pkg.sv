@@ -353,6 +353,7 @@ package lny_pkg;
   localparam int PhaseFineBits = 16;
   localparam int GenerationBits = 8;
   localparam int HopBits = 8;
+  localparam int QueryBits = 4;
 
   typedef struct packed {
     logic [TimeBits-1:0]             time_value;
@@ -360,7 +361,10 @@ package lny_pkg;
     logic [PhaseFineBits-1:0]        cut;
     logic [GenerationBits-1:0]       generation;
     logic [HopBits-1:0]              hops;
-    logic [3:0]                      reserved;
+    logic [QueryBits-1:0]            query;
+    logic [QueryBits-1:0]            echo;
+    logic                            echo_valid;
+    logic [2:0]                      reserved;
     ctrl_kind_e                      kind;
   } sync_msg_t;
 

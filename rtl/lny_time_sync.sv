@@ -10,9 +10,11 @@
 // that is up. A sync from the parent of our own generation is worked out
 // again whenever it arrives, and taken when it moves our time or phase, so
 // a retrain anywhere above us reaches us down the flood tree. Each sync
-// carries the sender's hops from the root. A router without a parent takes
-// the first neighbour of its generation that is nearer the root than itself,
-// and a router leaves its parent for a neighbour nearer than that parent.
+// carries the sender's hops from the root. A router that loses its parent
+// offers no hops and queries its neighbours, and it takes any neighbour that
+// offers hops once every neighbour has answered, because by then none of
+// them can still be its child. A router also leaves its parent for a
+// neighbour nearer than that parent.
 
 module lny_time_sync
   import lny_pkg::*;
@@ -56,6 +58,8 @@ module lny_time_sync
   localparam int SectionBits = 16;
   localparam int Sections = TimeBits / SectionBits;
   localparam logic [2:0] ParentNone = 3'd7;
+  localparam logic [HopBits-1:0] HopsNone = '1;
+  localparam logic [HopBits-1:0] HopsOffered = HopsNone - 1'b1;
   localparam logic [1:0] AdjustLonger = 2'b01;
   localparam logic [1:0] AdjustShorter = 2'b10;
   localparam logic [DistanceLowBits-1:0] OneLate = DistanceLowBits'(1);
@@ -69,6 +73,9 @@ module lny_time_sync
     logic [PhaseFineBits-1:0]        cut;
     logic [GenerationBits-1:0]       generation;
     logic [HopBits-1:0]              hops;
+    logic [QueryBits-1:0]            query;
+    logic [QueryBits-1:0]            echo;
+    logic                            echo_valid;
     logic signed [PhaseFineBits-1:0] phase;
     logic signed [ExpectBits-1:0]    settled;
     logic signed [ExpectBits-1:0]    delay;
@@ -93,7 +100,10 @@ module lny_time_sync
     logic [PhaseFineBits-1:0]        cut;
     logic [GenerationBits-1:0]       generation;
     logic [HopBits-1:0]              hops;
-    logic                            nearer;
+    logic [QueryBits-1:0]            query;
+    logic [QueryBits-1:0]            echo;
+    logic                            echo_valid;
+    logic                            offers;
     logic                            shorter;
   } stage_t;
 
@@ -140,9 +150,17 @@ module lny_time_sync
   logic                                   is_new;
   logic                                   same_generation;
   logic                                   rederive;
+  logic                                   drop;
+  logic        [      MeshPorts-1:0]      answered;
+  logic        [      MeshPorts-1:0]      awaiting_next;
+  logic                                   complete;
   logic                                   attach;
   logic                                   follow;
   logic        [        HopBits-1:0]      hops_next;
+  logic        [                2:0]      parent_next;
+  logic                                   detach;
+  logic                                   ask;
+  logic                                   reply;
   logic                                   agrees;
   logic                                   changed;
   logic                                   answer;
@@ -154,6 +172,10 @@ module lny_time_sync
   logic        [ GenerationBits-1:0]      generation_q;
   logic        [                2:0]      parent_q;
   logic        [        HopBits-1:0]      hops_q;
+  logic        [      QueryBits-1:0]      query_q;
+  logic        [      MeshPorts-1:0]      awaiting_q;
+  logic        [      MeshPorts-1:0]      seen_valid_q;
+  logic        [      MeshPorts-1:0][QueryBits-1:0] seen_q;
   logic signed [  PhaseFineBits-1:0]      phase_q;
   logic        [  PhaseFineBits-1:0]      cut_q;
   logic        [      MeshPorts-1:0]      send_q;
@@ -199,6 +221,9 @@ module lny_time_sync
         held_q[port].cut <= sync_rx_msg_i[port].cut;
         held_q[port].generation <= sync_rx_msg_i[port].generation;
         held_q[port].hops <= sync_rx_msg_i[port].hops;
+        held_q[port].query <= sync_rx_msg_i[port].query;
+        held_q[port].echo <= sync_rx_msg_i[port].echo;
+        held_q[port].echo_valid <= sync_rx_msg_i[port].echo_valid;
         held_q[port].phase <= PhaseFineBits'(wrap[port] ? reach[port] - CycleFine : reach[port]);
         held_q[port].settled <= settled[port];
         held_q[port].delay <= settled[port] + signed'(ExpectBits'(latency_i[port]));
@@ -276,10 +301,13 @@ module lny_time_sync
       stage_q.cut <= pick.cut;
       stage_q.generation <= pick.generation;
       stage_q.hops <= pick.hops;
-      // Our hops move only in stage two or at the root, which takes no
-      // parent, and the pick waits while stage two is full, so these
-      // compares still hold in stage two
-      stage_q.nearer <= pick.hops < hops_q;
+      stage_q.query <= pick.query;
+      stage_q.echo <= pick.echo;
+      stage_q.echo_valid <= pick.echo_valid;
+      stage_q.offers <= pick.hops < HopsOffered;
+      // Outside stage two our hops only move to none, on a detach, and the
+      // pick waits while stage two is full, so this compare still holds in
+      // stage two while we have hops
       stage_q.shorter <= {1'b0, pick.hops} + 1'b1 < {1'b0, hops_q};
     end
   end
@@ -328,26 +356,51 @@ module lny_time_sync
   assign newer = is_newer(stage_q.generation, generation_q);
   assign is_new = !root_i && (!time_valid_i || newer);
 
-  // Our parent's sync of our generation, worked out again
+  // Our parent's sync of our generation, worked out again. A parent that
+  // offers no hops has lost its own parent, and we leave it.
   assign same_generation = stage_q.generation == generation_q;
   assign rederive = !root_i && time_valid_i && same_generation &&
       ({1'b0, stage_q.port} == parent_q);
+  assign drop = stage_valid_q && rederive && !stage_q.offers;
 
-  // Without a parent we take one that is nearer the root than we are, and
-  // we leave our parent for a neighbour that is nearer than the parent. The
-  // second lets a reset router that took its time from its own child move
-  // back above that child. Parents are always nearer than their children,
-  // so no two routers can come to work out their time from each other.
+  // Answers to our query. Each neighbour echoes the last query number it
+  // took from us, and a link that goes down answers for its neighbour.
+  for (genvar port = 0; port < MeshPorts; port++) begin : g_answered
+    assign answered[port] = stage_valid_q && stage_q.port == PortBits'(unsigned'(port)) &&
+        stage_q.echo_valid && stage_q.echo == query_q;
+  end
+
+  assign awaiting_next = awaiting_q & link_up_i & ~answered;
+  assign complete = awaiting_next == '0;
+
+  // Without a parent we take any neighbour that offers hops once every
+  // neighbour has answered, and we leave our parent for a neighbour that is
+  // nearer than the parent. Until the answers are in, a child of ours could
+  // still offer hops that lead back to us.
   assign attach = !root_i && time_valid_i && same_generation && link_up_i[stage_q.port] &&
-      ({1'b0, stage_q.port} != parent_q) &&
-      (parent_q == ParentNone ? stage_q.nearer : stage_q.shorter);
-  assign follow = rederive || attach;
-  assign hops_next = (stage_q.hops == '1) ? stage_q.hops : stage_q.hops + 1'b1;
+      ({1'b0, stage_q.port} != parent_q) && stage_q.offers &&
+      (parent_q == ParentNone ? hops_q == HopsNone && complete : stage_q.shorter);
+  assign follow = (rederive && stage_q.offers) || attach;
+  assign hops_next = stage_q.offers ? stage_q.hops + 1'b1 : HopsNone;
+  assign parent_next = stage_q.offers ? {1'b0, stage_q.port} : ParentNone;
 
   assign changed = !agrees || stage_q.phase != phase_q || stage_q.cut != cut_q ||
       hops_next != hops_q;
   assign load = stage_valid_q && ((is_new && !(time_valid_i && agrees)) || (follow && !agrees));
   assign adopt = stage_valid_q && (is_new || (follow && (changed || attach)));
+
+  // A parent link that went down may lead to a reset router, which can take
+  // its time from us, so we leave that parent as well
+  assign detach = !root_i && !adopt && parent_q != ParentNone &&
+      (drop || !link_up_i[parent_q[PortBits-1:0]]);
+
+  // Once the answers are in, and after a new generation without hops, we
+  // query again, so that every neighbour sends what it offers now
+  assign ask = (awaiting_q != '0 && complete) || (stage_valid_q && is_new && !stage_q.offers);
+
+  // We answer every new query, and the first sync after the link came up
+  assign reply = stage_valid_q && (time_valid_i || root_i) && link_up_i[stage_q.port] &&
+      (!seen_valid_q[stage_q.port] || stage_q.query != seen_q[stage_q.port]);
 
   // A sync of our generation that shows one or two cycles off has stepped
   // our pad, and the sender's pad is most likely off the other way, so we
@@ -388,11 +441,15 @@ module lny_time_sync
     if (!rst_ni) begin
       generation_q <= '0;
       parent_q     <= ParentNone;
-      hops_q       <= '1;
+      hops_q       <= HopsNone;
       phase_q      <= '0;
       cut_q        <= PhaseFineBits'(128);
       send_q       <= '0;
       adjust_q     <= '0;
+      query_q      <= '0;
+      awaiting_q   <= '0;
+      seen_valid_q <= '0;
+      seen_q       <= '0;
     end else begin
       adjust_q <= '0;
       for (int port = 0; port < MeshPorts; port++) begin
@@ -400,10 +457,20 @@ module lny_time_sync
         if (link_trained_i[port] && (time_valid_i || root_i)) send_q[port] <= 1'b1;
       end
 
-      // A parent whose link went down may have been reset, and a reset
-      // router can take its time from us. Keeping it would let the two
-      // re-derive from each other for ever.
-      if (parent_q != ParentNone && !link_up_i[parent_q[PortBits-1:0]]) parent_q <= ParentNone;
+      // Query numbers taken from each neighbour
+      if (stage_valid_q) begin
+        seen_q[stage_q.port]       <= stage_q.query;
+        seen_valid_q[stage_q.port] <= 1'b1;
+      end
+      for (int port = 0; port < MeshPorts; port++) begin
+        if (!link_up_i[port]) seen_valid_q[port] <= 1'b0;
+      end
+
+      awaiting_q <= awaiting_next;
+      if (ask) begin
+        query_q <= query_q + 1'b1;
+        send_q  <= link_up_i;
+      end
 
       // The root sends the cut of its own flood, so a CUT write waits for
       // the next flood
@@ -414,17 +481,25 @@ module lny_time_sync
         phase_q      <= '0;
         cut_q        <= cut_i;
         send_q       <= link_up_i;
+        awaiting_q   <= '0;
       end else if (adopt) begin
         generation_q <= stage_q.generation;
-        parent_q     <= {1'b0, stage_q.port};
+        parent_q     <= parent_next;
         hops_q       <= hops_next;
         phase_q      <= stage_q.phase;
         cut_q        <= stage_q.cut;
         send_q       <= link_up_i;
+        awaiting_q   <= '0;
+      end else if (detach) begin
+        parent_q   <= ParentNone;
+        hops_q     <= HopsNone;
+        query_q    <= query_q + 1'b1;
+        awaiting_q <= link_up_i;
+        send_q     <= link_up_i;
       end else if (stage_valid_q && root_i && newer) begin
         generation_q <= stage_q.generation;
       end
-      if (answer) send_q[stage_q.port] <= 1'b1;
+      if (answer || reply) send_q[stage_q.port] <= 1'b1;
 
       if (stage_valid_q && step_sign > 0) adjust_q[stage_q.port] <= AdjustShorter;
       if (stage_valid_q && step_sign < 0) adjust_q[stage_q.port] <= AdjustLonger;
@@ -442,6 +517,9 @@ module lny_time_sync
             cut: cut_q,
             generation: generation_q,
             hops: root_i ? HopBits'(0) : hops_q,
+            query: query_q,
+            echo: seen_q[port],
+            echo_valid: seen_valid_q[port],
             reserved: '0,
             kind: CTRL_SYNC
         };
@@ -509,13 +587,22 @@ module lny_time_sync
   else $error("lny_time_sync: answer to a sync that was taken");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      stage_valid_q && !root_i |-> stage_q.nearer == (stage_q.hops < hops_q) &&
+      stage_valid_q && !root_i && hops_q != HopsNone |->
       stage_q.shorter == ({1'b0, stage_q.hops} + 1'b1 < {1'b0, hops_q}))
   else $error("lny_time_sync: hops moved between the pick and stage two");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      stage_valid_q && attach |-> stage_q.hops < hops_q &&
-      (parent_q == ParentNone || hops_next < hops_q))
-  else $error("lny_time_sync: new parent not nearer the root");
+      stage_valid_q && attach |-> stage_q.offers &&
+      (parent_q == ParentNone ? awaiting_next == '0 : hops_next < hops_q))
+  else $error("lny_time_sync: parent taken before the answers or not nearer");
+
+  // A query is open only while we have no parent, and a detach and an ask
+  // never fall together
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      awaiting_q != '0 |-> parent_q == ParentNone && hops_q == HopsNone)
+  else $error("lny_time_sync: query open while attached");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(detach && ask))
+  else $error("lny_time_sync: detach and ask together");
 
 endmodule
