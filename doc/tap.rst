@@ -242,7 +242,7 @@ request toggle and the ready sent to the core side at once, even with TCK
 stopped, and releases them at the second rising edge of TCK after the
 core's internal reset is released, at the second rising edge of ``clk_i``
 after ``rst_ni`` rises. The rest of the TAP sees the reset only through a
-second synchronizer of two stages behind it (the live copy), because the
+second ``lny_sync`` on TCK behind it (the live copy), because the
 reset falls at any time against TCK and every flop must take the same view
 of it at an edge. The TAP sees the reset at the second rising edge of TCK
 after it starts, or at the third if the first stage of the synchronizer
@@ -260,7 +260,8 @@ acknowledge synchronizer may show it one TCK cycle before the live copy
 shows the reset, because the first stages of the two synchronizers can
 resolve a sample taken as the reset starts in different directions. A
 capture therefore also answers WAIT while the first stage of the live
-copy's synchronizer shows the reset. That stage holds the reset from the
+copy's synchronizer, which ``lny_sync`` brings out as ``first_stage_o``,
+shows the reset. That stage holds the reset from the
 second rising edge of TCK after the start at the latest, before the
 acknowledge synchronizer can show an edge that the reset made, and a
 capture reads it a full TCK cycle after it was loaded, as a second stage

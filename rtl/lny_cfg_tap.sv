@@ -83,7 +83,7 @@ module lny_cfg_tap #(
   logic                   capture_wait_q;
   logic                   tdo_q;
   logic                   handshake_rst_n;
-  logic                   live_first_q;
+  logic                   live_first;
   logic                   handshake_live;
   logic                   acknowledge_sync;
   logic                   core_ready_sync;
@@ -175,31 +175,33 @@ module lny_cfg_tap #(
       .rst_no(handshake_rst_n)
   );
 
-  // Live copy of the reset, two stages. TRST_N gives the live value,
-  // because the request toggle below follows the live copy and TRST_N must
-  // not move it.
-  always_ff @(posedge tck_i or negedge trst_ni) begin
-    if (!trst_ni) begin
-      live_first_q   <= 1'b1;
-      handshake_live <= 1'b1;
-    end else begin
-      live_first_q   <= handshake_rst_n;
-      handshake_live <= live_first_q;
-    end
-  end
+  // Live copy of the reset. TRST_N gives the live value, because the
+  // request toggle below follows the live copy and TRST_N must not move it.
+  lny_sync #(
+      .Width     (1),
+      .ResetValue(1'b1)
+  ) u_live_sync (
+      .clk_i        (tck_i),
+      .rst_ni       (trst_ni),
+      .data_i       (handshake_rst_n),
+      .first_stage_o(live_first),
+      .data_o       (handshake_live)
+  );
 
   lny_sync u_acknowledge_sync (
-      .clk_i (tck_i),
-      .rst_ni(trst_ni),
-      .data_i(acknowledge_i),
-      .data_o(acknowledge_sync)
+      .clk_i        (tck_i),
+      .rst_ni       (trst_ni),
+      .data_i       (acknowledge_i),
+      .first_stage_o(),
+      .data_o       (acknowledge_sync)
   );
 
   lny_sync u_core_ready_sync (
-      .clk_i (tck_i),
-      .rst_ni(trst_ni),
-      .data_i(core_ready_i),
-      .data_o(core_ready_sync)
+      .clk_i        (tck_i),
+      .rst_ni       (trst_ni),
+      .data_i       (core_ready_i),
+      .first_stage_o(),
+      .data_o       (core_ready_sync)
   );
 
   // The core side follows our request for a few cycles after its reset, so
@@ -214,7 +216,7 @@ module lny_cfg_tap #(
   // when the capture reads it, as a second stage would have.
   assign handshake_ready = handshake_live && core_ready_sync;
   assign busy            = (issued_q != acknowledge_sync);
-  assign wait_answer     = busy || !handshake_ready || !live_first_q;
+  assign wait_answer     = busy || !handshake_ready || !live_first;
 
   // Our copy of the core side's answer. It is loaded at every rising edge
   // while an access is in flight, the last time at the edge that sees the
@@ -402,7 +404,7 @@ module lny_cfg_tap #(
   else $error("lny_cfg_tap: read data copied for an access not accepted since TRST_N");
 
   assert property (@(posedge tck_i) disable iff (!trst_ni)
-      deliver |-> live_first_q && handshake_live && core_ready_sync && !busy)
+      deliver |-> live_first && handshake_live && core_ready_sync && !busy)
   else $error("lny_cfg_tap: capture answered while a reset or an access may be in progress");
 
   assert property (@(posedge tck_i) disable iff (!trst_ni)

@@ -53,17 +53,19 @@ module lny_cfg_tap_core #(
   logic            answer_fault_q;
 
   lny_sync u_request_sync (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .data_i(request_i),
-      .data_o(request_sync)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .data_i       (request_i),
+      .first_stage_o(),
+      .data_o       (request_sync)
   );
 
   lny_sync u_ready_sync (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .data_i(ready_i),
-      .data_o(ready_sync)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .data_i       (ready_i),
+      .first_stage_o(),
+      .data_o       (ready_sync)
   );
 
   // The request synchronizer needs two cycles after reset to show the TCK

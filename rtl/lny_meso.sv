@@ -88,10 +88,11 @@ module lny_meso
       .Width     (1),
       .ResetValue(1'b0)
   ) u_running_sync (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .data_i(write_rst_n),
-      .data_o(running_o)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .data_i       (write_rst_n),
+      .first_stage_o(),
+      .data_o       (running_o)
   );
 
   // Write pointer samples. Each is only used when the phase code puts the

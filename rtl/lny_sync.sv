@@ -7,6 +7,7 @@ module lny_sync #(
     input  logic             clk_i,
     input  logic             rst_ni,
     input  logic [Width-1:0] data_i,
+    output logic [Width-1:0] first_stage_o,
     output logic [Width-1:0] data_o
 );
 
@@ -23,6 +24,9 @@ module lny_sync #(
     end
   end
 
-  assign data_o = second_q;
+  // The first stage can be metastable after data_i changes, so a reader
+  // must sample it at the next edge of clk_i, as the second stage does.
+  assign first_stage_o = first_q;
+  assign data_o        = second_q;
 
 endmodule

@@ -9,8 +9,10 @@ module tb_lib_sync;
   logic                              clk;
   logic                              rst_n;
   logic                              narrow_in;
+  logic                              narrow_first;
   logic                              narrow_out;
   logic [WideBits-1:0]               wide_in;
+  logic [WideBits-1:0]               wide_first;
   logic [WideBits-1:0]               wide_out;
   logic                              rst_sync_out;
 
@@ -27,20 +29,22 @@ module tb_lib_sync;
   always #5 clk = ~clk;
 
   lny_sync u_narrow (
-      .clk_i (clk),
-      .rst_ni(rst_n),
-      .data_i(narrow_in),
-      .data_o(narrow_out)
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .data_i       (narrow_in),
+      .first_stage_o(narrow_first),
+      .data_o       (narrow_out)
   );
 
   lny_sync #(
       .Width     (WideBits),
       .ResetValue(WideReset)
   ) u_wide (
-      .clk_i (clk),
-      .rst_ni(rst_n),
-      .data_i(wide_in),
-      .data_o(wide_out)
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .data_i       (wide_in),
+      .first_stage_o(wide_first),
+      .data_o       (wide_out)
   );
 
   lny_rst_sync u_rst_sync (
@@ -63,7 +67,9 @@ module tb_lib_sync;
       wide_model    <= {WideReset, WideReset};
       release_model <= '0;
     end else begin
+      check("narrow first stage", WideBits'(narrow_first), WideBits'(narrow_model[0]));
       check("narrow", WideBits'(narrow_out), WideBits'(narrow_model[1]));
+      check("wide first stage", wide_first, wide_model[0]);
       check("wide", wide_out, wide_model[1]);
       check("reset release", WideBits'(rst_sync_out), WideBits'(release_model[1]));
       if (release_model == 2'b01) releases++;
@@ -105,7 +111,9 @@ module tb_lib_sync;
       repeat ($urandom_range(8) + 1) #1;
       rst_n = 1'b0;
       #1;
+      check("narrow first stage in reset", WideBits'(narrow_first), '0);
       check("narrow in reset", WideBits'(narrow_out), '0);
+      check("wide first stage in reset", wide_first, WideReset);
       check("wide in reset", wide_out, WideReset);
       check("reset output in reset", WideBits'(rst_sync_out), '0);
       repeat ($urandom_range(3)) @(posedge clk);
