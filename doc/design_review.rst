@@ -563,11 +563,10 @@ README's known-issues list carries it.
        end up more than a cycle apart.
      - high
      - Every sync carries the sender's hops from the root. A router
-       without a parent takes the next sync of its generation from a
-       neighbour with fewer hops as its parent's, and a router leaves its
-       parent for a neighbour with fewer hops than the parent. Hops fall
-       along every chain of parents, so no two routers recompute from
-       each other (:doc:`time`, Parents and hops).
+       that loses its parent queries its neighbours and takes a
+       neighbour that offers hops once all have answered, and a router
+       leaves its parent for a neighbour with fewer hops than the
+       parent (:doc:`time`, Parents and hops, and P-9).
      - time tests ``reattach`` and ``parent_reset`` (both builds); mesh
        test ``time_drift`` with ``+parent_down`` (2x2, four seeds)
    * - P-8
@@ -587,3 +586,19 @@ README's known-issues list carries it.
        the core clock).
      - tap test ``answer_time`` (both builds); ``tap_mesh`` long entry
        with TCK at 50 MHz and the fixed commit
+   * - P-9
+     - The link between the root and a neighbour v is taken down for
+       good after a flood. v's only other neighbour is farther from the
+       root, so v takes no parent again, and when v's clock drifts and
+       its live link retrains, v and the routers below it keep their old
+       time and φ. The counters end up more than a cycle apart.
+     - high
+     - A router that loses its parent takes 255 hops, which offer no
+       parent, so its children lose it too, and it queries its
+       neighbours. Once every neighbour that was up has echoed the
+       query, none of them can be its child, and it takes any neighbour
+       that offers hops, even with more hops than it had. Among routers
+       with a parent, hops still fall along every chain of parents
+       (:doc:`time`, Parents and hops).
+     - time tests ``stays_down`` and ``query`` (both builds); mesh test
+       ``time_drift`` with ``+parent_stays_down`` (2x2)

@@ -159,8 +159,10 @@ of ``lny_cfg_tap`` take the core reset as follows.
    * - ``request_q``
      - cleared at once by ``handshake_rst_n``, the output of
        ``u_handshake_rst``
-   * - ``live_first_q``, ``handshake_live``
-     - ``handshake_rst_n`` as data, through two stages
+   * - ``u_live_sync``
+     - ``handshake_rst_n`` as data, through two stages, whose first
+       stage comes out as ``live_first`` and second as
+       ``handshake_live``
    * - ``u_acknowledge_sync``, ``u_core_ready_sync``
      - the core side's acknowledge and ready as data, which the core
        reset clears
@@ -173,7 +175,7 @@ of ``lny_cfg_tap`` take the core reset as follows.
    * - ``busy_q``, ``accepted_q``, ``lost_q``, held fields
      - ``handshake_live`` only
    * - ``dr_q``, ``capture_wait_q``, ``delivered_q``
-     - ``handshake_live`` and ``live_first_q``, through the capture's
+     - ``handshake_live`` and ``live_first``, through the capture's
        answer
    * - ``state_q``, ``ir_shift_q``, ``ir_q``, ``tdo_q``, ``reload_q``
      - none
