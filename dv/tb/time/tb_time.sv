@@ -1262,7 +1262,7 @@ module tb_time;
         int far;
         longint late;
         far = neighbour(node, port);
-        if (far < 0) continue;
+        if (far < 0 || !grid_up[node][port]) continue;
         // A sync from far would show this much late
         late = longint'(times[node] - times[far]) + longint'(edge_wait(far, node)) +
             longint'(grid_pad_cycles[node][port]);
@@ -1291,13 +1291,18 @@ module tb_time;
     end
   endtask
 
-  // Once every link is back, every parent chain ends at the root
+  // Every parent chain ends at the root, and no parent sits across a link
+  // that is down
   task automatic grid_tree_check(int root, string label);
     int parents[GridCount];
     grid_parents(parents);
     for (int node = 0; node < GridCount; node++) begin
       int at;
       int steps;
+      if (parents[node] >= 0 && !grid_up[node][port_to(node, parents[node])]) begin
+        fail($sformatf("%s: node %0d follows node %0d across a link that is down", label, node,
+                       parents[node]));
+      end
       at    = node;
       steps = 0;
       while (at != root && at >= 0 && steps <= GridCount) begin
@@ -1311,10 +1316,11 @@ module tb_time;
     end
   endtask
 
-  // One drift of a tile's clock. The parent link of the tile retrains first
-  // or last, and the retrains of its links overlap at random.
+  // One drift of a tile's clock by least to 192 in 1/256 cycle. The parent
+  // link of the tile retrains first or last, and the retrains of its links
+  // that are up overlap at random.
   task automatic grid_drift(int root, int cut, int node, bit parent_last, int shift_class,
-                            string label);
+                            string label, int least = 64);
     int          old_lead;
     int          old_clock;
     int          shift;
@@ -1330,7 +1336,7 @@ module tb_time;
     old_lead  = counter_lead(node, root, cut);
     tries     = 0;
     do begin
-      shift = $urandom_range(64, 192) * ($urandom_range(0, 1) ? 1 : -1);
+      shift = $urandom_range(least, 192) * ($urandom_range(0, 1) ? 1 : -1);
       grid_clock[node] = (old_clock + shift + 256) % 256;
       tries++;
     end while (shift_class != 2 && tries < 200 &&
@@ -1339,7 +1345,9 @@ module tb_time;
     grid_read(node, AddrStatus, rdata);
     parent = int'(rdata[10:8]);
     for (int port = 0; port < MeshPorts; port++) begin
-      if (neighbour(node, port) >= 0 && port != parent) order.push_back(port);
+      if (neighbour(node, port) >= 0 && grid_up[node][port] && port != parent) begin
+        order.push_back(port);
+      end
     end
     order.shuffle();
     if (parent < MeshPorts) begin
@@ -1578,6 +1586,98 @@ module tb_time;
       // Drifts of the child and of the reset router
       grid_drift(root, cut, child, 1'b0, 2, {label, ", child drift"});
       grid_drift(root, cut, node, 1'b1, 2, {label, ", drift"});
+    end
+  endtask
+
+  // Test: the link between a root on the border and one of its neighbours
+  // goes down for good. Every other neighbour of that router is as far from
+  // the root as it is or further, so it must take its time through the rest
+  // of the grid, and then follow the retrains of its own links and of the
+  // tiles below it. Episodes alternate between a neighbour with a child,
+  // which must move first, and one without where the tree allows it.
+  task automatic test_stays_down(int episodes);
+    int root;
+    int cut;
+    int node;
+    int port;
+    int below;
+    bit want_child;
+    int parents  [GridCount];
+    int children [GridCount];
+    int choices  [$];
+    int under    [$];
+
+    do root = $urandom_range(0, GridCount - 1);
+    while (root % GridSide != 0 && root % GridSide != GridSide - 1 && root / GridSide != 0 &&
+           root / GridSide != GridSide - 1);
+    grid_flood(root, root, cut);
+
+    for (int episode = 0; episode < episodes; episode++) begin
+      string label;
+      label = $sformatf("stays down %0d", episode);
+      grid_parents(parents);
+      children = '{default: 0};
+      foreach (parents[index]) if (parents[index] >= 0) children[parents[index]]++;
+
+      // The neighbour of the root that loses its link
+      want_child = (episode % 2 == 0);
+      choices.delete();
+      for (int side = 0; side < MeshPorts; side++) begin
+        int far;
+        far = neighbour(root, side);
+        if (far >= 0 && (children[far] > 0) == want_child) choices.push_back(far);
+      end
+      if (choices.size() == 0) begin
+        for (int side = 0; side < MeshPorts; side++) begin
+          if (neighbour(root, side) >= 0) choices.push_back(neighbour(root, side));
+        end
+      end
+      choices.shuffle();
+      node = choices[0];
+      port = port_to(node, root);
+      $display("%s: root %0d, node %0d loses its link %0d to the root for good, %0d children",
+               label, root, node, port, children[node]);
+
+      grid_link_down(node, port);
+      grid_settle({label, ", link down"});
+      grid_check(root, cut, {label, ", link down"});
+
+      // Two drifts of more than half a cycle, the first moving the counter
+      grid_drift(root, cut, node, 1'($urandom_range(0, 1)), 1, {label, ", drift"}, 129);
+      grid_drift(root, cut, node, 1'($urandom_range(0, 1)), 2, {label, ", second drift"}, 129);
+
+      // A tile whose parent chain passes through the router, or else the
+      // router's new parent
+      grid_parents(parents);
+      under.delete();
+      for (int other = 0; other < GridCount; other++) begin
+        int at;
+        int steps;
+        at    = parents[other];
+        steps = 0;
+        while (at >= 0 && at != node && steps <= GridCount) begin
+          at = parents[at];
+          steps++;
+        end
+        if (at == node) under.push_back(other);
+      end
+      if (under.size() > 0) begin
+        under.shuffle();
+        below = under[0];
+        $display("%s: node %0d is below node %0d", label, below, node);
+      end else begin
+        below = parents[node];
+        $display("%s: nothing below node %0d, its parent %0d drifts instead", label, node, below);
+      end
+      if (below >= 0 && below != root) begin
+        grid_drift(root, cut, below, 1'($urandom_range(0, 1)), 2, {label, ", drift below"});
+      end else begin
+        fail($sformatf("%s: node %0d has no parent", label, node));
+      end
+
+      grid_link_back(node, port);
+      grid_settle({label, ", link back"});
+      grid_check(root, cut, {label, ", link back"});
     end
   endtask
 
@@ -1952,6 +2052,7 @@ module tb_time;
       "hops": test_hops();
       "reattach": test_reattach();
       "parent_reset": test_parent_reset();
+      "stays_down": test_stays_down(4);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
