@@ -154,6 +154,61 @@ module tb_time;
 
   always @(posedge clk) if (rst_n && table_write) table_writes_seen++;
 
+  // Parent and query state of the unit as the rules give it. A sync that
+  // arrives alone is taken in the second cycle after its arrival, and a
+  // register write counts once it has been answered.
+  parent_model unit_rules = new();
+  sync_msg_t   rules_message [$];
+  int          rules_port    [$];
+  int          rules_due     [$];
+  reg_req_t    rules_request;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      unit_rules.reset(link_up);
+      rules_message.delete();
+      rules_port.delete();
+      rules_due.delete();
+      rules_request = '0;
+    end else begin
+      if (link_up != unit_rules.up) unit_rules.links(link_up);
+      if (rules_due.size() > 0 && rules_due[0] <= cycle) begin
+        unit_rules.take(rules_port.pop_front(), rules_message.pop_front());
+        void'(rules_due.pop_front());
+      end
+      for (int port = 0; port < MeshPorts; port++) begin
+        if (sync_rx_valid[port]) begin
+          rules_message.push_back(sync_rx_msg[port]);
+          rules_port.push_back(port);
+          rules_due.push_back(cycle + 2);
+        end
+      end
+      if (reg_rsp.ready && !reg_rsp.error && rules_request.write) begin
+        if (rules_request.addr == AddrRoot) begin
+          unit_rules.root = rules_request.wdata[0];
+          if (rules_request.wdata[0]) unit_rules.flood();
+        end
+        if (rules_request.addr == AddrCommand && rules_request.wdata[0]) unit_rules.flood();
+        if (rules_request.addr == AddrCommand && rules_request.wdata[1]) unit_rules.valid = 1;
+      end
+      if (reg_req.valid) rules_request = reg_req;
+    end
+  end
+
+  // Query number and echo of a sync the unit sends on a port
+  function automatic bit query_fields_ok(int port);
+    return int'(sync_tx_msg[port].query) == unit_rules.query &&
+        int'(sync_tx_msg[port].echo) == unit_rules.seen[port] &&
+        sync_tx_msg[port].echo_valid == unit_rules.seen_valid[port];
+  endfunction
+
+  function automatic string query_fields(int port);
+    return $sformatf("query %0d echo %0d valid %b, expected query %0d echo %0d valid %b",
+                     sync_tx_msg[port].query, sync_tx_msg[port].echo,
+                     sync_tx_msg[port].echo_valid, unit_rules.query, unit_rules.seen[port],
+                     unit_rules.seen_valid[port]);
+  endfunction
+
   // Grid of units on one clock, each tile with its own clock phase
   logic      [GridCount-1:0][ TimeBits-1:0]      grid_time;
   logic      [GridCount-1:0]                     grid_valid;
@@ -421,13 +476,22 @@ module tb_time;
       adjust = pad_request(placed.wrap + step);
     end else begin
       bit answer;
+      bit reply;
       adjust = pad_request(measured);
-      // A sync of our generation one or two cycles off is answered on its link
+      // A sync of our generation one or two cycles off is answered on its
+      // link, and so is a new query number or the first sync since the link
+      // came up
       answer = link_up[port] && int'(message.generation) == expect_generation &&
           measured != 0 && measured >= -2 && measured <= 2;
-      if (sync_tx_valid !== (MeshPorts'(answer) << port)) begin
-        fail($sformatf("port %0d: syncs sent %b after a sync %0d cycles off, answer expected %b",
-                       port, sync_tx_valid, measured, answer));
+      reply = unit_rules.reply;
+      if (sync_tx_valid !== (MeshPorts'(answer || reply) << port)) begin
+        fail($sformatf(
+             "port %0d: syncs sent %b after a sync %0d cycles off, pad answer %b, query answer %b",
+             port, sync_tx_valid, measured, answer, reply));
+      end else if ((answer || reply) && (int'(sync_tx_msg[port].echo) != int'(message.query) ||
+                                         !sync_tx_msg[port].echo_valid || !query_fields_ok(port))) begin
+        fail($sformatf("port %0d: answer with %s, sync sent with query %0d", port,
+                       query_fields(port), message.query));
       end
     end
     if (pad_adjust[port] !== adjust) begin
@@ -454,17 +518,18 @@ module tb_time;
         fail($sformatf("PHASE %0d, expected %0d", int'(signed'(rdata)), placed.phase));
       end
       read(AddrStatus, rdata);
-      if (rdata[10:8] != 3'(port) || rdata[23:16] != 8'(expect_generation) || !rdata[0]) begin
-        fail($sformatf(
-             "STATUS %h after a load from port %0d, generation %0d", rdata, port, expect_generation
-             ));
+      if (rdata[10:8] != ((message.hops < 8'd254) ? 3'(port) : 3'd7) ||
+          rdata[23:16] != 8'(expect_generation) || !rdata[0]) begin
+        fail($sformatf("STATUS %h after a load from port %0d, generation %0d, hops %0d", rdata, port,
+                       expect_generation, message.hops));
       end
     end
   endtask
 
-  // A router one hop further from the root than the sender, at most 255
+  // A router one hop further from the root than the sender, or 255 when the
+  // sender offers no hops
   function automatic int hops_after(int hops);
-    return (hops >= 255) ? 255 : hops + 1;
+    return (hops >= 254) ? 255 : hops + 1;
   endfunction
 
   // The forwarded syncs carry our time in the cycle the link takes them
@@ -480,7 +545,8 @@ module tb_time;
           if (sync_tx_msg[port].time_value !== time_value ||
               int'(sync_tx_msg[port].phase) != phase || int'(sync_tx_msg[port].cut) != cut ||
               int'(sync_tx_msg[port].generation) != generation ||
-              int'(sync_tx_msg[port].hops) != hops || sync_tx_msg[port].kind != CTRL_SYNC || sync_tx_msg[port].reserved != '0) begin
+              int'(sync_tx_msg[port].hops) != hops || sync_tx_msg[port].kind != CTRL_SYNC ||
+              sync_tx_msg[port].reserved != '0) begin
             fail($sformatf(
                  {
                    "port %0d: forwarded sync time %0d phase %0d cut %0d gen %0d hops %0d, ",
@@ -498,6 +564,9 @@ module tb_time;
                  generation,
                  hops
                  ));
+          end
+          if (!query_fields_ok(port)) begin
+            fail($sformatf("port %0d: forwarded sync with %s", port, query_fields(port)));
           end
           seen[port] = 1'b1;
         end
@@ -533,6 +602,15 @@ module tb_time;
     end
   endtask
 
+  // Query number of a neighbour's sync: its last one or a new one, with an
+  // echo that answers nothing unless the unit waits for it
+  function automatic void randomize_query(ref sync_msg_t message, input int port);
+    if ($urandom_range(0, 1) != 0) message.query = 4'($urandom_range(0, 15));
+    else message.query = 4'(unit_rules.seen[port]);
+    message.echo       = 4'($urandom_range(0, 15));
+    message.echo_valid = 1'($urandom_range(0, 1));
+  endfunction
+
   // Test: new floods, same-generation syncs and stale ones
   task automatic test_sync(int rounds);
     int generation;
@@ -560,6 +638,10 @@ module tb_time;
       message = make_sync(launch, sender_phase, cut, generation);
       parent_hops = (round % 5 == 2) ? $urandom_range(254, 255) : $urandom_range(0, 255);
       message.hops = 8'(parent_hops);
+      // The rules leave open whether a new generation that also brings the
+      // last answer queries again, so a new generation brings no answer
+      randomize_query(message, port);
+      message.echo_valid = 1'b0;
       @(negedge clk);
       send_sync(port, message);
       expect_sync_result(port, message, int'(clock_offset[port]), int'(pad_step[port]),
@@ -576,6 +658,7 @@ module tb_time;
         launch  = time_value - time_t'(latency[other]) - time_t'(measured);
         message = make_sync(launch, cut - $urandom_range(1, 256), cut, generation);
         message.hops = 8'($urandom_range(parent_hops, 255));
+        randomize_query(message, other);
         send_sync(other, message);
         expect_sync_result(other, message, int'(clock_offset[other]), int'(pad_step[other]),
                            int'(latency[other]), 1'b0, measured, generation);
@@ -589,6 +672,7 @@ module tb_time;
       launch  = time_value - time_t'(latency[port]) - time_t'(measured);
       message = make_sync(launch, 0, cut, (generation + 256 - $urandom_range(1, 100)) % 256);
       message.hops = 8'($urandom_range(0, 255));
+      randomize_query(message, port);
       send_sync(port, message);
       expect_sync_result(port, message, int'(clock_offset[port]), int'(pad_step[port]),
                          int'(latency[port]), 1'b0, measured, generation);
@@ -669,6 +753,7 @@ module tb_time;
       end
       if (waited >= 10) fail("no fresh sync after a retrain");
       else if (sync_tx_msg[1].time_value !== time_value) fail("fresh sync with a wrong time");
+      else if (!query_fields_ok(1)) fail($sformatf("fresh sync with %s", query_fields(1)));
     end
     wait_cycles(10);
 
@@ -683,9 +768,10 @@ module tb_time;
     expect_sync_result(1, message, int'(clock_offset[1]), 0, int'(latency[1]), 1'b1, 0, generation);
     wait_cycles(10);
 
-    // The parent link goes down: no parent, and its syncs move only the pad
+    // The parent link goes down: no parent and no hops on the other links,
+    // and its syncs move only the pad
     link_up[1] = 1'b0;
-    wait_cycles(2);
+    check_forward(placed.phase, 128, generation, 255);
     read(AddrStatus, rdata);
     if (rdata[10:8] != 3'd7 || !rdata[0]) fail($sformatf("STATUS %h after the parent link went down",
                                                           rdata));
@@ -721,18 +807,78 @@ module tb_time;
                                                   port));
   endtask
 
+  // One sync from a neighbour, held for a cycle
+  task automatic offer(int port, sync_msg_t message);
+    @(negedge clk);
+    send_sync(port, message);
+    @(negedge clk);
+    sync_rx_valid[port] = 1'b0;
+  endtask
+
+  // A sync of our generation that arrives exactly on time and needs no whole
+  // cycle, so that it moves no pad and agrees with our time. The pad of its
+  // link must be as trained.
+  task automatic offer_exact(int port, int generation, int hops, int query, int echo,
+                             bit echo_valid, output sync_msg_t message);
+    int delta;
+    delta = ((int'(clock_offset[port]) % 256) + 256) % 256;
+    @(negedge clk);
+    message = make_sync(time_value - time_t'(latency[port]),
+                        127 - delta - $urandom_range(0, 255 - delta), 128, generation);
+    message.hops       = 8'(hops);
+    message.query      = 4'(query);
+    message.echo       = 4'(echo);
+    message.echo_valid = echo_valid;
+    send_sync(port, message);
+    @(negedge clk);
+    sync_rx_valid[port] = 1'b0;
+  endtask
+
+  // The syncs the unit sends over the next cycles: exactly one on each port
+  // of expected, with the given hops and query number, and none elsewhere.
+  // The time does not load.
+  task automatic expect_sends(logic [MeshPorts-1:0] expected, int hops, int query, string label);
+    logic [MeshPorts-1:0] sent;
+    sent = '0;
+    repeat (30) begin
+      if (time_load) fail($sformatf("%s: load", label));
+      for (int port = 0; port < MeshPorts; port++) begin
+        if (!(sync_tx_valid[port] && sync_tx_ready[port])) continue;
+        if (!expected[port] || sent[port]) begin
+          fail($sformatf("%s: %s sync on port %0d", label, sent[port] ? "second" : "unexpected",
+                         port));
+        end else if (int'(sync_tx_msg[port].hops) != hops ||
+                     int'(sync_tx_msg[port].query) != query ||
+                     int'(sync_tx_msg[port].echo) != unit_rules.seen[port] ||
+                     sync_tx_msg[port].echo_valid != unit_rules.seen_valid[port]) begin
+          fail($sformatf("%s: port %0d sync with hops %0d %s, expected hops %0d query %0d", label,
+                         port, sync_tx_msg[port].hops, query_fields(port), hops, query));
+        end
+        sent[port] = 1'b1;
+      end
+      @(negedge clk);
+    end
+    if (sent != expected) fail($sformatf("%s: syncs on %b, expected %b", label, sent, expected));
+  endtask
+
   // Test: the parent is chosen by hops from the root. A router leaves its
-  // parent for a neighbour nearer than the parent, and after its parent
-  // link has gone down it takes any neighbour nearer than itself.
+  // parent for a neighbour nearer than the parent. A router that loses its
+  // parent offers no hops, queries every link that is up, and takes the
+  // first neighbour with hops once every link has answered, whatever its
+  // hops. Neighbours answer every new query number once.
   task automatic test_hops();
     sync_msg_t message;
     int generation;
+    int query;
+    int asked [MeshPorts];
+    int order [$];
     time_t launch;
     logic [31:0] rdata;
     placement_t placed;
 
     randomize_links();
     generation = 90;
+    asked = '{default: 0};
     message = make_sync(64'd9000, 20, 128, generation);
     message.hops = 8'd3;
     @(negedge clk);
@@ -741,7 +887,8 @@ module tb_time;
                        0, generation);
     wait_cycles(10);
 
-    // As near as the parent: only the pad
+    // As near as the parent: only the pad, and an answer to the first sync
+    // on the link
     expect_pad_only(2, generation, 3, $urandom_range(0, 4) - 2);
     expect_parent(0, "sync as near as the parent");
 
@@ -756,33 +903,89 @@ module tb_time;
                        0, generation);
     wait_cycles(10);
 
-    // The parent link goes down, and a neighbour as far as we are moves
-    // only the pad
-    link_up[2] = 1'b0;
-    wait_cycles(2);
-    expect_parent(7, "parent link down");
-    expect_pad_only(3, generation, 2, $urandom_range(0, 4) - 2);
-    expect_parent(7, "sync as far as our own");
+    // From here on every sync arrives exactly on time
+    pad_step = '0;
+    query = 0;
 
-    // A nearer neighbour whose time agrees: taken without a load
-    @(negedge clk);
-    placed  = place(60, int'(clock_offset[3]), 128);
-    launch  = time_value - time_t'(int'(latency[3]) + placed.wrap + int'(pad_step[3]));
-    message = make_sync(launch, 60, 128, generation);
-    message.hops = 8'd0;
-    send_sync(3, message);
-    @(negedge clk);
-    sync_rx_valid[3] = 1'b0;
-    wait_cycles(2);
-    if (time_load) fail("load on a new parent whose time agrees");
-    check_forward(placed.phase, 128, generation, 1);
-    expect_parent(3, "nearer sync without a parent");
+    // The first sync since the link came up is answered, and a new query
+    // number once
+    asked[3] = $urandom_range(0, 15);
+    offer_exact(3, generation, 2, asked[3], 0, 0, message);
+    expect_sends(4'b1000, 2, query, "first sync on link 3");
+    offer_exact(3, generation, 3, asked[3], 0, 0, message);
+    expect_sends(4'b0000, 2, query, "same query number");
+    asked[3] = (asked[3] + $urandom_range(1, 15)) % 16;
+    offer_exact(3, generation, 2, asked[3], 0, 0, message);
+    expect_sends(4'b1000, 2, query, "new query number");
+    offer_exact(3, generation, 3, asked[3], 0, 0, message);
+    expect_sends(4'b0000, 2, query, "new query number again");
+    expect_parent(2, "syncs as far as our own");
+
+    // The parent offers no hops: we lose it and query every link
+    offer_exact(2, generation, $urandom_range(254, 255), asked[2], 0, 0, message);
+    query++;
+    expect_sends(4'b1111, 255, query, "parent without hops");
+    expect_parent(7, "parent without hops");
+
+    // An offer before the answers is not taken, and neither an echo that is
+    // not marked valid nor the echo of our last query number answers
+    offer_exact(3, generation, 4, asked[3], query, 1'b0, message);
+    expect_sends(4'b0000, 255, query, "offer before the answers");
+    offer_exact(0, generation, 255, asked[0], (query + 15) % 16, 1'b1, message);
+    expect_sends(4'b0000, 255, query, "echo of the last query number");
+    expect_parent(7, "offer before the answers");
+
+    // The answers in any order, the one on link 3 with hops. The last one,
+    // on link 1, offers none, so we only query again.
+    order = '{0, 2, 3};
+    order.shuffle();
+    foreach (order[index]) begin
+      offer_exact(order[index], generation, (order[index] == 3) ? 4 : 255, asked[order[index]],
+                  query, 1'b1, message);
+      expect_sends(4'b0000, 255, query, $sformatf("answer on link %0d", order[index]));
+    end
+    expect_parent(7, "all answers but one");
+    offer_exact(1, generation, 255, asked[1], query, 1'b1, message);
+    query++;
+    expect_sends(4'b1111, 255, query, "last answer");
+    expect_parent(7, "last answer without hops");
+
+    // The next offer is taken, with more hops than we had, and its time
+    // agrees
+    offer_exact(3, generation, 4, asked[3], query, 1'b1, message);
+    expect_sends(4'b1111, 5, query, "offer after the answers");
+    expect_parent(3, "offer after the answers");
+    placed = place(int'(message.phase), int'(clock_offset[3]), 128);
     read(AddrPhase, rdata);
     if (int'(signed'(rdata)) != placed.phase) begin
       fail($sformatf("PHASE %0d from the new parent, expected %0d", int'(signed'(rdata)),
                      placed.phase));
     end
-    link_up[2] = 1'b1;
+
+    // The parent link goes down. Link 2 goes down as well, which answers
+    // for its neighbour, and the last answer, on link 1, offers hops and is
+    // taken at once.
+    @(negedge clk);
+    link_up[3] = 1'b0;
+    query++;
+    expect_sends(4'b0111, 255, query, "parent link down");
+    offer_exact(0, generation, 255, asked[0], query, 1'b1, message);
+    expect_sends(4'b0000, 255, query, "answer on link 0");
+    @(negedge clk);
+    link_up[2] = 1'b0;
+    expect_sends(4'b0000, 255, query, "link 2 down");
+    expect_parent(7, "one answer left");
+    offer_exact(1, generation, 8, asked[1], query, 1'b1, message);
+    query++;
+    expect_sends(4'b0011, 9, query, "last answer with hops");
+    expect_parent(1, "last answer with hops");
+
+    // A neighbour nearer than the parent still takes over
+    @(negedge clk);
+    link_up = '1;
+    offer_exact(0, generation, 0, asked[0], query, 1'b1, message);
+    expect_sends(4'b1111, 1, query, "nearer neighbour");
+    expect_parent(0, "nearer neighbour");
   endtask
 
   // Test: the root floods, never loads, and adopts a newer generation
@@ -818,6 +1021,21 @@ module tb_time;
     read(AddrStatus, rdata);
     if (rdata[23:16] != 8'd9) fail($sformatf("root generation %0d, expected 9", rdata[23:16]));
 
+    // The root answers the first sync on a link and each new query number
+    // once, and takes no parent from hops
+    message = make_sync(time_value + 1000, 50, 128, 9);
+    message.hops  = 8'($urandom_range(0, 255));
+    message.query = 4'($urandom_range(0, 15));
+    offer(1, message);
+    expect_sends(4'b0010, 0, 0, "root, first sync on link 1");
+    offer(1, message);
+    expect_sends(4'b0000, 0, 0, "root, same query number");
+    message.query = message.query + 4'($urandom_range(1, 15));
+    offer(1, message);
+    expect_sends(4'b0010, 0, 0, "root, new query number");
+    read(AddrStatus, rdata);
+    if (rdata[10:8] != 3'd7) fail($sformatf("root takes parent %0d", rdata[10:8]));
+
     // A CUT write waits for the next flood: a retrain sync still carries
     // the cut of the last one
     write_ok(AddrCut, 32'd100);
@@ -825,9 +1043,10 @@ module tb_time;
     link_trained[3] = 1'b1;
     @(negedge clk);
     link_trained[3] = 1'b0;
-    if (!sync_tx_valid[3] || int'(sync_tx_msg[3].cut) != 200 || int'(sync_tx_msg[3].phase) != 0) begin
-      fail($sformatf("root sync after a retrain: valid %b cut %0d phase %0d", sync_tx_valid[3],
-                     sync_tx_msg[3].cut, sync_tx_msg[3].phase));
+    if (!sync_tx_valid[3] || int'(sync_tx_msg[3].cut) != 200 || int'(sync_tx_msg[3].phase) != 0 ||
+        !query_fields_ok(3)) begin
+      fail($sformatf("root sync after a retrain: valid %b cut %0d phase %0d %s", sync_tx_valid[3],
+                     sync_tx_msg[3].cut, sync_tx_msg[3].phase, query_fields(3)));
     end
     write_ok(AddrCommand, 32'h1);
     check_forward(0, 100, 10, 0);
@@ -1244,14 +1463,16 @@ module tb_time;
     if (quiet < 50) fail($sformatf("%s: syncs still flowing after %0d cycles", label, waited));
   endtask
 
-  // Every time, PHASE and pad against the tile clocks
-  task automatic grid_check(int root, int cut, string label);
+  // Every time, PHASE and pad against the tile clocks, leaving out the
+  // node skip
+  task automatic grid_check(int root, int cut, string label, int skip = -1);
     time_t       times[GridCount];
     logic [31:0] rdata;
     @(negedge clk);
     for (int node = 0; node < GridCount; node++) times[node] = grid_time[node];
     for (int node = 0; node < GridCount; node++) begin
       longint lead;
+      if (node == skip) continue;
       lead = longint'(times[node] - times[root]);
       if (!grid_valid[node]) fail($sformatf("%s: node %0d time not valid", label, node));
       if (lead != longint'(counter_lead(node, root, cut))) begin
@@ -1273,13 +1494,14 @@ module tb_time;
       end
     end
     for (int node = 0; node < GridCount; node++) begin
+      if (node == skip) continue;
       grid_read(node, AddrPhase, rdata);
       if (int'(signed'(rdata)) != true_phase(node, root, cut)) begin
         fail($sformatf("%s: node %0d PHASE %0d, expected %0d", label, node, int'(signed'(rdata)),
                        true_phase(node, root, cut)));
       end
     end
-    grid_tree_check(root, label);
+    grid_tree_check(root, label, skip);
   endtask
 
   // Parent of every node as a node number, -1 for none
@@ -1293,12 +1515,13 @@ module tb_time;
 
   // Every parent chain ends at the root, and no parent sits across a link
   // that is down
-  task automatic grid_tree_check(int root, string label);
+  task automatic grid_tree_check(int root, string label, int skip = -1);
     int parents[GridCount];
     grid_parents(parents);
     for (int node = 0; node < GridCount; node++) begin
       int at;
       int steps;
+      if (node == skip) continue;
       if (parents[node] >= 0 && !grid_up[node][port_to(node, parents[node])]) begin
         fail($sformatf("%s: node %0d follows node %0d across a link that is down", label, node,
                        parents[node]));
@@ -1529,6 +1752,14 @@ module tb_time;
       wait_cycles($urandom_range(2, 20));
       grid_reset[node] = 1'b0;
       wait_cycles($urandom_range(20, 100));
+
+      // Sometimes the rest of the grid settles first, each former child on
+      // a chain of parents around the reset router
+      if ($urandom_range(0, 1) != 0) begin
+        $display("%s: the grid settles while the links of node %0d are down", label, node);
+        grid_settle({label, ", links down"});
+        grid_check(root, cut, {label, ", links down"}, node);
+      end
 
       // The child's link: the reset router follows the child, never the
       // other way round
