@@ -436,6 +436,10 @@ trip on each of its links, and the second round then brings the offer
 of every neighbour. Between two losses of its parent, a router changes
 parent only while its hops fall, so only a bounded number of times.
 
+A router whose ROOT is written with 0 keeps 0 hops and no parent until
+a later flood reaches it, so software floods from the new root when it
+moves the root.
+
 For example, in a 2x2 mesh let the root be tile 2, with tiles 0 and 3
 one hop from it and tile 1 two hops away, below tile 0. The link from
 tile 0 to the root goes down for good. Tile 0 sends 255 hops to tile 1,
