@@ -600,5 +600,5 @@ README's known-issues list carries it.
        that offers hops, even with more hops than it had. Among routers
        with a parent, hops still fall along every chain of parents
        (:doc:`time`, Parents and hops).
-     - time tests ``stays_down`` and ``query`` (both builds); mesh test
+     - time tests ``stays_down`` and ``hops`` (both builds); mesh test
        ``time_drift`` with ``+parent_stays_down`` (2x2)

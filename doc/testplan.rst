@@ -954,8 +954,10 @@ the pad steps, follow each sync with eight idle words and can be
 retrained.
 The expected values come from ``tb_time_model``, written from the time
 base specification: window placement, arrival time, generation order,
-pad requests, and a commit model that steps each cycle through arm,
-commit, drain and release with the head events of that cycle.
+pad requests, a model of the parent and query rules that a monitor
+steps with every sync taken and sent, and a commit model that steps each
+cycle through arm, commit, drain and release with the head events of
+that cycle.
 
 .. list-table::
    :header-rows: 1
@@ -969,10 +971,14 @@ commit, drain and release with the head events of that cycle.
        cycles after the arrival with t + L + x + s + 3, PHASE and STATUS
        follow, the pad request is the sign of x + s, syncs are forwarded
        on every up link with the time of the cycle the link takes them
-       and the sender's hops plus one (at most 255). Same-generation
-       syncs on other links from routers no nearer the root than the
-       parent, and stale syncs, move only the pad, and one of our
-       generation one or two cycles off is answered on its link.
+       and the sender's hops plus one, or 255 and no parent after a
+       sync with 254 or 255 hops. Same-generation syncs on other links
+       from routers no nearer the root than the parent, and stale syncs,
+       move only the pad, and one of our generation one or two cycles
+       off is answered on its link. Every sync the unit sends carries
+       its query number and, per link, the echo that the rules model
+       gives, and a new query number or the first sync since a link
+       came up is answered.
      - DR-11, R2-3
    * - ``rederive``
      - syncs from the parent of our generation: a moved time reloads, a
@@ -980,15 +986,21 @@ commit, drain and release with the head events of that cycle.
        load, an unchanged one moves only the pad, all without a new
        generation; a retrain of the parent link sends a fresh sync and a
        new clock offset is taken; after the parent link goes down STATUS
-       shows no parent and its syncs move only the pad
+       shows no parent, 255 hops go out on the other links, and the
+       parent's syncs move only the pad
      - retrain rule
    * - ``hops``
-     - parent choice by hops: a sync as near as the parent moves only
-       the pad, one nearer than the parent becomes the parent and loads
-       the time, and after the parent link goes down a sync as far as
-       our own moves only the pad while a nearer one whose time agrees
-       becomes the parent without a load, with its φ and our new hops
-       forwarded
+     - parent choice by hops and queries: a sync as near as the parent
+       moves only the pad, one nearer than the parent becomes the parent
+       and loads the time, and a changed query number is answered once.
+       A parent's sync with no hops makes the unit send 255 hops and a
+       new query on every link. An offer sent before the last answer is
+       not taken, an echo marked invalid or of the previous query number
+       is no answer, a link that goes down counts as one, and the last
+       answer starts a second query, after which the next offer is taken
+       with more hops than before (5 where it had 2). A last answer that
+       offers hops is taken at once, and a nearer neighbour still takes
+       over afterwards.
      - parents and hops
    * - ``drift``
      - a flood over the grid from a random root with a random cut, then
@@ -1017,12 +1029,25 @@ commit, drain and release with the head events of that cycle.
        and of the reset tile converge. The first of three episodes puts
        the root in a corner and resets the tile next to it along an
        edge, so the child in the far corner has no other neighbour
-       nearer the root.
+       nearer the root. Some episodes settle the grid while the reset
+       tile's links are still down, and every other tile must then have
+       a chain of parents to the root.
      - reset of one tile, parents and hops
+   * - ``stays_down``
+     - a flood from a root on a corner or an edge of the grid, then four
+       times the link between the root and a neighbour goes down for
+       good (alternately a neighbour with and without children). The
+       grid must settle with every chain of parents ending at the root
+       over live links and the ``drift`` checks holding, then the
+       neighbour drifts twice by more than half a cycle (the first
+       moving its counter) and a tile below it drifts once, each with
+       the same checks. The link comes back at the end of each episode.
+     - parents and hops, time base target
    * - ``root``
      - CUT limits, flood refused off the root, ROOT and COMMAND floods
        with phase 0 and the root's cut, no load at the root, a newer
-       generation adopted, and a retrain sync between a CUT write and
+       generation adopted, queries answered with no parent taken, and
+       a retrain sync between a CUT write and
        the next flood carrying the cut of the last flood
      - flood rules
    * - ``load``
