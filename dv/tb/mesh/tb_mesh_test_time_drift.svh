@@ -1,5 +1,6 @@
 // Time base after a tile clock drifts past half a cycle and its links retrain,
-// and with +parent_down after the tile's parent link has been down and back
+// with +parent_down after the tile's parent link has been down and back, and
+// with +parent_stays_down while the tile's link to the root stays down
 
 class time_drift_test extends time_base_test;
   localparam int DriftLimit = 32;
@@ -12,6 +13,8 @@ class time_drift_test extends time_base_test;
   int settle = 800;
   bit busy;
   bit parent_down;
+  bit parent_stays_down;
+  int down_port = -1;
   int rates[$];
   int amounts[$];
   int redraws;
@@ -33,7 +36,10 @@ class time_drift_test extends time_base_test;
     // Software waits DRAIN after the link-down before it clears the masks,
     // and DRAIN follows TIMEOUT, so a short TIMEOUT keeps that wait short
     parent_down = $test$plusargs("parent_down");
-    if (parent_down) begin
+    parent_stays_down = $test$plusargs("parent_stays_down");
+    if (parent_down && parent_stays_down)
+      $fatal(1, "+parent_down and +parent_stays_down exclude each other");
+    if (parent_down || parent_stays_down) begin
       episodes = 2;
       timeout_cycles = 2000;
     end
@@ -56,12 +62,22 @@ class time_drift_test extends time_base_test;
     setup_model();
     root = $urandom % tiles;
     if ($value$plusargs("root=%d", value)) root = value;
-    do drift_tile = $urandom % tiles; while (drift_tile == root);
+    do drift_tile = $urandom % tiles;
+    while (drift_tile == root || (parent_stays_down && port_toward(drift_tile, root) < 0));
     if ($value$plusargs("drift_tile=%d", value)) drift_tile = value;
     if (!map.tile_alive(root) || !map.tile_alive(drift_tile) || root == drift_tile)
       $fatal(1, "root %0d and drifting tile %0d must be two live tiles", root, drift_tile);
+    if (parent_stays_down) begin
+      down_port = port_toward(drift_tile, root);
+      if (down_port < 0)
+        $fatal(1, "tile %0d has no live link to the root %0d", drift_tile, root);
+    end
     time_model.root = root;
-    measure_distances();
+
+    // With +parent_stays_down the phases keep clear of the cut for the
+    // longer paths around the link that goes down, which cover the shorter
+    // ones before it
+    measure_live_distances();
 
     // Rate and direction of every episode, 1 or 2 ps a cycle unless +drift_rate says
     for (int e = 0; e < episodes; e++) begin
@@ -69,7 +85,7 @@ class time_drift_test extends time_base_test;
       rates.push_back(rate);
       amounts.push_back(((rate > 0) ? 1 : -1) * ((steps * Period + 63) / 64));
     end
-    if (parent_down) aim_drifts();
+    if (parent_down || parent_stays_down) aim_drifts();
 
     // The cut stays at 128, so tile phases that come near it before or after
     // a drift are drawn again. The bound on counters holds only for phases
@@ -80,14 +96,49 @@ class time_drift_test extends time_base_test;
       for (int t = 0; t < tiles; t++) clock_phase[t] = mix(seed + 100 + redraws, t) % Period;
       for (int t = 0; t < tiles; t++)
         time_model.clock_edge[t] = (clock_phase[t] + 1 + Period / 2) % Period;
-      if (parent_down) aim_drifts();
+      if (parent_down || parent_stays_down) aim_drifts();
     end
+    measure_distances();
     $display("time_drift: root %0d, tile %0d drifts in %0d episodes of %0d code steps, clock phases drawn %0d more times",
              root, drift_tile, episodes, steps, redraws);
   endfunction
 
-  // With +parent_down every episode has the first one's rate and moves the
-  // tile's edge away from the root's, so its phase crosses the cut each time
+  // Port of a tile whose live link leads to another, or -1
+  function int port_toward(int tile, int other);
+    for (int port = 0; port < MeshPorts; port++)
+      if (map.neighbour(tile, port) == other && map.link_alive(tile, port)) return port;
+    return -1;
+  endfunction
+
+  // A link in use, neither dead in the map nor taken down by the test
+  function bit link_live(int tile, int port);
+    int next = map.neighbour(tile, port);
+    if (next < 0 || !map.link_alive(tile, port)) return 0;
+    if (down_port < 0) return 1;
+    return !((tile == drift_tile && port == down_port) ||
+             (next == drift_tile && (port ^ 2) == down_port));
+  endfunction
+
+  // Hops from the root over the links in use
+  function void measure_live_distances();
+    int queue[$];
+    foreach (time_model.distance[t]) time_model.distance[t] = -1;
+    time_model.distance[root] = 0;
+    queue.push_back(root);
+    while (queue.size() > 0) begin
+      int here = queue.pop_front();
+      for (int port = 0; port < MeshPorts; port++) begin
+        int next = map.neighbour(here, port);
+        if (!link_live(here, port) || time_model.distance[next] >= 0) continue;
+        time_model.distance[next] = time_model.distance[here] + 1;
+        queue.push_back(next);
+      end
+    end
+  endfunction
+
+  // With +parent_down or +parent_stays_down every episode has the first
+  // one's rate and moves the tile's edge away from the root's, so its phase
+  // crosses the cut each time
   function void aim_drifts();
     int offset = 0;
     int size = (rates[0] < 0) ? -rates[0] : rates[0];
@@ -139,6 +190,7 @@ class time_drift_test extends time_base_test;
     longint seen;
     sample_window(window, "after sync", seen);
     if (parent_down) parent_link_down();
+    if (parent_stays_down) root_link_down();
     for (int e = 0; e < episodes; e++) drift_episode(e);
     done = 1;
     stop_traffic = 1;
@@ -235,6 +287,59 @@ class time_drift_test extends time_base_test;
     sample_window(window, "after the parent link came back", seen);
   endtask
 
+  // The drifting tile's link to the root, taken down by its enable at the
+  // tile's end and left down. No flood follows, so the tile's time from
+  // then on can only come through its other links.
+  task root_link_down();
+    reg_data_t status;
+    reg_data_t root_status;
+    longint    down_at;
+    longint    seen;
+    bit        none[int];
+
+    read_register(root, RegTimeStatus, root_status);
+    read_register(drift_tile, RegTimeStatus, status);
+    $display("cycle %0d: link %0d %s to the root taken down for good, tile %0d STATUS %h", cycle,
+             drift_tile, port_name(down_port), drift_tile, status);
+    write_register(drift_tile, link_register(down_port, 0), 32'h0);
+    down_at = cycle;
+    wait_link(drift_tile, down_port, 0);
+    wait_link(root, down_port ^ 2, 0);
+    measure_live_distances();
+    read_register(drift_tile, RegTimeStatus, status);
+    $display("cycle %0d: both ends down, tile %0d STATUS %h, %0d hops from the root now", cycle,
+             drift_tile, status, time_model.distance[drift_tile]);
+    if (!status[TimeStatusValid] || status[23:16] != root_status[23:16])
+      fail($sformatf("tile %0d lost its time or generation with its root link down, STATUS %h",
+                     drift_tile, status));
+    sample_window(window, "with the root link down", seen);
+
+    // Masks cleared a drain interval after the link-down. Each end keeps
+    // its enable, so the tile's end stays disabled and the link down.
+    if (int'(cycle - down_at) < drain_interval())
+      wait_cycles(drain_interval() - int'(cycle - down_at));
+    write_register(root, link_register(down_port ^ 2, 0), 32'h5);
+    write_register(drift_tile, link_register(down_port, 0), 32'h4);
+    $display("cycle %0d: masks of link %0d %s cleared, %0d cycles after the link-down", cycle,
+             drift_tile, port_name(down_port), cycle - down_at);
+    expect_root_link_down("after the masks were cleared");
+
+    check_phases_within(0, none);
+  endtask
+
+  // Both ends of the link taken down still read down
+  task expect_root_link_down(string when);
+    for (int side = 0; side < 2; side++) begin
+      int        at = side ? root : drift_tile;
+      int        at_port = side ? (down_port ^ 2) : down_port;
+      reg_data_t link_status;
+      read_register(at, link_register(at_port, 3), link_status);
+      if (!link_status[2])
+        fail($sformatf("tile %0d %s: STATUS %h %s, the link should be down", at,
+                       port_name(at_port), link_status, when));
+    end
+  endtask
+
   // Link STATUS polled until the end reads down, or up and not training
   task wait_link(int tile, int port, bit up);
     reg_data_t status;
@@ -269,7 +374,7 @@ class time_drift_test extends time_base_test;
     flagged_at.delete();
     for (int port = 0; port < MeshPorts; port++) begin
       int next = map.neighbour(drift_tile, port);
-      if (next < 0 || !map.link_alive(drift_tile, port)) continue;
+      if (!link_live(drift_tile, port)) continue;
       for (int side = 0; side < 2; side++) begin
         end_tile.push_back(side ? next : drift_tile);
         end_port.push_back(side ? (port ^ 2) : port);
@@ -312,7 +417,7 @@ class time_drift_test extends time_base_test;
     // A link's offset and the fresh sync carry the phase from the start of
     // its retrain, a few cycles after the flag, so later moves widen the bound
     for (int port = 0; port < MeshPorts; port++) begin
-      if (map.neighbour(drift_tile, port) < 0 || !map.link_alive(drift_tile, port)) continue;
+      if (!link_live(drift_tile, port)) continue;
       if (!flagged_at.exists(port)) begin
         fail($sformatf("episode %0d: no code of link %0d %s passed half a cycle", episode,
                        drift_tile, port_name(port)));
@@ -335,6 +440,12 @@ class time_drift_test extends time_base_test;
       if (value[10:8] >= MeshPorts)
         fail($sformatf("tile %0d: STATUS parent %0d after drift episode %0d, expected a port",
                        drift_tile, value[10:8], episode));
+    end
+    if (parent_stays_down) begin
+      read_register(drift_tile, RegTimeStatus, value);
+      $display("cycle %0d: tile %0d STATUS %h after drift episode %0d", cycle, drift_tile, value,
+               episode);
+      expect_root_link_down($sformatf("after drift episode %0d", episode));
     end
 
     // The drifting tile and the routers below it on the flood tree
