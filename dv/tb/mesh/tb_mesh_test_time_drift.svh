@@ -197,9 +197,10 @@ class time_drift_test extends time_base_test;
   endtask
 
   // The drifting tile's parent link, taken down by its enable at the tile's
-  // end and enabled again. The tile keeps its time meanwhile, and the next
-  // sync of its generation from a router nearer the root gives it a parent
-  // again. The fresh sync after the training is one such sync.
+  // end and enabled again. The tile keeps its time meanwhile and may take a
+  // parent over another link once its neighbours have answered. After the
+  // training it has a parent nearer the root, the old one, whose fresh sync
+  // offers fewer hops, or one it took meanwhile.
   task parent_link_down();
     reg_data_t status;
     reg_data_t root_status;
@@ -229,9 +230,11 @@ class time_drift_test extends time_base_test;
     wait_link(upper, parent ^ 2, 0);
     read_register(drift_tile, RegTimeStatus, status);
     $display("cycle %0d: both ends down, tile %0d STATUS %h", cycle, drift_tile, status);
-    if (status[10:8] != 3'd7)
-      fail($sformatf("tile %0d: STATUS parent %0d with its parent link down, expected 7",
-                     drift_tile, status[10:8]));
+    found = int'(status[10:8]);
+    if (found == parent || (found >= MeshPorts && found != 7) ||
+        (found < MeshPorts && !map.link_alive(drift_tile, found)))
+      fail($sformatf("tile %0d: STATUS parent %0d with its parent link down, expected 7 or a live port",
+                     drift_tile, found));
     if (!status[TimeStatusValid] || status[23:16] != root_status[23:16])
       fail($sformatf("tile %0d lost its time or generation with its parent link down, STATUS %h",
                      drift_tile, status));
@@ -250,15 +253,13 @@ class time_drift_test extends time_base_test;
       read_register(drift_tile, RegTimeStatus, status);
       found = int'(status[10:8]);
       waited += 8;
-    end while (found >= MeshPorts && waited < 2000);
+    end while (!nearer_parent(found) && waited < 2000);
     $display("cycle %0d: tile %0d STATUS %h, parent %0d (%s before the link-down)", cycle,
              drift_tile, status, found, port_name(parent));
     if (found >= MeshPorts)
       fail($sformatf("tile %0d: STATUS parent %0d %0d cycles after its parent link came back, expected a port",
                      drift_tile, found, waited));
-    else if (map.neighbour(drift_tile, found) < 0 ||
-             time_model.distance[map.neighbour(drift_tile, found)] >=
-             time_model.distance[drift_tile])
+    else if (!nearer_parent(found))
       fail($sformatf("tile %0d took port %s as its parent, which is not nearer the root",
                      drift_tile, port_name(found)));
     if (status[23:16] != root_status[23:16])
@@ -286,6 +287,11 @@ class time_drift_test extends time_base_test;
     check_phases_within(0, none);
     sample_window(window, "after the parent link came back", seen);
   endtask
+
+  function bit nearer_parent(int port);
+    int next = (port < MeshPorts) ? map.neighbour(drift_tile, port) : -1;
+    return next >= 0 && time_model.distance[next] < time_model.distance[drift_tile];
+  endfunction
 
   // The drifting tile's link to the root, taken down by its enable at the
   // tile's end and left down. No flood follows, so the tile's time from
@@ -323,8 +329,22 @@ class time_drift_test extends time_base_test;
     $display("cycle %0d: masks of link %0d %s cleared, %0d cycles after the link-down", cycle,
              drift_tile, port_name(down_port), cycle - down_at);
     expect_root_link_down("after the masks were cleared");
+    expect_new_parent("after the masks were cleared");
 
     check_phases_within(0, none);
+  endtask
+
+  // Once its neighbours have answered, the tile takes one that offers hops
+  // as its parent, over a link that is still up
+  task expect_new_parent(string when);
+    reg_data_t status;
+    int        parent;
+    read_register(drift_tile, RegTimeStatus, status);
+    parent = int'(status[10:8]);
+    $display("cycle %0d: tile %0d STATUS %h %s", cycle, drift_tile, status, when);
+    if (parent >= MeshPorts || !link_live(drift_tile, parent))
+      fail($sformatf("tile %0d: STATUS parent %0d %s, expected a port whose link is up",
+                     drift_tile, parent, when));
   endtask
 
   // Both ends of the link taken down still read down
@@ -442,9 +462,7 @@ class time_drift_test extends time_base_test;
                        drift_tile, value[10:8], episode));
     end
     if (parent_stays_down) begin
-      read_register(drift_tile, RegTimeStatus, value);
-      $display("cycle %0d: tile %0d STATUS %h after drift episode %0d", cycle, drift_tile, value,
-               episode);
+      expect_new_parent($sformatf("after drift episode %0d", episode));
       expect_root_link_down($sformatf("after drift episode %0d", episode));
     end
 
