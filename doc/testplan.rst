@@ -564,9 +564,15 @@ Mesh tests
        phase error, two code steps and eight cycles of the move of the
        cut are drawn again. With ``+parent_down`` the moving tile's
        parent link is first taken down by CONTROL.enable and brought
-       back, STATUS must show parent 7 while it is down and a parent
-       nearer the root within 2,000 cycles of its return, and two moves
-       away from the root's edge follow.
+       back, STATUS must show parent 7 or another live port while it is
+       down and a parent nearer the root within 2,000 cycles of its
+       return, and two moves away from the root's edge follow. With
+       ``+parent_stays_down`` the moving tile is a neighbour of the root
+       whose link to the root is taken down for good with no new flood,
+       the counters and PHASE (with hops around the dead link) are
+       checked, and two moves away from the root's edge follow, after
+       each of which STATUS must show a parent over a live link and both
+       ends of the dead link must still read down.
      - Retrain and Parents and hops (:doc:`time`), Drift (:doc:`link`),
        time-base target
      - see the runs table

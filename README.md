@@ -124,7 +124,11 @@ clock and path bound. After that, RESERVE refuses 0 on every request and
 response VC, a sync carries the sender's hops from the root so that a
 router whose parent link went down takes a parent again, and the TAP
 answers a capture at the first edge after the synchronized acknowledge
-again, from a core-side answer that the core reset cannot change. The misses against the requirements' figures are in the known
+again, from a core-side answer that the core reset cannot change. Since
+then a router that loses its parent queries its neighbours and, once all
+have answered, takes any neighbour that offers hops, so it follows every
+retrain while its old parent link stays down, and the TAP's live copy of
+the core reset is an `lny_sync` again, which brings out its first stage. The misses against the requirements' figures are in the known
 issues below.
 
 The requirements' commands were run as typed on a fresh clone of the
@@ -170,7 +174,9 @@ builds. At the mesh level it runs:
   near the training step time-outs (`link_repair`), one tile's clock
   drifting 34 code steps in one or three episodes with every counter and
   PHASE checked after its retrains (`time_drift`), also after its parent
-  link has gone down and come back (`time_drift +parent_down`),
+  link has gone down and come back (`time_drift +parent_down`) and
+  after a root neighbour's link to the root has gone down for good
+  (`time_drift +parent_stays_down`),
   reservations of one with INJECT_SHARED to match while the target SRAM
   stalls (`inject_share`), and reservations of 0 tried on the adaptive
   response VCs, which must be refused, under heavy traffic in both builds
@@ -228,7 +234,7 @@ ports are timed from a clock with the tile's expected insertion delay.
 | core reset of one tile in mid-schedule, 8x8 small mesh, a phase per tile | passes: flows that avoid the tile exact, scoreboard clean, an access in the first cycle after reset | fails with 4,000 and with 12,000 flits (570 and 1,305 s): the testbench's scheduled input-order check fires behind a flit that the guard dropped at a dead primary port (see known issues). Both counts passed on the RTL before the link's link-down-cycle fix, before the order check was added | `make test TEST=mesh RUNS=long` (`sched_reset`, seed 44, `known` entries) |
 | the requirements' 8x8 command, three dead tiles and two dead links | passes | 3,050 transactions on 61 tiles with the scoreboard and memory check clean (9,695 beats), 7,487 cycles; 1,986 s as typed on a fresh clone (782 s build, 1,203 s run) on five cores of a loaded machine | `make test BUILD=small MESH=8x8 FAULTS=tests/maps/dead3_link2.map SEED=11` |
 | largest counter difference, 2x2 mesh, after sync and after a retrain | at most one cycle | one cycle | `make test TEST=mesh` (test `time_sync`) |
-| counters and PHASE after one tile's clock drifts 34 code steps and its links make their drift retrains, 2x2 large mesh, a phase per tile | at most one cycle apart, PHASE within its bound | one cycle and PHASE within its bound after sync and after every episode, on seeds 2 and 4 (one episode) and 12 (three episodes, the third moving back), and on seeds 13 to 15 and 101 to 106 (two with AXI traffic) run once each. With the tile's parent link taken down and brought back first, then two drifts: one cycle and PHASE within its bound on seeds 6, 8, 18 and 33 (CI) and 40 to 51 (run once each), all of which failed before a router took a parent again after a link-down | `make test TEST=mesh` (test `time_drift`) |
+| counters and PHASE after one tile's clock drifts 34 code steps and its links make their drift retrains, 2x2 large mesh, a phase per tile | at most one cycle apart, PHASE within its bound | one cycle and PHASE within its bound after sync and after every episode, on seeds 2 and 4 (one episode) and 12 (three episodes, the third moving back), and on seeds 13 to 15 and 101 to 106 (two with AXI traffic) run once each. With the tile's parent link taken down and brought back first, then two drifts: one cycle and PHASE within its bound on seeds 6, 8, 18 and 33 (CI) and 40 to 51 (run once each), all of which failed before a router took a parent again after a link-down. With a root neighbour's link to the root down for good and no new flood, then two drifts of that neighbour: one cycle and PHASE within its bound on seeds 1, 5, 6 and 7 (CI) and 2 to 4 and 8 (run once each), all eight of which failed before a router that lost its parent queried its neighbours | `make test TEST=mesh` (test `time_drift`) |
 | largest counter difference, 8x8 small mesh with a random clock phase per tile, after sync and after a forced retrain of inner link 9 E | at most one cycle | one cycle over 64,000 samples in 1,000 cycles, both times, on seeds 31 and 32, and over 61,000 samples on seed 33 with `dead3.map` | `make test TEST=mesh RUNS=long` (`time_sync`, seeds 31 to 33) |
 | largest counter difference, 8x8 small mesh, a random clock phase per tile on seeds 71 to 75 and tile clocks 1/64 cycle apart on seed 76, after sync and after a forced retrain of inner link 9 E | at most one cycle | one cycle after sync and after the retrain on all six runs (513 to 630 s each) | `make test TEST=mesh RUNS=long` (`time_sync`, seeds 71 to 76) |
 | largest counter difference, 8x8 small mesh, after one tile's reset in mid-flood | at most one cycle | one cycle on seed 34 (tile 20 reset); seeds 64 and 65 gave one cycle on earlier RTL and were not run again | `make test TEST=mesh RUNS=long` (`time_reset`, seed 34) |
@@ -310,10 +316,12 @@ ports are timed from a clock with the tile's expected insertion delay.
 | the mesh drift test only lengthens the flight | the wire model takes no negative delay, so the mesh never drives the drift monitor's negative direction. The link bench's `drift` test moves the two ends' codes in opposite directions |
 | only the request escape VC returns its ejection credits early | the NI's other best-effort VCs keep the six-cycle credit loop with four flits each, so one VC carries at most four flits in six cycles into the NI. The small build has one adaptive VC per class, so unordered requests of many AWIDs to one tile may be held below the full rate that `doc/ni.rst` (Write rate) gives. Reasoned, not measured |
 | at a pad of 0 the link announces more early flits than arrive | the early valid now comes from RX state, so idle and control words (VC 7, which the slot unit ignores) and flit words that then fail their sequence check are announced too. An announced flit that does not arrive costs best effort at most one cycle on one output, as a CRC failure already did. |
-| a router whose parent link stays down may follow no retrain until the next flood | a router whose parent link goes down takes a parent again only from a neighbour with fewer hops from the root (`doc/time.rst`, Parents and hops), so that no two routers can recompute from each other. If the link stays down and no other neighbour is nearer the root (a tile in the root's row or column whose only nearer neighbour was its parent), the router and the routers below it keep their times but follow no retrain until the next flood. Software floods again after a link has gone down for good, as it rebuilds the tables then anyway |
+| a lost query or answer delays a router's new parent until the link trains | a router that has lost its parent takes a new one only after every neighbour has answered its query (`doc/time.rst`, Parents and hops). A sync whose CRC fails is lost, and nothing sends a lost query or answer again until that link next trains, so until then the router and the routers below it follow no retrain. Reasoned from the RTL, not run. The 4-bit query number wraps after eight losses of a parent, so a stale answer could pass for a fresh one only if one link lost every sync of eight losses in a row |
+| a router may take a parent whose own branch is losing its parent | a router whose answers are in takes the first offer, which can come from a neighbour that is about to lose its parent in turn; it then loses that parent too and queries again. No chain of parents can close, but the number of rounds after several links go down at once is not bounded by the argument in `doc/time.rst`. Reasoned, not run |
+| a former root keeps 0 hops until the next flood | a router whose ROOT is written with 0 keeps 0 hops and no parent, so neighbours may take it as parent until a flood from the new root reaches it (`doc/time.rst`). Software floods from the new root when it moves the root. No test clears ROOT |
 | answer syncs between two pads at their limits | a router answers a sync of its generation that is one or two cycles off, so that the other direction of the link is measured. Two pads both at their ends with counters one or two cycles apart could trade syncs for ever. Reasoned from the RTL, not run, and it needs an already inconsistent state |
 | a retrain started just after a repair can fail again | a CONTROL retrain written within about four cycles of wires being repaired can count a word that crossed the stuck wires and fail with reason 1, as `doc/link.rst` allows. The link bench waits 16 cycles before its write |
-| the TAP's reset structure is not proved | a zero-delay simulation cannot show the race between the core reset and TCK. The structure (every TCK flop but the request flop sees the core reset through one synchronized copy, the core side holds each answer in flops without reset, and a capture also waits while the first stage of the reset's synchronizer shows a reset) is held by concurrent assertions and a reading of the RTL (`doc/testplan_tap.rst`); the TAP proof covers the controller only. The capture logic reads that first stage, which has had a full TCK cycle to settle, and a clock-crossing checker would flag it. A reset that starts at the core edge that loads an answer can leave those flops mixed, but it clears the acknowledge at the same edge, so that access is never answered OK. Reasoned, not run |
+| the TAP's reset structure is not proved | a zero-delay simulation cannot show the race between the core reset and TCK. The structure (every TCK flop but the request flop sees the core reset through one synchronized copy, the core side holds each answer in flops without reset, and a capture also waits while the first stage of the reset's synchronizer, which `lny_sync` brings out, shows a reset) is held by concurrent assertions and a reading of the RTL (`doc/testplan_tap.rst`); the TAP proof covers the controller only. The capture logic reads that first stage, which has had a full TCK cycle to settle, and a clock-crossing checker would flag it. A reset that starts at the core edge that loads an answer can leave those flops mixed, but it clears the acknowledge at the same edge, so that access is never answered OK. Reasoned, not run |
 | the scheduled mesh tests break the bring-up rule on INJECT_SHARED | `sched_base` writes RESERVE of the scheduled VC (4 to 15) and leaves INJECT_SHARED at its reset value, so the NI, which now counts every VC's RESERVE, may hold up to 12 + RESERVE + 50 flits in a 64-flit local input. The input buffer's and the NI's assertions would stop such a run, and none has. Writing INJECT_SHARED to match changed the traffic's timing so that `sched_commit` (seed 43) had no scheduled flit in flight at the commit, and that change was taken back. The tests still have to follow the rule |
 | the reservation floor rests on reasoning | RESERVE refuses 0 on every request and response VC because a VC that moves only on the shared pools can wait for slots that packets waiting on it hold (`doc/router.rst`, Buffer and credits). That at least one reserved flit per VC is enough, and that the scheduled VC may be 0, is argued there, not proved, and the mesh runs try only the settings of `reserve_low` and the saturation knob |
 | the NI bench still drives reservations of 0 | its `inject_share` test gives the NI 0 on the request VCs, a setting the switch now refuses. The test checks the NI's own accounting and was left as it is |
