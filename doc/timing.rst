@@ -1302,8 +1302,8 @@ meets the clock.
      - worst slack (ps)
      - worst path
    * - ``lny_link``
-     - 36,003
-     - +43.2
+     - 36,043
+     - +48.2
      - crossing FIFO entry to the ``rx_early_flit_o`` port (within the
        318.8 ps its output budget leaves)
    * - ``lny_meso``
@@ -1323,23 +1323,21 @@ meets the clock.
      - +492.9
      - ``u_regs.shared_q`` (INJECT_SHARED) into the write tags
    * - ``lny_time``
-     - 6,993
-     - +279.0
-     - ``u_regs.commit_time_q`` through the register write check and the
-       flood into ``u_sync.generation_q``
+     - 7,333
+     - +312.3
+     - the ``sync_rx_msg_i`` port into ``u_sync.held_q``
    * - ``lny_cfg``
      - 34,253
      - +342.1
      - the error log's ``capture_valid_q`` to ``place_sequence_q``
    * - ``lny_router`` (large)
-     - 580,396
-     - +16.8
-     - a link pad's ``length_q`` through the pad step into the sync
-       holding register's expected arrival (``u_time.u_sync.held_q``)
-   * - ``lny_router`` (small)
-     - 344,998
-     - +70.9
+     - 582,307
+     - +71.6
      - crossing FIFO entry to ``u_tdm.claim_single_q``
+   * - ``lny_router`` (small)
+     - 345,092
+     - +95.5
+     - crossing FIFO entry to ``u_tdm.claim_empty_q``
 
 The switch's figure moves by about 250 ps with small changes. The RTL
 before the reservation floor gave +0.3 ps, because synthesis left the

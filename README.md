@@ -249,15 +249,15 @@ ports are timed from a clock with the tile's expected insertion delay.
 | OpenOCD bring-up command on a four-router chain | works as typed | `tap_mesh` (TCK at half the core clock): four IDCODEs read, router 2's shadow bank holds the file's table, all four routers commit at 0x9C40, the session taking 8,903 TCK cycles (12,935 before redundant scans left the Tcl procedures). At a 50 MHz TCK against 384 MHz tiles (small build, row 0 clocked) the fixed 0x9C40 commit is taken again: 5,151 TCK cycles with no WAIT answer, router 3 armed at time 0x9B81 and all four routers committing at 0x9C40 (123 s). The timed long entry follows `doc/tap.rst` (flood, read TIME, commit at a later T): its session took 5,483 TCK cycles and all four routers flipped at T in the same cycle (516 s). The two 48 MHz long entries, the large timed entry and `make tap` as typed were not run on the current code | `make test TEST=tap_mesh`, `make test TEST=tap_mesh RUNS=long BUILD=small` |
 | link retry model | no error | no error, 901,705 states, 266 s on four threads of a loaded machine | `make model` |
 | table-commit model | no error | no error, 1,356,786 states, 30 s on four threads (loaded) | `make model` |
-| worst slack, `lny_link` large | 0 or better at 384 MHz | +43.2 ps (36,003 cells), from a crossing FIFO entry to the `rx_early_flit_o` port, whose output budget leaves 318.8 ps of the 1,100 ps crossing bound | `make synth SYNTH_TOP=lny_link BUILD=large` |
+| worst slack, `lny_link` large | 0 or better at 384 MHz | +48.2 ps (36,043 cells), from a crossing FIFO entry to the `rx_early_flit_o` port, whose output budget leaves 318.8 ps of the 1,100 ps crossing bound | `make synth SYNTH_TOP=lny_link BUILD=large` |
 | worst slack, `lny_meso` large | 0 or better at 384 MHz | +161.4 ps (14,713 cells), from the FIFO's entries to the `read_wires_o` port under the 1,100 ps crossing bound | `make synth SYNTH_TOP=lny_meso BUILD=large` |
 | worst slack, `lny_switch` large, with the slot unit | 0 or better at 384 MHz | +224.9 ps (236,902 cells), between two inputs' `request_moved_q` in the allocate stage. The RTL before the reservation floor gave +0.3 ps, and a first form of the floor that is logically the same gave -41.1 ps, so this figure moves by about 250 ps with small changes (see known issues) | `make synth SYNTH_TOP=lny_switch BUILD=large` |
 | worst slack, `lny_ni` large | 0 or better at 384 MHz | +492.9 ps (168,897 cells), from the INJECT_SHARED register into the write tags | `make synth SYNTH_TOP=lny_ni BUILD=large` |
-| worst slack, `lny_time` large | 0 or better at 384 MHz | +279.0 ps (6,993 cells), from the commit time register through the register write check and the flood into the sync generation | `make synth SYNTH_TOP=lny_time BUILD=large` |
+| worst slack, `lny_time` large | 0 or better at 384 MHz | +312.3 ps (7,333 cells), from the `sync_rx_msg_i` port into a sync holding register | `make synth SYNTH_TOP=lny_time BUILD=large` |
 | worst slack, `lny_tdm` large | 0 or better at 384 MHz | +596.4 ps (30,706 cells), from the `sched_delivered_i` port into a counter register | `make synth SYNTH_TOP=lny_tdm BUILD=large` |
 | worst slack, `lny_cfg` large | 0 or better at 384 MHz | +342.1 ps (34,253 cells), in the error log's sequence | `make synth SYNTH_TOP=lny_cfg BUILD=large` |
-| worst slack, `lny_router` large, whole tile | 0 or better at 384 MHz | +16.8 ps (580,396 cells), from a link pad's length register into the sync holding register's expected arrival | `make synth SYNTH_TOP=lny_router BUILD=large` |
-| worst slack, `lny_router` small, whole tile | 0 or better at 384 MHz | +70.9 ps (344,998 cells), from a crossing FIFO entry into the slot unit's claim | `make synth SYNTH_TOP=lny_router BUILD=small` |
+| worst slack, `lny_router` large, whole tile | 0 or better at 384 MHz | +71.6 ps (582,307 cells), from a crossing FIFO entry into the slot unit's claim | `make synth SYNTH_TOP=lny_router BUILD=large` |
+| worst slack, `lny_router` small, whole tile | 0 or better at 384 MHz | +95.5 ps (345,092 cells), from a crossing FIFO entry into the slot unit's claim | `make synth SYNTH_TOP=lny_router BUILD=small` |
 | layout of the small router whole and of `lny_link`, `lny_meso`, `lny_switch` (with the slot unit), `lny_ni`, `lny_time` and `lny_cfg` (large) on ASAP7 | setup 0 or better at 384 MHz at the slow corner, hold clean at the fast corner, TCK at 50 MHz, DRC clean | all seven pass on the final RTL. Setup +112.7, +12.0, +121.2, +338.6, +728.9, +539.8 and +955.1 ps at WC; hold +14.1, +20.0, +21.6, +26.8, +14.7, +30.5 and +22.0 ps at BC; TCK +2,084.9 ps (small router) and +1,824.3 ps (`lny_cfg`) of setup at WC; 0 DRC violations and 0 unrouted nets each. The small router has 395,321 cells, 45 register files in rows, 37.4 % utilization, 8,678 hold buffers and 8,080 tie cells, and 226.4 ps of routed core-clock skew at WC. The crossing, timed with propagated clocks against 37/64 cycle, keeps +328.3 ps at WC in the small router, +362.1 ps in `lny_link` and +402.8 ps in `lny_meso` (`doc/timing.rst`, Layouts after release 1.0) | `make pnr` |
 | routed netlists against the RTL | equivalent | all seven routed netlists of the final layouts equivalent (the small router with 45 register files, the switch with 60 and the NI with 42 compared at their pins), in two calls at once: the router in 4.7 min with NPROC=2 and the six units in 5.9 min with NPROC=3, on a loaded machine | `make equivalence` |
 | gate-level run of the routed small router, every flop starting at X | no X on an output after reset | passes on the final RTL with the slow corner's delays from the final layout: IDCODE (0x20002001) and TILE_XY read, all four links trained by cycle 223, requests taken from cycle 65,924 once the NI's start wait ends, traffic through all five ports up to cycle 66,586, no X on an output; idle data fields carry X, which the bench allows (5.5 min on a loaded machine). `make gls GLS_STAGE=synth` passed on the final synthesized netlist with the same events (2.7 min). | `make gls`, `make gls GLS_STAGE=synth` |
