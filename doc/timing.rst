@@ -1071,14 +1071,14 @@ Layouts after release 1.0
 
 The rows are from two calls of ``make pnr`` on the final RTL with the
 constraints and settings of this tree, one with
-``PNR_TOPS=small/lny_router`` (8.7 minutes) and one with the six units
-(17.5 minutes), both with ``NPROC=4`` and at the same time, on an 8-core
-machine that was also running a synthesis job. Each is a new layout from
-a new netlist, with no ECO. ``make pnr NPROC=4`` as typed then found every
-layout up to date, printed the figures below from ``syn/layout_summary.py``
-and passed. Every top has every net routed and no DRC
-violation. Setup is the worst slack of any clock at WC and hold the worst
-at BC, in picoseconds. Hold buffers are the cells that hold repair
+``PNR_TOPS=small/lny_router`` and one with the six units, both with
+``NPROC=4``, one after the other, on an 8-core machine that was also
+running synthesis, simulation and coverage jobs. Each is a new layout
+from a new netlist, with no ECO. ``make pnr NPROC=4`` as typed then
+found every layout up to date, printed the figures below from
+``syn/layout_summary.py`` and passed. Every top has every net routed and no
+DRC violation. Setup is the worst slack of any clock at WC and hold the
+worst at BC, in picoseconds. Hold buffers are the cells that hold repair
 inserted, counted by name in the routed layout.
 
 .. list-table::
@@ -1092,19 +1092,19 @@ inserted, counted by name in the routed layout.
      - hold buffers
      - tie cells
    * - ``lny_router`` (small, whole)
-     - +112.7
-     - +14.1
-     - 395,321
-     - 37.4 %
-     - 8,678
-     - 8,080
+     - +165.7
+     - +18.4
+     - 391,093
+     - 37.2 %
+     - 5,249
+     - 8,088
    * - ``lny_link`` (large)
-     - +12.0
-     - +20.0
-     - 39,967
-     - 47.8 %
-     - 113
-     - 496
+     - +7.5
+     - +19.3
+     - 40,016
+     - 47.7 %
+     - 71
+     - 497
    * - ``lny_meso`` (large)
      - +121.2
      - +21.6
@@ -1127,56 +1127,58 @@ inserted, counted by name in the routed layout.
      - 2,811
      - 5,525
    * - ``lny_time`` (large)
-     - +539.8
-     - +30.5
-     - 8,088
-     - 38.3 %
+     - +450.0
+     - +29.1
+     - 8,528
+     - 38.4 %
      - 0
-     - 80
+     - 82
    * - ``lny_cfg`` (large)
-     - +955.1
-     - +22.0
-     - 40,012
-     - 49.8 %
-     - 380
-     - 191
+     - +916.9
+     - +21.7
+     - 39,651
+     - 49.7 %
+     - 116
+     - 190
 
 The small router routes clean with its 45 register files in rows, every
 one unmirrored. Its worst setup path is a crossing path, from a FIFO entry
-of link 0 (``u_meso.entry_q``) into the slot unit's claim
-(``u_switch.u_tdm.claim_single_q``), with +112.7 ps against the 1,100 ps
-bound. TCK has +2,084.9 ps of setup at WC and +33.5 ps of hold at BC. The
-routed skew of the core clock at WC is 226.4 ps, and 10.5 to 13.5 ps on
+of link 2 (``u_meso.entry_q``) into the slot unit's claim
+(``u_switch.u_tdm.claim_single_q``), with +165.7 ps against the 1,100 ps
+bound. TCK has +1,976.4 ps of setup at WC and +34.3 ps of hold at BC. The
+routed skew of the core clock at WC is 177.5 ps, and 5.5 to 7.8 ps on
 the forwarded clocks.
 
 The NI's worst setup path runs from port to port (``mem_rsp_i`` to
 ``mem_req_o``), and paths captured by the core clock have +737.0 ps. The
 switch's worst path also runs from port to port (``out_ready_i[3]`` to
 ``occupancy_o[97]``), and paths captured by the core clock have
-+390.4 ps. The routed skew of the core clock at WC is 92.2 ps in the NI,
-188.3 ps in the switch and 12.0 ps in the time unit. TCK in ``lny_cfg`` has
-+1,824.3 ps of setup at WC and +29.6 ps of hold at BC.
++390.4 ps. The time unit's worst path runs from the ``clock_offset_i``
+port into a sync holding register. The routed skew of the core clock at
+WC is 92.2 ps in the NI, 188.3 ps in the switch and 11.6 ps in the time
+unit. TCK in ``lny_cfg`` has +1,823.4 ps of setup at WC and +31.2 ps of
+hold at BC.
 
-``lny_link`` meets setup by 12.0 ps at WC on its tightest endpoint, from
-``u_meso.entry_q[2][41]`` to the early flit port ``rx_early_flit_o[41]``.
+``lny_link`` meets setup by 7.5 ps at WC on its tightest endpoint, from
+``u_meso.entry_q[1][271]`` to the early flit port ``rx_early_flit_o[258]``.
 That path is the FIFO read, the un-remap and the pad's tap select, and
 the crossing bound of 1,100 ps less the port's output delay of 781.2 ps
 leaves it 318.8 ps. Synthesis builds such paths for 90 % of their bound
-(``syn/margin.sdc``) and gives it +43.2 ps at the full bound. Inside the
+(``syn/margin.sdc``) and gives it +48.2 ps at the full bound. Inside the
 tile the early flit is timed whole into the slot unit's claim, which the
 routed small router meets. Paths of ``lny_link`` captured by the core
-clock have +246.8 ps.
+clock have +234.6 ps.
 
 The crossing, timed in the final report against its least distance of
-37/64 cycle (1,505 ps) with both clock trees propagated, has +328.3 ps at
-WC and +453.3 ps at BC in the routed small router, +362.1 ps and
-+468.8 ps in ``lny_link`` and +402.8 ps and +484.5 ps in ``lny_meso``.
+37/64 cycle (1,505 ps) with both clock trees propagated, has +306.1 ps at
+WC and +439.5 ps at BC in the routed small router, +366.0 ps and
++468.3 ps in ``lny_link`` and +402.8 ps and +484.5 ps in ``lny_meso``.
 The crossing must keep at least 400 ps at the worst drift, or the routed
 skew plus two code steps if that is larger. In the small router that is
-226.4 ps plus 81.4 ps, or 307.8 ps, so 400 ps applies. The bound leaves
+177.5 ps plus 81.4 ps, or 258.9 ps, so 400 ps applies. The bound leaves
 405 ps for the clock trees, which meets it. With both trees counted,
-however, the worst crossing path of the routed small router ends 328.3 ps
-before its read at WC, 71.7 ps short of 400 ps if the requirement is read
+however, the worst crossing path of the routed small router ends 306.1 ps
+before its read at WC, 93.9 ps short of 400 ps if the requirement is read
 as the margin left in the layout.
 
 At the fast corner the Liberty of the simple cells lacks the A-to-Y arc
