@@ -602,3 +602,13 @@ README's known-issues list carries it.
        (:doc:`time`, Parents and hops).
      - time tests ``stays_down`` and ``hops`` (both builds); mesh test
        ``time_drift`` with ``+parent_stays_down`` (2x2)
+   * - P-10
+     - The TAP's live copy of the core reset was written out as two flops
+       in ``lny_cfg_tap``, because the capture reads the first stage,
+       so a synchronizer sat outside its wrapper.
+     - low
+     - ``lny_sync`` brings out its first stage as ``first_stage_o``, and
+       the live copy is an ``lny_sync`` instance again with the same
+       reset, edge and stages (:doc:`tap`).
+     - lib_sync tests (first stage checked); tap tests ``answer_time``
+       and ``reset_edges`` (both builds)
