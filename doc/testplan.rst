@@ -1288,14 +1288,11 @@ Results
 ~~~~~~~
 
 Measured on the final RTL by one uninterrupted ``make coverage
-NPROC=4``, which built every testbench except the hierarchical builds
-above and the table builder, ran 355 runs, all passing, and took 47 min
-10 s of wall time on four cores shared with layout, equivalence and CI
-jobs. The exclusions of the TAP's and the switch registers' points had
-moved by some lines, so ``make coverage TEST=tap`` then ran the TAP bench
-again (7.5 min) and merged it with the data of the others, with the
-table below at its present lines. The figures below merge both builds
-and the 355 runs, with the exclusions below.
+NPROC=3``, which built every testbench except the hierarchical builds
+above and the table builder, ran 363 runs, all passing, and took about
+88 minutes of wall time on three cores shared with layout, synthesis and
+simulation jobs. The figures below merge both builds and the 363 runs,
+with the exclusions below.
 
 .. list-table::
    :header-rows: 1
@@ -1334,20 +1331,20 @@ and the 355 runs, with the exclusions below.
      - 103 of 103 (100 %), 1 excluded
      - 81 of 82 (98.8 %)
    * - tap
-     - 60 of 60 (100 %), 1 excluded
-     - 80 of 80 (100 %)
+     - 59 of 59 (100 %), 1 excluded
+     - 78 of 78 (100 %)
    * - tdm
      - 56 of 56 (100 %)
      - 73 of 74 (98.6 %)
    * - time
-     - 59 of 59 (100 %)
-     - 109 of 110 (99.1 %)
+     - 61 of 61 (100 %)
+     - 115 of 116 (99.1 %)
    * - router
      - 1 of 1 (100 %)
      - none
    * - all units
-     - 927 of 927 (100 %)
-     - 1,325 of 1,337 (99.1 %)
+     - 928 of 928 (100 %)
+     - 1,329 of 1,341 (99.1 %)
 
 The router unit is wiring: ``lny_router`` holds one line point and no
 branch, and ``lny_mesh`` and ``lny_pkg`` hold no point at all, so its
@@ -1409,7 +1406,7 @@ with them, and every one still counts.
      - the probe count reaching ``ProbeLimit``
    * - ``rtl/lny_link_train.sv:575 branch``
      - a negative pad length
-   * - ``rtl/lny_meso.sv:172 branch``
+   * - ``rtl/lny_meso.sv:173 branch``
      - the drift sum held while ``drift_q`` is set
    * - ``rtl/lny_in.sv:840 branch``
      - a waiting VC whose age is already at ``AgeMax``

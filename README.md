@@ -264,7 +264,7 @@ ports are timed from a clock with the tile's expected insertion delay.
 | proofs | undecided fails | `lny_fifo`, `lny_rr_arb`, the TAP controller against the 16-state table, the switch allocator's grants, the NI receiver's generation check and the two banks with the commit at T, by induction (seconds each); the link's replay window bounded at 12 cycles, the NI's tags at 11, the input buffer's free list and the allocator's credits, pool and VC ownership at 5; 15 runs with 5 cover runs, 188 s with two jobs, and 33 s in the release CI run on six cores | `make formal` |
 | second slot model in the switch runs | no disagreement | 1,536 scheduled flits judged against `doc/slots.rst` over the 50 switch runs of the bench before `spec_order` and `dead_busy` were added, none failed, 9 cases left open where the specification allows either outcome | `make test TEST=switch` |
 | mutants | every drawn row killed or proved equivalent, at most two waived | on the final RTL in CI: 37 killed, 0 survived, 10 equivalent by their recorded proofs, 0 waived; of the proofs, m32 and m33 (TAP) and m58 (switch registers and route) were run again on the final RTL and hold (6 s, 5 s and 629 s), m15 (link training) on the RTL of its unit, which has not changed since, and the others were not run again; m27 left the table because its line (the NI's ordered completion count) is gone. Release 1.0: 38 killed, 0 survived, 10 proved equivalent with every recorded proof run again, 0 waived; 54 min 41 s on two loaded cores (07a6a22, the release RTL) | `make mutants MUTANT_PROOFS=1 MUTANT_UNITS="lib route guard cfg time ni tdm link meso tap alloc in"` |
-| line and branch coverage per unit, both builds merged | 90 % of lines and 90 % of branches in every unit | every unit meets both on the final RTL, 927 of 927 lines (100 %) and 1,325 of 1,337 branches (99.1 %) in all, the lowest being the crossing (meso) at 96.4 % of branches, with 25 elaboration-only points of the library and three points that cannot run excluded (lib 40.0 % of lines without). From 355 runs of the unit benches and the flat 2x2 mesh of both builds, 47 min 10 s on four shared cores, then the TAP bench again with `make coverage TEST=tap` (7.5 min) once two exclusions were moved to their present lines; the hierarchical 4x4, 8x8 and TAP mesh builds are left out (see known issues) | `make coverage NPROC=4` |
+| line and branch coverage per unit, both builds merged | 90 % of lines and 90 % of branches in every unit | every unit meets both on the final RTL, 928 of 928 lines (100 %) and 1,329 of 1,341 branches (99.1 %) in all, the lowest being the crossing (meso) at 96.4 % of branches, with 25 elaboration-only points of the library and three points that cannot run excluded (lib 40.0 % of lines without). From 363 runs of the unit benches and the flat 2x2 mesh of both builds, about 88 min on three shared cores; the hierarchical 4x4, 8x8 and TAP mesh builds are left out (see known issues) | `make coverage NPROC=3` |
 | CI time | under 90 minutes on two cores, under 30 on eight | on the final code (796fd3e; only documents and table comments follow), a fresh clone with an empty HOME: 1,220 s (20.3 min) unpinned on eight cores, with no other job running; 371 passed, 0 failed, no known failures; mutants 37 killed, 0 survived, 10 equivalent (proofs not run again), 0 waived; 15 proofs. A run on e76e3e0, the same RTL before the TAP proof's top was given the new answer ports, passed its tests (371) and mutants and failed the TAP proof at elaboration (1,508 s, alongside coverage). Not measured pinned to two cores on this code; on f326e59, before the tests added since, two cores took 3,709 s (61.8 min) | `.ci/run` on a fresh clone with an empty HOME |
 
 ## Known issues
@@ -298,7 +298,7 @@ ports are timed from a clock with the tile's expected insertion delay.
 | the planted faults against the scheduled checks run outside CI | `make mutants MUTANT_UNITS=sched` killed s01 to s04 (88 minutes on a loaded machine, 48 minutes of processor time, each row a fresh 2x2 mesh build). The runner keeps no log of a killed row, so which check fired is not recorded. The lines for them were found by searching the RTL, and more of it was read than the table's comment first said |
 | the two slot models meet only through the switch | each compares the switch with its own prediction, so they agree only in that neither fails a run. The second model does not check the bypass credit timing, the occupancy output or SLOT_CHECK and SLOT_PEAK |
 | several proofs are bounded | the input buffer's free list and the allocator's credits, pool and VC ownership are proved to 5 cycles, which never wraps the free ring or runs out of credits, because k-induction did not close (35 minutes on the buffer, 15 on the allocator). The link replay window (12 cycles) and the NI tags (11 cycles) stay bounded. The allocator proof leaves out link failures, credit reloads and reservation writes, and the bank proof stops at the switch registers' write port. Every proof reads the small build. The proof frontend ignores `anyconst`, which the proofs avoid. The new checkers' concurrent assertions are linted but not compiled into a testbench |
-| `make coverage` leaves out the hierarchical mesh builds | the 4x4 large and 8x8 small mesh builds and the TAP mesh bench (11 runs of `make test`) were not timed at `-O0` and are taken in only with `COVERAGE_ALL=1`, so the figures hold no mesh run of the small build but the two flat 2x2 `reserve_low` runs, no mesh-level drift of a link's wires alone and no TAP chain. One uninterrupted `make coverage NPROC=4` on the final RTL took 47 min 10 s on four shared cores. 12 points in units above target are listed in `doc/testplan.rst` as not reached by any test. One of them, in the counters' `flit_class`, does run: Verilator 5.052 counts no case or if arm that ends in `return`, and `lny_cfg_count`, `lny_pkg` and `lny_ram` still have such functions. The mesh covergroup's kind point has six explicit bins |
+| `make coverage` leaves out the hierarchical mesh builds | the 4x4 large and 8x8 small mesh builds and the TAP mesh bench (11 runs of `make test`) were not timed at `-O0` and are taken in only with `COVERAGE_ALL=1`, so the figures hold no mesh run of the small build but the two flat 2x2 `reserve_low` runs, no mesh-level drift of a link's wires alone and no TAP chain. One uninterrupted `make coverage NPROC=3` on the final RTL took about 88 min on three shared cores. 12 points in units above target are listed in `doc/testplan.rst` as not reached by any test. One of them, in the counters' `flit_class`, does run: Verilator 5.052 counts no case or if arm that ends in `return`, and `lny_cfg_count`, `lny_pkg` and `lny_ram` still have such functions. The mesh covergroup's kind point has six explicit bins |
 | the 2x2 mesh runs are the only simulation of `lny_mesh` itself | the 4x4 and 8x8 builds wire parameter-free tile wrappers around the router in the testbench, because a hierarchical block cannot take `lny_router`'s type parameters. The TAP mesh bench keeps a wrapper of its own |
 | the fixed 0x9C40 commit of the requirements' OpenOCD command cannot be met for the large build | the large build's table needs 358 scans (22,343 TCK cycles), so 0x9C40 cannot be met at any TCK the bench runs. `doc/tap.rst` therefore brings up by a flood, a TIME read and a commit at a later T, which the timed `tap_mesh` long entry judges at 50 MHz (small build passed on the final RTL; the large entry, about 2,600 s, was not run). The small build commits at 0x9C40 with TCK at 50 MHz and at half the core clock |
 | TRST_N forgets an answer owed, and LOST is not readable over APB | a core reset after TRST_N and before the next capture loses an access without FAULT (`doc/tap.rst`) |
