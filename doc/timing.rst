@@ -1204,9 +1204,9 @@ look for glitches on clocks and resets, and it does not check the clock
 crossings themselves. Only a proof passes. A failed or undecided proof
 fails the target. Every row below is from ``make equivalence`` on the
 final RTL, on the layouts of `Layouts after release 1.0`_, in two calls at
-once: ``PNR_TOPS=small/lny_router NPROC=2`` (4.7 minutes) and the six
-units with ``NPROC=3`` (5.9 minutes), while the gate-level runs and a
-coverage build were running too.
+once: ``PNR_TOPS=small/lny_router NPROC=2`` (6.2 minutes) and the six
+units with ``NPROC=3`` (7.7 minutes), while a coverage run was running
+too.
 
 .. list-table::
    :header-rows: 1
