@@ -1282,8 +1282,8 @@ through all five ports up to cycle 66,586 and no X on an output. Idle
 data fields carry X in 66,561 cycles, which the test allows. The run
 with delays took about 7 minutes. On the final RTL both passed again with
 the same events, ``make gls`` on the routed netlist of the layouts above
-in 5.5 minutes and ``make gls GLS_STAGE=synth`` in 2.7 minutes, on a
-machine that was also running layouts, equivalence and coverage.
+in 22 minutes and ``make gls GLS_STAGE=synth`` in 5.1 minutes, on a
+machine that was also running CI.
 
 Synthesis of every unit
 -----------------------

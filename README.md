@@ -260,7 +260,7 @@ ports are timed from a clock with the tile's expected insertion delay.
 | worst slack, `lny_router` small, whole tile | 0 or better at 384 MHz | +95.5 ps (345,092 cells), from a crossing FIFO entry into the slot unit's claim | `make synth SYNTH_TOP=lny_router BUILD=small` |
 | layout of the small router whole and of `lny_link`, `lny_meso`, `lny_switch` (with the slot unit), `lny_ni`, `lny_time` and `lny_cfg` (large) on ASAP7 | setup 0 or better at 384 MHz at the slow corner, hold clean at the fast corner, TCK at 50 MHz, DRC clean | all seven pass on the final RTL. Setup +165.7, +7.5, +121.2, +338.6, +728.9, +450.0 and +916.9 ps at WC; hold +18.4, +19.3, +21.6, +26.8, +14.7, +29.1 and +21.7 ps at BC; TCK +1,976.4 ps (small router) and +1,823.4 ps (`lny_cfg`) of setup at WC; 0 DRC violations and 0 unrouted nets each. The small router has 391,093 cells, 45 register files in rows, 37.2 % utilization, 5,249 hold buffers and 8,088 tie cells, and 177.5 ps of routed core-clock skew at WC. The crossing, timed with propagated clocks against 37/64 cycle, keeps +306.1 ps at WC in the small router, +366.0 ps in `lny_link` and +402.8 ps in `lny_meso` (`doc/timing.rst`, Layouts after release 1.0) | `make pnr` |
 | routed netlists against the RTL | equivalent | all seven routed netlists of the final layouts equivalent (the small router with 45 register files, the switch with 60 and the NI with 42 compared at their pins), in two calls at once: the router in 6.2 min with NPROC=2 and the six units in 7.7 min with NPROC=3, on a machine also running coverage | `make equivalence` |
-| gate-level run of the routed small router, every flop starting at X | no X on an output after reset | passes on the final RTL with the slow corner's delays from the final layout: IDCODE (0x20002001) and TILE_XY read, all four links trained by cycle 223, requests taken from cycle 65,924 once the NI's start wait ends, traffic through all five ports up to cycle 66,586, no X on an output; idle data fields carry X, which the bench allows (5.5 min on a loaded machine). `make gls GLS_STAGE=synth` passed on the final synthesized netlist with the same events (2.7 min). | `make gls`, `make gls GLS_STAGE=synth` |
+| gate-level run of the routed small router, every flop starting at X | no X on an output after reset | passes on the final RTL with the slow corner's delays from the final layout: IDCODE (0x20002001) and TILE_XY read, all four links trained by cycle 223, requests taken from cycle 65,924 once the NI's start wait ends, traffic through all five ports up to cycle 66,586, no X on an output; idle data fields carry X, which the bench allows (22 min on a machine also running CI). `make gls GLS_STAGE=synth` passed on the final synthesized netlist with the same events (5.1 min). | `make gls`, `make gls GLS_STAGE=synth` |
 | proofs | undecided fails | `lny_fifo`, `lny_rr_arb`, the TAP controller against the 16-state table, the switch allocator's grants, the NI receiver's generation check and the two banks with the commit at T, by induction (seconds each); the link's replay window bounded at 12 cycles, the NI's tags at 11, the input buffer's free list and the allocator's credits, pool and VC ownership at 5; 15 runs with 5 cover runs, 188 s with two jobs, and 33 s in the release CI run on six cores | `make formal` |
 | second slot model in the switch runs | no disagreement | 1,536 scheduled flits judged against `doc/slots.rst` over the 50 switch runs of the bench before `spec_order` and `dead_busy` were added, none failed, 9 cases left open where the specification allows either outcome | `make test TEST=switch` |
 | mutants | every drawn row killed or proved equivalent, at most two waived | on the final RTL in CI: 37 killed, 0 survived, 10 equivalent by their recorded proofs, 0 waived; of the proofs, m32 and m33 (TAP) and m58 (switch registers and route) were run again on the final RTL and hold (6 s, 5 s and 629 s), m15 (link training) on the RTL of its unit, which has not changed since, and the others were not run again; m27 left the table because its line (the NI's ordered completion count) is gone. Release 1.0: 38 killed, 0 survived, 10 proved equivalent with every recorded proof run again, 0 waived; 54 min 41 s on two loaded cores (07a6a22, the release RTL) | `make mutants MUTANT_PROOFS=1 MUTANT_UNITS="lib route guard cfg time ni tdm link meso tap alloc in"` |
