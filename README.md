@@ -265,7 +265,7 @@ ports are timed from a clock with the tile's expected insertion delay.
 | second slot model in the switch runs | no disagreement | 1,536 scheduled flits judged against `doc/slots.rst` over the 50 switch runs of the bench before `spec_order` and `dead_busy` were added, none failed, 9 cases left open where the specification allows either outcome | `make test TEST=switch` |
 | mutants | every drawn row killed or proved equivalent, at most two waived | on the final RTL in CI: 37 killed, 0 survived, 10 equivalent by their recorded proofs, 0 waived; of the proofs, m32 and m33 (TAP) and m58 (switch registers and route) were run again on the final RTL and hold (6 s, 5 s and 629 s), m15 (link training) on the RTL of its unit, which has not changed since, and the others were not run again; m27 left the table because its line (the NI's ordered completion count) is gone. Release 1.0: 38 killed, 0 survived, 10 proved equivalent with every recorded proof run again, 0 waived; 54 min 41 s on two loaded cores (07a6a22, the release RTL) | `make mutants MUTANT_PROOFS=1 MUTANT_UNITS="lib route guard cfg time ni tdm link meso tap alloc in"` |
 | line and branch coverage per unit, both builds merged | 90 % of lines and 90 % of branches in every unit | every unit meets both on the final RTL, 928 of 928 lines (100 %) and 1,329 of 1,341 branches (99.1 %) in all, the lowest being the crossing (meso) at 96.4 % of branches, with 25 elaboration-only points of the library and three points that cannot run excluded (lib 40.0 % of lines without). From 363 runs of the unit benches and the flat 2x2 mesh of both builds, about 88 min on three shared cores; the hierarchical 4x4, 8x8 and TAP mesh builds are left out (see known issues) | `make coverage NPROC=3` |
-| CI time | under 90 minutes on two cores, under 30 on eight | on the final code (796fd3e; only documents and table comments follow), a fresh clone with an empty HOME: 1,220 s (20.3 min) unpinned on eight cores, with no other job running; 371 passed, 0 failed, no known failures; mutants 37 killed, 0 survived, 10 equivalent (proofs not run again), 0 waived; 15 proofs. A run on e76e3e0, the same RTL before the TAP proof's top was given the new answer ports, passed its tests (371) and mutants and failed the TAP proof at elaboration (1,508 s, alongside coverage). Not measured pinned to two cores on this code; on f326e59, before the tests added since, two cores took 3,709 s (61.8 min) | `.ci/run` on a fresh clone with an empty HOME |
+| CI time | under 90 minutes on two cores, under 30 on eight | on the final code (440b06a; only documents follow), a fresh clone with an empty HOME on eight cores: 2,268 s (37.8 min), 379 passed, 0 failed, no known failures; mutants 37 killed, 0 survived, 10 equivalent (proofs not run again), 0 waived; 15 proofs. That run shared the machine with the routed gate-level run (22 min of it), so its time is no measure of the target; the last run with nothing else running took 1,220 s on 796fd3e, before the tests added since. Not measured pinned to two cores on this code; on f326e59, before the tests added since, two cores took 3,709 s (61.8 min) | `.ci/run` on a fresh clone with an empty HOME |
 
 ## Known issues
 
