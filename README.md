@@ -263,7 +263,7 @@ ports are timed from a clock with the tile's expected insertion delay.
 | gate-level run of the routed small router, every flop starting at X | no X on an output after reset | passes on the final RTL with the slow corner's delays from the final layout: IDCODE (0x20002001) and TILE_XY read, all four links trained by cycle 223, requests taken from cycle 65,924 once the NI's start wait ends, traffic through all five ports up to cycle 66,586, no X on an output; idle data fields carry X, which the bench allows (22 min on a machine also running CI). `make gls GLS_STAGE=synth` passed on the final synthesized netlist with the same events (5.1 min). | `make gls`, `make gls GLS_STAGE=synth` |
 | proofs | undecided fails | `lny_fifo`, `lny_rr_arb`, the TAP controller against the 16-state table, the switch allocator's grants, the NI receiver's generation check and the two banks with the commit at T, by induction (seconds each); the link's replay window bounded at 12 cycles, the NI's tags at 11, the input buffer's free list and the allocator's credits, pool and VC ownership at 5; 15 runs with 5 cover runs, 188 s with two jobs, and 33 s in the release CI run on six cores | `make formal` |
 | second slot model in the switch runs | no disagreement | 1,536 scheduled flits judged against `doc/slots.rst` over the 50 switch runs of the bench before `spec_order` and `dead_busy` were added, none failed, 9 cases left open where the specification allows either outcome | `make test TEST=switch` |
-| mutants | every drawn row killed or proved equivalent, at most two waived | on the final RTL in CI: 37 killed, 0 survived, 10 equivalent by their recorded proofs, 0 waived; of the proofs, m32, m33 and m23 (TAP) were run again on the final RTL and hold, m58 (switch registers and route) on the RTL of its units, which has not changed since, m15 (link training) on the RTL of its unit, which has not changed since, and the others were not run again; m27 left the table because its line (the NI's ordered completion count) is gone. Release 1.0: 38 killed, 0 survived, 10 proved equivalent with every recorded proof run again, 0 waived; 54 min 41 s on two loaded cores (07a6a22, the release RTL) | `make mutants MUTANT_PROOFS=1 MUTANT_UNITS="lib route guard cfg time ni tdm link meso tap alloc in"` |
+| mutants | every drawn row killed or proved equivalent, at most two waived | on the final RTL in CI: 37 killed, 0 survived, 10 equivalent by their recorded proofs, 0 waived; of the proofs, m32 and m33 (TAP) and m23 (crossing) were run again on the final RTL and hold, m58 (switch registers and route) on the RTL of its units, which has not changed since, m15 (link training) on the RTL of its unit, which has not changed since, and the others were not run again; m27 left the table because its line (the NI's ordered completion count) is gone. Release 1.0: 38 killed, 0 survived, 10 proved equivalent with every recorded proof run again, 0 waived; 54 min 41 s on two loaded cores (07a6a22, the release RTL) | `make mutants MUTANT_PROOFS=1 MUTANT_UNITS="lib route guard cfg time ni tdm link meso tap alloc in"` |
 | line and branch coverage per unit, both builds merged | 90 % of lines and 90 % of branches in every unit | every unit meets both on the final RTL, 928 of 928 lines (100 %) and 1,329 of 1,341 branches (99.1 %) in all, the lowest being the crossing (meso) at 96.4 % of branches, with 25 elaboration-only points of the library and three points that cannot run excluded (lib 40.0 % of lines without). From 363 runs of the unit benches and the flat 2x2 mesh of both builds, about 88 min on three shared cores; the hierarchical 4x4, 8x8 and TAP mesh builds are left out (see known issues) | `make coverage NPROC=3` |
 | CI time | under 90 minutes on two cores, under 30 on eight | on the final code (440b06a; only documents follow), a fresh clone with an empty HOME on eight cores: 2,268 s (37.8 min), 379 passed, 0 failed, no known failures; mutants 37 killed, 0 survived, 10 equivalent (proofs not run again), 0 waived; 15 proofs. That run shared the machine with the routed gate-level run (22 min of it), so its time is no measure of the target; the last run with nothing else running took 1,220 s on 796fd3e, before the tests added since. Not measured pinned to two cores on this code; on f326e59, before the tests added since, two cores took 3,709 s (61.8 min) | `.ci/run` on a fresh clone with an empty HOME |
 
