@@ -389,8 +389,8 @@ module lny_time_sync
   assign load = stage_valid_q && ((is_new && !(time_valid_i && agrees)) || (follow && !agrees));
   assign adopt = stage_valid_q && (is_new || (follow && (changed || attach)));
 
-  // A parent link that went down may lead to a reset router, which can take
-  // its time from us, so we leave that parent as well
+  // We leave a parent that offers no hops, and one whose link went down,
+  // because a reset router behind that link can take its time from us
   assign detach = !root_i && !adopt && parent_q != ParentNone &&
       (drop || !link_up_i[parent_q[PortBits-1:0]]);
 
