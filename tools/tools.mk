@@ -24,8 +24,12 @@ SYNTH_CMD = gatesyn --run-record $(4)/run.json tools/synth.tcl $(1) $(2) $(3) $(
 PNR_SYNTH_CMD = SYNTH_STAGES=$(4)/stages $(call SYNTH_CMD,$(1),$(2),$(3),$(4))
 
 # Layout under the stock flow: $(1) config.mk, $(2) synthesized netlist,
-# $(3) further make words (variables, -o files, target)
-LAYOUT_CMD = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1) \
+# $(3) further make words (variables, -o files, target). The flow's own
+# makefile runs serially: under a parallel make it looks for its floorplan
+# SDC before the step that writes it has run and stops ("No rule to make
+# target .../2_1_floorplan.sdc"), so -j1 keeps the jobs of make pnr -jN to
+# one layout each.
+LAYOUT_CMD = $(MAKE) -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1) \
   OPENROAD_EXE=$(shell command -v laypnr) SYNTH_NETLIST_FILES=$(2) NUM_CORES=$(NPROC) $(3)
 
 # Word-level reference of the RTL for the equivalence check: $(1) top,
