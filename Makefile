@@ -170,6 +170,9 @@ tap:
 
 # Layout on ASAP7: the small router whole, the large router unit by unit.
 # A top is laid out again only when its netlist or the layout settings change.
+# The summary fails on any layout that misses its limits, and then every
+# routed netlist is checked against its RTL and the small router's
+# synthesized netlist runs the gate-level test from X.
 PNR_TOPS ?= small/lny_router large/lny_link large/lny_meso large/lny_switch large/lny_ni \
   large/lny_time large/lny_cfg
 PNR_DIRS := $(addprefix build/pnr/,$(PNR_TOPS))
@@ -183,6 +186,8 @@ endef
 
 pnr: $(addsuffix /layout.done,$(PNR_DIRS))
 	@python3 syn/layout_summary.py $(PNR_DIRS)
+	@$(MAKE) --no-print-directory equivalence
+	$(if $(filter small/lny_router,$(PNR_TOPS)),@$(MAKE) --no-print-directory gls GLS_STAGE=synth)
 
 build/pnr/%/synth/netlist.v: $(RTL_SOURCES) syn/constraints.sdc $(SYNTH_MARGIN_SDC) tools/synth.tcl
 	@rm -rf $(@D) && mkdir -p $(@D)

@@ -107,21 +107,103 @@ foreach clock [all_clocks] {
   }
 }
 
-# The crossing with propagated clocks. The constraints bound it with clock
-# latency ignored, so here we time the same paths against the read point's
-# least distance from the write (37/64 cycle) with both trees counted.
+# Gaps in the constraints: ports without a minimum or maximum delay,
+# unclocked registers, untimed endpoints, loops and unconnected generated
+# clocks. The check returns 0 and lists the port or pin behind each gap.
+# Two kinds are expected: a forwarded clock leaving on an output port,
+# which is a clock source rather than data, and a register fed by the
+# straps alone, whose paths are false because the straps are constant in
+# a tile. Every other name is a gap.
+set clock_sources {}
+foreach clock [all_clocks] {
+  foreach source [get_property $clock sources] {
+    lappend clock_sources [get_full_name $source]
+  }
+}
+set strap_names {}
+foreach port [get_ports -quiet {tile_xy_i* mesh_max_i*}] {
+  lappend strap_names [get_full_name $port]
+}
+
+proc fed_by_straps_alone {name strap_names} {
+  set pins [get_pins -quiet $name]
+  if {[llength $pins] == 0} {
+    return 0
+  }
+  set starts [get_fanin -to $pins -startpoints_only -flat]
+  if {[llength $starts] == 0} {
+    return 0
+  }
+  foreach start $starts {
+    if {[lsearch -exact $strap_names [get_full_name $start]] < 0} {
+      return 0
+    }
+  }
+  return 1
+}
+
+sta::redirect_string_begin
+set constrained [check_setup -verbose -no_input_delay -no_output_delay -no_clock \
+  -unconstrained_endpoints -loops -generated_clocks]
+set text [sta::redirect_string_end]
+set gaps 0
+set listed 0
+foreach line [split $text "\n"] {
+  if {![regexp {^\s+(\S+)\s*$} $line -> name]} {
+    continue
+  }
+  incr listed
+  if {[lsearch -exact $clock_sources $name] >= 0} {
+    puts $summary "unconstrained clock_port $name"
+  } elseif {[fed_by_straps_alone $name $strap_names]} {
+    puts $summary "unconstrained strap $name"
+  } else {
+    puts $summary "constraint_gap $name"
+    incr gaps
+  }
+}
+if {!$constrained && $listed == 0} {
+  puts $summary "constraint_gap unlisted"
+  incr gaps
+}
+puts $summary "constraint_gaps $gaps"
+
+# The crossing with propagated clocks. The constraints bound its paths with
+# clock latency ignored, so here we time them against their least distance
+# from the write with both trees counted: the read against 37/64 cycle, and
+# the write-pointer samples against 14.5 code steps (16 steps, less the 1.5
+# that drift can take). The samples' own bound is the more specific, so
+# they are timed apart and left out of the read's figure.
 set rx_clocks [get_clocks -quiet rx_clk_*]
 if {[llength $rx_clocks] > 0} {
-  set distance [expr {[get_property [get_clocks core_clk] period] * 37.0 / 64.0}]
-  set_max_delay -from $rx_clocks -to [get_clocks core_clk] $distance
+  set period [get_property [get_clocks core_clk] period]
+  set_max_delay -from $rx_clocks -to [get_clocks core_clk] [expr {$period * 37.0 / 64.0}]
+  set pointer_samples [get_cells -quiet -hierarchical {*sample_rise_q* *sample_fall_q*}]
+  if {[llength $pointer_samples] > 0} {
+    set_max_delay -from $rx_clocks -to $pointer_samples [expr {$period * 14.5 / 64.0}]
+  }
   foreach corner $::env(CORNERS) {
+    set read none
     set paths [find_timing_paths -path_delay max -corner $corner -from $rx_clocks \
-      -to [get_clocks core_clk] -group_path_count 1 -sort_by_slack]
-    if {[llength $paths] == 0} {
-      puts $summary "crossing $corner none"
-    } else {
-      puts $summary [format "crossing %s %.1f" $corner [expr {[[lindex $paths 0] slack] / 1e-12}]]
+      -to [get_clocks core_clk] -group_path_count 1000 -endpoint_path_count 1 -sort_by_slack]
+    foreach path $paths {
+      set endpoint [get_full_name [get_property $path endpoint]]
+      if {![string match *sample_rise_q* $endpoint] && ![string match *sample_fall_q* $endpoint]} {
+        set read [format %.1f [expr {[$path slack] / 1e-12}]]
+        break
+      }
     }
+    puts $summary "crossing $corner $read"
+
+    set sample none
+    if {[llength $pointer_samples] > 0} {
+      set paths [find_timing_paths -path_delay max -corner $corner -from $rx_clocks \
+        -to $pointer_samples -group_path_count 1 -sort_by_slack]
+      if {[llength $paths] > 0} {
+        set sample [format %.1f [expr {[[lindex $paths 0] slack] / 1e-12}]]
+      }
+    }
+    puts $summary "pointer_sample $corner $sample"
   }
 }
 close $summary

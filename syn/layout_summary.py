@@ -10,7 +10,10 @@ SLACK = re.compile(r"slack (\w+) (\S+) (setup|hold) (none|-?\d+\.\d)$")
 COUNT = re.compile(r"(cells|macros|cell_area|macro_area|die_area|utilization|tie_cells|hold_buffers|nets|unrouted) "
                    r"(\d+(?:\.\d+)?)$")
 SKEW = re.compile(r"skew (\w+) (none|-?\d+\.\d)$")
-CROSSING = re.compile(r"crossing (\w+) (-?\d+\.\d)$")
+CROSSING = re.compile(r"(crossing|pointer_sample) (\w+) (none|-?\d+\.\d)$")
+UNCONSTRAINED = re.compile(r"unconstrained (clock_port|strap) (\S+)$")
+GAP = re.compile(r"constraint_gap (\S+)$")
+GAPS = re.compile(r"constraint_gaps (\d+)$")
 PERIOD = re.compile(r"period (\w+) (\d+\.\d)$")
 VIOLATIONS = re.compile(r"Number of violations = (\d+)\.")
 POWER_TOTAL = re.compile(r"^Total +[-+.e0-9]+ +[-+.e0-9]+ +[-+.e0-9]+ +([-+.e0-9]+) ", re.MULTILINE)
@@ -20,6 +23,11 @@ HOLD_CORNER = "BC"
 # Clock periods in ps: the core and link clocks at 384 MHz, TCK at 50 MHz
 TARGET_PERIODS = {"core_clk": 2604.0, "core_clk_io": 2604.0, "tck": 20000.0}
 LINK_CLOCK = re.compile(r"(rx|tx)_clk_\d+$")
+
+# The crossing must keep at least 400 ps at its least read distance, or the
+# routed core-clock skew plus two phase-code steps if that is larger
+CROSSING_MARGIN = 400.0
+CODE_STEP = TARGET_PERIODS["core_clk"] / 64
 
 
 class ReportError(Exception):
@@ -44,6 +52,9 @@ def read_summary(path):
     periods = {}
     skews = {}
     crossings = {}
+    unconstrained = {"clock_port": [], "strap": []}
+    gaps = []
+    gap_count = None
     for line in read(path).splitlines():
         if not line.strip():
             continue
@@ -52,11 +63,21 @@ def read_summary(path):
         period = PERIOD.match(line)
         skew = SKEW.match(line)
         crossing = CROSSING.match(line)
-        if skew:
+        untimed = UNCONSTRAINED.match(line)
+        gap = GAP.match(line)
+        gap_total = GAPS.match(line)
+        if untimed:
+            unconstrained[untimed.group(1)].append(untimed.group(2))
+        elif gap:
+            gaps.append(gap.group(1))
+        elif gap_total:
+            gap_count = int(gap_total.group(1))
+        elif skew:
             if skew.group(2) != "none":
                 skews[skew.group(1)] = float(skew.group(2))
         elif crossing:
-            crossings[crossing.group(1)] = float(crossing.group(2))
+            kind, corner, value = crossing.groups()
+            crossings[(kind, corner)] = None if value == "none" else float(value)
         elif slack:
             corner, clock, check, value = slack.groups()
             slacks[(corner, clock, check)] = None if value == "none" else float(value)
@@ -70,6 +91,8 @@ def read_summary(path):
                "nets", "unrouted"} - figures.keys()
     if missing or not slacks:
         raise ReportError(f"{path}: no {', '.join(sorted(missing)) or 'slacks'}")
+    if gap_count is None or gap_count != len(gaps):
+        raise ReportError(f"{path}: no count of constraint gaps, or a count that does not match the list")
 
     # Every clock must run at its target period
     for clock in sorted({clock for _, clock, _ in slacks}):
@@ -79,8 +102,16 @@ def read_summary(path):
             raise ReportError(f"{path}: clock {clock} has no target period")
         if periods[clock] != target_period(clock):
             raise ReportError(f"{path}: clock {clock} at {periods[clock]} ps, target {target_period(clock)} ps")
+    # A top with a link crossing reports its read and its pointer samples
+    if any(LINK_CLOCK.match(clock) and clock.startswith("rx") for clock in periods):
+        for kind in ("crossing", "pointer_sample"):
+            for corner in (SETUP_CORNER, HOLD_CORNER):
+                if crossings.get((kind, corner)) is None:
+                    raise ReportError(f"{path}: no {kind} slack at {corner}")
     figures["skews"] = skews
     figures["crossings"] = crossings
+    figures["unconstrained"] = unconstrained
+    figures["gaps"] = gaps
     return slacks, figures, periods
 
 
@@ -160,9 +191,19 @@ def summarize(top_dir):
     if figures["skews"]:
         print("  routed skew at " + SETUP_CORNER + ": "
               + ", ".join(f"{clock} {value:.1f} ps" for clock, value in sorted(figures["skews"].items())))
+    untimed = figures["unconstrained"]
+    print(f"  constraints: {len(figures['gaps'])} gaps; untimed by design {len(set(untimed['clock_port']))} "
+          f"forwarded clock ports and {len(set(untimed['strap']))} register inputs fed by the straps alone")
+    crossing_needed = None
     if figures["crossings"]:
-        print("  crossing against 37/64 cycle, propagated clocks: "
-              + ", ".join(f"{corner} {value:+.1f} ps" for corner, value in sorted(figures["crossings"].items())))
+        crossing_needed = max(CROSSING_MARGIN, figures["skews"].get("core_clk", 0.0) + 2 * CODE_STEP)
+        corners = sorted({corner for _, corner in figures["crossings"]}, reverse=True)
+        print("  crossing read against 37/64 cycle, propagated clocks: "
+              + ", ".join(f"{corner} {figures['crossings'][('crossing', corner)]:+.1f} ps" for corner in corners)
+              + f" (at least {crossing_needed:.1f} ps)")
+        print("  write-pointer samples against 14.5 code steps, propagated clocks: "
+              + ", ".join(f"{corner} {figures['crossings'][('pointer_sample', corner)]:+.1f} ps"
+                          for corner in corners))
 
     # Setup is signed off at the slow corner and hold at the fast one, but a
     # negative slack at the other corner fails as well
@@ -174,6 +215,14 @@ def summarize(top_dir):
                 raise ReportError(f"{top_dir}: no {check} slack at {corner}")
             if values and min(values) < 0:
                 misses.append(f"{check} {min(values):+.1f} ps at {corner}")
+    if figures["gaps"]:
+        misses.append(f"{len(figures['gaps'])} constraint gaps ({', '.join(figures['gaps'][:5])})")
+    if crossing_needed is not None:
+        for (kind, corner), value in sorted(figures["crossings"].items()):
+            if kind == "crossing" and value < crossing_needed:
+                misses.append(f"crossing read {value:+.1f} ps at {corner}, at least {crossing_needed:.1f} ps")
+            if kind == "pointer_sample" and value < 0:
+                misses.append(f"write-pointer sample {value:+.1f} ps at {corner}")
     if drc:
         misses.append(f"{drc} DRC violations")
     if figures["unrouted"]:
