@@ -526,8 +526,9 @@ insertion delays of the forwarded clock's tree and the core clock's tree
 counts against the 405 ps that the bound leaves below 1,505 ps. A core
 tree that is later than the forwarded clock's tree adds room. The small
 router has been routed whole, and with both trees propagated its worst
-crossing path ends 350.4 ps before its read at the slow corner (see
-:doc:`timing`, Layouts after release 1.0). The large router has been
+crossing read ends 858.0 ps before the read at the slow corner, and its
+write-pointer samples settle 640.3 ps before their least distance of
+14.5 code steps (see :doc:`timing`, Layouts after release 1.0). The large router has been
 laid out only unit by unit.
 
 Open points

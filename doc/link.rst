@@ -966,9 +966,10 @@ later than the core clock's tree reaches the read flops, the difference
 comes off the distance, and the bound must leave room for it. The crossing
 must keep at least 400 ps at the worst drift before a retrain, or the
 clock skew of a routed small router plus two code steps if that is larger.
-The unit layouts show about 300 ps of skew, which with two steps
-(81.4 ps) gives 381.4 ps, so 400 ps applies until a routed router has
-been measured.
+The routed small router has 177.5 ps of core-clock skew, which with two
+steps (81.4 ps) gives 258.9 ps, so 400 ps applies. ``make pnr`` times the
+read with both trees propagated against the least distance and fails a
+layout that keeps less (:doc:`timing`).
 
 .. list-table::
    :header-rows: 1

@@ -691,18 +691,33 @@ corner (BC, 0.77 V, 25 C). RAMs over 4,096 bits become the platform's
 register-file macros behind ``lny_ram``. The macros have one Liberty
 corner only, so both corners time them alike.
 
-The large router is over 40,000 cells (530,000 after synthesis), so it is
-laid out unit by unit: ``lny_link``, ``lny_meso``, ``lny_switch`` with the
-slot unit, ``lny_ni``, ``lny_time`` and ``lny_cfg``. The small router (about
-317,000 cells) is laid out whole. The results land in
-``build/pnr/<build>/<top>/``, and a top is laid out again only when its
-netlist or the layout settings change. ``syn/layout_summary.py`` reads
-the flow's reports and prints the figures below, with the tie cells, the
-hold buffers, the routed skew of each clock and, where a top has a link
-crossing, the crossing's slack with propagated clocks. It fails when a report
-or a section is missing or a line does not parse, when a clock does not
-run at its target period, and when a top has a negative setup or hold
-slack at either corner, a DRC violation or an unrouted net.
+The large router is over 40,000 cells (582,307 after ``make synth``), so
+it is laid out unit by unit: ``lny_link``, ``lny_meso``, ``lny_switch``
+with the slot unit, ``lny_ni``, ``lny_time`` and ``lny_cfg``. The small
+router (345,092 cells after synthesis) is laid out whole. The results land
+in ``build/pnr/<build>/<top>/``, and a top is laid out again only when its
+netlist or the layout settings change. ``make -jN pnr`` lays out up to N
+tops at once, each through the flow's makefile run serially, because that
+makefile looks for its floorplan SDC before writing it when run in
+parallel.
+
+``syn/layout_summary.py`` reads the flow's reports and prints the figures
+below, with the tie cells, the hold buffers, the routed skew of each clock
+and, where a top has a link crossing, the crossing's slack with propagated
+clocks. It fails when a report or a section is missing or a line does not
+parse, when a clock does not run at its target period, and when a top has
+a negative setup or hold slack at either corner, a DRC violation, an
+unrouted net, a gap in its constraints, or a crossing that keeps less than
+it must (below). The constraint check of the final report lists every
+input or output port without both a minimum and a maximum delay, every
+register without a clock, every untimed endpoint, combinational loops and
+generated clocks without a master. Two kinds are expected and listed
+apart: the forwarded clocks leaving on ``link_tx_clk_o``, which are clock
+sources, and registers fed by the straps alone (``mesh_max_q`` in the NI),
+whose paths are false because the straps are constant in a tile. Any
+other entry fails the top. After the summary, ``make pnr`` runs ``make
+equivalence`` on every routed netlist and, when the small router is among
+the tops, ``make gls GLS_STAGE=synth``, and fails if either fails.
 
 Constraints
 -----------
@@ -1069,15 +1084,14 @@ router, one per reset flop.
 Layouts after release 1.0
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The rows are from two calls of ``make pnr`` on the final RTL with the
-constraints and settings of this tree, one with
-``PNR_TOPS=small/lny_router`` and one with the six units, both with
-``NPROC=4``, one after the other, on an 8-core machine that was also
-running synthesis, simulation and coverage jobs. Each is a new layout
-from a new netlist, with no ECO. ``make pnr NPROC=4`` as typed then
-found every layout up to date, printed the figures below from
-``syn/layout_summary.py`` and passed. Every top has every net routed and no
-DRC violation. Setup is the worst slack of any clock at WC and hold the
+The rows are from ``make synth`` and then ``make pnr``, both as typed, on
+a fresh clone of the final RTL on an 8-core machine with nothing else
+running: 1.5 minutes for synthesis and 35.3 minutes for ``make pnr`` (the
+seven layouts in about 25 minutes, the seven equivalence proofs in 7.4 and
+the gate-level run in 2.5). ``make -j2 pnr`` on a second fresh clone, run
+alongside, passed with the same figures in 29.0 minutes. Each is a new
+layout from a new netlist, with no ECO. Every top has every net routed,
+no DRC violation and no gap in its constraints. Setup is the worst slack of any clock at WC and hold the
 worst at BC, in picoseconds. Hold buffers are the cells that hold repair
 inserted, counted by name in the routed layout.
 
@@ -1169,27 +1183,32 @@ tile the early flit is timed whole into the slot unit's claim, which the
 routed small router meets. Paths of ``lny_link`` captured by the core
 clock have +234.6 ps.
 
-The crossing, timed in the final report against its least distance of
-37/64 cycle (1,505 ps) with both clock trees propagated, has +306.1 ps at
-WC and +439.5 ps at BC in the routed small router, +366.0 ps and
-+468.3 ps in ``lny_link`` and +402.8 ps and +484.5 ps in ``lny_meso``.
+The final report times the crossing read against its least distance of
+37/64 cycle (1,505 ps) with both clock trees propagated, and the
+write-pointer samples apart against theirs of 14.5 code steps (590 ps).
 The crossing must keep at least 400 ps at the worst drift, or the routed
-skew plus two code steps if that is larger. In the small router that is
-177.5 ps plus 81.4 ps, or 258.9 ps, so 400 ps applies. The bound leaves
-405 ps for the clock trees, which meets it. With both trees counted,
-however, the worst crossing path of the routed small router ends 306.1 ps
-before its read at WC, 93.9 ps short of 400 ps if the requirement is read
-as the margin left in the layout.
+core-clock skew plus two code steps if that is larger. In the small
+router that is 177.5 ps plus 81.4 ps, or 258.9 ps, so 400 ps applies, and
+the summary fails a top whose read keeps less at either corner. The read
+keeps +858.0 ps at WC and +1,213.8 ps at BC in the routed small router,
+where its worst path runs from a FIFO entry of link 2 into the slot
+unit's claim, +737.3 ps and +1,147.8 ps in ``lny_link``, and +1,486.8 ps
+and +1,506.2 ps in ``lny_meso``, whose reads leave on its ports and are
+held by the 1,100 ps bound less the output delay, so its figure is that
+of the running flag's synchronizer. The core clock's tree reaches the
+read flops of the small router about 290 ps after the forwarded clock's
+tree reaches the FIFO, which adds to the read's time. The pointer samples
+keep +640.3 ps and +651.8 ps in the small router, +512.7 ps and
++560.5 ps in ``lny_link`` and +570.4 ps and +584.3 ps in ``lny_meso``.
+Earlier versions of this report gave one crossing figure (+306.1 ps WC
+in the small router), which was the pointer samples against their 550 ps
+bound with clock latency ignored, because that bound names the sample
+flops and so overrides a bound between clocks. The read was not in it.
 
 At the fast corner the Liberty of the simple cells lacks the A-to-Y arc
 group of ``XOR2x1``, ``XOR2x2``, ``XNOR2x1`` and ``XNOR2x2`` that the slow
 corner's cells have, and the timer passes those arcs by with a warning.
 Hold paths through the A pin of these cells are therefore not timed at BC.
-
-``make -j2 pnr`` stopped every layout right after the flow's first step
-with no error message in an earlier run, so the two calls above ran as
-separate ``make`` processes. Why the parallel call stops was not looked
-into.
 
 Equivalence
 -----------
@@ -1202,11 +1221,9 @@ unwritten memory word, a read past the end of an array) may take any
 value in the netlist. On tops with more than one clock the check does not
 look for glitches on clocks and resets, and it does not check the clock
 crossings themselves. Only a proof passes. A failed or undecided proof
-fails the target. Every row below is from ``make equivalence`` on the
-final RTL, on the layouts of `Layouts after release 1.0`_, in two calls at
-once: ``PNR_TOPS=small/lny_router NPROC=2`` (6.2 minutes) and the six
-units with ``NPROC=3`` (7.7 minutes), while a coverage run was running
-too.
+fails the target. Every row below is from the equivalence step of
+``make pnr`` on the layouts of `Layouts after release 1.0`_, 7.4 minutes
+for all seven one after the other.
 
 .. list-table::
    :header-rows: 1
@@ -1281,9 +1298,10 @@ links trained by cycle 223, requests taken from cycle 65,924, traffic
 through all five ports up to cycle 66,586 and no X on an output. Idle
 data fields carry X in 66,561 cycles, which the test allows. The run
 with delays took about 7 minutes. On the final RTL both passed again with
-the same events, ``make gls`` on the routed netlist of the layouts above
-in 22 minutes and ``make gls GLS_STAGE=synth`` in 5.1 minutes, on a
-machine that was also running CI.
+the same events on a fresh clone: ``make gls GLS_STAGE=synth`` as the
+last step of ``make pnr`` (2.5 minutes), and then ``make gls`` on the
+routed netlist of the layouts above (6.9 minutes), with nothing else
+running.
 
 Synthesis of every unit
 -----------------------
