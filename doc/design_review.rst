@@ -8,7 +8,8 @@ M-6, and an 8x8 mesh run added T-1. A review of the fix of T-1, from
 the documents alone, added T-2 to T-6. A review of the revised write
 ordering, crossing margin and layout plan added DR-21 to DR-25.
 Directed tests at the ports of the router and of a 2x2 mesh after
-release 1.0 added P-1 to P-5, and a second round of them P-6 to P-8. Every row names the test or run that
+release 1.0 added P-1 to P-5, a second round of them P-6 to P-10, and
+runs of ``make pnr`` on a fresh clone P-11 and P-12. Every row names the test or run that
 covers it. A row whose test is not yet written says so, and the
 README's known-issues list carries it.
 
@@ -612,3 +613,27 @@ README's known-issues list carries it.
        reset, edge and stages (:doc:`tap`).
      - lib_sync tests (first stage checked); tap tests ``answer_time``
        and ``reset_edges`` (both builds)
+   * - P-11
+     - ``make -j2 pnr`` stops every layout after the flow's first step.
+       Under a parallel make the flow's own makefile looks for its
+       floorplan SDC before the step that writes it has run.
+     - medium
+     - The flow's makefile is called serially, so a parallel ``make pnr``
+       runs whole layouts side by side (:doc:`timing`).
+     - ``make -j2 pnr`` and ``make pnr`` on fresh clones
+   * - P-12
+     - The final report's one crossing figure was the write-pointer
+       samples against their 550 ps bound with clock latency ignored,
+       because that bound names the sample flops and so overrides the
+       bound between clocks. The read was not in it, and no check failed
+       a layout on its crossing or on a port without delays.
+     - medium
+     - The report times the read against 37/64 cycle and the samples
+       against 14.5 code steps, both with propagated clocks, and lists
+       every gap in the constraints. The summary fails a read below
+       400 ps (or the skew plus two code steps), a negative sample and
+       any gap but the forwarded clock ports and the registers fed by the
+       straps alone (:doc:`timing`).
+     - ``make pnr`` on a fresh clone; the summary run by hand on a
+       layout with one port delay removed (the gap was reported and the
+       top failed)
