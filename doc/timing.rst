@@ -1195,15 +1195,12 @@ where its worst path runs from a FIFO entry of link 2 into the slot
 unit's claim, +737.3 ps and +1,147.8 ps in ``lny_link``, and +1,486.8 ps
 and +1,506.2 ps in ``lny_meso``, whose reads leave on its ports and are
 held by the 1,100 ps bound less the output delay, so its figure is that
-of the running flag's synchronizer. The core clock's tree reaches the
-read flops of the small router about 290 ps after the forwarded clock's
-tree reaches the FIFO, which adds to the read's time. The pointer samples
+of the running flag's synchronizer. The core clock's tree in the small
+router is about 290 ps longer than a forwarded clock's (421 ps against
+135 ps at WC on link 3's sample path), which adds to the time the read
+and the samples have. The pointer samples
 keep +640.3 ps and +651.8 ps in the small router, +512.7 ps and
 +560.5 ps in ``lny_link`` and +570.4 ps and +584.3 ps in ``lny_meso``.
-Earlier versions of this report gave one crossing figure (+306.1 ps WC
-in the small router), which was the pointer samples against their 550 ps
-bound with clock latency ignored, because that bound names the sample
-flops and so overrides a bound between clocks. The read was not in it.
 
 At the fast corner the Liberty of the simple cells lacks the A-to-Y arc
 group of ``XOR2x1``, ``XOR2x2``, ``XNOR2x1`` and ``XNOR2x2`` that the slow

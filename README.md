@@ -307,7 +307,7 @@ ports are timed from a clock with the tile's expected insertion delay.
 | scheduled densities of the small build at L = 16 | the bypass credit loop is L + 9, so the small build holds a full-rate schedule only up to L = 13 and 88 % at L = 16. Derived in `doc/slots.rst`, not measured |
 | the hierarchical mesh build can race on a block's precompiled header or archive | `dv/scripts/run_tests` builds once more on exactly those failures |
 | register-file macro behaviour is assumed | `lny_ram` relies on the macro holding its read data between reads, an active-high write mask and old data on a read-write collision, which the Liberty files do not state |
-| the crossing keeps 405 ps for the clock trees, and its pointer samples about 40 ps | the read point moved one step later and the CRC and sequence results are applied after the read edge, so every read stays more than 37/64 cycle (1,505 ps) after its write up to the drift retrain, and `syn/constraints.sdc` bounds the crossing at 1,100 ps (`doc/link.rst`). The write pointer's samples keep their 550 ps bound, which leaves about 40 ps for the same clock-tree difference, left as it is because a tighter bound pushes on layout. With both clock trees propagated the routed small router keeps +858.0 ps at WC on the read against 37/64 cycle and +640.3 ps on the samples against 14.5 code steps, because its core clock reaches the read flops about 290 ps after the forwarded clock reaches the FIFO; `make pnr` fails a read below 400 ps and a negative sample. In a layout whose forwarded clock's tree came later than its core clock's, the samples' 40 ps would go first, and that summary would fail it. A link that is settling or waiting for its reload acts on the drift flag only when it is up |
+| the crossing keeps 405 ps for the clock trees, and its pointer samples about 40 ps | the read point moved one step later and the CRC and sequence results are applied after the read edge, so every read stays more than 37/64 cycle (1,505 ps) after its write up to the drift retrain, and `syn/constraints.sdc` bounds the crossing at 1,100 ps (`doc/link.rst`). The write pointer's samples keep their 550 ps bound, which leaves about 40 ps for the same clock-tree difference, left as it is because a tighter bound pushes on layout. With both clock trees propagated the routed small router keeps +858.0 ps at WC on the read against 37/64 cycle and +640.3 ps on the samples against 14.5 code steps, because its core clock's tree is about 290 ps longer than a forwarded clock's; `make pnr` fails a read below 400 ps and a negative sample. In a layout whose forwarded clock's tree came later than its core clock's, the samples' 40 ps would go first, and that summary would fail it. A link that is settling or waiting for its reload acts on the drift flag only when it is up |
 | a rejoining root's CUT write is reasoned, not run | `doc/time.rst` (Reset) has a reset root write CUT with the mesh's value before ROOT, from the RTL (CUT resets to 128 and the root sends its own CUT in its floods). No mesh test resets the root |
 | port timing assumes one insertion delay for the far end | the core ports are timed against `core_clk_io`, a virtual clock with a 300 ps source latency at both corners, which cut the switch's hold buffers from 72,932 to 7,484 and the NI's from 31,326 to 2,015. The trees themselves differ (the routed small router has 226.4 ps of core-clock skew at WC, the units 12 to 188 ps), so a tile whose tree is much faster or slower than 300 ps at the far end of a port shifts that port's hold or setup margin by the difference |
 | reads past an array's end | of the ten places the equivalence reference reported in release 1.0, eight are now guarded in the RTL (`lny_tdm_regs` two, `lny_tdm` two, `lny_in`, `lny_switch`, `lny_ni_inject`, `lny_cfg_count`), `lny_ram`'s row read is guarded for a one-row RAM and held by an assertion otherwise, and `lny_fifo`'s pointers are held below the depth by an assertion that runs in every simulation (the reference still reports it for a depth-3 FIFO in `lny_ni_sched`). The reference was run on each unit as it was changed, not on the merged tile |
