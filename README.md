@@ -316,7 +316,7 @@ ports are timed from a clock with the tile's expected insertion delay.
 | the mesh drift test only lengthens the flight | the wire model takes no negative delay, so the mesh never drives the drift monitor's negative direction. The link bench's `drift` test moves the two ends' codes in opposite directions |
 | only the request escape VC returns its ejection credits early | the NI's other best-effort VCs keep the six-cycle credit loop with four flits each, so one VC carries at most four flits in six cycles into the NI. The small build has one adaptive VC per class, so unordered requests of many AWIDs to one tile may be held below the full rate that `doc/ni.rst` (Write rate) gives. Reasoned, not measured |
 | at a pad of 0 the link announces more early flits than arrive | the early valid now comes from RX state, so idle and control words (VC 7, which the slot unit ignores) and flit words that then fail their sequence check are announced too. An announced flit that does not arrive costs best effort at most one cycle on one output, as a CRC failure already did. |
-| CI time sits near 30 minutes on eight cores | `.ci/run` took 26.4 min on the final code with nothing else running, and an earlier run of the same tests and mutants was still in the mutants at 32 min (see Measured results). The tests take about 26 min of a run. No attempt was made to cut the time |
+| CI time sits near 30 minutes on eight cores | `.ci/run` took 26.4 min on the final code with nothing else running, and an earlier run of the same tests and mutants was still in the mutants at 32 min (see Measured results). No attempt was made to cut the time |
 | a lost query or answer delays a router's new parent until the link trains | a router that has lost its parent takes a new one only after every neighbour has answered its query (`doc/time.rst`, Parents and hops). A sync whose CRC fails is lost, and nothing sends a lost query or answer again until that link next trains, so until then the router and the routers below it follow no retrain. Reasoned from the RTL, not run. The 4-bit query number wraps after eight losses of a parent, so a stale answer could pass for a fresh one only if one link lost every sync of eight losses in a row |
 | a router may take a parent whose own branch is losing its parent | a router whose answers are in takes the first offer, which can come from a neighbour that is about to lose its parent in turn; it then loses that parent too and queries again. No chain of parents can close, but the number of rounds after several links go down at once is not bounded by the argument in `doc/time.rst`. Reasoned, not run |
 | a former root keeps 0 hops until the next flood | a router whose ROOT is written with 0 keeps 0 hops and no parent, so neighbours may take it as parent until a flood from the new root reaches it (`doc/time.rst`). Software floods from the new root when it moves the root. No test clears ROOT |
