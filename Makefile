@@ -187,7 +187,9 @@ endef
 pnr: $(addsuffix /layout.done,$(PNR_DIRS))
 	@python3 syn/layout_summary.py $(PNR_DIRS)
 	@$(MAKE) --no-print-directory equivalence
-	$(if $(filter small/lny_router,$(PNR_TOPS)),@$(MAKE) --no-print-directory gls GLS_STAGE=synth)
+	@if [ -n "$(filter small/lny_router,$(PNR_TOPS))" ]; then \
+	  $(MAKE) --no-print-directory gls GLS_STAGE=synth; \
+	else echo "pnr: no gate-level run, because the small router is not among PNR_TOPS"; fi
 
 build/pnr/%/synth/netlist.v: $(RTL_SOURCES) syn/constraints.sdc $(SYNTH_MARGIN_SDC) tools/synth.tcl
 	@rm -rf $(@D) && mkdir -p $(@D)

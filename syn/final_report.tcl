@@ -173,39 +173,54 @@ puts $summary "constraint_gaps $gaps"
 # from the write with both trees counted: the read against 37/64 cycle, and
 # the write-pointer samples against 14.5 code steps (16 steps, less the 1.5
 # that drift can take). The samples' own bound is the more specific, so
-# they are timed apart and left out of the read's figure.
+# they are timed apart and left out of the read's figure. A read that
+# leaves on a core port is timed to the port's output delay, with the
+# capturing flop's tree outside this layout.
+proc slack_text {paths} {
+  if {[llength $paths] == 0} {
+    return none
+  }
+  return [format %.1f [expr {[[lindex $paths 0] slack] / 1e-12}]]
+}
+
 set rx_clocks [get_clocks -quiet rx_clk_*]
 if {[llength $rx_clocks] > 0} {
   set period [get_property [get_clocks core_clk] period]
-  set_max_delay -from $rx_clocks -to [get_clocks core_clk] [expr {$period * 37.0 / 64.0}]
-  set pointer_samples [get_cells -quiet -hierarchical {*sample_rise_q* *sample_fall_q*}]
+  set read_distance [expr {$period * 37.0 / 64.0}]
+  set_max_delay -from $rx_clocks -to [get_clocks core_clk] $read_distance
+  set_max_delay -from $rx_clocks -to [get_clocks core_clk_io] $read_distance
+  set sample_pattern {*sample_rise_q* *sample_fall_q*}
+  set pointer_samples [get_cells -quiet -hierarchical $sample_pattern]
   if {[llength $pointer_samples] > 0} {
     set_max_delay -from $rx_clocks -to $pointer_samples [expr {$period * 14.5 / 64.0}]
   }
   foreach corner $::env(CORNERS) {
-    set read none
+    set reads {}
     set paths [find_timing_paths -path_delay max -corner $corner -from $rx_clocks \
       -to [get_clocks core_clk] -group_path_count 1000 -endpoint_path_count 1 -sort_by_slack]
     foreach path $paths {
       set endpoint [get_full_name [get_property $path endpoint]]
-      if {![string match *sample_rise_q* $endpoint] && ![string match *sample_fall_q* $endpoint]} {
-        set read [format %.1f [expr {[$path slack] / 1e-12}]]
+      if {![string match [lindex $sample_pattern 0] $endpoint] \
+        && ![string match [lindex $sample_pattern 1] $endpoint]} {
+        set reads [list $path]
         break
       }
     }
-    puts $summary "crossing $corner $read"
+    puts $summary "crossing $corner [slack_text $reads]"
 
-    set sample none
+    set paths [find_timing_paths -path_delay max -corner $corner -from $rx_clocks \
+      -to [get_clocks core_clk_io] -group_path_count 1 -sort_by_slack]
+    puts $summary "crossing_port $corner [slack_text $paths]"
+
+    set paths {}
     if {[llength $pointer_samples] > 0} {
       set paths [find_timing_paths -path_delay max -corner $corner -from $rx_clocks \
         -to $pointer_samples -group_path_count 1 -sort_by_slack]
-      if {[llength $paths] > 0} {
-        set sample [format %.1f [expr {[[lindex $paths 0] slack] / 1e-12}]]
-      }
     }
-    puts $summary "pointer_sample $corner $sample"
+    puts $summary "pointer_sample $corner [slack_text $paths]"
   }
 }
+puts $summary "end"
 close $summary
 
 # Delays of the slow corner for the gate-level run

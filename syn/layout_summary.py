@@ -2,6 +2,7 @@
 """Print the layout figures of each routed top from the flow's reports."""
 
 import argparse
+import math
 import pathlib
 import re
 import sys
@@ -10,7 +11,7 @@ SLACK = re.compile(r"slack (\w+) (\S+) (setup|hold) (none|-?\d+\.\d)$")
 COUNT = re.compile(r"(cells|macros|cell_area|macro_area|die_area|utilization|tie_cells|hold_buffers|nets|unrouted) "
                    r"(\d+(?:\.\d+)?)$")
 SKEW = re.compile(r"skew (\w+) (none|-?\d+\.\d)$")
-CROSSING = re.compile(r"(crossing|pointer_sample) (\w+) (none|-?\d+\.\d)$")
+CROSSING = re.compile(r"(crossing|crossing_port|pointer_sample) (\w+) (none|-?\d+\.\d)$")
 UNCONSTRAINED = re.compile(r"unconstrained (clock_port|strap) (\S+)$")
 GAP = re.compile(r"constraint_gap (\S+)$")
 GAPS = re.compile(r"constraint_gaps (\d+)$")
@@ -23,11 +24,14 @@ HOLD_CORNER = "BC"
 # Clock periods in ps: the core and link clocks at 384 MHz, TCK at 50 MHz
 TARGET_PERIODS = {"core_clk": 2604.0, "core_clk_io": 2604.0, "tck": 20000.0}
 LINK_CLOCK = re.compile(r"(rx|tx)_clk_\d+$")
+CORE_CLOCKS = ("core_clk", "core_clk_io")
 
 # The crossing must keep at least 400 ps at its least read distance, or the
-# routed core-clock skew plus two phase-code steps if that is larger
+# routed small router's core-clock skew plus two phase-code steps if that
+# is larger. A unit is also held to its own skew.
 CROSSING_MARGIN = 400.0
 CODE_STEP = TARGET_PERIODS["core_clk"] / 64
+ROUTER = pathlib.Path("small/lny_router")
 
 
 class ReportError(Exception):
@@ -38,6 +42,11 @@ def read(path):
     if not path.is_file():
         raise ReportError(f"{path}: missing")
     return path.read_text()
+
+
+# The report rounds to 0.1 ps, so a slack just under zero reads -0.0
+def negative(value):
+    return math.copysign(1.0, value) < 0
 
 
 def target_period(clock):
@@ -55,9 +64,10 @@ def read_summary(path):
     unconstrained = {"clock_port": [], "strap": []}
     gaps = []
     gap_count = None
-    for line in read(path).splitlines():
-        if not line.strip():
-            continue
+    lines = [line for line in read(path).splitlines() if line.strip()]
+    if not lines or lines[-1] != "end":
+        raise ReportError(f"{path}: cut short, no end line")
+    for line in lines[:-1]:
         slack = SLACK.match(line)
         count = COUNT.match(line)
         period = PERIOD.match(line)
@@ -94,20 +104,36 @@ def read_summary(path):
     if gap_count is None or gap_count != len(gaps):
         raise ReportError(f"{path}: no count of constraint gaps, or a count that does not match the list")
 
-    # Every clock must run at its target period
-    for clock in sorted({clock for _, clock, _ in slacks}):
+    # Every clock must run at its target period and time both checks at
+    # both corners
+    for clock in CORE_CLOCKS:
+        if clock not in periods:
+            raise ReportError(f"{path}: no clock {clock}")
+    for clock in sorted(periods.keys() | {clock for _, clock, _ in slacks}):
+        for corner in (SETUP_CORNER, HOLD_CORNER):
+            for check in ("setup", "hold"):
+                if slacks.get((corner, clock, check)) is None:
+                    raise ReportError(f"{path}: no {check} slack of clock {clock} at {corner}")
         if clock not in periods:
             raise ReportError(f"{path}: no period of clock {clock}")
         if target_period(clock) is None:
             raise ReportError(f"{path}: clock {clock} has no target period")
         if periods[clock] != target_period(clock):
             raise ReportError(f"{path}: clock {clock} at {periods[clock]} ps, target {target_period(clock)} ps")
-    # A top with a link crossing reports its read and its pointer samples
+    # A top with a link crossing reports its read, its reads at the ports
+    # (none where no read leaves on a port), its pointer samples and its
+    # core-clock skew
     if any(LINK_CLOCK.match(clock) and clock.startswith("rx") for clock in periods):
-        for kind in ("crossing", "pointer_sample"):
+        for kind in ("crossing", "crossing_port", "pointer_sample"):
             for corner in (SETUP_CORNER, HOLD_CORNER):
-                if crossings.get((kind, corner)) is None:
+                if (kind, corner) not in crossings:
+                    raise ReportError(f"{path}: no {kind} line at {corner}")
+                if kind != "crossing_port" and crossings[(kind, corner)] is None:
                     raise ReportError(f"{path}: no {kind} slack at {corner}")
+        if (crossings[("crossing_port", SETUP_CORNER)] is None) != (crossings[("crossing_port", HOLD_CORNER)] is None):
+            raise ReportError(f"{path}: a crossing read at a port at one corner only")
+        if "core_clk" not in skews:
+            raise ReportError(f"{path}: no core_clk skew")
     figures["skews"] = skews
     figures["crossings"] = crossings
     figures["unconstrained"] = unconstrained
@@ -151,11 +177,28 @@ def worst_path(path):
     return start, end, corner, slack
 
 
-def summarize(top_dir):
+def layout_folders(top_dir):
     build, top = top_dir.parent.name, top_dir.name
     nickname = f"{top}_{build}"
-    reports = top_dir / "reports/asap7" / nickname / "base"
-    logs = top_dir / "logs/asap7" / nickname / "base"
+    return top_dir / "reports/asap7" / nickname / "base", top_dir / "logs/asap7" / nickname / "base"
+
+
+# The routed small router's core-clock skew sets the crossing margin for
+# every top, so a unit's check needs that layout too
+def router_skew(top_dir):
+    reports, _ = layout_folders(top_dir.parent.parent / ROUTER)
+    try:
+        _, figures, _ = read_summary(reports / "6_summary.rpt")
+    except ReportError as error:
+        raise ReportError(f"no routed small router for the crossing margin: {error}") from error
+    if "core_clk" not in figures["skews"]:
+        raise ReportError(f"{reports}: no core_clk skew of the small router")
+    return figures["skews"]["core_clk"]
+
+
+def summarize(top_dir):
+    build, top = top_dir.parent.name, top_dir.name
+    reports, logs = layout_folders(top_dir)
 
     # A layout with shorts stops before its final report, so the fault
     # count of detailed routing goes with the missing report
@@ -196,14 +239,21 @@ def summarize(top_dir):
           f"forwarded clock ports and {len(set(untimed['strap']))} register inputs fed by the straps alone")
     crossing_needed = None
     if figures["crossings"]:
-        crossing_needed = max(CROSSING_MARGIN, figures["skews"].get("core_clk", 0.0) + 2 * CODE_STEP)
-        corners = sorted({corner for _, corner in figures["crossings"]}, reverse=True)
-        print("  crossing read against 37/64 cycle, propagated clocks: "
-              + ", ".join(f"{corner} {figures['crossings'][('crossing', corner)]:+.1f} ps" for corner in corners)
+        skew = max(figures["skews"]["core_clk"], router_skew(top_dir))
+        crossing_needed = max(CROSSING_MARGIN, skew + 2 * CODE_STEP)
+        crossings = figures["crossings"]
+        corners = (SETUP_CORNER, HOLD_CORNER)
+        print("  crossing reads against 37/64 cycle, propagated clocks: "
+              + ", ".join(f"{corner} {crossings[('crossing', corner)]:+.1f} ps" for corner in corners)
               + f" (at least {crossing_needed:.1f} ps)")
+        if crossings[("crossing_port", SETUP_CORNER)] is not None:
+            shortfall = crossing_needed - min(crossings[("crossing_port", corner)] for corner in corners)
+            print("  crossing reads leaving on ports, capturing tree outside this layout: "
+                  + ", ".join(f"{corner} {crossings[('crossing_port', corner)]:+.1f} ps" for corner in corners)
+                  + (f" ({crossing_needed:.1f} ps kept with a capturing tree of {shortfall:.1f} ps or more)"
+                     if shortfall > 0 else ""))
         print("  write-pointer samples against 14.5 code steps, propagated clocks: "
-              + ", ".join(f"{corner} {figures['crossings'][('pointer_sample', corner)]:+.1f} ps"
-                          for corner in corners))
+              + ", ".join(f"{corner} {crossings[('pointer_sample', corner)]:+.1f} ps" for corner in corners))
 
     # Setup is signed off at the slow corner and hold at the fast one, but a
     # negative slack at the other corner fails as well
@@ -213,15 +263,18 @@ def summarize(top_dir):
             values = [v for (c, _, k), v in slacks.items() if c == corner and k == check and v is not None]
             if not values and (corner, check) in ((SETUP_CORNER, "setup"), (HOLD_CORNER, "hold")):
                 raise ReportError(f"{top_dir}: no {check} slack at {corner}")
-            if values and min(values) < 0:
-                misses.append(f"{check} {min(values):+.1f} ps at {corner}")
+            below = [value for value in values if negative(value)]
+            if below:
+                misses.append(f"{check} {min(below):+.1f} ps at {corner}")
     if figures["gaps"]:
         misses.append(f"{len(figures['gaps'])} constraint gaps ({', '.join(figures['gaps'][:5])})")
     if crossing_needed is not None:
         for (kind, corner), value in sorted(figures["crossings"].items()):
             if kind == "crossing" and value < crossing_needed:
                 misses.append(f"crossing read {value:+.1f} ps at {corner}, at least {crossing_needed:.1f} ps")
-            if kind == "pointer_sample" and value < 0:
+            if kind == "crossing_port" and value is not None and negative(value):
+                misses.append(f"crossing read at a port {value:+.1f} ps at {corner}")
+            if kind == "pointer_sample" and negative(value):
                 misses.append(f"write-pointer sample {value:+.1f} ps at {corner}")
     if drc:
         misses.append(f"{drc} DRC violations")
