@@ -43,8 +43,8 @@ EQUIV_REF_CMD = gatesyn ref --top $(1) $(addprefix --lib ,$(MACRO_LIBS)) \
 EQUIV_CMD = cd $(1) && eqcheck --config job.yaml
 
 # Job file of the check: $(1) top, $(2) clock ports, $(3) Liberty files.
-# The routed netlist keeps every register, so they are paired by name;
-# x in the reference (unread memory words) may take any value.
+# The checker matches registers freely, and an x in the reference (an
+# unread memory word) may take any value.
 define EQUIV_JOB
 input_paths:
   - ["in/ref.v", "in/ref.v.boxes"]
