@@ -1067,19 +1067,18 @@ With the port delays taken from ``core_clk_io``, the small router's
 layout of 938b65f needed 5,273 hold buffers (412 after the clock tree and
 4,861 after global routing) for 345,459 cells. The routed layout of
 c13b80d held 10,997 (5,753 after the clock tree and 5,244 after global
-routing) for 346,345 cells from synthesis, and that of the final RTL
-5,025. Why the count moves that much between layouts was not looked into.
-The release layouts held
-72,932 in the switch and 31,326 in the NI, because the port minimum
-delays were taken from the ideal clock edge while the clock tree's
-latency was 294 to 605 ps.
+routing) for 346,345 cells from synthesis, and that of the RTL now
+5,249. Why the count moves that much between layouts was not looked into.
+The release layouts held 72,932 in the switch and 31,326 in the NI,
+because the port minimum delays were taken from the ideal clock edge
+while the clock tree's latency was 294 to 605 ps.
 
 Reset flops no longer take a tie cell each. The flow keeps the netlist's
 one tie cell per value (``SKIP_REPAIR_TIE_FANOUT``), and layout splits
 the tie nets by place where their load or wire needs it. The routed NI
-holds 5,513 tie cells (for 22,813 reset flops on c3fe902), and the routed small
-router 8,077, where the release flow placed 44,542 tie cells in the small
-router, one per reset flop.
+holds 5,513 tie cells (for 22,813 reset flops on c3fe902), and the routed
+small router of the RTL now 8,088, where the release flow placed 44,542
+tie cells in the small router, one per reset flop.
 
 Layouts after release 1.0
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1187,20 +1186,34 @@ The final report times the crossing read against its least distance of
 37/64 cycle (1,505 ps) with both clock trees propagated, and the
 write-pointer samples apart against theirs of 14.5 code steps (590 ps).
 The crossing must keep at least 400 ps at the worst drift, or the routed
-core-clock skew plus two code steps if that is larger. In the small
-router that is 177.5 ps plus 81.4 ps, or 258.9 ps, so 400 ps applies, and
-the summary fails a top whose read keeps less at either corner. The read
-keeps +858.0 ps at WC and +1,213.8 ps at BC in the routed small router,
-where its worst path runs from a FIFO entry of link 2 into the slot
-unit's claim, +737.3 ps and +1,147.8 ps in ``lny_link``, and +1,486.8 ps
-and +1,506.2 ps in ``lny_meso``, whose reads leave on its ports and are
-held by the 1,100 ps bound less the output delay, so its figure is that
-of the running flag's synchronizer. The core clock's tree in the small
-router is about 290 ps longer than a forwarded clock's (421 ps against
-135 ps at WC on link 3's sample path), which adds to the time the read
-and the samples have. The pointer samples
-keep +640.3 ps and +651.8 ps in the small router, +512.7 ps and
+small router's core-clock skew plus two code steps if that is larger.
+That is 177.5 ps plus 81.4 ps, or 258.9 ps, so 400 ps applies. A unit is
+also held to its own skew. The summary fails a top whose read keeps less
+at either corner, and a negative pointer sample or port read (below).
+The read keeps +858.0 ps at WC and +1,213.8 ps at BC in the routed small
+router, where its worst path runs from a FIFO entry of link 2 into the
+slot unit's claim, and +737.3 ps and +1,147.8 ps in ``lny_link``. The
+core clock's tree in the small router is about 290 ps longer than a
+forwarded clock's (421 ps against 135 ps at WC on link 3's sample path),
+which adds to the time the read and the samples have. The pointer
+samples keep +640.3 ps and +651.8 ps in the small router, +512.7 ps and
 +560.5 ps in ``lny_link`` and +570.4 ps and +584.3 ps in ``lny_meso``.
+
+In the units most reads leave on a core port, and the flop that captures
+them lies in another unit. The report times these reads to the port's
+output delay against the same 37/64 cycle, with the forwarded clock's
+tree counted and no capturing tree. ``lny_meso`` keeps +392.6 ps at WC
+and +560.4 ps at BC on them, and ``lny_link`` +260.4 ps and +494.6 ps, on
+the path from a FIFO entry to ``rx_early_flit_o[258]`` that starts 152 ps
+down the forwarded clock's tree. In a tile these reads keep 400 ps if
+the capturing flop's clock tree is at least 7.4 ps (``lny_meso``) or
+139.6 ps (``lny_link``) long. In the routed small router the core
+clock's tree is 421 ps long at link 3's pointer samples. Because that tree is not in the unit's layout, the summary holds
+a port read only to zero slack, and the 400 ps is judged where both trees
+are laid out, in the small router. The large router is not laid out
+whole, so its crossing margin is not measured. The paths that
+``lny_meso`` captures inside its own layout are those of the running
+flag's synchronizer, with +1,486.8 ps and +1,506.2 ps.
 
 At the fast corner the Liberty of the simple cells lacks the A-to-Y arc
 group of ``XOR2x1``, ``XOR2x2``, ``XNOR2x1`` and ``XNOR2x2`` that the slow

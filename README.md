@@ -307,9 +307,9 @@ ports are timed from a clock with the tile's expected insertion delay.
 | scheduled densities of the small build at L = 16 | the bypass credit loop is L + 9, so the small build holds a full-rate schedule only up to L = 13 and 88 % at L = 16. Derived in `doc/slots.rst`, not measured |
 | the hierarchical mesh build can race on a block's precompiled header or archive | `dv/scripts/run_tests` builds once more on exactly those failures |
 | register-file macro behaviour is assumed | `lny_ram` relies on the macro holding its read data between reads, an active-high write mask and old data on a read-write collision, which the Liberty files do not state |
-| the crossing keeps 405 ps for the clock trees, and its pointer samples about 40 ps | the read point moved one step later and the CRC and sequence results are applied after the read edge, so every read stays more than 37/64 cycle (1,505 ps) after its write up to the drift retrain, and `syn/constraints.sdc` bounds the crossing at 1,100 ps (`doc/link.rst`). The write pointer's samples keep their 550 ps bound, which leaves about 40 ps for the same clock-tree difference, left as it is because a tighter bound pushes on layout. With both clock trees propagated the routed small router keeps +858.0 ps at WC on the read against 37/64 cycle and +640.3 ps on the samples against 14.5 code steps, because its core clock's tree is about 290 ps longer than a forwarded clock's; `make pnr` fails a read below 400 ps and a negative sample. In a layout whose forwarded clock's tree came later than its core clock's, the samples' 40 ps would go first, and that summary would fail it. A link that is settling or waiting for its reload acts on the drift flag only when it is up |
+| the crossing keeps 405 ps for the clock trees, and its pointer samples about 40 ps | the read point moved one step later and the CRC and sequence results are applied after the read edge, so every read stays more than 37/64 cycle (1,505 ps) after its write up to the drift retrain, and `syn/constraints.sdc` bounds the crossing at 1,100 ps (`doc/link.rst`). The write pointer's samples keep their 550 ps bound, which leaves about 40 ps for the same clock-tree difference, left as it is because a tighter bound pushes on layout. With both clock trees propagated the routed small router keeps +858.0 ps at WC on the read against 37/64 cycle and +640.3 ps on the samples against 14.5 code steps, because its core clock's tree is about 290 ps longer than a forwarded clock's. `make pnr` fails a read below 400 ps and a negative sample. In a layout whose forwarded clock's tree came later than its core clock's, the samples' 40 ps would go first, and that summary would fail it. In the unit layouts the reads that leave on a core port are timed with the forwarded clock's tree but without the capturing flop's, which lies in another unit. They keep +392.6 ps (`lny_meso`) and +260.4 ps (`lny_link`) at WC, so they keep 400 ps in a tile only if that flop's clock tree is at least 7.4 and 139.6 ps long. The summary holds these reads only to zero slack. The large router is not laid out whole, so its crossing margin is not measured. A link that is settling or waiting for its reload acts on the drift flag only when it is up |
 | a rejoining root's CUT write is reasoned, not run | `doc/time.rst` (Reset) has a reset root write CUT with the mesh's value before ROOT, from the RTL (CUT resets to 128 and the root sends its own CUT in its floods). No mesh test resets the root |
-| port timing assumes one insertion delay for the far end | the core ports are timed against `core_clk_io`, a virtual clock with a 300 ps source latency at both corners, which cut the switch's hold buffers from 72,932 to 7,484 and the NI's from 31,326 to 2,015. The trees themselves differ (the routed small router has 226.4 ps of core-clock skew at WC, the units 12 to 188 ps), so a tile whose tree is much faster or slower than 300 ps at the far end of a port shifts that port's hold or setup margin by the difference |
+| port timing assumes one insertion delay for the far end | the core ports are timed against `core_clk_io`, a virtual clock with a 300 ps source latency at both corners, which cut the switch's hold buffers from 72,932 to 7,484 and the NI's from 31,326 to 2,015. The trees themselves differ (the routed small router has 177.5 ps of core-clock skew at WC, the units 12 to 188 ps), so a tile whose tree is much faster or slower than 300 ps at the far end of a port shifts that port's hold or setup margin by the difference |
 | reads past an array's end | of the ten places the equivalence reference reported in release 1.0, eight are now guarded in the RTL (`lny_tdm_regs` two, `lny_tdm` two, `lny_in`, `lny_switch`, `lny_ni_inject`, `lny_cfg_count`), `lny_ram`'s row read is guarded for a one-row RAM and held by an assertion otherwise, and `lny_fifo`'s pointers are held below the depth by an assertion that runs in every simulation (the reference still reports it for a depth-3 FIFO in `lny_ni_sched`). The reference was run on each unit as it was changed, not on the merged tile |
 | an NI takes no AR or AW for one TIMEOUT after its time becomes valid | this is what keeps a restarted tile's new writes behind its old ones (`doc/ni.rst`, Packet lifetime), and with TIMEOUT at its reset value of 65,536 it holds the first request about 171 us. The mesh testbench writes TIMEOUT 65 until HOLD bit 5 clears after the first bring-up of the whole mesh (`doc/integration.rst`), and keeps the whole wait for a tile that rejoins. `reset_rewrite` rewrites only after the neighbours' fence, by which time the old writes are stale anyway, so it does not show what the wait adds |
 | weaknesses of the write ordering found by reasoning | with both park entries taken, a third write that must park stops the decision stage, so unrelated writes wait again (the DR-22 stall returns in that case). The mesh run `link_retry` (2x2, seed 71) showed it once the NI's escape credits had changed the timing: three writes and an atomic of one AWID toward a tile behind the dead link, the first lost, stopped the stage for about 1,200 cycles, and an atomic to the tile itself, taken during the stop, ended with SLVERR. The NI now takes no AW while the stage is stopped, so a request offered then starts its deadline only when taken, and that run passes, but a request taken just before the stop can still time out (`doc/ni.rst`, Park buffer). The NI bench's `park_full` test fills the park buffer behind a lost write and checks that AW stays low until the timeout and that a request offered meanwhile ends OKAY (both builds, one timing phase only, since its seeds do not move the timing); no test takes a request just before the stop. A request whose head is still in the NI when the old bank is released (waiting for W beats, or parked) leaves with the old epoch and is dropped and logged by a router, after its source has timed it out. During a quiet commit the core can issue no AR or AW for the whole drain. With TIMEOUT at 0 a request taken before an epoch change whose head leaves after the release is dropped and never answered. `lny_ni_order` has no formal proof and no mutant rows, and the NI bench's network model delivers packets of a released bank instead of dropping them |
