@@ -168,6 +168,14 @@ if {!$constrained && $listed == 0} {
 }
 puts $summary "constraint_gaps $gaps"
 
+# Slack of the first path in picoseconds, or none
+proc slack_text {paths} {
+  if {[llength $paths] == 0} {
+    return none
+  }
+  return [format %.1f [expr {[[lindex $paths 0] slack] / 1e-12}]]
+}
+
 # The crossing with propagated clocks. The constraints bound its paths with
 # clock latency ignored, so here we time them against their least distance
 # from the write with both trees counted: the read against 37/64 cycle, and
@@ -176,13 +184,6 @@ puts $summary "constraint_gaps $gaps"
 # they are timed apart and left out of the read's figure. A read that
 # leaves on a core port is timed to the port's output delay, with the
 # capturing flop's tree outside this layout.
-proc slack_text {paths} {
-  if {[llength $paths] == 0} {
-    return none
-  }
-  return [format %.1f [expr {[[lindex $paths 0] slack] / 1e-12}]]
-}
-
 set rx_clocks [get_clocks -quiet rx_clk_*]
 if {[llength $rx_clocks] > 0} {
   set period [get_property [get_clocks core_clk] period]
@@ -218,6 +219,24 @@ if {[llength $rx_clocks] > 0} {
         -to $pointer_samples -group_path_count 1 -sort_by_slack]
     }
     puts $summary "pointer_sample $corner [slack_text $paths]"
+  }
+}
+
+# The switch's part of the early flit's crossing read, from its inputs to
+# the slot unit's claim. Its share of the read is the link's output delay
+# on that port (30 % of the period), counted from the port with no input
+# delay and with the capturing tree. The link's port read and this add up
+# to the tile's margin.
+set early_flit_ports [get_ports -quiet in_early_flit_i*]
+if {[llength $early_flit_ports] > 0} {
+  set_clock_latency -source 0 [get_clocks core_clk_io]
+  set_input_delay -clock core_clk_io 0 $early_flit_ports
+  set_max_delay -from $early_flit_ports -to [get_clocks core_clk] \
+    [expr {[get_property [get_clocks core_clk] period] * 0.30}]
+  foreach corner $::env(CORNERS) {
+    set paths [find_timing_paths -path_delay max -corner $corner -from $early_flit_ports \
+      -to [get_clocks core_clk] -group_path_count 1 -sort_by_slack]
+    puts $summary "crossing_in $corner [slack_text $paths]"
   }
 }
 puts $summary "end"

@@ -11,7 +11,7 @@ SLACK = re.compile(r"slack (\w+) (\S+) (setup|hold) (none|-?\d+\.\d)$")
 COUNT = re.compile(r"(cells|macros|cell_area|macro_area|die_area|utilization|tie_cells|hold_buffers|nets|unrouted) "
                    r"(\d+(?:\.\d+)?)$")
 SKEW = re.compile(r"skew (\w+) (none|-?\d+\.\d)$")
-CROSSING = re.compile(r"(crossing|crossing_port|pointer_sample) (\w+) (none|-?\d+\.\d)$")
+CROSSING = re.compile(r"(crossing|crossing_port|crossing_in|pointer_sample) (\w+) (none|-?\d+\.\d)$")
 UNCONSTRAINED = re.compile(r"unconstrained (clock_port|strap) (\S+)$")
 GAP = re.compile(r"constraint_gap (\S+)$")
 GAPS = re.compile(r"constraint_gaps (\d+)$")
@@ -24,14 +24,33 @@ HOLD_CORNER = "BC"
 # Clock periods in ps: the core and link clocks at 384 MHz, TCK at 50 MHz
 TARGET_PERIODS = {"core_clk": 2604.0, "core_clk_io": 2604.0, "tck": 20000.0}
 LINK_CLOCK = re.compile(r"(rx|tx)_clk_\d+$")
-CORE_CLOCKS = ("core_clk", "core_clk_io")
+
+# Clocks of each top, and the tops whose crossing reads leave on ports
+CORE_CLOCKS = {"core_clk", "core_clk_io"}
+TOP_CLOCKS = {
+    "lny_router": CORE_CLOCKS | {"tck"} | {f"{side}_clk_{port}" for side in ("rx", "tx") for port in range(4)},
+    "lny_link": CORE_CLOCKS | {"rx_clk_0", "tx_clk_0"},
+    "lny_meso": CORE_CLOCKS | {"rx_clk_0"},
+    "lny_switch": CORE_CLOCKS,
+    "lny_ni": CORE_CLOCKS,
+    "lny_time": CORE_CLOCKS,
+    "lny_cfg": CORE_CLOCKS | {"tck"},
+}
+PORT_READ_TOPS = {"lny_link", "lny_meso"}
+
+# The early flit's crossing read leaves the link on a port and ends in the
+# switch, which reports its part from its early flit inputs (crossing_in),
+# so the link's margin is the sum of the two. The crossing unit's port
+# reads end inside the link, whose layout holds it.
+EARLY_FLIT_READER = "lny_switch"
+EARLY_FLIT_SOURCE = "lny_link"
 
 # The crossing must keep at least 400 ps at its least read distance, or the
 # routed small router's core-clock skew plus two phase-code steps if that
 # is larger. A unit is also held to its own skew.
 CROSSING_MARGIN = 400.0
 CODE_STEP = TARGET_PERIODS["core_clk"] / 64
-ROUTER = pathlib.Path("small/lny_router")
+ROUTER = "small/lny_router"
 
 
 class ReportError(Exception):
@@ -106,9 +125,6 @@ def read_summary(path):
 
     # Every clock must run at its target period and time both checks at
     # both corners
-    for clock in CORE_CLOCKS:
-        if clock not in periods:
-            raise ReportError(f"{path}: no clock {clock}")
     for clock in sorted(periods.keys() | {clock for _, clock, _ in slacks}):
         for corner in (SETUP_CORNER, HOLD_CORNER):
             for check in ("setup", "hold"):
@@ -134,6 +150,9 @@ def read_summary(path):
             raise ReportError(f"{path}: a crossing read at a port at one corner only")
         if "core_clk" not in skews:
             raise ReportError(f"{path}: no core_clk skew")
+    reader = [crossings.get(("crossing_in", corner)) for corner in (SETUP_CORNER, HOLD_CORNER)]
+    if any(value is not None for value in reader) and None in reader:
+        raise ReportError(f"{path}: the part of the early flit's crossing read at one corner only")
     figures["skews"] = skews
     figures["crossings"] = crossings
     figures["unconstrained"] = unconstrained
@@ -183,20 +202,27 @@ def layout_folders(top_dir):
     return top_dir / "reports/asap7" / nickname / "base", top_dir / "logs/asap7" / nickname / "base"
 
 
-# The routed small router's core-clock skew sets the crossing margin for
-# every top, so a unit's check needs that layout too
-def router_skew(top_dir):
-    reports, _ = layout_folders(top_dir.parent.parent / ROUTER)
+# Figures of another top of the same run that a crossing check needs
+def other_top(tops, name, purpose):
+    if name not in tops:
+        raise ReportError(f"{purpose} needs {name} among the tops")
+    reports, _ = layout_folders(tops[name])
     try:
-        _, figures, _ = read_summary(reports / "6_summary.rpt")
+        return read_summary(reports / "6_summary.rpt")[1]
     except ReportError as error:
-        raise ReportError(f"no routed small router for the crossing margin: {error}") from error
+        raise ReportError(f"no routed {name} for {purpose}: {error}") from error
+
+
+# The routed small router's core-clock skew sets the crossing margin for
+# every top
+def router_skew(tops):
+    figures = other_top(tops, ROUTER, "the crossing margin")
     if "core_clk" not in figures["skews"]:
-        raise ReportError(f"{reports}: no core_clk skew of the small router")
+        raise ReportError(f"{ROUTER}: no core_clk skew")
     return figures["skews"]["core_clk"]
 
 
-def summarize(top_dir):
+def summarize(top_dir, tops):
     build, top = top_dir.parent.name, top_dir.name
     reports, logs = layout_folders(top_dir)
 
@@ -210,6 +236,17 @@ def summarize(top_dir):
         except ReportError:
             note = ""
         raise ReportError(f"{error}{note}") from error
+    if top not in TOP_CLOCKS:
+        raise ReportError(f"{top_dir}: no clock list for top {top}")
+    if set(periods) != TOP_CLOCKS[top]:
+        raise ReportError(f"{top_dir}: clocks {', '.join(sorted(periods))}, expected "
+                          f"{', '.join(sorted(TOP_CLOCKS[top]))}")
+    if (top in PORT_READ_TOPS) != (figures["crossings"].get(("crossing_port", SETUP_CORNER)) is not None):
+        raise ReportError(f"{top_dir}: crossing reads at the ports " + ("missing" if top in PORT_READ_TOPS
+                                                                         else "not expected"))
+    if (top == EARLY_FLIT_READER) != (figures["crossings"].get(("crossing_in", SETUP_CORNER)) is not None):
+        raise ReportError(f"{top_dir}: the part of the early flit's crossing read "
+                          + ("missing" if top == EARLY_FLIT_READER else "not expected"))
     drc = read_drc(logs / "5_2_route.log")
     power = read_power(reports / "6_finish.rpt")
     start, end, path_corner, path_slack = worst_path(reports / "6_finish.rpt")
@@ -237,23 +274,37 @@ def summarize(top_dir):
     untimed = figures["unconstrained"]
     print(f"  constraints: {len(figures['gaps'])} gaps; untimed by design {len(set(untimed['clock_port']))} "
           f"forwarded clock ports and {len(set(untimed['strap']))} register inputs fed by the straps alone")
+    crossings = figures["crossings"]
+    corners = (SETUP_CORNER, HOLD_CORNER)
     crossing_needed = None
-    if figures["crossings"]:
-        skew = max(figures["skews"]["core_clk"], router_skew(top_dir))
+    tile_reads = {}
+    if ("crossing", SETUP_CORNER) in crossings:
+        skew = max(figures["skews"]["core_clk"], router_skew(tops))
         crossing_needed = max(CROSSING_MARGIN, skew + 2 * CODE_STEP)
-        crossings = figures["crossings"]
-        corners = (SETUP_CORNER, HOLD_CORNER)
         print("  crossing reads against 37/64 cycle, propagated clocks: "
               + ", ".join(f"{corner} {crossings[('crossing', corner)]:+.1f} ps" for corner in corners)
               + f" (at least {crossing_needed:.1f} ps)")
-        if crossings[("crossing_port", SETUP_CORNER)] is not None:
-            shortfall = crossing_needed - min(crossings[("crossing_port", corner)] for corner in corners)
-            print("  crossing reads leaving on ports, capturing tree outside this layout: "
+        if top in PORT_READ_TOPS:
+            print("  crossing reads leaving on ports, forwarded tree counted, capturing tree outside this layout: "
                   + ", ".join(f"{corner} {crossings[('crossing_port', corner)]:+.1f} ps" for corner in corners)
-                  + (f" ({crossing_needed:.1f} ps kept with a capturing tree of {shortfall:.1f} ps or more)"
-                     if shortfall > 0 else ""))
+                  + ("" if top == EARLY_FLIT_SOURCE
+                     else f" (they end inside {EARLY_FLIT_SOURCE}, which holds this unit)"))
+        if top == EARLY_FLIT_SOURCE:
+            reader = other_top(tops, f"{build}/{EARLY_FLIT_READER}", "the early flit's crossing read")["crossings"]
+            if any(reader.get(("crossing_in", corner)) is None for corner in corners):
+                raise ReportError(f"{build}/{EARLY_FLIT_READER}: no part of the early flit's crossing read")
+            tile_reads = {corner: crossings[("crossing_port", corner)] + reader[("crossing_in", corner)]
+                          for corner in corners}
+            print(f"  with {EARLY_FLIT_READER}'s part of "
+                  + ", ".join(f"{corner} {reader[('crossing_in', corner)]:+.1f} ps" for corner in corners)
+                  + ", the tile's early flit read keeps "
+                  + ", ".join(f"{corner} {tile_reads[corner]:+.1f} ps" for corner in corners)
+                  + f" (at least {crossing_needed:.1f} ps)")
         print("  write-pointer samples against 14.5 code steps, propagated clocks: "
               + ", ".join(f"{corner} {crossings[('pointer_sample', corner)]:+.1f} ps" for corner in corners))
+    if top == EARLY_FLIT_READER:
+        print("  early flit inputs, this unit's part of the crossing read, capturing tree counted: "
+              + ", ".join(f"{corner} {crossings[('crossing_in', corner)]:+.1f} ps" for corner in corners))
 
     # Setup is signed off at the slow corner and hold at the fast one, but a
     # negative slack at the other corner fails as well
@@ -274,6 +325,10 @@ def summarize(top_dir):
                 misses.append(f"crossing read {value:+.1f} ps at {corner}, at least {crossing_needed:.1f} ps")
             if kind == "crossing_port" and value is not None and negative(value):
                 misses.append(f"crossing read at a port {value:+.1f} ps at {corner}")
+        for corner, value in tile_reads.items():
+            if value < crossing_needed:
+                misses.append(f"early flit read {value:+.1f} ps at {corner} in the tile, "
+                              f"at least {crossing_needed:.1f} ps")
             if kind == "pointer_sample" and negative(value):
                 misses.append(f"write-pointer sample {value:+.1f} ps at {corner}")
     if drc:
@@ -288,10 +343,11 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("tops", nargs="+", type=pathlib.Path, help="layout folders, build/<top>")
     arguments = parser.parse_args()
+    tops = {f"{top_dir.parent.name}/{top_dir.name}": top_dir for top_dir in arguments.tops}
     passed = True
     for top_dir in arguments.tops:
         try:
-            passed = summarize(top_dir) and passed
+            passed = summarize(top_dir, tops) and passed
         except ReportError as error:
             print(f"{top_dir}: FAIL, {error}")
             passed = False
