@@ -10,8 +10,9 @@ ordering, crossing margin and layout plan added DR-21 to DR-25.
 Directed tests at the ports of the router and of a 2x2 mesh after
 release 1.0 added P-1 to P-5, a second round of them P-6 to P-10, runs
 of ``make pnr`` on a fresh clone P-11 and P-12, and a reading of the
-layout check P-13. Every row names the test or run that covers it. A row whose test is not yet written says so, and the
-README's known-issues list carries it.
+layout check P-13. Every row names the test or run that covers it. A
+row whose test is not yet written says so, and the README's known-issues
+list carries it.
 
 .. list-table::
    :header-rows: 1
@@ -639,18 +640,21 @@ README's known-issues list carries it.
        top failed)
    * - P-13
      - The layout summary passed a slack between -0.05 and 0 ps, which
-       the report rounds to -0.0, and took a missing core-clock skew or
-       clock slack as no limit. The crossing reads of ``lny_meso`` and
-       ``lny_link`` that leave on a port were not timed with the forwarded
-       clock's tree, and ``lny_meso``'s crossing figure was its running
+       the report rounds to -0.0, and took a missing core-clock skew, a
+       missing clock or a clock without slacks as no limit. In the large
+       router the early flit's crossing read leaves ``lny_link`` on a
+       port and ends in ``lny_switch``, and neither layout timed it with
+       both trees, while ``lny_meso``'s crossing figure was its running
        flag's synchronizer.
      - medium
      - The summary fails a slack that reads -0.0, a report without its
-       end line, any clock without a setup and a hold slack at both
-       corners, and a crossing top without its core-clock skew, and takes
-       the margin from the routed small router's skew as well as the
-       top's own. The report times port reads against 37/64 cycle to the
-       port's output delay, and the summary fails a negative one
-       (:doc:`timing`).
+       end line, a top without exactly its own clocks, any clock without
+       a setup and a hold slack at both corners, and a crossing top
+       without its core-clock skew, and takes the margin from the routed
+       small router's skew as well as the top's own. The link's port read
+       and the switch's part of the early flit's read, with its
+       capturing tree, are added and the sum must keep the margin
+       (:doc:`timing`). The 1,100 ps bound still does not hold across
+       that split (README known issues).
      - the summary run by hand on copies of the routed reports, doctored
        for each case (each failed); ``make pnr`` on a fresh clone

@@ -1006,8 +1006,9 @@ costs best effort at most one cycle on one output, as a failed CRC did
 before. The early flit still comes from the read. It reaches its port
 after the FIFO read, the un-remap and the pad's tap select, which leaves
 it the least slack of the unit's layout (see :doc:`timing`). The path is
-timed whole in the tile, where it ends in the slot unit's claim
-registers.
+timed whole in the small router, where it ends in the slot unit's claim
+registers. In the large router's unit layouts the link's part and the
+switch's part are timed apart and their margins added.
 
 The write-pointer samples are used only when the code puts the write at
 least 16 steps (651 ps) from the sampling edge. The falling-edge sample

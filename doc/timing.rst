@@ -1076,23 +1076,24 @@ while the clock tree's latency was 294 to 605 ps.
 Reset flops no longer take a tie cell each. The flow keeps the netlist's
 one tie cell per value (``SKIP_REPAIR_TIE_FANOUT``), and layout splits
 the tie nets by place where their load or wire needs it. The routed NI
-holds 5,513 tie cells (for 22,813 reset flops on c3fe902), and the routed
-small router of the RTL now 8,088, where the release flow placed 44,542
-tie cells in the small router, one per reset flop.
+holds 5,525 tie cells on the RTL now (5,513 for 22,813 reset flops on
+c3fe902), and the routed small router 8,088, where the release flow
+placed 44,542 tie cells in the small router, one per reset flop.
 
 Layouts after release 1.0
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The rows are from ``make synth`` and then ``make pnr``, both as typed, on
-a fresh clone of the final RTL on an 8-core machine with nothing else
-running: 1.5 minutes for synthesis and 35.3 minutes for ``make pnr`` (the
-seven layouts in about 25 minutes, the seven equivalence proofs in 7.4 and
-the gate-level run in 2.5). ``make -j2 pnr`` on a second fresh clone, run
-alongside, passed with the same figures in 29.0 minutes. Each is a new
+a fresh clone of the final code on an 8-core machine: 1.7 minutes for
+synthesis and 55.5 minutes for ``make pnr`` (the seven layouts in 41,
+the seven equivalence proofs in 11 and the gate-level run in 5.5).
+``make -j2 pnr`` ran on a second fresh clone beside it during its
+layouts and passed with the same figures in 32.2 minutes. Each is a new
 layout from a new netlist, with no ECO. Every top has every net routed,
-no DRC violation and no gap in its constraints. Setup is the worst slack of any clock at WC and hold the
-worst at BC, in picoseconds. Hold buffers are the cells that hold repair
-inserted, counted by name in the routed layout.
+no DRC violation and no gap in its constraints. Setup is the worst slack
+of any clock at WC and hold the worst at BC, in picoseconds. Hold buffers
+are the cells that hold repair inserted, counted by name in the routed
+layout.
 
 .. list-table::
    :header-rows: 1
@@ -1189,7 +1190,7 @@ The crossing must keep at least 400 ps at the worst drift, or the routed
 small router's core-clock skew plus two code steps if that is larger.
 That is 177.5 ps plus 81.4 ps, or 258.9 ps, so 400 ps applies. A unit is
 also held to its own skew. The summary fails a top whose read keeps less
-at either corner, and a negative pointer sample or port read (below).
+at either corner, and a negative pointer sample.
 The read keeps +858.0 ps at WC and +1,213.8 ps at BC in the routed small
 router, where its worst path runs from a FIFO entry of link 2 into the
 slot unit's claim, and +737.3 ps and +1,147.8 ps in ``lny_link``. The
@@ -1199,21 +1200,54 @@ which adds to the time the read and the samples have. The pointer
 samples keep +640.3 ps and +651.8 ps in the small router, +512.7 ps and
 +560.5 ps in ``lny_link`` and +570.4 ps and +584.3 ps in ``lny_meso``.
 
-In the units most reads leave on a core port, and the flop that captures
-them lies in another unit. The report times these reads to the port's
-output delay against the same 37/64 cycle, with the forwarded clock's
-tree counted and no capturing tree. ``lny_meso`` keeps +392.6 ps at WC
-and +560.4 ps at BC on them, and ``lny_link`` +260.4 ps and +494.6 ps, on
-the path from a FIFO entry to ``rx_early_flit_o[258]`` that starts 152 ps
-down the forwarded clock's tree. In a tile these reads keep 400 ps if
-the capturing flop's clock tree is at least 7.4 ps (``lny_meso``) or
-139.6 ps (``lny_link``) long. In the routed small router the core
-clock's tree is 421 ps long at link 3's pointer samples. Because that tree is not in the unit's layout, the summary holds
-a port read only to zero slack, and the 400 ps is judged where both trees
-are laid out, in the small router. The large router is not laid out
-whole, so its crossing margin is not measured. The paths that
-``lny_meso`` captures inside its own layout are those of the running
-flag's synchronizer, with +1,486.8 ps and +1,506.2 ps.
+In the large router laid out unit by unit, one crossing read spans two
+layouts. The early flit leaves ``lny_link`` on ``rx_early_flit_o`` and
+ends in the slot unit's claim inside ``lny_switch``. The link's report
+times that read to the port's output delay (781.2 ps, the switch's
+share) against 37/64 cycle, with the forwarded clock's tree counted. The
+switch's report times its part from ``in_early_flit_i`` against the same
+781.2 ps, from the port with no delay and with its own capturing tree
+counted. The sum of the two is the tile's margin on that read, and the
+summary fails it below 400 ps at either corner. The two worst figures
+need not belong to the same bit, so their sum may understate the margin
+but never overstates it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - part of the early flit's read
+     - WC
+     - BC
+   * - ``lny_link``, FIFO entry to ``rx_early_flit_o``
+     - +260.4
+     - +494.6
+   * - ``lny_switch``, ``in_early_flit_i`` to the claim
+     - +174.3
+     - +531.4
+   * - tile
+     - +434.7
+     - +1,026.0
+
+Reading the two worst paths at WC with the timer on these layouts by
+hand (the summary does not print them), the link's starts 152 ps down
+the forwarded clock's tree, and the switch's, from ``in_early_flit_i[1041]`` to
+``u_tdm.claim_empty_q[4]``, takes 1,041.7 ps and is captured 459.8 ps
+down the switch's core tree. So the switch's part runs 260.5 ps past its
+share with clock latency ignored, and the 1,100 ps bound of the
+constraints does not hold across the split. The margin is kept only
+because the core tree is longer than the forwarded one. In one attempt
+(``make pnr PNR_TOPS=large/lny_switch`` with the switch's early inputs
+bound to that share, clock latency ignored, in the constraints) synthesis
+met it with 79.3 ps to spare, but the switch's layout then failed global
+routing, with the timing repair crowding the wires beside input 0's
+buffer (6,026 overflows). That bound was not kept.
+
+The port reads of ``lny_meso`` end inside ``lny_link``, whose layout
+holds the crossing unit and times them whole. ``lny_meso`` alone keeps
++392.6 ps at WC and +560.4 ps at BC on them, with no capturing tree, and
+the summary holds them only to zero slack. The paths that ``lny_meso``
+captures inside its own layout are those of the running flag's
+synchronizer, with +1,486.8 ps and +1,506.2 ps.
 
 At the fast corner the Liberty of the simple cells lacks the A-to-Y arc
 group of ``XOR2x1``, ``XOR2x2``, ``XNOR2x1`` and ``XNOR2x2`` that the slow
@@ -1232,7 +1266,7 @@ value in the netlist. On tops with more than one clock the check does not
 look for glitches on clocks and resets, and it does not check the clock
 crossings themselves. Only a proof passes. A failed or undecided proof
 fails the target. Every row below is from the equivalence step of
-``make pnr`` on the layouts of `Layouts after release 1.0`_, 7.4 minutes
+``make pnr`` on the layouts of `Layouts after release 1.0`_, 11 minutes
 for all seven one after the other.
 
 .. list-table::
@@ -1309,8 +1343,8 @@ through all five ports up to cycle 66,586 and no X on an output. Idle
 data fields carry X in 66,561 cycles, which the test allows. The run
 with delays took about 7 minutes. On the final RTL both passed again with
 the same events on a fresh clone: ``make gls GLS_STAGE=synth`` as the
-last step of ``make pnr`` (2.5 minutes), and then ``make gls`` on the
-routed netlist of the layouts above (6.9 minutes), with nothing else
+last step of ``make pnr`` (5.5 minutes), and then ``make gls`` on the
+routed netlist of the layouts above (9.1 minutes), with nothing else
 running.
 
 Synthesis of every unit
