@@ -325,12 +325,12 @@ def summarize(top_dir, tops):
                 misses.append(f"crossing read {value:+.1f} ps at {corner}, at least {crossing_needed:.1f} ps")
             if kind == "crossing_port" and value is not None and negative(value):
                 misses.append(f"crossing read at a port {value:+.1f} ps at {corner}")
+            if kind == "pointer_sample" and negative(value):
+                misses.append(f"write-pointer sample {value:+.1f} ps at {corner}")
         for corner, value in tile_reads.items():
             if value < crossing_needed:
                 misses.append(f"early flit read {value:+.1f} ps at {corner} in the tile, "
                               f"at least {crossing_needed:.1f} ps")
-            if kind == "pointer_sample" and negative(value):
-                misses.append(f"write-pointer sample {value:+.1f} ps at {corner}")
     if drc:
         misses.append(f"{drc} DRC violations")
     if figures["unrouted"]:
