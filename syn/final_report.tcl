@@ -212,6 +212,10 @@ if {[llength $rx_clocks] > 0} {
     set paths [find_timing_paths -path_delay max -corner $corner -from $rx_clocks \
       -to [get_clocks core_clk_io] -group_path_count 1 -sort_by_slack]
     puts $summary "crossing_port $corner [slack_text $paths]"
+    if {[llength $paths] > 0} {
+      set required [expr {[[lindex $paths 0] data_required_time] / 1e-12}]
+      puts $summary [format "port_share %s %.1f" $corner [expr {$read_distance - $required}]]
+    }
 
     set paths {}
     if {[llength $pointer_samples] > 0} {
@@ -226,17 +230,19 @@ if {[llength $rx_clocks] > 0} {
 # the slot unit's claim. Its share of the read is the link's output delay
 # on that port (30 % of the period), counted from the port with no input
 # delay and with the capturing tree. The link's port read and this add up
-# to the tile's margin.
+# to the tile's margin, less the wire between the two units. Both write
+# the share they assume, which the summary holds equal.
 set early_flit_ports [get_ports -quiet in_early_flit_i*]
 if {[llength $early_flit_ports] > 0} {
+  set share [expr {[get_property [get_clocks core_clk] period] * 0.30}]
   set_clock_latency -source 0 [get_clocks core_clk_io]
   set_input_delay -clock core_clk_io 0 $early_flit_ports
-  set_max_delay -from $early_flit_ports -to [get_clocks core_clk] \
-    [expr {[get_property [get_clocks core_clk] period] * 0.30}]
+  set_max_delay -from $early_flit_ports -to [get_clocks core_clk] $share
   foreach corner $::env(CORNERS) {
     set paths [find_timing_paths -path_delay max -corner $corner -from $early_flit_ports \
       -to [get_clocks core_clk] -group_path_count 1 -sort_by_slack]
     puts $summary "crossing_in $corner [slack_text $paths]"
+    puts $summary [format "port_share %s %.1f" $corner $share]
   }
 }
 puts $summary "end"

@@ -15,6 +15,7 @@ CROSSING = re.compile(r"(crossing|crossing_port|crossing_in|pointer_sample) (\w+
 UNCONSTRAINED = re.compile(r"unconstrained (clock_port|strap) (\S+)$")
 GAP = re.compile(r"constraint_gap (\S+)$")
 GAPS = re.compile(r"constraint_gaps (\d+)$")
+SHARE = re.compile(r"port_share (\w+) (-?\d+\.\d)$")
 PERIOD = re.compile(r"period (\w+) (\d+\.\d)$")
 VIOLATIONS = re.compile(r"Number of violations = (\d+)\.")
 POWER_TOTAL = re.compile(r"^Total +[-+.e0-9]+ +[-+.e0-9]+ +[-+.e0-9]+ +([-+.e0-9]+) ", re.MULTILINE)
@@ -39,9 +40,11 @@ TOP_CLOCKS = {
 PORT_READ_TOPS = {"lny_link", "lny_meso"}
 
 # The early flit's crossing read leaves the link on a port and ends in the
-# switch, which reports its part from its early flit inputs (crossing_in),
-# so the link's margin is the sum of the two. The crossing unit's port
-# reads end inside the link, whose layout holds it.
+# switch, which reports its part from its early flit inputs (crossing_in)
+# against the share that the link's output delay leaves it, so the tile's
+# margin is the sum of the two less the wire between the units, which
+# neither layout holds. The crossing unit's port reads end inside the
+# link, whose layout holds it.
 EARLY_FLIT_READER = "lny_switch"
 EARLY_FLIT_SOURCE = "lny_link"
 
@@ -83,6 +86,7 @@ def read_summary(path):
     unconstrained = {"clock_port": [], "strap": []}
     gaps = []
     gap_count = None
+    shares = {}
     lines = [line for line in read(path).splitlines() if line.strip()]
     if not lines or lines[-1] != "end":
         raise ReportError(f"{path}: cut short, no end line")
@@ -95,7 +99,10 @@ def read_summary(path):
         untimed = UNCONSTRAINED.match(line)
         gap = GAP.match(line)
         gap_total = GAPS.match(line)
-        if untimed:
+        share = SHARE.match(line)
+        if share:
+            shares[share.group(1)] = float(share.group(2))
+        elif untimed:
             unconstrained[untimed.group(1)].append(untimed.group(2))
         elif gap:
             gaps.append(gap.group(1))
@@ -139,7 +146,10 @@ def read_summary(path):
     # A top with a link crossing reports its read, its reads at the ports
     # (none where no read leaves on a port), its pointer samples and its
     # core-clock skew
-    if any(LINK_CLOCK.match(clock) and clock.startswith("rx") for clock in periods):
+    has_crossing = any(LINK_CLOCK.match(clock) and clock.startswith("rx") for clock in periods)
+    if not has_crossing and any(kind != "crossing_in" for kind, _ in crossings):
+        raise ReportError(f"{path}: crossing figures without a forwarded clock")
+    if has_crossing:
         for kind in ("crossing", "crossing_port", "pointer_sample"):
             for corner in (SETUP_CORNER, HOLD_CORNER):
                 if (kind, corner) not in crossings:
@@ -153,6 +163,12 @@ def read_summary(path):
     reader = [crossings.get(("crossing_in", corner)) for corner in (SETUP_CORNER, HOLD_CORNER)]
     if any(value is not None for value in reader) and None in reader:
         raise ReportError(f"{path}: the part of the early flit's crossing read at one corner only")
+    # Each port read and each early flit part comes with the share it assumes
+    for corner in (SETUP_CORNER, HOLD_CORNER):
+        timed = any(crossings.get((kind, corner)) is not None for kind in ("crossing_port", "crossing_in"))
+        if timed != (corner in shares):
+            raise ReportError(f"{path}: a port share at {corner} " + ("missing" if timed else "without its read"))
+    figures["shares"] = shares
     figures["skews"] = skews
     figures["crossings"] = crossings
     figures["unconstrained"] = unconstrained
@@ -277,6 +293,7 @@ def summarize(top_dir, tops):
     crossings = figures["crossings"]
     corners = (SETUP_CORNER, HOLD_CORNER)
     crossing_needed = None
+    tile_needed = None
     tile_reads = {}
     if ("crossing", SETUP_CORNER) in crossings:
         skew = max(figures["skews"]["core_clk"], router_skew(tops))
@@ -290,16 +307,26 @@ def summarize(top_dir, tops):
                   + ("" if top == EARLY_FLIT_SOURCE
                      else f" (they end inside {EARLY_FLIT_SOURCE}, which holds this unit)"))
         if top == EARLY_FLIT_SOURCE:
-            reader = other_top(tops, f"{build}/{EARLY_FLIT_READER}", "the early flit's crossing read")["crossings"]
+            reader_name = f"{build}/{EARLY_FLIT_READER}"
+            reader_figures = other_top(tops, reader_name, "the early flit's crossing read")
+            reader = reader_figures["crossings"]
             if any(reader.get(("crossing_in", corner)) is None for corner in corners):
-                raise ReportError(f"{build}/{EARLY_FLIT_READER}: no part of the early flit's crossing read")
+                raise ReportError(f"{reader_name}: no part of the early flit's crossing read")
+            if "core_clk" not in reader_figures["skews"]:
+                raise ReportError(f"{reader_name}: no core_clk skew")
+            for corner in corners:
+                if abs(reader_figures["shares"][corner] - figures["shares"][corner]) > 0.05:
+                    raise ReportError(f"{reader_name}: its share of the early flit's read, "
+                                      f"{reader_figures['shares'][corner]:.1f} ps, is not this unit's output delay "
+                                      f"of {figures['shares'][corner]:.1f} ps at {corner}")
+            tile_needed = max(crossing_needed, reader_figures["skews"]["core_clk"] + 2 * CODE_STEP)
             tile_reads = {corner: crossings[("crossing_port", corner)] + reader[("crossing_in", corner)]
                           for corner in corners}
             print(f"  with {EARLY_FLIT_READER}'s part of "
                   + ", ".join(f"{corner} {reader[('crossing_in', corner)]:+.1f} ps" for corner in corners)
                   + ", the tile's early flit read keeps "
                   + ", ".join(f"{corner} {tile_reads[corner]:+.1f} ps" for corner in corners)
-                  + f" (at least {crossing_needed:.1f} ps)")
+                  + f" less the wire between the units (at least {tile_needed:.1f} ps)")
         print("  write-pointer samples against 14.5 code steps, propagated clocks: "
               + ", ".join(f"{corner} {crossings[('pointer_sample', corner)]:+.1f} ps" for corner in corners))
     if top == EARLY_FLIT_READER:
@@ -328,9 +355,9 @@ def summarize(top_dir, tops):
             if kind == "pointer_sample" and negative(value):
                 misses.append(f"write-pointer sample {value:+.1f} ps at {corner}")
         for corner, value in tile_reads.items():
-            if value < crossing_needed:
+            if value < tile_needed:
                 misses.append(f"early flit read {value:+.1f} ps at {corner} in the tile, "
-                              f"at least {crossing_needed:.1f} ps")
+                              f"at least {tile_needed:.1f} ps")
     if drc:
         misses.append(f"{drc} DRC violations")
     if figures["unrouted"]:
