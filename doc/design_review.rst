@@ -654,7 +654,8 @@ list carries it.
        small router's skew as well as the top's own. The link's port read
        and the switch's part of the early flit's read, with its
        capturing tree, are added and the sum must keep the margin
-       (:doc:`timing`). The 1,100 ps bound still does not hold across
-       that split (README known issues).
+       (:doc:`timing`). The wire between the two units is in neither
+       part, and the 1,100 ps bound still does not hold across that
+       split (README known issues).
      - the summary run by hand on copies of the routed reports, doctored
        for each case (each failed); ``make pnr`` on a fresh clone

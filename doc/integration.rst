@@ -531,8 +531,8 @@ write-pointer samples settle 640.3 ps before their least distance of
 14.5 code steps (see :doc:`timing`, Layouts after release 1.0). The
 large router has been laid out only unit by unit. Its early flit's read
 spans the link and the switch, and the two parts keep 434.7 ps between
-them at the slow corner, although the switch's part alone runs past its
-share of the 1,100 ps bound.
+them at the slow corner before the wire that joins them, although the
+switch's part alone runs past its share of the 1,100 ps bound.
 
 Open points
 -----------

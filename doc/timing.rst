@@ -1086,7 +1086,7 @@ Layouts after release 1.0
 The rows are from ``make synth`` and then ``make pnr``, both as typed, on
 a fresh clone of the final code on an 8-core machine: 1.7 minutes for
 synthesis and 55.5 minutes for ``make pnr`` (the seven layouts in 41,
-the seven equivalence proofs in 11 and the gate-level run in 5.5).
+the seven equivalence proofs in 11 and the gate-level run in 3.6).
 ``make -j2 pnr`` ran on a second fresh clone beside it during its
 layouts and passed with the same figures in 32.2 minutes. Each is a new
 layout from a new netlist, with no ECO. Every top has every net routed,
@@ -1207,10 +1207,15 @@ times that read to the port's output delay (781.2 ps, the switch's
 share) against 37/64 cycle, with the forwarded clock's tree counted. The
 switch's report times its part from ``in_early_flit_i`` against the same
 781.2 ps, from the port with no delay and with its own capturing tree
-counted. The sum of the two is the tile's margin on that read, and the
-summary fails it below 400 ps at either corner. The two worst figures
-need not belong to the same bit, so their sum may understate the margin
-but never overstates it.
+counted. Each report also writes the share it assumes, and the summary
+holds them equal. The sum of the two is the tile's margin on that read,
+less the wire between the two units and any difference in when the core
+clock reaches their ``clk_i`` pins, which neither layout holds. The
+summary fails the sum below 400 ps, or below the switch's own core skew
+plus two code steps if that is larger, at either corner. Where the two
+worst paths are different bits the sum understates the margin. In the
+run below both are bit 258 of the flit (``rx_early_flit_o[258]`` and
+``in_early_flit_i[1041]`` of port 3).
 
 .. list-table::
    :header-rows: 1
@@ -1228,19 +1233,24 @@ but never overstates it.
      - +434.7
      - +1,026.0
 
-Reading the two worst paths at WC with the timer on these layouts by
-hand (the summary does not print them), the link's starts 152 ps down
-the forwarded clock's tree, and the switch's, from ``in_early_flit_i[1041]`` to
-``u_tdm.claim_empty_q[4]``, takes 1,041.7 ps and is captured 459.8 ps
-down the switch's core tree. So the switch's part runs 260.5 ps past its
-share with clock latency ignored, and the 1,100 ps bound of the
-constraints does not hold across the split. The margin is kept only
-because the core tree is longer than the forwarded one. In one attempt
-(``make pnr PNR_TOPS=large/lny_switch`` with the switch's early inputs
-bound to that share, clock latency ignored, in the constraints) synthesis
-met it with 79.3 ps to spare, but the switch's layout then failed global
-routing, with the timing repair crowding the wires beside input 0's
-buffer (6,026 overflows). That bound was not kept.
+We read the two worst paths at WC with the timer by hand on layouts
+identical to these (the summary does not print them). The link's starts
+152.6 ps down the forwarded clock's tree, and the switch's, from
+``in_early_flit_i[1041]`` to ``u_tdm.claim_empty_q[4]``, takes 1,041.7 ps
+and is captured 459.8 ps down the switch's core tree. So the switch's
+part runs 260.5 ps past its share with clock latency ignored (285.4 ps
+with the flop's setup time), and the 1,100 ps bound of the constraints
+does not hold across the split. The margin is kept only because the
+switch's core tree is longer than the forwarded one, and the wire
+between the units has 34.7 ps of it at WC. In one attempt by hand
+(``make pnr PNR_TOPS=large/lny_switch`` on a copy whose constraints
+bounded the paths from ``in_early_flit_i`` to the core clock at their
+input delay plus 781.2 ps, clock latency ignored, and whose synthesis
+margin shortened that bound by 10 %) synthesis met it with 79.3 ps to
+spare, but the switch's layout then failed global routing after the
+timing repair, crowded beside input 0's buffer (an overflow of 6,026
+before the router's last passes). That copy was not kept, and neither
+was the bound.
 
 The port reads of ``lny_meso`` end inside ``lny_link``, whose layout
 holds the crossing unit and times them whole. ``lny_meso`` alone keeps
@@ -1343,7 +1353,7 @@ through all five ports up to cycle 66,586 and no X on an output. Idle
 data fields carry X in 66,561 cycles, which the test allows. The run
 with delays took about 7 minutes. On the final RTL both passed again with
 the same events on a fresh clone: ``make gls GLS_STAGE=synth`` as the
-last step of ``make pnr`` (5.5 minutes), and then ``make gls`` on the
+last step of ``make pnr`` (3.6 minutes), and then ``make gls`` on the
 routed netlist of the layouts above (9.1 minutes), with nothing else
 running.
 

@@ -142,7 +142,7 @@ the final RTL, and the 8x8 command on earlier RTL (last row):
 | `make test BUILD=small MESH=8x8 FAULTS=tests/maps/dead3_link2.map SEED=11` | 1 passed | 1,986 s (782 s build, 1,203 s run) |
 | `make sim MESH=8x8 TRAFFIC=uniform LOAD=0.9 SCHED=tests/sched/ring64.slt` | passes | 469 s, the 8x8 build taken from the compiler cache |
 | `make tap`, then the OpenOCD command below | four IDCODEs, the table written, all four routers armed | 1,003 s for `make tap` (251 s build), 747 s for the OpenOCD session |
-| `make synth`, then `make pnr` | both pass. `make pnr` lays out the small router whole and the large router unit by unit (`lny_link`, `lny_meso`, `lny_switch` with the slot unit, `lny_ni`, `lny_time`, `lny_cfg`), because the large router is past 40,000 cells; every top has every net routed, no DRC violation, setup and hold met at both corners and no gap in its constraints, and every crossing read keeps its margin, the large router's early flit read by the sum of its parts in `lny_link` and `lny_switch` (`doc/timing.rst`, Layouts after release 1.0). It then proves all seven routed netlists equal to their RTL and runs the gate-level test on the small router's synthesized netlist. `make -j2 pnr` on another fresh clone passed with the same figures. No ECO or metal change was made, so no such script is in the tree | 1.7 min for `make synth` and 55.5 min for `make pnr` (41 min of layouts, 11 min of equivalence, 5.5 min of gate-level run) on 8 cores, with `make -j2 pnr` on the other clone running beside its layouts and taking 32.2 min |
+| `make synth`, then `make pnr` | both pass. `make pnr` lays out the small router whole and the large router unit by unit (`lny_link`, `lny_meso`, `lny_switch` with the slot unit, `lny_ni`, `lny_time`, `lny_cfg`), because the large router is past 40,000 cells; every top has every net routed, no DRC violation, setup and hold met at both corners and no gap in its constraints, and every crossing read keeps its margin, the large router's early flit read by the sum of its parts in `lny_link` and `lny_switch` (`doc/timing.rst`, Layouts after release 1.0). It then proves all seven routed netlists equal to their RTL and runs the gate-level test on the small router's synthesized netlist. `make -j2 pnr` on another fresh clone passed with the same figures. No ECO or metal change was made, so no such script is in the tree | 1.7 min for `make synth` and 55.5 min for `make pnr` (41 min of layouts, 11 min of equivalence, 3.6 min of gate-level run) on 8 cores, with `make -j2 pnr` on the other clone running beside its layouts and taking 32.2 min |
 | `make test BUILD=small MESH=8x8 FAULTS=tests/maps/dead3_link2.map SEED=11`, again | 1 passed: 3,050 transactions, memory and order checks clean, 26,700 cycles. Run with the adaptive writes and the escape wait, before the NI took its epoch at the handshake and before the link and slot-unit changes | 1,968 s (425 s build, 1,543 s run), with NPROC=2 |
 
 All units are built and joined in `lny_router` and `lny_mesh`. `make test`
@@ -260,7 +260,7 @@ ports are timed from a clock with the tile's expected insertion delay.
 | worst slack, `lny_router` small, whole tile | 0 or better at 384 MHz | +95.5 ps (345,092 cells), from a crossing FIFO entry into the slot unit's claim | `make synth SYNTH_TOP=lny_router BUILD=small` |
 | layout of the small router whole and of `lny_link`, `lny_meso`, `lny_switch` (with the slot unit), `lny_ni`, `lny_time` and `lny_cfg` (large) on ASAP7 | setup 0 or better at 384 MHz at the slow corner, hold clean at the fast corner, TCK at 50 MHz, DRC clean | all seven pass on the final RTL. Setup +165.7, +7.5, +121.2, +338.6, +728.9, +450.0 and +916.9 ps at WC; hold +18.4, +19.3, +21.6, +26.8, +14.7, +29.1 and +21.7 ps at BC; TCK +1,976.4 ps (small router) and +1,823.4 ps (`lny_cfg`) of setup at WC; 0 DRC violations and 0 unrouted nets each. The small router has 391,093 cells, 45 register files in rows, 37.2 % utilization, 5,249 hold buffers and 8,088 tie cells, and 177.5 ps of routed core-clock skew at WC. The crossing read, timed with propagated clocks against 37/64 cycle, keeps +858.0 ps at WC in the small router (at least 400 ps needed) and +737.3 ps in `lny_link`, and the write-pointer samples +640.3 and +512.7 ps against 14.5 code steps. The large router's early flit read, summed over `lny_link` and `lny_switch`, keeps +434.7 ps (see known issues). The constraint check finds no port without a minimum and a maximum delay, and no untimed endpoint but the forwarded clock ports and the registers fed by the straps alone (`doc/timing.rst`, Layouts after release 1.0) | `make pnr` |
 | routed netlists against the RTL | equivalent | all seven routed netlists of the final layouts equivalent (the small router with 45 register files, the switch with 60 and the NI with 42 compared at their pins), as the equivalence step of `make pnr` on a fresh clone, 11 min for all seven | `make pnr`, `make equivalence` |
-| gate-level run of the routed small router, every flop starting at X | no X on an output after reset | passes on the final RTL with the slow corner's delays from the final layout: IDCODE (0x20002001) and TILE_XY read, all four links trained by cycle 223, requests taken from cycle 65,924 once the NI's start wait ends, traffic through all five ports up to cycle 66,586, no X on an output; idle data fields carry X, which the bench allows (9.1 min on a fresh clone after `make pnr`). `make gls GLS_STAGE=synth`, the last step of `make pnr`, passed on the final synthesized netlist with the same events (5.5 min). | `make gls`, `make pnr` (`make gls GLS_STAGE=synth`) |
+| gate-level run of the routed small router, every flop starting at X | no X on an output after reset | passes on the final RTL with the slow corner's delays from the final layout: IDCODE (0x20002001) and TILE_XY read, all four links trained by cycle 223, requests taken from cycle 65,924 once the NI's start wait ends, traffic through all five ports up to cycle 66,586, no X on an output; idle data fields carry X, which the bench allows (9.1 min on a fresh clone after `make pnr`). `make gls GLS_STAGE=synth`, the last step of `make pnr`, passed on the final synthesized netlist with the same events (3.6 min). | `make gls`, `make pnr` (`make gls GLS_STAGE=synth`) |
 | proofs | undecided fails | `lny_fifo`, `lny_rr_arb`, the TAP controller against the 16-state table, the switch allocator's grants, the NI receiver's generation check and the two banks with the commit at T, by induction (seconds each); the link's replay window bounded at 12 cycles, the NI's tags at 11, the input buffer's free list and the allocator's credits, pool and VC ownership at 5; 15 runs with 5 cover runs, 188 s with two jobs, and 33 s in the release CI run on six cores | `make formal` |
 | second slot model in the switch runs | no disagreement | 1,536 scheduled flits judged against `doc/slots.rst` over the 50 switch runs of the bench before `spec_order` and `dead_busy` were added, none failed, 9 cases left open where the specification allows either outcome | `make test TEST=switch` |
 | mutants | every drawn row killed or proved equivalent, at most two waived | on the final RTL in CI: 37 killed, 0 survived, 10 equivalent by their recorded proofs, 0 waived; of the proofs, m32 and m33 (TAP) and m23 (crossing) were run again on the final RTL and hold, m58 (switch registers and route) on the RTL of its units, which has not changed since, m15 (link training) on the RTL of its unit, which has not changed since, and the others were not run again; m27 left the table because its line (the NI's ordered completion count) is gone. Release 1.0: 38 killed, 0 survived, 10 proved equivalent with every recorded proof run again, 0 waived; 54 min 41 s on two loaded cores (07a6a22, the release RTL) | `make mutants MUTANT_PROOFS=1 MUTANT_UNITS="lib route guard cfg time ni tdm link meso tap alloc in"` |
@@ -307,7 +307,7 @@ ports are timed from a clock with the tile's expected insertion delay.
 | scheduled densities of the small build at L = 16 | the bypass credit loop is L + 9, so the small build holds a full-rate schedule only up to L = 13 and 88 % at L = 16. Derived in `doc/slots.rst`, not measured |
 | the hierarchical mesh build can race on a block's precompiled header or archive | `dv/scripts/run_tests` builds once more on exactly those failures |
 | register-file macro behaviour is assumed | `lny_ram` relies on the macro holding its read data between reads, an active-high write mask and old data on a read-write collision, which the Liberty files do not state |
-| the crossing keeps 405 ps for the clock trees, and its pointer samples about 40 ps | the read point moved one step later and the CRC and sequence results are applied after the read edge, so every read stays more than 37/64 cycle (1,505 ps) after its write up to the drift retrain, and `syn/constraints.sdc` bounds the crossing at 1,100 ps (`doc/link.rst`). The write pointer's samples keep their 550 ps bound, which leaves about 40 ps for the same clock-tree difference, left as it is because a tighter bound pushes on layout. With both clock trees propagated the routed small router keeps +858.0 ps at WC on the read against 37/64 cycle and +640.3 ps on the samples against 14.5 code steps, because its core clock's tree is about 290 ps longer than a forwarded clock's. `make pnr` fails a read below 400 ps and a negative sample. In a layout whose forwarded clock's tree came later than its core clock's, the samples' 40 ps would go first, and that summary would fail it. In the large router, laid out unit by unit, the early flit's read runs from `lny_link` into the slot unit's claim in `lny_switch`. `make pnr` adds the link's part (+260.4 ps at WC) to the switch's part with the switch's own core tree (+174.3 ps) and fails the sum below 400 ps, so the tile keeps +434.7 ps by that sum. The switch's part runs 260.5 ps past its 781.2 ps share with clock latency ignored, so the 1,100 ps bound does not hold across the split, and the margin rests on the switch's core tree (459.8 ps) being longer than the link's forwarded one (152 ps). The large tile's own trees are not laid out. Bounding the switch's early inputs to that share in the constraints was tried once, and the switch's layout then failed global routing. The port reads of `lny_meso` end inside `lny_link`, whose layout times them whole, and `lny_meso` alone keeps +392.6 ps on them, held only to zero slack. A link that is settling or waiting for its reload acts on the drift flag only when it is up |
+| the crossing keeps 405 ps for the clock trees, and its pointer samples about 40 ps | the read point moved one step later and the CRC and sequence results are applied after the read edge, so every read stays more than 37/64 cycle (1,505 ps) after its write up to the drift retrain, and `syn/constraints.sdc` bounds the crossing at 1,100 ps (`doc/link.rst`). The write pointer's samples keep their 550 ps bound, which leaves about 40 ps for the same clock-tree difference, left as it is because a tighter bound pushes on layout. With both clock trees propagated the routed small router keeps +858.0 ps at WC on the read against 37/64 cycle and +640.3 ps on the samples against 14.5 code steps, because its core clock's tree is about 290 ps longer than a forwarded clock's. `make pnr` fails a read below 400 ps and a negative sample. In a layout whose forwarded clock's tree came later than its core clock's, the samples' 40 ps would go first, and that summary would fail it. In the large router, laid out unit by unit, the early flit's read runs from `lny_link` into the slot unit's claim in `lny_switch`. `make pnr` adds the link's part (+260.4 ps at WC) to the switch's part with the switch's own core tree (+174.3 ps) and fails the sum below 400 ps, so the tile keeps +434.7 ps by that sum. The switch's part runs 260.5 ps past its 781.2 ps share with clock latency ignored, so the 1,100 ps bound does not hold across the split, and the margin rests on the switch's core tree (459.8 ps) being longer than the link's forwarded one (152.6 ps). The sum leaves out the wire between the two units and any offset between their clock pins, which neither layout holds, so a wire of more than 34.7 ps there would take the read below 400 ps unseen. The large tile's own trees are not laid out. Bounding the switch's early inputs to that share in the constraints was tried once, and the switch's layout then failed global routing. The port reads of `lny_meso` end inside `lny_link`, whose layout times them whole, and `lny_meso` alone keeps +392.6 ps on them, held only to zero slack. A link that is settling or waiting for its reload acts on the drift flag only when it is up |
 | a rejoining root's CUT write is reasoned, not run | `doc/time.rst` (Reset) has a reset root write CUT with the mesh's value before ROOT, from the RTL (CUT resets to 128 and the root sends its own CUT in its floods). No mesh test resets the root |
 | port timing assumes one insertion delay for the far end | the core ports are timed against `core_clk_io`, a virtual clock with a 300 ps source latency at both corners, which cut the switch's hold buffers from 72,932 to 7,484 and the NI's from 31,326 to 2,015. The trees themselves differ (the routed small router has 177.5 ps of core-clock skew at WC, the units 12 to 188 ps), so a tile whose tree is much faster or slower than 300 ps at the far end of a port shifts that port's hold or setup margin by the difference |
 | reads past an array's end | of the ten places the equivalence reference reported in release 1.0, eight are now guarded in the RTL (`lny_tdm_regs` two, `lny_tdm` two, `lny_in`, `lny_switch`, `lny_ni_inject`, `lny_cfg_count`), `lny_ram`'s row read is guarded for a one-row RAM and held by an assertion otherwise, and `lny_fifo`'s pointers are held below the depth by an assertion that runs in every simulation (the reference still reports it for a depth-3 FIFO in `lny_ni_sched`). The reference was run on each unit as it was changed, not on the merged tile |
