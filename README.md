@@ -142,7 +142,7 @@ the final RTL, and the 8x8 command on earlier RTL (last row):
 | `make test BUILD=small MESH=8x8 FAULTS=tests/maps/dead3_link2.map SEED=11` | 1 passed | 1,986 s (782 s build, 1,203 s run) |
 | `make sim MESH=8x8 TRAFFIC=uniform LOAD=0.9 SCHED=tests/sched/ring64.slt` | passes | 469 s, the 8x8 build taken from the compiler cache |
 | `make tap`, then the OpenOCD command below | four IDCODEs, the table written, all four routers armed | 1,003 s for `make tap` (251 s build), 747 s for the OpenOCD session |
-| `make synth`, then `make pnr` | both pass. `make pnr` lays out the small router whole and the large router unit by unit (`lny_link`, `lny_meso`, `lny_switch` with the slot unit, `lny_ni`, `lny_time`, `lny_cfg`), because the large router is past 40,000 cells; every top has every net routed, no DRC violation, setup and hold met at both corners and no gap in its constraints, and every crossing read keeps its margin, the large router's early flit read by the sum of its parts in `lny_link` and `lny_switch` (`doc/timing.rst`, Layouts after release 1.0). It then proves all seven routed netlists equal to their RTL and runs the gate-level test on the small router's synthesized netlist. `make -j2 pnr` on another fresh clone passed with the same figures. No ECO or metal change was made, so no such script is in the tree | 1.7 min for `make synth` and 55.5 min for `make pnr` (41 min of layouts, 11 min of equivalence, 3.6 min of gate-level run) on 8 cores, with `make -j2 pnr` on the other clone running beside its layouts and taking 32.2 min |
+| `make synth`, then `make pnr` | both pass. `make pnr` lays out the small router whole and the large router unit by unit (`lny_link`, `lny_meso`, `lny_switch` with the slot unit, `lny_ni`, `lny_time`, `lny_cfg`), because the large router is past 40,000 cells; every top has every net routed, no DRC violation, setup and hold met at both corners and no gap in its constraints, and every crossing read keeps its margin, the large router's early flit read by the sum of its parts in `lny_link` and `lny_switch`, which leaves out the wire between them (`doc/timing.rst`, Layouts after release 1.0, and known issues). It then proves all seven routed netlists equal to their RTL and runs the gate-level test on the small router's synthesized netlist. `make -j2 pnr` on another fresh clone passed with the same figures. No ECO or metal change was made, so no such script is in the tree | 1.7 min for `make synth` and 55.5 min for `make pnr` (41 min of layouts, 11 min of equivalence, 3.6 min of gate-level run) on 8 cores, with `make -j2 pnr` on the other clone running beside its layouts and taking 32.2 min |
 | `make test BUILD=small MESH=8x8 FAULTS=tests/maps/dead3_link2.map SEED=11`, again | 1 passed: 3,050 transactions, memory and order checks clean, 26,700 cycles. Run with the adaptive writes and the escape wait, before the NI took its epoch at the handshake and before the link and slot-unit changes | 1,968 s (425 s build, 1,543 s run), with NPROC=2 |
 
 All units are built and joined in `lny_router` and `lny_mesh`. `make test`
@@ -258,7 +258,7 @@ ports are timed from a clock with the tile's expected insertion delay.
 | worst slack, `lny_cfg` large | 0 or better at 384 MHz | +342.1 ps (34,253 cells), in the error log's sequence | `make synth SYNTH_TOP=lny_cfg BUILD=large` |
 | worst slack, `lny_router` large, whole tile | 0 or better at 384 MHz | +71.6 ps (582,307 cells), from a crossing FIFO entry into the slot unit's claim | `make synth SYNTH_TOP=lny_router BUILD=large` |
 | worst slack, `lny_router` small, whole tile | 0 or better at 384 MHz | +95.5 ps (345,092 cells), from a crossing FIFO entry into the slot unit's claim | `make synth SYNTH_TOP=lny_router BUILD=small` |
-| layout of the small router whole and of `lny_link`, `lny_meso`, `lny_switch` (with the slot unit), `lny_ni`, `lny_time` and `lny_cfg` (large) on ASAP7 | setup 0 or better at 384 MHz at the slow corner, hold clean at the fast corner, TCK at 50 MHz, DRC clean | all seven pass on the final RTL. Setup +165.7, +7.5, +121.2, +338.6, +728.9, +450.0 and +916.9 ps at WC; hold +18.4, +19.3, +21.6, +26.8, +14.7, +29.1 and +21.7 ps at BC; TCK +1,976.4 ps (small router) and +1,823.4 ps (`lny_cfg`) of setup at WC; 0 DRC violations and 0 unrouted nets each. The small router has 391,093 cells, 45 register files in rows, 37.2 % utilization, 5,249 hold buffers and 8,088 tie cells, and 177.5 ps of routed core-clock skew at WC. The crossing read, timed with propagated clocks against 37/64 cycle, keeps +858.0 ps at WC in the small router (at least 400 ps needed) and +737.3 ps in `lny_link`, and the write-pointer samples +640.3 and +512.7 ps against 14.5 code steps. The large router's early flit read, summed over `lny_link` and `lny_switch`, keeps +434.7 ps (see known issues). The constraint check finds no port without a minimum and a maximum delay, and no untimed endpoint but the forwarded clock ports and the registers fed by the straps alone (`doc/timing.rst`, Layouts after release 1.0) | `make pnr` |
+| layout of the small router whole and of `lny_link`, `lny_meso`, `lny_switch` (with the slot unit), `lny_ni`, `lny_time` and `lny_cfg` (large) on ASAP7 | setup 0 or better at 384 MHz at the slow corner, hold clean at the fast corner, TCK at 50 MHz, DRC clean | all seven pass on the final RTL. Setup +165.7, +7.5, +121.2, +338.6, +728.9, +450.0 and +916.9 ps at WC; hold +18.4, +19.3, +21.6, +26.8, +14.7, +29.1 and +21.7 ps at BC; TCK +1,976.4 ps (small router) and +1,823.4 ps (`lny_cfg`) of setup at WC; 0 DRC violations and 0 unrouted nets each. The small router has 391,093 cells, 45 register files in rows, 37.2 % utilization, 5,249 hold buffers and 8,088 tie cells, and 177.5 ps of routed core-clock skew at WC. The crossing read, timed with propagated clocks against 37/64 cycle, keeps +858.0 ps at WC in the small router (at least 400 ps needed) and +737.3 ps in `lny_link`, and the write-pointer samples +640.3 and +512.7 ps against 14.5 code steps. The large router's early flit read, summed over `lny_link` and `lny_switch`, keeps +434.7 ps before the wire between them (see known issues). The constraint check finds no port without a minimum and a maximum delay, and no untimed endpoint but the forwarded clock ports and the registers fed by the straps alone (`doc/timing.rst`, Layouts after release 1.0) | `make pnr` |
 | routed netlists against the RTL | equivalent | all seven routed netlists of the final layouts equivalent (the small router with 45 register files, the switch with 60 and the NI with 42 compared at their pins), as the equivalence step of `make pnr` on a fresh clone, 11 min for all seven | `make pnr`, `make equivalence` |
 | gate-level run of the routed small router, every flop starting at X | no X on an output after reset | passes on the final RTL with the slow corner's delays from the final layout: IDCODE (0x20002001) and TILE_XY read, all four links trained by cycle 223, requests taken from cycle 65,924 once the NI's start wait ends, traffic through all five ports up to cycle 66,586, no X on an output; idle data fields carry X, which the bench allows (9.1 min on a fresh clone after `make pnr`). `make gls GLS_STAGE=synth`, the last step of `make pnr`, passed on the final synthesized netlist with the same events (3.6 min). | `make gls`, `make pnr` (`make gls GLS_STAGE=synth`) |
 | proofs | undecided fails | `lny_fifo`, `lny_rr_arb`, the TAP controller against the 16-state table, the switch allocator's grants, the NI receiver's generation check and the two banks with the commit at T, by induction (seconds each); the link's replay window bounded at 12 cycles, the NI's tags at 11, the input buffer's free list and the allocator's credits, pool and VC ownership at 5; 15 runs with 5 cover runs, 188 s with two jobs, and 33 s in the release CI run on six cores | `make formal` |
