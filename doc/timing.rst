@@ -1084,11 +1084,13 @@ Layouts after release 1.0
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The rows are from ``make synth`` and then ``make pnr``, both as typed, on
-a fresh clone of the final code on an 8-core machine: 1.7 minutes for
-synthesis and 55.5 minutes for ``make pnr`` (the seven layouts in 41,
-the seven equivalence proofs in 11 and the gate-level run in 3.6).
-``make -j2 pnr`` ran on a second fresh clone beside it during its
-layouts and passed with the same figures in 32.2 minutes. Each is a new
+a fresh clone of the final code on an 8-core machine with nothing else
+running: 1.6 minutes for synthesis and 44.3 minutes for ``make pnr`` (the
+seven layouts in 31, the seven equivalence proofs in 9.7 and the
+gate-level run in 3.4). ``make -j2 pnr`` on another fresh clone, of a
+commit whose report script lacked only the share lines and whose summary
+lacked the last checks, passed with the same figures in 32.2 minutes
+beside a plain ``make pnr`` of the same commit. Each is a new
 layout from a new netlist, with no ECO. Every top has every net routed,
 no DRC violation and no gap in its constraints. Setup is the worst slack
 of any clock at WC and hold the worst at BC, in picoseconds. Hold buffers
@@ -1276,7 +1278,7 @@ value in the netlist. On tops with more than one clock the check does not
 look for glitches on clocks and resets, and it does not check the clock
 crossings themselves. Only a proof passes. A failed or undecided proof
 fails the target. Every row below is from the equivalence step of
-``make pnr`` on the layouts of `Layouts after release 1.0`_, 11 minutes
+``make pnr`` on the layouts of `Layouts after release 1.0`_, 9.7 minutes
 for all seven one after the other.
 
 .. list-table::
@@ -1353,8 +1355,8 @@ through all five ports up to cycle 66,586 and no X on an output. Idle
 data fields carry X in 66,561 cycles, which the test allows. The run
 with delays took about 7 minutes. On the final RTL both passed again with
 the same events on a fresh clone: ``make gls GLS_STAGE=synth`` as the
-last step of ``make pnr`` (3.6 minutes), and then ``make gls`` on the
-routed netlist of the layouts above (9.1 minutes), with nothing else
+last step of ``make pnr`` (3.4 minutes), and then ``make gls`` on the
+routed netlist of the layouts above (7.7 minutes), with nothing else
 running.
 
 Synthesis of every unit

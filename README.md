@@ -142,7 +142,7 @@ the final RTL, and the 8x8 command on earlier RTL (last row):
 | `make test BUILD=small MESH=8x8 FAULTS=tests/maps/dead3_link2.map SEED=11` | 1 passed | 1,986 s (782 s build, 1,203 s run) |
 | `make sim MESH=8x8 TRAFFIC=uniform LOAD=0.9 SCHED=tests/sched/ring64.slt` | passes | 469 s, the 8x8 build taken from the compiler cache |
 | `make tap`, then the OpenOCD command below | four IDCODEs, the table written, all four routers armed | 1,003 s for `make tap` (251 s build), 747 s for the OpenOCD session |
-| `make synth`, then `make pnr` | both pass. `make pnr` lays out the small router whole and the large router unit by unit (`lny_link`, `lny_meso`, `lny_switch` with the slot unit, `lny_ni`, `lny_time`, `lny_cfg`), because the large router is past 40,000 cells; every top has every net routed, no DRC violation, setup and hold met at both corners and no gap in its constraints, and every crossing read keeps its margin, the large router's early flit read by the sum of its parts in `lny_link` and `lny_switch`, which leaves out the wire between them (`doc/timing.rst`, Layouts after release 1.0, and known issues). It then proves all seven routed netlists equal to their RTL and runs the gate-level test on the small router's synthesized netlist. `make -j2 pnr` on another fresh clone passed with the same figures. No ECO or metal change was made, so no such script is in the tree | 1.7 min for `make synth` and 55.5 min for `make pnr` (41 min of layouts, 11 min of equivalence, 3.6 min of gate-level run) on 8 cores, with `make -j2 pnr` on the other clone running beside its layouts and taking 32.2 min |
+| `make synth`, then `make pnr` | both pass. `make pnr` lays out the small router whole and the large router unit by unit (`lny_link`, `lny_meso`, `lny_switch` with the slot unit, `lny_ni`, `lny_time`, `lny_cfg`), because the large router is past 40,000 cells; every top has every net routed, no DRC violation, setup and hold met at both corners and no gap in its constraints, and every crossing read keeps its margin, the large router's early flit read by the sum of its parts in `lny_link` and `lny_switch`, which leaves out the wire between them (`doc/timing.rst`, Layouts after release 1.0, and known issues). It then proves all seven routed netlists equal to their RTL and runs the gate-level test on the small router's synthesized netlist. `make -j2 pnr` on another fresh clone passed with the same figures. No ECO or metal change was made, so no such script is in the tree | 1.6 min for `make synth` and 44.3 min for `make pnr` (31 min of layouts, 9.7 min of equivalence, 3.4 min of gate-level run) on 8 cores with nothing else running. `make -j2 pnr` took 32.2 min on a clone of a commit with the same RTL and layout settings but for the report's share lines, beside another run |
 | `make test BUILD=small MESH=8x8 FAULTS=tests/maps/dead3_link2.map SEED=11`, again | 1 passed: 3,050 transactions, memory and order checks clean, 26,700 cycles. Run with the adaptive writes and the escape wait, before the NI took its epoch at the handshake and before the link and slot-unit changes | 1,968 s (425 s build, 1,543 s run), with NPROC=2 |
 
 All units are built and joined in `lny_router` and `lny_mesh`. `make test`
@@ -259,13 +259,13 @@ ports are timed from a clock with the tile's expected insertion delay.
 | worst slack, `lny_router` large, whole tile | 0 or better at 384 MHz | +71.6 ps (582,307 cells), from a crossing FIFO entry into the slot unit's claim | `make synth SYNTH_TOP=lny_router BUILD=large` |
 | worst slack, `lny_router` small, whole tile | 0 or better at 384 MHz | +95.5 ps (345,092 cells), from a crossing FIFO entry into the slot unit's claim | `make synth SYNTH_TOP=lny_router BUILD=small` |
 | layout of the small router whole and of `lny_link`, `lny_meso`, `lny_switch` (with the slot unit), `lny_ni`, `lny_time` and `lny_cfg` (large) on ASAP7 | setup 0 or better at 384 MHz at the slow corner, hold clean at the fast corner, TCK at 50 MHz, DRC clean | all seven pass on the final RTL. Setup +165.7, +7.5, +121.2, +338.6, +728.9, +450.0 and +916.9 ps at WC; hold +18.4, +19.3, +21.6, +26.8, +14.7, +29.1 and +21.7 ps at BC; TCK +1,976.4 ps (small router) and +1,823.4 ps (`lny_cfg`) of setup at WC; 0 DRC violations and 0 unrouted nets each. The small router has 391,093 cells, 45 register files in rows, 37.2 % utilization, 5,249 hold buffers and 8,088 tie cells, and 177.5 ps of routed core-clock skew at WC. The crossing read, timed with propagated clocks against 37/64 cycle, keeps +858.0 ps at WC in the small router (at least 400 ps needed) and +737.3 ps in `lny_link`, and the write-pointer samples +640.3 and +512.7 ps against 14.5 code steps. The large router's early flit read, summed over `lny_link` and `lny_switch`, keeps +434.7 ps before the wire between them (see known issues). The constraint check finds no port without a minimum and a maximum delay, and no untimed endpoint but the forwarded clock ports and the registers fed by the straps alone (`doc/timing.rst`, Layouts after release 1.0) | `make pnr` |
-| routed netlists against the RTL | equivalent | all seven routed netlists of the final layouts equivalent (the small router with 45 register files, the switch with 60 and the NI with 42 compared at their pins), as the equivalence step of `make pnr` on a fresh clone, 11 min for all seven | `make pnr`, `make equivalence` |
-| gate-level run of the routed small router, every flop starting at X | no X on an output after reset | passes on the final RTL with the slow corner's delays from the final layout: IDCODE (0x20002001) and TILE_XY read, all four links trained by cycle 223, requests taken from cycle 65,924 once the NI's start wait ends, traffic through all five ports up to cycle 66,586, no X on an output; idle data fields carry X, which the bench allows (9.1 min on a fresh clone after `make pnr`). `make gls GLS_STAGE=synth`, the last step of `make pnr`, passed on the final synthesized netlist with the same events (3.6 min). | `make gls`, `make pnr` (`make gls GLS_STAGE=synth`) |
+| routed netlists against the RTL | equivalent | all seven routed netlists of the final layouts equivalent (the small router with 45 register files, the switch with 60 and the NI with 42 compared at their pins), as the equivalence step of `make pnr` on a fresh clone, 9.7 min for all seven | `make pnr`, `make equivalence` |
+| gate-level run of the routed small router, every flop starting at X | no X on an output after reset | passes on the final RTL with the slow corner's delays from the final layout: IDCODE (0x20002001) and TILE_XY read, all four links trained by cycle 223, requests taken from cycle 65,924 once the NI's start wait ends, traffic through all five ports up to cycle 66,586, no X on an output; idle data fields carry X, which the bench allows (7.7 min on a fresh clone after `make pnr`). `make gls GLS_STAGE=synth`, the last step of `make pnr`, passed on the final synthesized netlist with the same events (3.4 min). | `make gls`, `make pnr` (`make gls GLS_STAGE=synth`) |
 | proofs | undecided fails | `lny_fifo`, `lny_rr_arb`, the TAP controller against the 16-state table, the switch allocator's grants, the NI receiver's generation check and the two banks with the commit at T, by induction (seconds each); the link's replay window bounded at 12 cycles, the NI's tags at 11, the input buffer's free list and the allocator's credits, pool and VC ownership at 5; 15 runs with 5 cover runs, 188 s with two jobs, and 33 s in the release CI run on six cores | `make formal` |
 | second slot model in the switch runs | no disagreement | 1,536 scheduled flits judged against `doc/slots.rst` over the 50 switch runs of the bench before `spec_order` and `dead_busy` were added, none failed, 9 cases left open where the specification allows either outcome | `make test TEST=switch` |
 | mutants | every drawn row killed or proved equivalent, at most two waived | on the final RTL in CI: 37 killed, 0 survived, 10 equivalent by their recorded proofs, 0 waived; of the proofs, m32 and m33 (TAP) and m23 (crossing) were run again on the final RTL and hold, m58 (switch registers and route) on the RTL of its units, which has not changed since, m15 (link training) on the RTL of its unit, which has not changed since, and the others were not run again; m27 left the table because its line (the NI's ordered completion count) is gone. Release 1.0: 38 killed, 0 survived, 10 proved equivalent with every recorded proof run again, 0 waived; 54 min 41 s on two loaded cores (07a6a22, the release RTL) | `make mutants MUTANT_PROOFS=1 MUTANT_UNITS="lib route guard cfg time ni tdm link meso tap alloc in"` |
 | line and branch coverage per unit, both builds merged | 90 % of lines and 90 % of branches in every unit | every unit meets both on the final RTL, 928 of 928 lines (100 %) and 1,329 of 1,341 branches (99.1 %) in all, the lowest being the crossing (meso) at 96.4 % of branches, with 25 elaboration-only points of the library and three points that cannot run excluded (lib 40.0 % of lines without). From 363 runs of the unit benches and the flat 2x2 mesh of both builds, about 88 min on three shared cores; the hierarchical 4x4, 8x8 and TAP mesh builds are left out (see known issues) | `make coverage NPROC=3` |
-| CI time | under 90 minutes on two cores, under 30 on eight | on the final code (c5dc7bd; only documents follow), a fresh clone with an empty HOME on eight cores with nothing else running: 1,582 s (26.4 min), 379 passed, 0 failed, no known failures; mutants 37 killed, 0 survived, 10 equivalent (proofs not run again), 0 waived; 15 proofs. A run of the same tests and mutants on b58c5e6, also with nothing else running, was still in the mutants after 32 min, so the time moves around the eight-core target. Not measured pinned to two cores on this code; on f326e59, before the tests added since, two cores took 3,709 s (61.8 min) | `.ci/run` on a fresh clone with an empty HOME |
+| CI time | under 90 minutes on two cores, under 30 on eight | on c5dc7bd, a fresh clone with an empty HOME on eight cores with nothing else running: 1,582 s (26.4 min), 379 passed, 0 failed, no known failures, mutants 37 killed, 0 survived, 10 equivalent (proofs not run again), 0 waived, and 15 proofs. The same again on 3295126, whose tests and RTL are those of c5dc7bd (only the layout scripts and documents follow), took 1,995 s (33.3 min) with a two-core layout of `lny_meso` running beside it for about nine minutes. A run on b58c5e6 with nothing else running was still in the mutants after 32 min, so the time moves around the eight-core target. Not measured pinned to two cores on this code; on f326e59, before the tests added since, two cores took 3,709 s (61.8 min) | `.ci/run` on a fresh clone with an empty HOME |
 
 ## Known issues
 
@@ -316,7 +316,7 @@ ports are timed from a clock with the tile's expected insertion delay.
 | the mesh drift test only lengthens the flight | the wire model takes no negative delay, so the mesh never drives the drift monitor's negative direction. The link bench's `drift` test moves the two ends' codes in opposite directions |
 | only the request escape VC returns its ejection credits early | the NI's other best-effort VCs keep the six-cycle credit loop with four flits each, so one VC carries at most four flits in six cycles into the NI. The small build has one adaptive VC per class, so unordered requests of many AWIDs to one tile may be held below the full rate that `doc/ni.rst` (Write rate) gives. Reasoned, not measured |
 | at a pad of 0 the link announces more early flits than arrive | the early valid now comes from RX state, so idle and control words (VC 7, which the slot unit ignores) and flit words that then fail their sequence check are announced too. An announced flit that does not arrive costs best effort at most one cycle on one output, as a CRC failure already did. |
-| CI time sits near 30 minutes on eight cores | `.ci/run` took 26.4 min on the final code with nothing else running, and an earlier run of the same tests and mutants was still in the mutants at 32 min (see Measured results). No attempt was made to cut the time |
+| CI time sits near 30 minutes on eight cores | `.ci/run` took 26.4 min with nothing else running, 33.3 min on the same tests with a small layout beside it for nine minutes, and an earlier run of the same tests and mutants was still in the mutants at 32 min (see Measured results). No attempt was made to cut the time |
 | a lost query or answer delays a router's new parent until the link trains | a router that has lost its parent takes a new one only after every neighbour has answered its query (`doc/time.rst`, Parents and hops). A sync whose CRC fails is lost, and nothing sends a lost query or answer again until that link next trains, so until then the router and the routers below it follow no retrain. Reasoned from the RTL, not run. The 4-bit query number wraps after eight losses of a parent, so a stale answer could pass for a fresh one only if one link lost every sync of eight losses in a row |
 | a router may take a parent whose own branch is losing its parent | a router whose answers are in takes the first offer, which can come from a neighbour that is about to lose its parent in turn; it then loses that parent too and queries again. No chain of parents can close, but the number of rounds after several links go down at once is not bounded by the argument in `doc/time.rst`. Reasoned, not run |
 | a former root keeps 0 hops until the next flood | a router whose ROOT is written with 0 keeps 0 hops and no parent, so neighbours may take it as parent until a flood from the new root reaches it (`doc/time.rst`). Software floods from the new root when it moves the root. No test clears ROOT |
