@@ -265,7 +265,7 @@ ports are timed from a clock with the tile's expected insertion delay.
 | second slot model in the switch runs | no disagreement | 1,536 scheduled flits judged against `doc/slots.rst` over the 50 switch runs of the bench before `spec_order` and `dead_busy` were added, none failed, 9 cases left open where the specification allows either outcome | `make test TEST=switch` |
 | mutants | every drawn row killed or proved equivalent, at most two waived | on the final RTL in CI: 37 killed, 0 survived, 10 equivalent by their recorded proofs, 0 waived; of the proofs, m32 and m33 (TAP) and m23 (crossing) were run again on the final RTL and hold, m58 (switch registers and route) on the RTL of its units, which has not changed since, m15 (link training) on the RTL of its unit, which has not changed since, and the others were not run again; m27 left the table because its line (the NI's ordered completion count) is gone. Release 1.0: 38 killed, 0 survived, 10 proved equivalent with every recorded proof run again, 0 waived; 54 min 41 s on two loaded cores (07a6a22, the release RTL) | `make mutants MUTANT_PROOFS=1 MUTANT_UNITS="lib route guard cfg time ni tdm link meso tap alloc in"` |
 | line and branch coverage per unit, both builds merged | 90 % of lines and 90 % of branches in every unit | every unit meets both on the final RTL, 928 of 928 lines (100 %) and 1,329 of 1,341 branches (99.1 %) in all, the lowest being the crossing (meso) at 96.4 % of branches, with 25 elaboration-only points of the library and three points that cannot run excluded (lib 40.0 % of lines without). From 363 runs of the unit benches and the flat 2x2 mesh of both builds, about 88 min on three shared cores; the hierarchical 4x4, 8x8 and TAP mesh builds are left out (see known issues) | `make coverage NPROC=3` |
-| CI time | under 90 minutes on two cores, under 30 on eight | on c5dc7bd, a fresh clone with an empty HOME on eight cores with nothing else running: 1,582 s (26.4 min), 379 passed, 0 failed, no known failures, mutants 37 killed, 0 survived, 10 equivalent (proofs not run again), 0 waived, and 15 proofs. The same again on 3295126, whose tests and RTL are those of c5dc7bd (only the layout scripts and documents follow), took 1,995 s (33.3 min) with a two-core layout of `lny_meso` running beside it for about nine minutes. A run on b58c5e6 with nothing else running was still in the mutants after 32 min, so the time moves around the eight-core target. Not measured pinned to two cores on this code; on f326e59, before the tests added since, two cores took 3,709 s (61.8 min) | `.ci/run` on a fresh clone with an empty HOME |
+| CI time | under 90 minutes on two cores, under 30 on eight | on c5dc7bd, a fresh clone with an empty HOME on eight cores with nothing else running: 1,582 s (26.4 min), 379 passed, 0 failed, no known failures, mutants 37 killed, 0 survived, 10 equivalent (proofs not run again), 0 waived, and 15 proofs. The same again on 3295126, whose tests and RTL are those of c5dc7bd (only the layout scripts and documents follow), took 1,995 s (33.3 min) with a two-core layout of `lny_meso` running beside it for about nine minutes, and on the final code (3c052de) with nothing else running 1,777 s (29.6 min), with the same counts. A run on b58c5e6 with nothing else running was still in the mutants after 32 min, so the time moves around the eight-core target. Not measured pinned to two cores on this code; on f326e59, before the tests added since, two cores took 3,709 s (61.8 min) | `.ci/run` on a fresh clone with an empty HOME |
 
 ## Known issues
 
@@ -316,7 +316,7 @@ ports are timed from a clock with the tile's expected insertion delay.
 | the mesh drift test only lengthens the flight | the wire model takes no negative delay, so the mesh never drives the drift monitor's negative direction. The link bench's `drift` test moves the two ends' codes in opposite directions |
 | only the request escape VC returns its ejection credits early | the NI's other best-effort VCs keep the six-cycle credit loop with four flits each, so one VC carries at most four flits in six cycles into the NI. The small build has one adaptive VC per class, so unordered requests of many AWIDs to one tile may be held below the full rate that `doc/ni.rst` (Write rate) gives. Reasoned, not measured |
 | at a pad of 0 the link announces more early flits than arrive | the early valid now comes from RX state, so idle and control words (VC 7, which the slot unit ignores) and flit words that then fail their sequence check are announced too. An announced flit that does not arrive costs best effort at most one cycle on one output, as a CRC failure already did. |
-| CI time sits near 30 minutes on eight cores | `.ci/run` took 26.4 min with nothing else running, 33.3 min on the same tests with a small layout beside it for nine minutes, and an earlier run of the same tests and mutants was still in the mutants at 32 min (see Measured results). No attempt was made to cut the time |
+| CI time sits near 30 minutes on eight cores | `.ci/run` took 26.4 and 29.6 min with nothing else running, 33.3 min on the same tests with a small layout beside it for nine minutes, and an earlier run of the same tests and mutants was still in the mutants at 32 min (see Measured results). No attempt was made to cut the time |
 | a lost query or answer delays a router's new parent until the link trains | a router that has lost its parent takes a new one only after every neighbour has answered its query (`doc/time.rst`, Parents and hops). A sync whose CRC fails is lost, and nothing sends a lost query or answer again until that link next trains, so until then the router and the routers below it follow no retrain. Reasoned from the RTL, not run. The 4-bit query number wraps after eight losses of a parent, so a stale answer could pass for a fresh one only if one link lost every sync of eight losses in a row |
 | a router may take a parent whose own branch is losing its parent | a router whose answers are in takes the first offer, which can come from a neighbour that is about to lose its parent in turn; it then loses that parent too and queries again. No chain of parents can close, but the number of rounds after several links go down at once is not bounded by the argument in `doc/time.rst`. Reasoned, not run |
 | a former root keeps 0 hops until the next flood | a router whose ROOT is written with 0 keeps 0 hops and no parent, so neighbours may take it as parent until a flood from the new root reaches it (`doc/time.rst`). Software floods from the new root when it moves the root. No test clears ROOT |
