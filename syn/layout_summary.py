@@ -156,13 +156,12 @@ def read_summary(path):
                     raise ReportError(f"{path}: no {kind} line at {corner}")
                 if kind != "crossing_port" and crossings[(kind, corner)] is None:
                     raise ReportError(f"{path}: no {kind} slack at {corner}")
-        if (crossings[("crossing_port", SETUP_CORNER)] is None) != (crossings[("crossing_port", HOLD_CORNER)] is None):
-            raise ReportError(f"{path}: a crossing read at a port at one corner only")
         if "core_clk" not in skews:
             raise ReportError(f"{path}: no core_clk skew")
-    reader = [crossings.get(("crossing_in", corner)) for corner in (SETUP_CORNER, HOLD_CORNER)]
-    if any(value is not None for value in reader) and None in reader:
-        raise ReportError(f"{path}: the part of the early flit's crossing read at one corner only")
+    for kind in ("crossing_port", "crossing_in"):
+        values = [crossings.get((kind, corner)) for corner in (SETUP_CORNER, HOLD_CORNER)]
+        if any(value is not None for value in values) and None in values:
+            raise ReportError(f"{path}: {kind} at one corner only")
     # Each port read and each early flit part comes with the share it assumes
     for corner in (SETUP_CORNER, HOLD_CORNER):
         timed = any(crossings.get((kind, corner)) is not None for kind in ("crossing_port", "crossing_in"))
